@@ -1,0 +1,69 @@
+// ============================================================================
+// fakeram_512x8.v
+// Simulation model of the fakeram_512x8 macro
+// ============================================================================
+
+module fakeram_512x8 (
+    rd_out,
+    addr_in,
+    we_in,
+    wd_in,
+    clk,
+    ce_in
+);
+
+  localparam BITS = 8;
+  localparam WORDS = 512;
+  localparam ADDR_W = 9;
+
+  output reg [BITS-1:0] rd_out;
+  input wire [ADDR_W-1:0] addr_in;
+  input wire we_in;
+  input wire [BITS-1:0] wd_in;
+  input wire clk;
+  input wire ce_in;
+
+  reg [BITS-1:0] mem[0:WORDS-1];
+
+  // Random row, or all X with CSH_RAM_X, for power-up and write-cycle reads
+  function [BITS-1:0] noise_row;
+    input integer salt;
+    integer        k;
+    reg     [31:0] word;
+    begin
+      word = 32'd0;
+      for (k = 0; k < BITS; k = k + 1) begin
+        if (k[4:0] == 5'd0) begin
+          word = $urandom ^ salt;
+        end
+`ifdef CSH_RAM_X
+        noise_row[k] = 1'bx;
+`else
+        noise_row[k] = word[k[4:0]];
+`endif
+      end
+    end
+  endfunction
+
+`ifndef SYNTHESIS
+  integer row;
+  initial begin
+    for (row = 0; row < WORDS; row = row + 1) begin
+      mem[row] = noise_row(row);
+    end
+  end
+`endif
+
+  // Read data is undefined after a write cycle and holds while ce_in is low
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+        rd_out       <= noise_row(0);
+      end else begin
+        rd_out <= mem[addr_in];
+      end
+    end
+  end
+
+endmodule
