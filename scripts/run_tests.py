@@ -1,0 +1,323 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run_tests.py
+# Build and run unit and top-level tests
+# ============================================================================
+
+import argparse
+import concurrent.futures
+import os
+import signal
+import subprocess
+import sys
+import time
+
+VERILATOR_FLAGS = [
+    "--binary",
+    "--timing",
+    "--assert",
+    "--x-assign", "unique",
+    "--x-initial", "unique",
+]
+
+FAIL_PREFIXES = ("ERROR", "%Error", "%Fatal")
+
+
+class Test:
+    def __init__(self, name, kind, build_key, seed, plusargs):
+        self.name = name
+        self.kind = kind
+        self.build_key = build_key
+        self.seed = seed
+        self.plusargs = plusargs
+        self.status = "NOT RUN"
+        self.note = ""
+        self.seconds = 0.0
+        self.known = False
+        self.build_failed = False
+
+
+class Build:
+    def __init__(self, key, top, flists, flags, out_dir):
+        self.key = key
+        self.top = top
+        self.flists = flists
+        self.flags = flags
+        self.out_dir = out_dir
+        self.ok = False
+        self.log = ""
+        self.note = ""
+        self.top_in_flist = False
+
+    @property
+    def binary(self):
+        return os.path.join(self.out_dir, "V" + self.top)
+
+
+# ----------------------------------------------------------------------------
+# Input files
+# ----------------------------------------------------------------------------
+def read_lines(path):
+    lines = []
+    with open(path, encoding="utf-8") as handle:
+        for raw in handle:
+            line = raw.split("#", 1)[0].strip()
+            if line:
+                lines.append(line)
+    return lines
+
+
+def read_known_issues(path):
+    known = {}
+    if path and os.path.exists(path):
+        for line in read_lines(path):
+            parts = line.split(None, 1)
+            known[parts[0]] = parts[1] if len(parts) > 1 else ""
+    return known
+
+
+def read_unit_manifest(path, build_root):
+    # One test per line: name|top|flist|flags|seed|plusargs
+    tests = []
+    builds = {}
+    for line in read_lines(path):
+        fields = [field.strip() for field in line.split("|")]
+        fields += [""] * (6 - len(fields))
+        name, top, flist, flags, seed, plusargs = fields[:6]
+        key = (top, flist, flags)
+        if key not in builds:
+            out_dir = os.path.join(build_root, "unit", name)
+            builds[key] = Build(key, top, [flist], flags.split(), out_dir)
+        tests.append(Test(name, "unit", key, seed or "1", plusargs.split()))
+    return tests, builds
+
+
+def flist_top(path, default):
+    # A --top-module option in the file list names the testbench top
+    if os.path.exists(path):
+        words = " ".join(read_lines(path)).replace("=", " ").split()
+        for index, word in enumerate(words[:-1]):
+            if word in ("--top-module", "-top-module", "--top"):
+                return words[index + 1], True
+    return default, False
+
+
+def read_top_tests(path, tb_flist, tb_top, build_root):
+    key = ("top", tb_flist)
+    top, named_in_flist = flist_top(tb_flist, tb_top)
+    build = Build(key, top, [tb_flist], [], os.path.join(build_root, "tb"))
+    build.top_in_flist = named_in_flist
+    tests = []
+    for line in read_lines(path):
+        parts = line.split()
+        seed = parts[1] if len(parts) > 1 else "1"
+        tests.append(Test(parts[0], "top", key, seed, parts[2:]))
+    return tests, {key: build}
+
+
+# ----------------------------------------------------------------------------
+# Build and run
+# ----------------------------------------------------------------------------
+def run_build(build, jobs):
+    os.makedirs(build.out_dir, exist_ok=True)
+    for flist in build.flists:
+        if not os.path.exists(flist):
+            build.note = "file list %s missing" % flist
+            build.log = build.note + "\n"
+            return build
+    cmd = ["verilator"] + VERILATOR_FLAGS + ["-j", str(jobs), "-Mdir", build.out_dir]
+    if not build.top_in_flist:
+        cmd += ["--top-module", build.top]
+    for flist in build.flists:
+        cmd += ["-f", flist]
+    cmd += build.flags
+    try:
+        result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                text=True, check=False)
+    except OSError as error:
+        build.note = "cannot start verilator: %s" % error
+        build.log = build.note + "\n"
+        return build
+    build.log = " ".join(cmd) + "\n" + result.stdout
+    with open(os.path.join(build.out_dir, "build.log"), "w", encoding="utf-8") as handle:
+        handle.write(build.log)
+    build.ok = result.returncode == 0 and os.path.exists(build.binary)
+    if not build.ok:
+        build.note = "build failed (rc %d)" % result.returncode
+    return build
+
+
+def judge(test, log_text, returncode):
+    lines = log_text.splitlines()
+    bad = [line for line in lines if line.startswith(FAIL_PREFIXES)]
+    if test.kind == "unit":
+        passed_line = ("PASS %s" % test.name) in lines
+        failed_line = any(line.startswith("FAIL") for line in lines)
+        if failed_line:
+            bad = bad or [next(line for line in lines if line.startswith("FAIL"))]
+    else:
+        passed_line = "TEST PASSED" in lines
+        failed_line = False
+    if bad:
+        return "FAIL", bad[0][:100]
+    if failed_line:
+        return "FAIL", "FAIL line in log"
+    if returncode != 0:
+        return "FAIL", "exit code %d" % returncode
+    if not passed_line:
+        return "FAIL", "no pass line in log"
+    return "PASS", ""
+
+
+def run_test(test, build, log_dir, timeout):
+    log_path = os.path.join(log_dir, test.name + ".log")
+    start = time.time()
+    if not build.ok:
+        test.status = "FAIL"
+        test.note = build.note
+        test.build_failed = True
+        with open(log_path, "w", encoding="utf-8") as handle:
+            handle.write(build.log)
+        return test
+    cmd = [os.path.abspath(build.binary),
+           "+TEST=%s" % test.name,
+           "+SEED=%s" % test.seed,
+           "+verilator+seed+%s" % test.seed,
+           "+verilator+rand+reset+2"] + test.plusargs
+    with open(log_path, "w", encoding="utf-8") as handle:
+        handle.write(" ".join(cmd) + "\n")
+        handle.flush()
+        process = subprocess.Popen(cmd, stdout=handle, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            returncode = process.wait(timeout=timeout)
+            timed_out = False
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            returncode = -1
+            timed_out = True
+    test.seconds = time.time() - start
+    if timed_out:
+        test.status = "FAIL"
+        test.note = "timeout after %d s" % timeout
+        return test
+    with open(log_path, encoding="utf-8", errors="replace") as handle:
+        log_text = handle.read()
+    test.status, test.note = judge(test, log_text, returncode)
+    return test
+
+
+# ----------------------------------------------------------------------------
+# Report
+# ----------------------------------------------------------------------------
+def report(tests):
+    width = max([len(test.name) for test in tests] + [4])
+    print()
+    print("%-*s  %-4s  %-13s  %7s  %s" % (width, "Test", "Kind", "Result", "Seconds", "Note"))
+    print("%s  %s  %s  %s  %s" % ("-" * width, "-" * 4, "-" * 13, "-" * 7, "-" * 30))
+    passed = failed = known = 0
+    for test in tests:
+        result = test.status
+        if test.known and test.status == "FAIL" and not test.build_failed:
+            result = "KNOWN ISSUE"
+            known += 1
+        elif test.status == "PASS":
+            passed += 1
+            if test.known:
+                result = "PASS (listed)"
+        else:
+            failed += 1
+        print("%-*s  %-4s  %-13s  %7.1f  %s" % (width, test.name, test.kind, result,
+                                               test.seconds, test.note))
+    print()
+    if known:
+        print("%d known issues (failing, listed in the known-issues file)" % known)
+    print("%d passed, %d failed" % (passed, failed))
+    return failed
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--unit", help="unit test manifest written by make")
+    parser.add_argument("--top", action="store_true", help="run the top-level tests")
+    parser.add_argument("--tb-flist", default="dv/tb/tb.f")
+    parser.add_argument("--tb-top", default="tb")
+    parser.add_argument("--top-tests", default="dv/tests/top_tests.txt")
+    parser.add_argument("--known", default="dv/tests/known_issues.txt")
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--unit-timeout", type=int, default=300)
+    parser.add_argument("--top-timeout", type=int, default=600)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    args = parser.parse_args()
+
+    log_dir = os.path.join(args.build, "test")
+    os.makedirs(log_dir, exist_ok=True)
+    known = read_known_issues(args.known)
+    tests = []
+    builds = {}
+    timeouts = {}
+
+    if args.unit:
+        if not os.path.exists(args.unit):
+            print("ERROR unit test manifest %s missing" % args.unit)
+            return 1
+        unit_tests, unit_builds = read_unit_manifest(args.unit, args.build)
+        tests += unit_tests
+        builds.update(unit_builds)
+        timeouts["unit"] = args.unit_timeout
+
+    if args.top:
+        timeouts["top"] = args.top_timeout
+        if not os.path.exists(args.top_tests):
+            missing = Test("top_tests", "top", None, "1", [])
+            missing.status = "FAIL"
+            missing.note = "%s missing" % args.top_tests
+            tests.append(missing)
+        else:
+            top_tests, top_builds = read_top_tests(args.top_tests, args.tb_flist,
+                                                   args.tb_top, args.build)
+            tests += top_tests
+            builds.update(top_builds)
+            if not top_tests and not os.path.exists(args.tb_flist):
+                missing = Test("top_build", "top", None, "1", [])
+                missing.status = "FAIL"
+                missing.note = "%s missing" % args.tb_flist
+                tests.append(missing)
+
+    names = [test.name for test in tests]
+    duplicates = sorted({name for name in names if names.count(name) > 1})
+    if duplicates:
+        print("ERROR duplicate test names: %s" % " ".join(duplicates))
+        return 1
+    for test in tests:
+        test.known = test.name in known
+
+    # Builds share the machine, so each gets a slice of the cores
+    needed = [build for build in builds.values()
+              if any(test.build_key == build.key for test in tests)]
+    if needed:
+        workers = max(1, min(len(needed), args.jobs // 2 or 1))
+        per_build = max(1, args.jobs // workers)
+        print("Building %d testbenches" % len(needed), flush=True)
+        with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+            list(pool.map(lambda build: run_build(build, per_build), needed))
+        for build in needed:
+            if not build.ok:
+                print("  %s: %s (see %s)" % (build.top, build.note,
+                                             os.path.join(build.out_dir, "build.log")))
+
+    runnable = [test for test in tests if test.build_key is not None]
+    print("Running %d tests" % len(runnable), flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_test, test, builds[test.build_key], log_dir,
+                               timeouts[test.kind]) for test in runnable]
+        for future in futures:
+            future.result()
+
+    failed = report(tests)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
