@@ -1,0 +1,246 @@
+=====================================
+Cashel-NVMe Architecture
+=====================================
+
+1 Block structure
+=================
+
+Cashel-NVMe (``csh_nvme``) is the hardware command and data path of an NVMe
+controller for a DRAM-less PCIe Gen4 x4 client SSD. It fetches submission
+entries from host memory, parses Read, Write and Flush, walks their PRPs,
+moves data between host memory and the on-chip buffer SRAM, and posts
+completion entries and MSI-X messages. Every other command is handed to
+firmware verbatim, and firmware moves its data through the same PRP walker
+and DMA engine and completes it through the same completion engine.
+
+The block runs on one 320 MHz clock with one active-low asynchronous reset
+and contains no clock crossing. The top level instantiates ten units,
+connected by name. Each RAM has exactly one owner unit, which is its only
+writer, and dynamic pointers live in the unit that advances them, so no two
+units read-modify-write the same word.
+
+The units are listed in the following table.
+
+=========  ==============================  ==============================================
+Module     Owns                            Job
+=========  ==============================  ==============================================
+csh_regs   BAR0 registers, SQ tail and     CAP, VS, CC, CSTS, AQA, ASQ, ACQ; enable,
+           CQ head pointer flops           disable and shutdown sequencing; doorbell checks
+csh_qctx   Queue attribute RAM, valid      Queue primitives, admin pair creation, shared
+           and deleting bits               row read port
+csh_fetch  Fetch and consumed-head         RR and WRR arbitration, SQ reads of up to eight
+           pointers, staging ring,         entries, context credits, per-SQ in-flight
+           credits, in-flight counts       counts, fetch sequence numbers
+csh_cmd    Context table RAM, free list    Field checks, context allocation, dispatch,
+                                           command tracker
+csh_prp    PRP RAM                         PRP row write before release, chunk resolution,
+                                           list windows and chained lists
+csh_dma    Read tags, residue store,       Host read and write movers, buffer master,
+           chunk tables, host write queue  realignment, MSI-X lookup
+csh_be     Descriptor and abort queues     Back-end ports
+csh_cpl    CQ tails and phases, record     Pending lists, scheduler, CQ entries, frees
+           RAM with pending lists
+csh_irq    MSI-X table, mask and PBA       Aggregation, masking, message tokens
+           flops, aggregation counters
+csh_fw     Mailbox RAM, abort slots,       APB map, queue primitives for firmware,
+           error capture                   firmware completions and DMA, events
+=========  ==============================  ==============================================
+
+2 Sizes
+=======
+
+Sizes are module parameters where formal runs need smaller values, and
+localparams in ``rtl/include/csh_params.vh`` otherwise. The main sizes are
+given in the following table.
+
+==================  =======  =================================================
+Name                Value    Meaning
+==================  =======  =================================================
+NUM_QUEUES          33       Queue pairs, QID 0 (admin) to 32
+NUM_CTX             256      Command contexts in flight
+CSH_ADMIN_RESERVE   8        Contexts that I/O commands can never take
+CSH_AER_LIMIT       4        Asynchronous Event Requests firmware may hold
+CSH_NUM_TAGS        32       Host read tags (ARID = tag)
+CSH_DATA_TAGS       28       Tags that data reads may hold at once
+CSH_SQE_SLOTS       32       Staging ring entries
+CSH_QPTR_W          12       Queue pointer width, so CAP.MQES = 4095
+CSH_SEQ_W           16       Fetch sequence number width
+CSH_ABORT_SLOTS     4        Firmware abort slots
+CSH_CHUNK_BYTES     4096     Buffer slot and data chunk size
+CSH_MDTS_BYTES      262144   Largest transfer, 64 chunks
+==================  =======  =================================================
+
+The admin reserve is the advertised AER limit plus four. I/O commands in
+flight never exceed NUM_CTX - CSH_ADMIN_RESERVE, so four Asynchronous Event
+Requests held by firmware still leave four contexts for Abort, Delete I/O SQ
+and the other commands a host needs to recover from a CQ it left full.
+
+3 RAMs
+======
+
+Arrays above 4,096 bits are placed in ASAP7 fakeram and fakeregfile macros
+behind ``csh_ram_sp`` and ``csh_ram_1r1w``. Read data appears one cycle after
+the address. The fakeram macros have no write mask, so a partial update of a
+row is a read-modify-write inside the owner unit. The project's own
+simulation models of the macros power up with random contents.
+
+The RAMs are listed in the following table.
+
+======================  =========  ==============  ==========================
+RAM                     Owner      Shape           Macro
+======================  =========  ==============  ==========================
+Context table           csh_cmd    256 x 256       fakeram7_256x256
+Free list               csh_cmd    512 x 8         fakeram_512x8
+PRP rows and windows    csh_prp    256 x 640       fakeram7_256x256, tiled
+Completion records      csh_cpl    256 x 128       fakeram_256x128
+Queue attributes        csh_qctx   64 x 256        fakeram7_64x256
+SQE staging ring        csh_fetch  64 x 256        fakeram7_64x256
+Mailbox                 csh_fw     32 x 256        fakeram7_64x256
+Per-tag residue         csh_dma    32 x 224        fakeregfile_32x46, tiled
+MSI-X address and data  csh_irq    33 x 96         flops
+======================  =========  ==============  ==========================
+
+4 Command flow
+==============
+
+A host write to an SQ tail doorbell is checked by ``csh_regs`` against the
+queue's valid bit and size and written to the tail flops. The accepted write
+sets the queue's pending bit in ``csh_fetch``. The arbiter picks a pending SQ
+that is not busy, and the fetch pipeline reads the tail, its own fetch
+pointer and the queue's attributes, reserves staging slots and context
+credits, and issues one host read of up to eight entries. The fetch pointer
+and the SQ's in-flight count change at issue, in the cycle in which the
+deleting bit is sampled.
+
+Read data lands in the reserved staging slots by cookie and beat. The ring
+is consumed in reservation order, so entries of one SQ reach the parser in
+SQ order, and each entry is numbered with the next fetch sequence number as
+it leaves. The consumed head of the SQ advances with it, and that head is
+the SQ head that completions report.
+
+``csh_cmd`` allocates a context for every entry, which never waits because
+the credit was taken at fetch, checks it, and writes the context row. Good
+entries go to ``csh_prp``, which writes the PRP row and only then releases
+the descriptor to ``csh_be`` (Read, Write, Flush) or the entry to the
+firmware mailbox. Entries that fail a check go to the completion engine with
+their status.
+
+The back end hands over one buffer slot per 4 KiB chunk, in any order.
+Each slot passes the tracker in ``csh_cmd``, which counts it and reads the
+abort and error state, then ``csh_prp``, which resolves the chunk to at most
+two host page segments, then ``csh_dma``, which moves the data in requests of
+at most 512 bytes crossing no 4 KiB page. A finished chunk comes back to the
+tracker, which counts it and returns it to the back end. The tracker
+completes a command when the back end's done has arrived and the number of
+slots in that done have all been received and returned. ``csh_cpl`` links
+the record on its SQ's pending list, writes the CQ entry when the CQ has
+space, frees the context after ``csh_dma`` accepts the write, and notifies
+``csh_irq``.
+
+5 Unit interfaces
+=================
+
+Every channel between units is a set of named ports. A channel with
+``_valid`` and ``_ready`` is a standard handshake, and one with ``_valid``
+alone is an event that the receiver takes in that cycle. Statuses are the
+15-bit NVMe status field of CQ entry dword 3. The channels are listed in the
+following table, with the source named first in each signal name.
+
+==========================  ===============  ==================================================
+Channel                     From, to         Content
+==========================  ===============  ==================================================
+``regs_qctx_*``             regs, qctx       Queue primitive (admin pair, invalidate)
+``fw_qctx_*``               fw, qctx         Queue primitive (create, delete, aggregation)
+``<unit>_qrd_*``            unit, qctx       Row read request by queue ID
+``qctx_<unit>_rd_valid``    qctx, unit       Row on ``qctx_rd_row``
+``qctx_evt_*``              qctx, all        Create, delete start, delete, invalidate
+``regs_sq_db_*``            regs, fetch      Accepted SQ tail doorbell
+``regs_cq_db_*``            regs, cpl        Accepted CQ head doorbell
+``fetch_hrd_*``             fetch, dma       SQ read (address, beats, first slot)
+``prp_hrd_*``               prp, dma         PRP list read (address, beats, cookie)
+``dma_*_rsp_valid``         dma, fetch/prp   Read beat on ``dma_rsp_*`` with cookie and beat
+``fetch_cmd_*``             fetch, cmd       Entry with SQID and sequence number
+``cmd_disp_*``              cmd, prp         Checked entry, context, length, chunk count
+``prp_bedesc_*``            prp, be          Command descriptor
+``prp_mbox_*``              prp, fw          Entry for firmware
+``be_tslot_*``              be, cmd          Buffer slot
+``be_tdone_*``              be, cmd          Back-end done with slot count
+``fw_dma_*``                fw, cmd          Firmware DMA request
+``fw_cpl_*``                fw, cmd          Firmware completion
+``cmd_chunk_*``             cmd, prp         Chunk to resolve
+``prp_chunk_*``             prp, dma         Chunk with two host segments
+``dma_ret_*``               dma, cmd         Finished chunk with status
+``cmd_bechunk_*``           cmd, be          Chunk return to the back end
+``cmd_dmaret_*``            cmd, fw          Firmware DMA return
+``cmd_cpl_*``               cmd, cpl         Completion record
+``cpl_cqe_*``               cpl, dma         CQ entry write
+``cpl_free_*``              cpl, cmd/fetch   Context freed
+``cpl_irq_*``               cpl, irq         CQ entry accepted for a CQ
+``irq_token_*``             irq, dma         MSI-X token behind the CQ entry
+``dma_lookup_*``            dma, irq         Token at queue head
+``irq_lookup_*``            irq, dma         Send or drop, with address and data
+``fw_beabort_*``            fw, be           Abort request
+``dma_err_*``               dma, fw          Error capture
+``regs_fw_evt_*``           regs, fw         Controller events
+==========================  ===============  ==================================================
+
+6 Ordering
+==========
+
+Ordering is enforced inside the block and relies on nothing beyond the AXI
+same-ID rule. Every host write uses one AXI write ID. The CQ entry of a
+command is requested only after every data write of the command has its B
+response, because a Read chunk is returned only after its B responses and
+the tracker completes only after every chunk has returned. The MSI-X token
+enters the same write FIFO as CQ entries only after the CQ entry was
+accepted, and the table entry and mask are read when the token reaches the
+head of that FIFO. A BAR0 read response is held until every message issued
+before the read arrived has its B response, so a host that masks a vector
+and reads the mask back knows that no message for the old address is still
+on its way.
+
+A context is reused only after all of its traffic has ended. Slots are
+counted against the count in the back end's done, a PRP list read belongs to
+a chunk that is not returned until the read has landed, and the PRP row is
+written before the descriptor or mailbox entry is released.
+
+7 Flow control
+==============
+
+Every destination of a host read is reserved before the read is issued:
+staging slots and context credits for SQ fetches, a miss entry and the
+window for PRP list reads, and the buffer slot for data. The buffer write
+path always drains, so the host R channel never waits on anything that
+itself waits for a host read. Data reads hold at most 28 tags, and the rest
+are kept for SQ fetches and PRP list reads.
+
+A full CQ never blocks posting to other CQs. Completion records wait on
+per-SQ lists, and the scheduler only picks lists whose CQ has space. When a
+pipeline reads a queue's state and writes it later, a second operation on
+the same queue is stalled rather than bypassed: a per-queue busy bit keeps
+the arbiter from picking a queue already in the pipeline, and a doorbell
+that arrives for a busy queue sets a recheck bit, so a queue found empty or
+full with its recheck bit set is retried instead of parked.
+
+8 Budgets
+=========
+
+The throughput targets give the per-resource loads in the following table.
+
+================================================  =========================================
+Target                                            Load
+================================================  =========================================
+Random 4 KiB reads, one completion per 160        Host W: 128 data beats, 1 CQ entry and
+cycles                                            1 MSI-X per command, 81% of the channel
+Sequential 128 KiB reads at 22 bytes per cycle    One chunk per 186 cycles, a list window
+                                                  miss every 8 chunks overlapped
+Sequential 128 KiB writes at 22 bytes per cycle   7.5 KiB in flight at a 320-cycle latency,
+with a 320-cycle host read latency                within 28 tags x 512 bytes
+Per-command control                               About 40 cycles of any shared RAM port
+================================================  =========================================
+
+The flip-flop budget is 24,000 and the standard-cell area budget is
+0.03 mm\ :sup:`2` without macros. Each pipeline stage holds at most one
+32-bit add or compare and a few levels of muxing, 64-bit compares are split
+over two stages, and host page arithmetic only adds to the 12-bit page
+offset.
