@@ -1,0 +1,3 @@
+rtl/fetch/csh_fetch_arb.v
+rtl/fetch/csh_fetch_ring.v
+rtl/fetch/csh_fetch.v

@@ -1,0 +1,28 @@
+// ============================================================================
+// csh_fetch_defs.vh
+// Submission fetch private sizes
+// ============================================================================
+
+localparam CSH_FETCH_CNT_W       = 9;
+localparam CSH_FETCH_N_W         = 4;
+localparam CSH_FETCH_PICKQ_DEPTH = 4;
+localparam CSH_FETCH_HRDQ_DEPTH  = 6;
+localparam CSH_FETCH_RING_PTR_W  = 6;
+localparam CSH_FETCH_RING_ROWS   = 64;
+localparam CSH_FETCH_ROW_ADDR_W  = 6;
+localparam CSH_FETCH_PAGE_ENTRIES = 64;
+localparam CSH_FETCH_ENTRY_SHIFT = 6;
+
+// ----------------------------------------------------------------------------
+// WRR classes
+// ----------------------------------------------------------------------------
+localparam CSH_FETCH_CLS_W       = 2;
+localparam CSH_FETCH_CLS_HIGH    = 2'd1;
+localparam CSH_FETCH_CLS_MEDIUM  = 2'd2;
+localparam CSH_FETCH_CLS_LOW     = 2'd3;
+
+// ----------------------------------------------------------------------------
+// Row read purposes
+// ----------------------------------------------------------------------------
+localparam CSH_FETCH_RD_PICK     = 1'b0;
+localparam CSH_FETCH_RD_PRIO     = 1'b1;

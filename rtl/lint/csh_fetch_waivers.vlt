@@ -1,0 +1,21 @@
+// ============================================================================
+// csh_fetch_waivers.vlt
+// Submission fetch lint waivers, each with its reason
+// ============================================================================
+
+`verilator_config
+
+// The fetch unit reads only the SQ half of the shared queue row
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fetch/csh_fetch.v" -match "*'qctx_rd_row'*"
+// Beats are counted by index, so the last flag of the shared response bus is not needed
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fetch/csh_fetch.v" -match "*'dma_rsp_last'*"
+// Credits are counted per SQ, and the freed context number belongs to the parser
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fetch/csh_fetch.v" -match "*'cpl_free_ctx'*"
+// The request kind travels in the row FIFO, and the register copy is kept for waveforms
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fetch/csh_fetch.v" -match "*'fetch_qrd_kind_q'*"
+// Picks are throttled by the issue FIFO's count, so its ready is only checked by the checker
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fetch/csh_fetch.v" -match "*'fetch_hrdq_in_ready'*"
+// The one-hot output of the priority search is not needed beside its index
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fetch/csh_fetch.v" -match "*'fetch_prio_onehot'*"
+// Staging cookies are slot numbers, narrower than the shared cookie field
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fetch/csh_fetch_ring.v" -match "*'dma_rsp_cookie'*"
