@@ -1,0 +1,606 @@
+// ============================================================================
+// csh_cmd_chk.sv
+// Checker bound into csh_cmd
+// ============================================================================
+
+module csh_cmd_chk (
+    clk,
+    rst_n,
+    cmd_idle,
+    cmd_hw_idle,
+    cmd_init_done,
+    fetch_cmd_valid,
+    fetch_cmd_ready,
+    fetch_cmd_sqe,
+    fetch_cmd_sqid,
+    fetch_cmd_seq,
+    cmd_disp_valid,
+    cmd_disp_ready,
+    cmd_disp_ctx,
+    cmd_disp_sqid,
+    cmd_disp_seq,
+    cmd_disp_fw,
+    cmd_disp_len,
+    cmd_disp_chunks,
+    cmd_disp_sqe,
+    be_tslot_valid,
+    be_tslot_ready,
+    be_tslot_ctx,
+    be_tslot_chunk,
+    be_tslot_addr,
+    be_tslot_err,
+    be_tdone_valid,
+    be_tdone_ready,
+    be_tdone_ctx,
+    be_tdone_status,
+    be_tdone_slots,
+    fw_dma_valid,
+    fw_dma_ready,
+    fw_dma_ctx,
+    fw_dma_chunk,
+    fw_dma_total_len,
+    fw_dma_nbytes,
+    fw_dma_buf_addr,
+    fw_dma_dir,
+    fw_cpl_valid,
+    fw_cpl_ready,
+    fw_cpl_ctx,
+    fw_cpl_status,
+    fw_cpl_dw0,
+    fw_cpl_dw1,
+    fw_cpl_nreq,
+    cmd_chunk_valid,
+    cmd_chunk_ready,
+    cmd_chunk_ctx,
+    cmd_chunk_chunk,
+    cmd_chunk_dir,
+    cmd_chunk_buf_addr,
+    cmd_chunk_nbytes,
+    cmd_chunk_total_len,
+    cmd_chunk_skip,
+    cmd_chunk_fw,
+    dma_ret_valid,
+    dma_ret_ready,
+    dma_ret_ctx,
+    dma_ret_chunk,
+    dma_ret_dir,
+    dma_ret_buf_addr,
+    dma_ret_fw,
+    dma_ret_status,
+    cmd_bechunk_valid,
+    cmd_bechunk_ready,
+    cmd_bechunk_ctx,
+    cmd_bechunk_chunk,
+    cmd_bechunk_addr,
+    cmd_bechunk_err,
+    cmd_dmaret_valid,
+    cmd_dmaret_ready,
+    cmd_dmaret_ctx,
+    cmd_dmaret_chunk,
+    cmd_dmaret_status,
+    cmd_cpl_valid,
+    cmd_cpl_ready,
+    cmd_cpl_ctx,
+    cmd_cpl_sqid,
+    cmd_cpl_cid,
+    cmd_cpl_status,
+    cmd_cpl_dw0,
+    cmd_cpl_dw1,
+    cmd_fw_stray_valid,
+    cmd_fw_stray_ctx,
+    cmd_fw_abort_valid,
+    cmd_fw_abort_slot,
+    cmd_fw_abort_result,
+    cpl_free_valid,
+    cpl_free_ctx,
+    cmd_pop_s0,
+    cmd_head_valid_s0,
+    cmd_head_ctx_s0,
+    cmd_peek_valid_s1,
+    cmd_entry_valid_s2,
+    cmd_init_busy_s0,
+    cmd_free_count,
+    cmd_push_ram_s0,
+    cmd_bypass_s0,
+    cmd_read_s0,
+    cmd_write_s2,
+    cmd_slot_owner_s2,
+    cmd_slot_chunk_s2,
+    cmd_done_owner_s2,
+    cmd_done_again_s2,
+    cmd_ret_owner_s2,
+    cmd_count_s2,
+    cmd_overflow_s2,
+    cmd_short_s2
+);
+
+  parameter int NUM_CTX     = 256;
+  // Cycles be_tdone may wait while the completion output is not held up
+  parameter int TDONE_BOUND = 48;
+
+`include "csh_params.vh"
+`include "csh_nvme_defs.vh"
+`include "csh_msg.vh"
+
+  localparam int COUNT_W  = $clog2(NUM_CTX + 1);
+  localparam int CTX_SPAN = 1 << CSH_CTX_W;
+
+  input logic                          clk;
+  input logic                          rst_n;
+  input logic                          cmd_idle;
+  input logic                          cmd_hw_idle;
+  input logic                          cmd_init_done;
+  input logic                          fetch_cmd_valid;
+  input logic                          fetch_cmd_ready;
+  input logic [CSH_SQE_W-1:0]          fetch_cmd_sqe;
+  input logic [CSH_QID_W-1:0]          fetch_cmd_sqid;
+  input logic [CSH_SEQ_W-1:0]          fetch_cmd_seq;
+  input logic                          cmd_disp_valid;
+  input logic                          cmd_disp_ready;
+  input logic [CSH_CTX_W-1:0]          cmd_disp_ctx;
+  input logic [CSH_QID_W-1:0]          cmd_disp_sqid;
+  input logic [CSH_SEQ_W-1:0]          cmd_disp_seq;
+  input logic                          cmd_disp_fw;
+  input logic [CSH_XFER_W-1:0]         cmd_disp_len;
+  input logic [CSH_SLOTCNT_W-1:0]      cmd_disp_chunks;
+  input logic [CSH_SQE_W-1:0]          cmd_disp_sqe;
+  input logic                          be_tslot_valid;
+  input logic                          be_tslot_ready;
+  input logic [CSH_CTX_W-1:0]          be_tslot_ctx;
+  input logic [CSH_CHUNK_W-1:0]        be_tslot_chunk;
+  input logic [CSH_BUF_AW-1:0]         be_tslot_addr;
+  input logic                          be_tslot_err;
+  input logic                          be_tdone_valid;
+  input logic                          be_tdone_ready;
+  input logic [CSH_CTX_W-1:0]          be_tdone_ctx;
+  input logic [CSH_STATUS_W-1:0]       be_tdone_status;
+  input logic [CSH_SLOTCNT_W-1:0]      be_tdone_slots;
+  input logic                          fw_dma_valid;
+  input logic                          fw_dma_ready;
+  input logic [CSH_CTX_W-1:0]          fw_dma_ctx;
+  input logic [CSH_CHUNK_W-1:0]        fw_dma_chunk;
+  input logic [CSH_XFER_W-1:0]         fw_dma_total_len;
+  input logic [CSH_CHUNK_LEN_W-1:0]    fw_dma_nbytes;
+  input logic [CSH_BUF_AW-1:0]         fw_dma_buf_addr;
+  input logic                          fw_dma_dir;
+  input logic                          fw_cpl_valid;
+  input logic                          fw_cpl_ready;
+  input logic [CSH_CTX_W-1:0]          fw_cpl_ctx;
+  input logic [CSH_STATUS_W-1:0]       fw_cpl_status;
+  input logic [CSH_DW_W-1:0]           fw_cpl_dw0;
+  input logic [CSH_DW_W-1:0]           fw_cpl_dw1;
+  input logic [CSH_SLOTCNT_W-1:0]      fw_cpl_nreq;
+  input logic                          cmd_chunk_valid;
+  input logic                          cmd_chunk_ready;
+  input logic [CSH_CTX_W-1:0]          cmd_chunk_ctx;
+  input logic [CSH_CHUNK_W-1:0]        cmd_chunk_chunk;
+  input logic                          cmd_chunk_dir;
+  input logic [CSH_BUF_AW-1:0]         cmd_chunk_buf_addr;
+  input logic [CSH_CHUNK_LEN_W-1:0]    cmd_chunk_nbytes;
+  input logic [CSH_XFER_W-1:0]         cmd_chunk_total_len;
+  input logic                          cmd_chunk_skip;
+  input logic                          cmd_chunk_fw;
+  input logic                          dma_ret_valid;
+  input logic                          dma_ret_ready;
+  input logic [CSH_CTX_W-1:0]          dma_ret_ctx;
+  input logic [CSH_CHUNK_W-1:0]        dma_ret_chunk;
+  input logic                          dma_ret_dir;
+  input logic [CSH_BUF_AW-1:0]         dma_ret_buf_addr;
+  input logic                          dma_ret_fw;
+  input logic [CSH_STATUS_W-1:0]       dma_ret_status;
+  input logic                          cmd_bechunk_valid;
+  input logic                          cmd_bechunk_ready;
+  input logic [CSH_CTX_W-1:0]          cmd_bechunk_ctx;
+  input logic [CSH_CHUNK_W-1:0]        cmd_bechunk_chunk;
+  input logic [CSH_BUF_AW-1:0]         cmd_bechunk_addr;
+  input logic                          cmd_bechunk_err;
+  input logic                          cmd_dmaret_valid;
+  input logic                          cmd_dmaret_ready;
+  input logic [CSH_CTX_W-1:0]          cmd_dmaret_ctx;
+  input logic [CSH_CHUNK_W-1:0]        cmd_dmaret_chunk;
+  input logic [CSH_STATUS_W-1:0]       cmd_dmaret_status;
+  input logic                          cmd_cpl_valid;
+  input logic                          cmd_cpl_ready;
+  input logic [CSH_CTX_W-1:0]          cmd_cpl_ctx;
+  input logic [CSH_QID_W-1:0]          cmd_cpl_sqid;
+  input logic [CSH_CID_W-1:0]          cmd_cpl_cid;
+  input logic [CSH_STATUS_W-1:0]       cmd_cpl_status;
+  input logic [CSH_DW_W-1:0]           cmd_cpl_dw0;
+  input logic [CSH_DW_W-1:0]           cmd_cpl_dw1;
+  input logic                          cmd_fw_stray_valid;
+  input logic [CSH_CTX_W-1:0]          cmd_fw_stray_ctx;
+  input logic                          cmd_fw_abort_valid;
+  input logic [CSH_ABORT_SLOT_W-1:0]   cmd_fw_abort_slot;
+  input logic                          cmd_fw_abort_result;
+  input logic                          cpl_free_valid;
+  input logic [CSH_CTX_W-1:0]          cpl_free_ctx;
+  input logic                          cmd_pop_s0;
+  input logic                          cmd_head_valid_s0;
+  input logic [CSH_CTX_W-1:0]          cmd_head_ctx_s0;
+  input logic                          cmd_peek_valid_s1;
+  input logic                          cmd_entry_valid_s2;
+  input logic                          cmd_init_busy_s0;
+  input logic [COUNT_W-1:0]            cmd_free_count;
+  input logic                          cmd_push_ram_s0;
+  input logic                          cmd_bypass_s0;
+  input logic                          cmd_read_s0;
+  input logic                          cmd_write_s2;
+  input logic                          cmd_slot_owner_s2;
+  input logic                          cmd_slot_chunk_s2;
+  input logic                          cmd_done_owner_s2;
+  input logic                          cmd_done_again_s2;
+  input logic                          cmd_ret_owner_s2;
+  input logic                          cmd_count_s2;
+  input logic                          cmd_overflow_s2;
+  input logic                          cmd_short_s2;
+
+  // ----------------------------------------------------------------------------
+  // Handshakes
+  // ----------------------------------------------------------------------------
+  csh_vr_chk #(
+      .WIDTH(CSH_SQE_W + CSH_QID_W + CSH_SEQ_W)
+  ) u_fetch_cmd_vr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(fetch_cmd_valid),
+      .ready(fetch_cmd_ready),
+      .data ({fetch_cmd_sqe, fetch_cmd_sqid, fetch_cmd_seq})
+  );
+
+  csh_vr_chk #(
+      .WIDTH(CSH_CTX_W + CSH_QID_W + CSH_SEQ_W + 1 + CSH_XFER_W + CSH_SLOTCNT_W + CSH_SQE_W)
+  ) u_disp_vr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(cmd_disp_valid),
+      .ready(cmd_disp_ready),
+      .data ({cmd_disp_ctx, cmd_disp_sqid, cmd_disp_seq, cmd_disp_fw, cmd_disp_len,
+              cmd_disp_chunks, cmd_disp_sqe})
+  );
+
+  csh_vr_chk #(
+      .WIDTH(CSH_CTX_W + CSH_CHUNK_W + CSH_BUF_AW + 1)
+  ) u_tslot_vr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(be_tslot_valid),
+      .ready(be_tslot_ready),
+      .data ({be_tslot_ctx, be_tslot_chunk, be_tslot_addr, be_tslot_err})
+  );
+
+  csh_vr_chk #(
+      .WIDTH(CSH_CTX_W + CSH_STATUS_W + CSH_SLOTCNT_W)
+  ) u_tdone_vr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(be_tdone_valid),
+      .ready(be_tdone_ready),
+      .data ({be_tdone_ctx, be_tdone_status, be_tdone_slots})
+  );
+
+  csh_vr_chk #(
+      .WIDTH(CSH_CTX_W + CSH_CHUNK_W + CSH_XFER_W + CSH_CHUNK_LEN_W + CSH_BUF_AW + 1)
+  ) u_fw_dma_vr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(fw_dma_valid),
+      .ready(fw_dma_ready),
+      .data ({fw_dma_ctx, fw_dma_chunk, fw_dma_total_len, fw_dma_nbytes, fw_dma_buf_addr,
+              fw_dma_dir})
+  );
+
+  csh_vr_chk #(
+      .WIDTH(CSH_CTX_W + CSH_STATUS_W + 2 * CSH_DW_W + CSH_SLOTCNT_W)
+  ) u_fw_cpl_vr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(fw_cpl_valid),
+      .ready(fw_cpl_ready),
+      .data ({fw_cpl_ctx, fw_cpl_status, fw_cpl_dw0, fw_cpl_dw1, fw_cpl_nreq})
+  );
+
+  csh_vr_chk #(
+      .WIDTH(CSH_CTX_W + CSH_CHUNK_W + 1 + CSH_BUF_AW + CSH_CHUNK_LEN_W + CSH_XFER_W + 2)
+  ) u_chunk_vr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(cmd_chunk_valid),
+      .ready(cmd_chunk_ready),
+      .data ({cmd_chunk_ctx, cmd_chunk_chunk, cmd_chunk_dir, cmd_chunk_buf_addr, cmd_chunk_nbytes,
+              cmd_chunk_total_len, cmd_chunk_skip, cmd_chunk_fw})
+  );
+
+  csh_vr_chk #(
+      .WIDTH(CSH_CTX_W + CSH_CHUNK_W + 1 + CSH_BUF_AW + 1 + CSH_STATUS_W)
+  ) u_dma_ret_vr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(dma_ret_valid),
+      .ready(dma_ret_ready),
+      .data ({dma_ret_ctx, dma_ret_chunk, dma_ret_dir, dma_ret_buf_addr, dma_ret_fw,
+              dma_ret_status})
+  );
+
+  csh_vr_chk #(
+      .WIDTH(CSH_CTX_W + CSH_CHUNK_W + CSH_BUF_AW + 1)
+  ) u_bechunk_vr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(cmd_bechunk_valid),
+      .ready(cmd_bechunk_ready),
+      .data ({cmd_bechunk_ctx, cmd_bechunk_chunk, cmd_bechunk_addr, cmd_bechunk_err})
+  );
+
+  csh_vr_chk #(
+      .WIDTH(CSH_CTX_W + CSH_CHUNK_W + CSH_STATUS_W)
+  ) u_dmaret_vr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(cmd_dmaret_valid),
+      .ready(cmd_dmaret_ready),
+      .data ({cmd_dmaret_ctx, cmd_dmaret_chunk, cmd_dmaret_status})
+  );
+
+  csh_vr_chk #(
+      .WIDTH(CSH_CTX_W + CSH_QID_W + CSH_CID_W + CSH_STATUS_W + 2 * CSH_DW_W)
+  ) u_cpl_vr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(cmd_cpl_valid),
+      .ready(cmd_cpl_ready),
+      .data ({cmd_cpl_ctx, cmd_cpl_sqid, cmd_cpl_cid, cmd_cpl_status, cmd_cpl_dw0, cmd_cpl_dw1})
+  );
+
+  // ----------------------------------------------------------------------------
+  // Events
+  // ----------------------------------------------------------------------------
+  a_events_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !$isunknown({cpl_free_valid, cmd_fw_stray_valid, cmd_fw_abort_valid,
+                                cmd_idle, cmd_hw_idle, cmd_init_done}))
+  else $error("csh_cmd_chk: event or status output is X");
+
+  a_events_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !cmd_fw_stray_valid && !cmd_fw_abort_valid &&
+                                             !cmd_init_done)
+  else $error("csh_cmd_chk: event raised in reset");
+
+  a_init_done_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_init_done |=> cmd_init_done)
+  else $error("csh_cmd_chk: cmd_init_done fell");
+
+  a_no_entry_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fetch_cmd_valid && fetch_cmd_ready |-> cmd_init_done)
+  else $error("csh_cmd_chk: entry taken before the free list fill ended");
+
+  a_no_free_in_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_free_valid |-> !cmd_init_busy_s0)
+  else $error("csh_cmd_chk: context freed during the free list fill");
+
+  // The fetch credit guarantees a context, so the free list must never hold
+  // an entry back once the parser is ready for it
+  a_alloc_never_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmd_init_done && fetch_cmd_valid && cmd_peek_valid_s1 && !cmd_entry_valid_s2 |->
+                   cmd_head_valid_s0)
+  else $error("csh_cmd_chk: allocation waited for the free list");
+
+  // ----------------------------------------------------------------------------
+  // Context ownership shadow
+  // ----------------------------------------------------------------------------
+  logic [CTX_SPAN-1:0] allocated_q;
+  logic [CTX_SPAN-1:0] completed_q;
+  int unsigned        allocated_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      allocated_q     <= '0;
+      completed_q     <= '0;
+      allocated_count <= 0;
+    end else begin
+      if (cmd_pop_s0) begin
+        a_alloc_unique :
+        assert (32'(cmd_head_ctx_s0) < NUM_CTX && !allocated_q[cmd_head_ctx_s0])
+        else $error("csh_cmd_chk: context %0d handed out twice", cmd_head_ctx_s0);
+      end
+      if (cmd_cpl_valid && cmd_cpl_ready) begin
+        a_cpl_owned :
+        assert (allocated_q[cmd_cpl_ctx] && !completed_q[cmd_cpl_ctx])
+        else $error("csh_cmd_chk: completion for context %0d not allocated or already done",
+                    cmd_cpl_ctx);
+      end
+      if (cmd_disp_valid && cmd_disp_ready) begin
+        a_disp_owned :
+        assert (allocated_q[cmd_disp_ctx] && !completed_q[cmd_disp_ctx])
+        else $error("csh_cmd_chk: dispatch of context %0d not allocated", cmd_disp_ctx);
+      end
+      if (cmd_chunk_valid && cmd_chunk_ready) begin
+        a_chunk_owned :
+        assert (allocated_q[cmd_chunk_ctx] && !completed_q[cmd_chunk_ctx])
+        else $error("csh_cmd_chk: chunk for context %0d that is not in flight", cmd_chunk_ctx);
+      end
+      if (cpl_free_valid) begin
+        a_free_owned :
+        assert (32'(cpl_free_ctx) < NUM_CTX && allocated_q[cpl_free_ctx] && completed_q[cpl_free_ctx])
+        else $error("csh_cmd_chk: free of context %0d that has not completed", cpl_free_ctx);
+      end
+
+      for (int ctx = 0; ctx < CTX_SPAN; ctx++) begin
+        if (cmd_pop_s0 && (32'(cmd_head_ctx_s0) == ctx)) begin
+          allocated_q[ctx] <= 1'b1;
+          completed_q[ctx] <= 1'b0;
+        end else if (cpl_free_valid && (32'(cpl_free_ctx) == ctx)) begin
+          allocated_q[ctx] <= 1'b0;
+          completed_q[ctx] <= 1'b0;
+        end else if (cmd_cpl_valid && cmd_cpl_ready && (32'(cmd_cpl_ctx) == ctx)) begin
+          completed_q[ctx] <= 1'b1;
+        end
+      end
+      allocated_count <= allocated_count + 32'(cmd_pop_s0) - 32'(cpl_free_valid);
+    end
+  end
+
+  a_idle_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_idle == (allocated_count == 0))
+  else $error("csh_cmd_chk: cmd_idle %0b with %0d contexts allocated", cmd_idle, allocated_count);
+
+  a_hw_idle_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_idle |-> cmd_hw_idle)
+  else $error("csh_cmd_chk: cmd_hw_idle low with no context allocated");
+
+  a_free_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(cmd_free_count) <= NUM_CTX)
+  else $error("csh_cmd_chk: free count %0d above %0d", cmd_free_count, NUM_CTX);
+
+  a_free_count_balance :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmd_init_done |-> 32'(cmd_free_count) + allocated_count == NUM_CTX)
+  else $error("csh_cmd_chk: %0d free and %0d allocated contexts do not add up",
+              cmd_free_count, allocated_count);
+
+  // ----------------------------------------------------------------------------
+  // Back-end protocol
+  // ----------------------------------------------------------------------------
+  a_slot_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) !cmd_slot_owner_s2)
+  else $error("csh_cmd_chk: back-end slot for a context not held by the hardware path");
+
+  a_slot_chunk :
+  assert property (@(posedge clk) disable iff (!rst_n) !cmd_slot_chunk_s2)
+  else $error("csh_cmd_chk: back-end slot chunk index not below the chunk count");
+
+  a_done_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) !cmd_done_owner_s2)
+  else $error("csh_cmd_chk: back-end done for a context not held by the hardware path");
+
+  a_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !cmd_done_again_s2)
+  else $error("csh_cmd_chk: second back-end done for one command");
+
+  a_slot_count :
+  assert property (@(posedge clk) disable iff (!rst_n) !cmd_count_s2)
+  else $error("csh_cmd_chk: returns above slots, or slots above the done count");
+
+  // A stalled completion output may hold the done channel, so those cycles
+  // are not counted
+  int unsigned tdone_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tdone_wait <= 0;
+    end else if (!be_tdone_valid || be_tdone_ready) begin
+      tdone_wait <= 0;
+    end else if (!(cmd_cpl_valid && !cmd_cpl_ready)) begin
+      tdone_wait <= tdone_wait + 1;
+    end
+  end
+
+  a_tdone_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) tdone_wait < TDONE_BOUND)
+  else $error("csh_cmd_chk: be_tdone waited %0d cycles", tdone_wait);
+
+  // ----------------------------------------------------------------------------
+  // Tracker pipeline
+  // ----------------------------------------------------------------------------
+  a_ram_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cmd_read_s0 && cmd_write_s2))
+  else $error("csh_cmd_chk: context table read and write in one cycle");
+
+  a_ret_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) !cmd_ret_owner_s2)
+  else $error("csh_cmd_chk: chunk return for a context not in flight");
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !cmd_overflow_s2)
+  else $error("csh_cmd_chk: output buffer pushed while full");
+
+  a_reservation :
+  assert property (@(posedge clk) disable iff (!rst_n) !cmd_short_s2)
+  else $error("csh_cmd_chk: output buffer holds more than its reservations");
+
+  // ----------------------------------------------------------------------------
+  // Output fields
+  // ----------------------------------------------------------------------------
+  a_disp_fw_no_chunks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmd_disp_valid && cmd_disp_fw |-> cmd_disp_chunks == '0 && cmd_disp_len == '0)
+  else $error("csh_cmd_chk: firmware dispatch with a length or chunks");
+
+  a_disp_chunks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmd_disp_valid |->
+                   32'(cmd_disp_chunks) == (32'(cmd_disp_len) + CSH_CHUNK_BYTES - 1) / CSH_CHUNK_BYTES &&
+                   32'(cmd_disp_len) <= CSH_MDTS_BYTES)
+  else $error("csh_cmd_chk: dispatch length %0d and %0d chunks disagree", cmd_disp_len,
+              cmd_disp_chunks);
+
+  a_chunk_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmd_chunk_valid && !cmd_chunk_fw |->
+                   cmd_chunk_nbytes != '0 && 32'(cmd_chunk_nbytes) <= CSH_CHUNK_BYTES &&
+                   32'(cmd_chunk_chunk) * CSH_CHUNK_BYTES + 32'(cmd_chunk_nbytes) <=
+                   32'(cmd_chunk_total_len))
+  else $error("csh_cmd_chk: chunk %0d of %0d bytes outside a %0d byte command", cmd_chunk_chunk,
+              cmd_chunk_nbytes, cmd_chunk_total_len);
+
+  // ----------------------------------------------------------------------------
+  // Cover points
+  // ----------------------------------------------------------------------------
+  logic [CSH_SLOTCNT_W-1:0] slots_seen_q[CTX_SPAN];
+
+  always_ff @(posedge clk) begin
+    if (cmd_pop_s0) begin
+      slots_seen_q[cmd_head_ctx_s0] <= '0;
+    end
+    if (be_tslot_valid && be_tslot_ready) begin
+      slots_seen_q[be_tslot_ctx] <= slots_seen_q[be_tslot_ctx] + 1'b1;
+    end
+  end
+
+  c_done_before_last_slot :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  be_tdone_valid && be_tdone_ready && slots_seen_q[be_tdone_ctx] < be_tdone_slots);
+
+  c_return_out_of_order :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  dma_ret_valid && dma_ret_ready && !dma_ret_fw &&
+                  $past(dma_ret_valid && dma_ret_ready && !dma_ret_fw) &&
+                  dma_ret_ctx == $past(dma_ret_ctx) && dma_ret_chunk < $past(dma_ret_chunk));
+
+  c_abort_marked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  cmd_fw_abort_valid && cmd_fw_abort_result == CSH_ABRES_ABORTED);
+
+  c_abort_normal :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  cmd_fw_abort_valid && cmd_fw_abort_result == CSH_ABRES_NORMAL);
+
+  c_fw_stray :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_fw_stray_valid);
+
+  c_free_to_ram :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_push_ram_s0);
+
+  c_free_bypass_with_pop :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_bypass_s0 && cmd_pop_s0);
+
+  c_slot_held :
+  cover property (@(posedge clk) disable iff (!rst_n) be_tslot_valid && !be_tslot_ready);
+
+  c_skip_chunk :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_chunk_valid && cmd_chunk_skip);
+
+  c_cpl_lba_range :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  cmd_cpl_valid && cmd_cpl_ready && cmd_cpl_status == CSH_STS_LBA_RANGE);
+
+  c_cpl_prp_offset :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  cmd_cpl_valid && cmd_cpl_ready && cmd_cpl_status == CSH_STS_PRP_OFFSET);
+
+  c_cpl_invalid_ns :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  cmd_cpl_valid && cmd_cpl_ready && cmd_cpl_status == CSH_STS_INVALID_NS);
+
+endmodule

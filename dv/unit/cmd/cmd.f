@@ -1,0 +1,17 @@
+// ============================================================================
+// cmd.f
+// Sources for the command unit testbench
+// ============================================================================
++incdir+rtl/include
+-f rtl/common/csh_common.f
+-f rtl/csh_macros_sim.f
+-f rtl/cmd/csh_cmd.f
+dv/chk/csh_vr_chk.sv
+dv/chk/csh_fifo_chk.sv
+dv/chk/csh_skid_chk.sv
+dv/chk/csh_rr_arb_chk.sv
+dv/chk/csh_ram_chk.sv
+dv/chk/csh_common_binds.sv
+dv/chk/csh_cmd_chk.sv
+dv/chk/csh_cmd_binds.sv
+dv/unit/cmd/tb_csh_cmd.sv
