@@ -1,0 +1,23 @@
+# ============================================================================
+# unit.mk
+# PRP walker and back-end interface unit tests
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# PRP walker
+# ----------------------------------------------------------------------------
+PRP_TESTS := prp_random prp_chain prp_errors prp_reuse prp_skip prp_reset prp_perf prp_perf_offset
+
+UNIT_TESTS += $(PRP_TESTS)
+
+$(foreach test,$(PRP_TESTS),$(eval $(test)_TOP := tb_csh_prp))
+$(foreach test,$(PRP_TESTS),$(eval $(test)_FLIST := dv/unit/prp/prp.f))
+$(foreach test,$(PRP_TESTS),$(eval $(test)_SEED := 11))
+
+# ----------------------------------------------------------------------------
+# Back-end interface
+# ----------------------------------------------------------------------------
+UNIT_TESTS += be_random
+be_random_TOP   := tb_csh_be
+be_random_FLIST := dv/unit/prp/be.f
+be_random_SEED  := 12
