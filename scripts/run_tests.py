@@ -18,6 +18,10 @@ VERILATOR_FLAGS = [
     "--assert",
     "--x-assign", "unique",
     "--x-initial", "unique",
+    # Many small C++ files build in parallel; -O1 builds faster than the default -Os
+    "--output-split", "3000",
+    "--output-split-cfuncs", "300",
+    "-CFLAGS", "-O1",
 ]
 
 FAIL_PREFIXES = ("ERROR", "%Error", "%Fatal")

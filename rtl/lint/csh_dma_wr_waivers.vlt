@@ -1,0 +1,21 @@
+// ============================================================================
+// csh_dma_wr_waivers.vlt
+// Lint waivers for csh_dma_wr, each with its reason
+// ============================================================================
+
+`verilator_config
+
+// Every host write uses one ID, so write responses are matched by order and
+// BID carries no information
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/csh_dma_wr.v" -match "*'m_axi_host_bid'*"
+
+// The buffer read splitter needs neither a tag nor the last-burst flag, because
+// read bursts are tracked by address alone
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/csh_dma_wr.v" -match "*'ar_cand_last'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/csh_dma_wr.v" -match "*'ar_cand_tag'*"
+
+// Each end-of-segment sum is a full add of the start offset and the length,
+// and only its beat field is used
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/csh_dma_wr.v" -match "*'seg_buf_last'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/csh_dma_wr.v" -match "*'seg_host_block_last'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/csh_dma_wr.v" -match "*'seg_buf_block_last'*"
