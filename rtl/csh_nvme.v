@@ -581,6 +581,7 @@ module csh_nvme #(
     .regs_fetch_enable     (regs_fetch_enable),
     .regs_arb_wrr          (regs_arb_wrr),
     .regs_ctrl_stop        (regs_ctrl_stop),
+    .regs_cc               (regs_cc),
     .regs_fw_evt_valid     (regs_fw_evt_valid),
     .regs_fw_evt_code      (regs_fw_evt_code),
     .regs_fw_dberr_valid   (regs_fw_dberr_valid),

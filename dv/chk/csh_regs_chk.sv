@@ -1,0 +1,338 @@
+// ============================================================================
+// csh_regs_chk.sv
+// Checker bound into csh_regs
+// ============================================================================
+
+module csh_regs_chk #(
+    parameter int NUM_QUEUES = 33,
+    parameter int QID_W      = 6,
+    parameter int QOP_W      = 3,
+    parameter int PTR_W      = 12,
+    parameter int CEVT_W     = 3,
+    parameter int MSIX_AW    = 13,
+    parameter int CNT_W      = 8
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    // BAR0
+    input logic                        s_axil_awvalid,
+    input logic                        s_axil_awready,
+    input logic [                13:0] s_axil_awaddr,
+    input logic                        s_axil_wvalid,
+    input logic                        s_axil_wready,
+    input logic [                31:0] s_axil_wdata,
+    input logic [                 3:0] s_axil_wstrb,
+    input logic                        s_axil_bvalid,
+    input logic                        s_axil_bready,
+    input logic [                 1:0] s_axil_bresp,
+    input logic                        s_axil_arvalid,
+    input logic                        s_axil_arready,
+    input logic [                13:0] s_axil_araddr,
+    input logic                        s_axil_rvalid,
+    input logic                        s_axil_rready,
+    input logic [                31:0] s_axil_rdata,
+    input logic [                 1:0] s_axil_rresp,
+    // MSI-X forward
+    input logic                        msix_valid,
+    input logic                        msix_ready,
+    input logic                        msix_write,
+    input logic [         MSIX_AW-1:0] msix_addr,
+    input logic [                31:0] msix_wdata,
+    input logic [                 3:0] msix_wstrb,
+    input logic                        msix_rsp_valid,
+    input logic [           CNT_W-1:0] msix_issued,
+    input logic [           CNT_W-1:0] msix_done,
+    // Queue primitives and row reads
+    input logic                        prim_valid,
+    input logic                        prim_ready,
+    input logic [           QOP_W-1:0] prim_op,
+    input logic [                63:0] prim_base,
+    input logic [           PTR_W-1:0] prim_qsize,
+    input logic                        prim_done,
+    input logic                        qrd_valid,
+    input logic                        qrd_ready,
+    input logic [           QID_W-1:0] qrd_qid,
+    input logic                        qrd_rsp,
+    // Controller
+    input logic                        fetch_enable,
+    input logic                        ctrl_stop,
+    input logic                        csts_rdy,
+    input logic                        csts_cfs,
+    input logic [                 1:0] csts_shst,
+    input logic                        cmd_init_done,
+    input logic                        fw_shutdown_ack,
+    input logic [      NUM_QUEUES-1:0] sq_valid,
+    input logic [      NUM_QUEUES-1:0] cq_valid,
+    input logic                        evt_valid,
+    input logic [          CEVT_W-1:0] evt_code,
+    // Doorbells
+    input logic                        sq_db_valid,
+    input logic [           QID_W-1:0] sq_db_qid,
+    input logic                        cq_db_valid,
+    input logic [           QID_W-1:0] cq_db_qid,
+    input logic                        dberr_valid,
+    input logic [NUM_QUEUES*PTR_W-1:0] sq_tail_flat,
+    input logic [NUM_QUEUES*PTR_W-1:0] cq_head_flat,
+    input logic                        qctx_evt_valid,
+    input logic [           QOP_W-1:0] qctx_evt_op,
+    input logic [           QID_W-1:0] qctx_evt_qid
+);
+
+  `include "csh_msg.vh"
+
+  // ----------------------------------------------------------------------------
+  // BAR0 port
+  // ----------------------------------------------------------------------------
+  csh_axil_chk #(
+      .ADDR_W(14),
+      .DATA_W(32)
+  ) u_axil_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awvalid(s_axil_awvalid),
+      .awready(s_axil_awready),
+      .awaddr (s_axil_awaddr),
+      .wvalid (s_axil_wvalid),
+      .wready (s_axil_wready),
+      .wdata  (s_axil_wdata),
+      .wstrb  (s_axil_wstrb),
+      .bvalid (s_axil_bvalid),
+      .bready (s_axil_bready),
+      .bresp  (s_axil_bresp),
+      .arvalid(s_axil_arvalid),
+      .arready(s_axil_arready),
+      .araddr (s_axil_araddr),
+      .rvalid (s_axil_rvalid),
+      .rready (s_axil_rready),
+      .rdata  (s_axil_rdata),
+      .rresp  (s_axil_rresp)
+  );
+
+  // ----------------------------------------------------------------------------
+  // Handshakes to the other units
+  // ----------------------------------------------------------------------------
+  csh_vr_chk #(
+      .WIDTH(1 + MSIX_AW + 32 + 4)
+  ) u_msix_vr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(msix_valid),
+      .ready(msix_ready),
+      .data ({msix_write, msix_addr, msix_wdata, msix_wstrb})
+  );
+
+  csh_vr_chk #(
+      .WIDTH(QOP_W + 64 + PTR_W)
+  ) u_prim_vr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(prim_valid),
+      .ready(prim_ready),
+      .data ({prim_op, prim_base, prim_qsize})
+  );
+
+  csh_vr_chk #(
+      .WIDTH(QID_W)
+  ) u_qrd_vr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(qrd_valid),
+      .ready(qrd_ready),
+      .data (qrd_qid)
+  );
+
+  // ----------------------------------------------------------------------------
+  // One request outstanding on each request channel
+  // ----------------------------------------------------------------------------
+  logic msix_open;
+  logic prim_open;
+  logic qrd_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msix_open <= 1'b0;
+      prim_open <= 1'b0;
+      qrd_open  <= 1'b0;
+    end else begin
+      if (msix_valid && msix_ready) msix_open <= 1'b1;
+      else if (msix_rsp_valid) msix_open <= 1'b0;
+      if (prim_valid && prim_ready) prim_open <= 1'b1;
+      else if (prim_done) prim_open <= 1'b0;
+      if (qrd_valid && qrd_ready) qrd_open <= 1'b1;
+      else if (qrd_rsp) qrd_open <= 1'b0;
+    end
+  end
+
+  a_msix_single :
+  assert property (@(posedge clk) disable iff (!rst_n) msix_valid |-> !msix_open)
+  else $error("csh_regs_chk: second MSI-X request while one is open");
+
+  a_msix_rsp_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) msix_rsp_valid |-> msix_open)
+  else $error("csh_regs_chk: MSI-X answer without a request");
+
+  a_prim_single :
+  assert property (@(posedge clk) disable iff (!rst_n) prim_valid |-> !prim_open)
+  else $error("csh_regs_chk: second primitive while one is open");
+
+  a_prim_done_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) prim_done |-> prim_open)
+  else $error("csh_regs_chk: primitive done without a primitive");
+
+  a_qrd_single :
+  assert property (@(posedge clk) disable iff (!rst_n) qrd_valid |-> !qrd_open)
+  else $error("csh_regs_chk: second row read while one is open");
+
+  a_qrd_rsp_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) qrd_rsp |-> qrd_open)
+  else $error("csh_regs_chk: row answer without a read");
+
+  // ----------------------------------------------------------------------------
+  // Read hold behind MSI-X writes
+  // ----------------------------------------------------------------------------
+  // Messages still owed to the read in flight, counted down from the
+  // outstanding number at its arrival
+  int               owed;
+  logic [CNT_W-1:0] done_prev;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed      <= 0;
+      done_prev <= '0;
+    end else begin
+      done_prev <= msix_done;
+      if (s_axil_arvalid && s_axil_arready) begin
+        owed <= int'(CNT_W'(msix_issued - msix_done));
+      end else if (owed > 0) begin
+        owed <= owed - int'(CNT_W'(msix_done - done_prev));
+      end
+    end
+  end
+
+  a_read_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid |-> (owed - int'(CNT_W'(msix_done - done_prev))) <= 0)
+  else $error("csh_regs_chk: BAR0 read answered with MSI-X writes still owed");
+
+  c_read_held :
+  cover property (@(posedge clk) disable iff (!rst_n) (owed > 0) && !s_axil_rvalid);
+
+  // ----------------------------------------------------------------------------
+  // Controller invariants
+  // ----------------------------------------------------------------------------
+  a_fetch_needs_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_enable |-> csts_rdy && !csts_cfs && (csts_shst == 2'b00))
+  else $error("csh_regs_chk: fetching enabled while not ready");
+
+  a_stop_no_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_stop |-> !fetch_enable)
+  else $error("csh_regs_chk: fetching enabled during a stop");
+
+  a_shst_code :
+  assert property (@(posedge clk) disable iff (!rst_n) csts_shst != 2'b11)
+  else $error("csh_regs_chk: reserved SHST value");
+
+  a_rdy_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(csts_rdy) |-> cmd_init_done)
+  else $error("csh_regs_chk: RDY rose before initialisation finished");
+
+  a_rdy_with_admin :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      csts_rdy
+  ) |-> sq_valid[0] && cq_valid[0])
+  else $error("csh_regs_chk: RDY rose without the admin queue pair");
+
+  a_rdy_fall_invalid :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      csts_rdy
+  ) |-> (sq_valid == '0) && (cq_valid == '0))
+  else $error("csh_regs_chk: RDY fell while queues are valid");
+
+  logic ack_seen;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_seen <= 1'b0;
+    end else if (csts_shst == 2'b00) begin
+      ack_seen <= 1'b0;
+    end else if (fw_shutdown_ack) begin
+      ack_seen <= 1'b1;
+    end
+  end
+
+  a_shst_done_after_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) (csts_shst == 2'b10) && $past(
+      csts_shst == 2'b01
+  ) |-> ack_seen)
+  else $error("csh_regs_chk: shutdown complete without the firmware acknowledge");
+
+  a_evt_code :
+  assert property (@(posedge clk) disable iff (!rst_n) evt_valid |-> !$isunknown(
+      evt_code
+  ) && (evt_code <= CSH_CEVT_DISABLED))
+  else $error("csh_regs_chk: unknown controller event code");
+
+  // ----------------------------------------------------------------------------
+  // Doorbells
+  // ----------------------------------------------------------------------------
+  a_db_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {sq_db_valid, cq_db_valid, dberr_valid}
+  ))
+  else $error("csh_regs_chk: two doorbell results in one cycle");
+
+  a_sq_db_qid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sq_db_valid |-> (32'(sq_db_qid) < NUM_QUEUES))
+  else $error("csh_regs_chk: SQ doorbell event for a QID beyond the queues");
+
+  a_cq_db_qid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cq_db_valid |-> (32'(cq_db_qid) < NUM_QUEUES))
+  else $error("csh_regs_chk: CQ doorbell event for a QID beyond the queues");
+
+  generate
+    for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_queue
+      a_tail_moves_with_event :
+      assert property (@(posedge clk) disable iff (!rst_n) $changed(
+          sq_tail_flat[queue*PTR_W+:PTR_W]
+      ) |-> (sq_db_valid && (32'(sq_db_qid) == queue)) || $past(
+          qctx_evt_valid && (qctx_evt_op == CSH_QOP_CREATE_SQ) && (32'(qctx_evt_qid) == queue)
+      ))
+      else $error("csh_regs_chk: SQ %0d tail changed without its event", queue);
+
+      a_head_moves_with_event :
+      assert property (@(posedge clk) disable iff (!rst_n) $changed(
+          cq_head_flat[queue*PTR_W+:PTR_W]
+      ) |-> (cq_db_valid && (32'(cq_db_qid) == queue)) || $past(
+          qctx_evt_valid && (qctx_evt_op == CSH_QOP_CREATE_CQ) && (32'(qctx_evt_qid) == queue)
+      ))
+      else $error("csh_regs_chk: CQ %0d head changed without its event", queue);
+    end
+  endgenerate
+
+  // ----------------------------------------------------------------------------
+  // Cover points
+  // ----------------------------------------------------------------------------
+  c_aw_before_w :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_axil_awvalid && s_axil_awready && !s_axil_wvalid);
+
+  c_w_before_aw :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_axil_wvalid && s_axil_wready && !s_axil_awvalid);
+
+  c_aw_with_w :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_axil_awvalid && s_axil_awready && s_axil_wvalid && s_axil_wready);
+
+  c_dberr :
+  cover property (@(posedge clk) disable iff (!rst_n) dberr_valid);
+
+  c_shutdown_done :
+  cover property (@(posedge clk) disable iff (!rst_n) csts_shst == 2'b10);
+
+  c_fatal :
+  cover property (@(posedge clk) disable iff (!rst_n) csts_cfs && csts_rdy);
+
+endmodule

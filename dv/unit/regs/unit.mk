@@ -1,0 +1,13 @@
+# ============================================================================
+# unit.mk
+# Register file unit tests, run with the queue context
+# ============================================================================
+
+REGS_TESTS := regs_enable regs_doorbell regs_throughput regs_disable regs_shutdown \
+              regs_msix regs_fatal regs_reset
+
+UNIT_TESTS += $(REGS_TESTS)
+
+$(foreach test,$(REGS_TESTS),$(eval $(test)_TOP := csh_regs_tb))
+$(foreach test,$(REGS_TESTS),$(eval $(test)_FLIST := dv/unit/regs/regs_tb.f))
+$(foreach test,$(REGS_TESTS),$(eval $(test)_SEED := 1))

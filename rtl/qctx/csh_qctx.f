@@ -1,0 +1,5 @@
+// ============================================================================
+// csh_qctx.f
+// Queue context
+// ============================================================================
+rtl/qctx/csh_qctx.v

@@ -1,0 +1,727 @@
+// ============================================================================
+// csh_regs.v
+// BAR0 registers and doorbells
+// ============================================================================
+
+module csh_regs #(
+    parameter NUM_QUEUES = 33,
+    parameter NUM_CTX    = 256
+) (
+    clk,
+    rst_n,
+    s_axil_awvalid,
+    s_axil_awready,
+    s_axil_awaddr,
+    s_axil_wvalid,
+    s_axil_wready,
+    s_axil_wdata,
+    s_axil_wstrb,
+    s_axil_bvalid,
+    s_axil_bready,
+    s_axil_bresp,
+    s_axil_arvalid,
+    s_axil_arready,
+    s_axil_araddr,
+    s_axil_rvalid,
+    s_axil_rready,
+    s_axil_rdata,
+    s_axil_rresp,
+    regs_msix_valid,
+    regs_msix_write,
+    regs_msix_addr,
+    regs_msix_wdata,
+    regs_msix_wstrb,
+    regs_qctx_valid,
+    regs_qctx_op,
+    regs_qctx_qid,
+    regs_qctx_base,
+    regs_qctx_qsize,
+    regs_qctx_cqid,
+    regs_qctx_prio,
+    regs_qctx_iv,
+    regs_qctx_ien,
+    regs_qctx_thr,
+    regs_qctx_time,
+    regs_qctx_cd,
+    regs_qrd_valid,
+    regs_qrd_qid,
+    regs_sq_tail_flat,
+    regs_cq_head_flat,
+    regs_sq_db_valid,
+    regs_sq_db_qid,
+    regs_cq_db_valid,
+    regs_cq_db_qid,
+    regs_fetch_enable,
+    regs_arb_wrr,
+    regs_ctrl_stop,
+    regs_cc,
+    regs_fw_evt_valid,
+    regs_fw_evt_code,
+    regs_fw_dberr_valid,
+    regs_fw_dberr_sq,
+    regs_fw_dberr_qid,
+    regs_fw_dberr_value,
+    regs_fw_dberr_reason,
+    regs_msix_ready,
+    irq_msix_rsp_valid,
+    irq_msix_rsp_rdata,
+    dma_msix_issued,
+    dma_msix_done,
+    regs_qctx_ready,
+    qctx_regs_done_valid,
+    qctx_regs_done_result,
+    regs_qrd_ready,
+    qctx_regs_rd_valid,
+    qctx_rd_row,
+    qctx_sq_valid,
+    qctx_cq_valid,
+    qctx_evt_valid,
+    qctx_evt_op,
+    qctx_evt_qid,
+    cpl_cq_tail_flat,
+    fw_shutdown_ack,
+    fetch_idle,
+    cmd_idle,
+    cmd_hw_idle,
+    dma_idle,
+    cpl_idle,
+    cmd_init_done,
+    fetch_fatal,
+    dma_fatal
+);
+
+  `include "csh_params.vh"
+  `include "csh_nvme_defs.vh"
+  `include "csh_msg.vh"
+  `include "csh_bar0_map.vh"
+  `include "csh_regs_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire s_axil_awvalid;
+  output wire s_axil_awready;
+  input wire [CSH_BAR0_AW-1:0] s_axil_awaddr;
+  input wire s_axil_wvalid;
+  output wire s_axil_wready;
+  input wire [CSH_REG_W-1:0] s_axil_wdata;
+  input wire [CSH_REG_W/8-1:0] s_axil_wstrb;
+  output wire s_axil_bvalid;
+  input wire s_axil_bready;
+  output wire [CSH_RESP_W-1:0] s_axil_bresp;
+  input wire s_axil_arvalid;
+  output wire s_axil_arready;
+  input wire [CSH_BAR0_AW-1:0] s_axil_araddr;
+  output wire s_axil_rvalid;
+  input wire s_axil_rready;
+  output wire [CSH_REG_W-1:0] s_axil_rdata;
+  output wire [CSH_RESP_W-1:0] s_axil_rresp;
+
+  output wire regs_msix_valid;
+  output wire regs_msix_write;
+  output wire [CSH_MSIX_AW-1:0] regs_msix_addr;
+  output wire [CSH_DW_W-1:0] regs_msix_wdata;
+  output wire [CSH_REG_W/8-1:0] regs_msix_wstrb;
+  output wire regs_qctx_valid;
+  output wire [CSH_QOP_W-1:0] regs_qctx_op;
+  output wire [CSH_QID_W-1:0] regs_qctx_qid;
+  output wire [CSH_HADDR_W-1:0] regs_qctx_base;
+  output wire [CSH_QPTR_W-1:0] regs_qctx_qsize;
+  output wire [CSH_QID_W-1:0] regs_qctx_cqid;
+  output wire [CSH_PRIO_W-1:0] regs_qctx_prio;
+  output wire [CSH_IV_W-1:0] regs_qctx_iv;
+  output wire regs_qctx_ien;
+  output wire [CSH_AGG_W-1:0] regs_qctx_thr;
+  output wire [CSH_AGG_W-1:0] regs_qctx_time;
+  output wire regs_qctx_cd;
+  output wire regs_qrd_valid;
+  output wire [CSH_QID_W-1:0] regs_qrd_qid;
+  output wire [NUM_QUEUES*CSH_QPTR_W-1:0] regs_sq_tail_flat;
+  output wire [NUM_QUEUES*CSH_QPTR_W-1:0] regs_cq_head_flat;
+  output wire regs_sq_db_valid;
+  output wire [CSH_QID_W-1:0] regs_sq_db_qid;
+  output wire regs_cq_db_valid;
+  output wire [CSH_QID_W-1:0] regs_cq_db_qid;
+  output wire regs_fetch_enable;
+  output wire regs_arb_wrr;
+  output wire regs_ctrl_stop;
+  output wire [CSH_REG_W-1:0] regs_cc;
+  output wire regs_fw_evt_valid;
+  output wire [CSH_CEVT_W-1:0] regs_fw_evt_code;
+  output wire regs_fw_dberr_valid;
+  output wire regs_fw_dberr_sq;
+  output wire [CSH_QID_W-1:0] regs_fw_dberr_qid;
+  output wire [CSH_REG_W-1:0] regs_fw_dberr_value;
+  output wire [CSH_DBERR_W-1:0] regs_fw_dberr_reason;
+
+  input wire regs_msix_ready;
+  input wire irq_msix_rsp_valid;
+  input wire [CSH_DW_W-1:0] irq_msix_rsp_rdata;
+  input wire [CSH_MSIX_CNT_W-1:0] dma_msix_issued;
+  input wire [CSH_MSIX_CNT_W-1:0] dma_msix_done;
+  input wire regs_qctx_ready;
+  input wire qctx_regs_done_valid;
+  input wire [CSH_QRES_W-1:0] qctx_regs_done_result;
+  input wire regs_qrd_ready;
+  input wire qctx_regs_rd_valid;
+  input wire [CSH_QROW_W-1:0] qctx_rd_row;
+  input wire [NUM_QUEUES-1:0] qctx_sq_valid;
+  input wire [NUM_QUEUES-1:0] qctx_cq_valid;
+  input wire qctx_evt_valid;
+  input wire [CSH_QOP_W-1:0] qctx_evt_op;
+  input wire [CSH_QID_W-1:0] qctx_evt_qid;
+  input wire [NUM_QUEUES*CSH_QPTR_W-1:0] cpl_cq_tail_flat;
+  input wire fw_shutdown_ack;
+  input wire fetch_idle;
+  input wire cmd_idle;
+  input wire cmd_hw_idle;
+  input wire dma_idle;
+  input wire cpl_idle;
+  input wire cmd_init_done;
+  input wire fetch_fatal;
+  input wire dma_fatal;
+
+
+  localparam WORD_LSB = 2;
+  localparam WORD_W = CSH_BAR0_AW - WORD_LSB;
+  localparam STRB_W = CSH_REG_W / 8;
+  localparam AQ_LO_W = CSH_REG_W - CSH_BAR0_AQ_BASE_LSB;
+  localparam AQ_HI_W = CSH_BAR0_AQ_BASE_W - AQ_LO_W;
+
+  localparam [STRB_W-1:0] STRB_FULL = {STRB_W{1'b1}};
+  localparam [CSH_RESP_W-1:0] RESP_OKAY = 2'b00;
+
+  localparam [WORD_W-1:0] W_CAP = CSH_BAR0_CAP[CSH_BAR0_AW-1:WORD_LSB];
+  localparam [WORD_W-1:0] W_CAP_HI = CSH_BAR0_CAP_HI[CSH_BAR0_AW-1:WORD_LSB];
+  localparam [WORD_W-1:0] W_VS = CSH_BAR0_VS[CSH_BAR0_AW-1:WORD_LSB];
+  localparam [WORD_W-1:0] W_INTMS = CSH_BAR0_INTMS[CSH_BAR0_AW-1:WORD_LSB];
+  localparam [WORD_W-1:0] W_INTMC = CSH_BAR0_INTMC[CSH_BAR0_AW-1:WORD_LSB];
+  localparam [WORD_W-1:0] W_CC = CSH_BAR0_CC[CSH_BAR0_AW-1:WORD_LSB];
+  localparam [WORD_W-1:0] W_CSTS = CSH_BAR0_CSTS[CSH_BAR0_AW-1:WORD_LSB];
+  localparam [WORD_W-1:0] W_AQA = CSH_BAR0_AQA[CSH_BAR0_AW-1:WORD_LSB];
+  localparam [WORD_W-1:0] W_ASQ = CSH_BAR0_ASQ[CSH_BAR0_AW-1:WORD_LSB];
+  localparam [WORD_W-1:0] W_ASQ_HI = CSH_BAR0_ASQ_HI[CSH_BAR0_AW-1:WORD_LSB];
+  localparam [WORD_W-1:0] W_ACQ = CSH_BAR0_ACQ[CSH_BAR0_AW-1:WORD_LSB];
+  localparam [WORD_W-1:0] W_ACQ_HI = CSH_BAR0_ACQ_HI[CSH_BAR0_AW-1:WORD_LSB];
+
+  // ----------------------------------------------------------------------------
+  // Address regions
+  // ----------------------------------------------------------------------------
+  function is_msix;
+    input [CSH_BAR0_AW-1:0] addr;
+    begin
+      is_msix = (addr >= CSH_BAR0_MSIX_TABLE);
+    end
+  endfunction
+
+  // Doorbells above the last queue pair are unmapped
+  localparam integer DB_INDEX_INT = NUM_QUEUES;
+  localparam [CSH_BAR0_DB_IDX_W-1:0] DB_INDEX_LIMIT = DB_INDEX_INT[CSH_BAR0_DB_IDX_W-1:0];
+
+  function is_doorbell;
+    input [CSH_BAR0_AW-1:0] addr;
+    begin
+      is_doorbell = (addr >= CSH_BAR0_DB_BASE) && (addr <= CSH_BAR0_DB_LIMIT) &&
+                    (addr[CSH_BAR0_DB_IDX_LSB+:CSH_BAR0_DB_IDX_W] < DB_INDEX_LIMIT);
+    end
+  endfunction
+
+  // ----------------------------------------------------------------------------
+  // Register state
+  // ----------------------------------------------------------------------------
+  reg regs_cc_en_q;
+  reg [CSH_BAR0_CC_CSS_W-1:0] regs_cc_css_q;
+  reg [CSH_BAR0_CC_MPS_W-1:0] regs_cc_mps_q;
+  reg [CSH_BAR0_CC_AMS_W-1:0] regs_cc_ams_q;
+  reg [CSH_BAR0_CC_SHN_W-1:0] regs_cc_shn_q;
+  reg [CSH_BAR0_CC_IOSQES_W-1:0] regs_cc_iosqes_q;
+  reg [CSH_BAR0_CC_IOCQES_W-1:0] regs_cc_iocqes_q;
+  reg [CSH_BAR0_AQA_ASQS_W-1:0] regs_aqa_asqs_q;
+  reg [CSH_BAR0_AQA_ACQS_W-1:0] regs_aqa_acqs_q;
+  reg [CSH_BAR0_AQ_BASE_W-1:0] regs_asq_base_q;
+  reg [CSH_BAR0_AQ_BASE_W-1:0] regs_acq_base_q;
+  reg [CSH_REG_W-1:0] regs_intm_q;
+
+  wire regs_csts_rdy;
+  wire regs_csts_cfs;
+  wire [CSH_BAR0_CSTS_SHST_W-1:0] regs_csts_shst;
+  wire regs_sq_db_ok;
+
+  // ----------------------------------------------------------------------------
+  // Write address and data holding
+  // ----------------------------------------------------------------------------
+  reg regs_aw_full_q;
+  reg [CSH_BAR0_AW-1:0] regs_aw_addr_q;
+  reg regs_w_full_q;
+  reg [CSH_REG_W-1:0] regs_w_data_q;
+  reg [STRB_W-1:0] regs_w_strb_q;
+
+  reg [CSH_REGS_WR_W-1:0] regs_wr_state_q;
+
+  wire regs_wr_start = (regs_wr_state_q == CSH_REGS_WR_IDLE) && regs_aw_full_q && regs_w_full_q;
+  wire regs_aw_take = s_axil_awvalid && s_axil_awready;
+  wire regs_w_take = s_axil_wvalid && s_axil_wready;
+
+  // Ready follows rst_n so that no transfer is taken in reset and one can be
+  // taken in the first cycle after it
+  assign s_axil_awready = rst_n && !regs_aw_full_q;
+  assign s_axil_wready  = rst_n && !regs_w_full_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_aw_full_q <= 1'b0;
+      regs_w_full_q  <= 1'b0;
+    end else begin
+      if (regs_aw_take) begin
+        regs_aw_full_q <= 1'b1;
+      end else if (regs_wr_start) begin
+        regs_aw_full_q <= 1'b0;
+      end
+
+      if (regs_w_take) begin
+        regs_w_full_q <= 1'b1;
+      end else if (regs_wr_start) begin
+        regs_w_full_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (regs_aw_take) begin
+      regs_aw_addr_q <= s_axil_awaddr;
+    end
+    if (regs_w_take) begin
+      regs_w_data_q <= s_axil_wdata;
+      regs_w_strb_q <= s_axil_wstrb;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Write decode
+  // ----------------------------------------------------------------------------
+  wire [WORD_W-1:0] regs_wr_word = regs_aw_addr_q[CSH_BAR0_AW-1:WORD_LSB];
+  wire              regs_wr_full = (regs_w_strb_q == STRB_FULL);
+  wire              regs_wr_msix = is_msix(regs_aw_addr_q);
+  wire              regs_wr_db = is_doorbell(regs_aw_addr_q);
+  wire              regs_wr_reg = regs_wr_start && regs_wr_full && !regs_wr_msix && !regs_wr_db;
+  wire              regs_db_start = regs_wr_start && regs_wr_full && regs_wr_db;
+
+  // ----------------------------------------------------------------------------
+  // Controller registers
+  // ----------------------------------------------------------------------------
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_cc_en_q     <= 1'b0;
+      regs_cc_css_q    <= {CSH_BAR0_CC_CSS_W{1'b0}};
+      regs_cc_mps_q    <= {CSH_BAR0_CC_MPS_W{1'b0}};
+      regs_cc_ams_q    <= {CSH_BAR0_CC_AMS_W{1'b0}};
+      regs_cc_shn_q    <= {CSH_BAR0_CC_SHN_W{1'b0}};
+      regs_cc_iosqes_q <= {CSH_BAR0_CC_IOSQES_W{1'b0}};
+      regs_cc_iocqes_q <= {CSH_BAR0_CC_IOCQES_W{1'b0}};
+      regs_aqa_asqs_q  <= {CSH_BAR0_AQA_ASQS_W{1'b0}};
+      regs_aqa_acqs_q  <= {CSH_BAR0_AQA_ACQS_W{1'b0}};
+      regs_asq_base_q  <= {CSH_BAR0_AQ_BASE_W{1'b0}};
+      regs_acq_base_q  <= {CSH_BAR0_AQ_BASE_W{1'b0}};
+      regs_intm_q      <= {CSH_REG_W{1'b0}};
+    end else if (regs_wr_reg) begin
+      case (regs_wr_word)
+        W_CC: begin
+          regs_cc_en_q     <= regs_w_data_q[CSH_BAR0_CC_EN_LSB];
+          regs_cc_shn_q    <= regs_w_data_q[CSH_BAR0_CC_SHN_LSB+:CSH_BAR0_CC_SHN_W];
+          regs_cc_iosqes_q <= regs_w_data_q[CSH_BAR0_CC_IOSQES_LSB+:CSH_BAR0_CC_IOSQES_W];
+          regs_cc_iocqes_q <= regs_w_data_q[CSH_BAR0_CC_IOCQES_LSB+:CSH_BAR0_CC_IOCQES_W];
+          // CSS, MPS and AMS only change while the controller is disabled
+          if (!regs_cc_en_q) begin
+            regs_cc_css_q <= regs_w_data_q[CSH_BAR0_CC_CSS_LSB+:CSH_BAR0_CC_CSS_W];
+            regs_cc_mps_q <= regs_w_data_q[CSH_BAR0_CC_MPS_LSB+:CSH_BAR0_CC_MPS_W];
+            regs_cc_ams_q <= regs_w_data_q[CSH_BAR0_CC_AMS_LSB+:CSH_BAR0_CC_AMS_W];
+          end
+        end
+        W_AQA: begin
+          regs_aqa_asqs_q <= regs_w_data_q[CSH_BAR0_AQA_ASQS_LSB+:CSH_BAR0_AQA_ASQS_W];
+          regs_aqa_acqs_q <= regs_w_data_q[CSH_BAR0_AQA_ACQS_LSB+:CSH_BAR0_AQA_ACQS_W];
+        end
+        W_ASQ: begin
+          regs_asq_base_q[AQ_LO_W-1:0] <= regs_w_data_q[CSH_REG_W-1:CSH_BAR0_AQ_BASE_LSB];
+        end
+        W_ASQ_HI: begin
+          regs_asq_base_q[CSH_BAR0_AQ_BASE_W-1:AQ_LO_W] <= regs_w_data_q[AQ_HI_W-1:0];
+        end
+        W_ACQ: begin
+          regs_acq_base_q[AQ_LO_W-1:0] <= regs_w_data_q[CSH_REG_W-1:CSH_BAR0_AQ_BASE_LSB];
+        end
+        W_ACQ_HI: begin
+          regs_acq_base_q[CSH_BAR0_AQ_BASE_W-1:AQ_LO_W] <= regs_w_data_q[AQ_HI_W-1:0];
+        end
+        W_INTMS: begin
+          regs_intm_q <= regs_intm_q | regs_w_data_q;
+        end
+        W_INTMC: begin
+          regs_intm_q <= regs_intm_q & ~regs_w_data_q;
+        end
+        default: begin
+          regs_intm_q <= regs_intm_q;
+        end
+      endcase
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Register read data
+  // ----------------------------------------------------------------------------
+  wire [CSH_REG_W-1:0] regs_cc_value =
+      ({{(CSH_REG_W - 1) {1'b0}}, regs_cc_en_q} << CSH_BAR0_CC_EN_LSB) |
+      ({{(CSH_REG_W - CSH_BAR0_CC_CSS_W) {1'b0}}, regs_cc_css_q} << CSH_BAR0_CC_CSS_LSB) |
+      ({{(CSH_REG_W - CSH_BAR0_CC_MPS_W) {1'b0}}, regs_cc_mps_q} << CSH_BAR0_CC_MPS_LSB) |
+      ({{(CSH_REG_W - CSH_BAR0_CC_AMS_W) {1'b0}}, regs_cc_ams_q} << CSH_BAR0_CC_AMS_LSB) |
+      ({{(CSH_REG_W - CSH_BAR0_CC_SHN_W) {1'b0}}, regs_cc_shn_q} << CSH_BAR0_CC_SHN_LSB) |
+      ({{(CSH_REG_W - CSH_BAR0_CC_IOSQES_W) {1'b0}}, regs_cc_iosqes_q} << CSH_BAR0_CC_IOSQES_LSB) |
+      ({{(CSH_REG_W - CSH_BAR0_CC_IOCQES_W) {1'b0}}, regs_cc_iocqes_q} << CSH_BAR0_CC_IOCQES_LSB);
+
+  wire [CSH_REG_W-1:0] regs_csts_value =
+      ({{(CSH_REG_W - 1) {1'b0}}, regs_csts_rdy} << CSH_BAR0_CSTS_RDY_LSB) |
+      ({{(CSH_REG_W - 1) {1'b0}}, regs_csts_cfs} << CSH_BAR0_CSTS_CFS_LSB) |
+      ({{(CSH_REG_W - CSH_BAR0_CSTS_SHST_W) {1'b0}}, regs_csts_shst} << CSH_BAR0_CSTS_SHST_LSB);
+
+  wire [CSH_REG_W-1:0] regs_aqa_value =
+      ({{(CSH_REG_W - CSH_BAR0_AQA_ASQS_W) {1'b0}}, regs_aqa_asqs_q} << CSH_BAR0_AQA_ASQS_LSB) |
+      ({{(CSH_REG_W - CSH_BAR0_AQA_ACQS_W) {1'b0}}, regs_aqa_acqs_q} << CSH_BAR0_AQA_ACQS_LSB);
+
+  reg [CSH_BAR0_AW-1:0] regs_rd_addr_q;
+  reg [CSH_REG_W-1:0] regs_rd_value;
+
+  always @(*) begin
+    case (regs_rd_addr_q[CSH_BAR0_AW-1:WORD_LSB])
+      W_CAP: regs_rd_value = CSH_BAR0_CAP_RESET[CSH_REG_W-1:0];
+      W_CAP_HI: regs_rd_value = CSH_BAR0_CAP_RESET[2*CSH_REG_W-1:CSH_REG_W];
+      W_VS: regs_rd_value = CSH_BAR0_VS_RESET;
+      W_INTMS: regs_rd_value = regs_intm_q;
+      W_INTMC: regs_rd_value = regs_intm_q;
+      W_CC: regs_rd_value = regs_cc_value;
+      W_CSTS: regs_rd_value = regs_csts_value;
+      W_AQA: regs_rd_value = regs_aqa_value;
+      W_ASQ: regs_rd_value = {regs_asq_base_q[AQ_LO_W-1:0], {CSH_BAR0_AQ_BASE_LSB{1'b0}}};
+      W_ASQ_HI:
+      regs_rd_value = {
+        {(CSH_REG_W - AQ_HI_W) {1'b0}}, regs_asq_base_q[CSH_BAR0_AQ_BASE_W-1:AQ_LO_W]
+      };
+      W_ACQ: regs_rd_value = {regs_acq_base_q[AQ_LO_W-1:0], {CSH_BAR0_AQ_BASE_LSB{1'b0}}};
+      W_ACQ_HI:
+      regs_rd_value = {
+        {(CSH_REG_W - AQ_HI_W) {1'b0}}, regs_acq_base_q[CSH_BAR0_AQ_BASE_W-1:AQ_LO_W]
+      };
+      default: regs_rd_value = {CSH_REG_W{1'b0}};
+    endcase
+  end
+
+  // ----------------------------------------------------------------------------
+  // MSI-X forward
+  // ----------------------------------------------------------------------------
+  // One request is outstanding at a time, so each answer belongs to the
+  // engine that issued the request.
+  reg [CSH_REGS_RD_W-1:0] regs_rd_state_q;
+  reg regs_mx_valid_q;
+  reg regs_mx_busy_q;
+  reg regs_mx_owner_wr_q;
+  reg regs_mx_write_q;
+  reg [CSH_MSIX_AW-1:0] regs_mx_addr_q;
+  reg [CSH_DW_W-1:0] regs_mx_wdata_q;
+  reg [STRB_W-1:0] regs_mx_wstrb_q;
+
+  reg [CSH_MSIX_AW-1:0] regs_wr_addr_s1;
+  reg [CSH_REG_W-1:0] regs_wr_data_s1;
+  reg [STRB_W-1:0] regs_wr_strb_s1;
+
+  wire regs_mx_wr_req = (regs_wr_state_q == CSH_REGS_WR_MSIX_REQ);
+  wire regs_mx_rd_req = (regs_rd_state_q == CSH_REGS_RD_MSIX_REQ);
+  wire regs_mx_issue_wr = !regs_mx_busy_q && regs_mx_wr_req;
+  wire regs_mx_issue_rd = !regs_mx_busy_q && !regs_mx_wr_req && regs_mx_rd_req;
+  wire regs_mx_rsp_wr = irq_msix_rsp_valid && regs_mx_busy_q && regs_mx_owner_wr_q;
+  wire regs_mx_rsp_rd = irq_msix_rsp_valid && regs_mx_busy_q && !regs_mx_owner_wr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_mx_valid_q    <= 1'b0;
+      regs_mx_busy_q     <= 1'b0;
+      regs_mx_owner_wr_q <= 1'b0;
+      regs_mx_write_q    <= 1'b0;
+    end else begin
+      if (regs_mx_issue_wr || regs_mx_issue_rd) begin
+        regs_mx_valid_q    <= 1'b1;
+        regs_mx_busy_q     <= 1'b1;
+        regs_mx_owner_wr_q <= regs_mx_issue_wr;
+        regs_mx_write_q    <= regs_mx_issue_wr;
+      end else begin
+        if (regs_mx_valid_q && regs_msix_ready) begin
+          regs_mx_valid_q <= 1'b0;
+        end
+        if (irq_msix_rsp_valid) begin
+          regs_mx_busy_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (regs_mx_issue_wr) begin
+      regs_mx_addr_q  <= regs_wr_addr_s1;
+      regs_mx_wdata_q <= regs_wr_data_s1;
+      regs_mx_wstrb_q <= regs_wr_strb_s1;
+    end else if (regs_mx_issue_rd) begin
+      regs_mx_addr_q  <= regs_rd_addr_q[CSH_MSIX_AW-1:0];
+      regs_mx_wdata_q <= {CSH_DW_W{1'b0}};
+      regs_mx_wstrb_q <= {STRB_W{1'b0}};
+    end
+  end
+
+  assign regs_msix_valid = regs_mx_valid_q;
+  assign regs_msix_write = regs_mx_write_q;
+  assign regs_msix_addr  = regs_mx_addr_q;
+  assign regs_msix_wdata = regs_mx_wdata_q;
+  assign regs_msix_wstrb = regs_mx_wstrb_q;
+
+  // ----------------------------------------------------------------------------
+  // Write engine
+  // ----------------------------------------------------------------------------
+  wire regs_db_done;
+
+  always @(posedge clk) begin
+    if (regs_wr_start) begin
+      regs_wr_addr_s1 <= regs_aw_addr_q[CSH_MSIX_AW-1:0];
+      regs_wr_data_s1 <= regs_w_data_q;
+      regs_wr_strb_s1 <= regs_w_strb_q;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_wr_state_q <= CSH_REGS_WR_IDLE;
+    end else begin
+      case (regs_wr_state_q)
+        CSH_REGS_WR_IDLE: begin
+          if (regs_wr_start) begin
+            if (regs_wr_msix) begin
+              regs_wr_state_q <= CSH_REGS_WR_MSIX_REQ;
+            end else if (regs_db_start) begin
+              regs_wr_state_q <= CSH_REGS_WR_DB;
+            end else begin
+              regs_wr_state_q <= CSH_REGS_WR_RESP;
+            end
+          end
+        end
+
+        CSH_REGS_WR_DB: begin
+          if (regs_db_done) begin
+            regs_wr_state_q <= CSH_REGS_WR_RESP;
+          end
+        end
+
+        CSH_REGS_WR_MSIX_REQ: begin
+          if (regs_mx_issue_wr) begin
+            regs_wr_state_q <= CSH_REGS_WR_MSIX_WAIT;
+          end
+        end
+
+        CSH_REGS_WR_MSIX_WAIT: begin
+          if (regs_mx_rsp_wr) begin
+            regs_wr_state_q <= CSH_REGS_WR_RESP;
+          end
+        end
+
+        CSH_REGS_WR_RESP: begin
+          if (s_axil_bready) begin
+            regs_wr_state_q <= CSH_REGS_WR_IDLE;
+          end
+        end
+
+        default: begin
+          regs_wr_state_q <= CSH_REGS_WR_IDLE;
+        end
+      endcase
+    end
+  end
+
+  assign s_axil_bvalid = (regs_wr_state_q == CSH_REGS_WR_RESP);
+  assign s_axil_bresp  = RESP_OKAY;
+
+  // ----------------------------------------------------------------------------
+  // Read engine
+  // ----------------------------------------------------------------------------
+  reg  [     CSH_REG_W-1:0] regs_rd_data_q;
+  reg  [CSH_MSIX_CNT_W-1:0] regs_rd_base_q;
+  reg  [CSH_MSIX_CNT_W-1:0] regs_rd_need_q;
+  reg                       regs_rd_flushed_q;
+
+  wire                      regs_ar_take = s_axil_arvalid && s_axil_arready;
+  wire                      regs_ar_msix = is_msix(s_axil_araddr);
+
+  assign s_axil_arready = rst_n && (regs_rd_state_q == CSH_REGS_RD_IDLE);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_rd_state_q <= CSH_REGS_RD_IDLE;
+    end else begin
+      case (regs_rd_state_q)
+        CSH_REGS_RD_IDLE: begin
+          if (regs_ar_take) begin
+            regs_rd_state_q <= regs_ar_msix ? CSH_REGS_RD_MSIX_REQ : CSH_REGS_RD_DATA;
+          end
+        end
+
+        CSH_REGS_RD_DATA: begin
+          regs_rd_state_q <= CSH_REGS_RD_HOLD;
+        end
+
+        CSH_REGS_RD_MSIX_REQ: begin
+          if (regs_mx_issue_rd) begin
+            regs_rd_state_q <= CSH_REGS_RD_MSIX_WAIT;
+          end
+        end
+
+        CSH_REGS_RD_MSIX_WAIT: begin
+          if (regs_mx_rsp_rd) begin
+            regs_rd_state_q <= CSH_REGS_RD_HOLD;
+          end
+        end
+
+        CSH_REGS_RD_HOLD: begin
+          if (regs_rd_flushed_q && s_axil_rready) begin
+            regs_rd_state_q <= CSH_REGS_RD_IDLE;
+          end
+        end
+
+        default: begin
+          regs_rd_state_q <= CSH_REGS_RD_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (regs_ar_take) begin
+      regs_rd_addr_q <= s_axil_araddr;
+    end
+    if (regs_rd_state_q == CSH_REGS_RD_DATA) begin
+      regs_rd_data_q <= regs_rd_value;
+    end else if (regs_mx_rsp_rd) begin
+      regs_rd_data_q <= irq_msix_rsp_rdata;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // MSI-X flush hold
+  // ----------------------------------------------------------------------------
+  // The read waits until as many messages have completed since its arrival as
+  // were outstanding when it arrived. The counts are compared as distances
+  // from the arrival value, so the 8-bit wrap needs no special case.
+  wire [CSH_MSIX_CNT_W-1:0] regs_rd_progress = dma_msix_done - regs_rd_base_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_rd_base_q    <= {CSH_MSIX_CNT_W{1'b0}};
+      regs_rd_need_q    <= {CSH_MSIX_CNT_W{1'b0}};
+      regs_rd_flushed_q <= 1'b0;
+    end else if (regs_ar_take) begin
+      regs_rd_base_q    <= dma_msix_done;
+      regs_rd_need_q    <= dma_msix_issued - dma_msix_done;
+      regs_rd_flushed_q <= 1'b0;
+    end else if ((regs_rd_state_q != CSH_REGS_RD_IDLE) && (regs_rd_progress >= regs_rd_need_q)) begin
+      regs_rd_flushed_q <= 1'b1;
+    end
+  end
+
+  assign s_axil_rvalid = (regs_rd_state_q == CSH_REGS_RD_HOLD) && regs_rd_flushed_q;
+  assign s_axil_rdata  = regs_rd_data_q;
+  assign s_axil_rresp  = RESP_OKAY;
+
+  // ----------------------------------------------------------------------------
+  // Controller sequence
+  // ----------------------------------------------------------------------------
+  csh_regs_ctrl u_ctrl (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .regs_cc_en           (regs_cc_en_q),
+      .regs_cc_css          (regs_cc_css_q),
+      .regs_cc_mps          (regs_cc_mps_q),
+      .regs_cc_ams          (regs_cc_ams_q),
+      .regs_cc_shn          (regs_cc_shn_q),
+      .regs_aqa_asqs        (regs_aqa_asqs_q),
+      .regs_aqa_acqs        (regs_aqa_acqs_q),
+      .regs_asq_base        (regs_asq_base_q),
+      .regs_acq_base        (regs_acq_base_q),
+      .regs_csts_rdy        (regs_csts_rdy),
+      .regs_csts_cfs        (regs_csts_cfs),
+      .regs_csts_shst       (regs_csts_shst),
+      .regs_sq_db_ok        (regs_sq_db_ok),
+      .regs_fetch_enable    (regs_fetch_enable),
+      .regs_ctrl_stop       (regs_ctrl_stop),
+      .regs_fw_evt_valid    (regs_fw_evt_valid),
+      .regs_fw_evt_code     (regs_fw_evt_code),
+      .regs_qctx_valid      (regs_qctx_valid),
+      .regs_qctx_op         (regs_qctx_op),
+      .regs_qctx_qid        (regs_qctx_qid),
+      .regs_qctx_base       (regs_qctx_base),
+      .regs_qctx_qsize      (regs_qctx_qsize),
+      .regs_qctx_cqid       (regs_qctx_cqid),
+      .regs_qctx_prio       (regs_qctx_prio),
+      .regs_qctx_iv         (regs_qctx_iv),
+      .regs_qctx_ien        (regs_qctx_ien),
+      .regs_qctx_thr        (regs_qctx_thr),
+      .regs_qctx_time       (regs_qctx_time),
+      .regs_qctx_cd         (regs_qctx_cd),
+      .regs_qctx_ready      (regs_qctx_ready),
+      .qctx_regs_done_valid (qctx_regs_done_valid),
+      .qctx_regs_done_result(qctx_regs_done_result),
+      .fw_shutdown_ack      (fw_shutdown_ack),
+      .fetch_idle           (fetch_idle),
+      .cmd_idle             (cmd_idle),
+      .cmd_hw_idle          (cmd_hw_idle),
+      .dma_idle             (dma_idle),
+      .cpl_idle             (cpl_idle),
+      .cmd_init_done        (cmd_init_done),
+      .fetch_fatal          (fetch_fatal),
+      .dma_fatal            (dma_fatal)
+  );
+
+  assign regs_arb_wrr = (regs_cc_ams_q == CSH_BAR0_CC_AMS_WRR);
+  assign regs_cc      = regs_cc_value;
+
+  // ----------------------------------------------------------------------------
+  // Doorbells
+  // ----------------------------------------------------------------------------
+  csh_regs_db #(
+      .NUM_QUEUES(NUM_QUEUES)
+  ) u_db (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .regs_db_start       (regs_db_start),
+      .regs_db_is_sq       (!regs_aw_addr_q[CSH_BAR0_DB_CQ_BIT]),
+      .regs_db_index       (regs_aw_addr_q[CSH_BAR0_DB_IDX_LSB+:CSH_QID_W]),
+      .regs_db_value       (regs_w_data_q),
+      .regs_db_done        (regs_db_done),
+      .regs_sq_db_ok       (regs_sq_db_ok),
+      .regs_qrd_valid      (regs_qrd_valid),
+      .regs_qrd_qid        (regs_qrd_qid),
+      .regs_qrd_ready      (regs_qrd_ready),
+      .qctx_regs_rd_valid  (qctx_regs_rd_valid),
+      .qctx_rd_row         (qctx_rd_row),
+      .qctx_sq_valid       (qctx_sq_valid),
+      .qctx_cq_valid       (qctx_cq_valid),
+      .qctx_evt_valid      (qctx_evt_valid),
+      .qctx_evt_op         (qctx_evt_op),
+      .qctx_evt_qid        (qctx_evt_qid),
+      .cpl_cq_tail_flat    (cpl_cq_tail_flat),
+      .regs_sq_tail_flat   (regs_sq_tail_flat),
+      .regs_cq_head_flat   (regs_cq_head_flat),
+      .regs_sq_db_valid    (regs_sq_db_valid),
+      .regs_sq_db_qid      (regs_sq_db_qid),
+      .regs_cq_db_valid    (regs_cq_db_valid),
+      .regs_cq_db_qid      (regs_cq_db_qid),
+      .regs_fw_dberr_valid (regs_fw_dberr_valid),
+      .regs_fw_dberr_sq    (regs_fw_dberr_sq),
+      .regs_fw_dberr_qid   (regs_fw_dberr_qid),
+      .regs_fw_dberr_value (regs_fw_dberr_value),
+      .regs_fw_dberr_reason(regs_fw_dberr_reason)
+  );
+
+endmodule
