@@ -74,7 +74,7 @@ module csh_fetch_chk #(
 
   a_hrd_page :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fetch_hrd_valid |-> ({1'b0, fetch_hrd_addr[11:0]} + {fetch_hrd_beats, 5'd0}) <= 13'h1000)
+      fetch_hrd_valid |-> ({1'b0, fetch_hrd_addr[11:0]} + {3'd0, fetch_hrd_beats, 5'd0}) <= 13'h1000)
   else $error("csh_fetch_chk: SQ read crosses 4 KiB");
 
   a_hrd_aligned :
@@ -94,11 +94,11 @@ module csh_fetch_chk #(
   else $error("csh_fetch_chk: issue of %0d entries", c2_n);
 
   a_credits_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) credits <= NUM_CTX)
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(credits) <= NUM_CTX)
   else $error("csh_fetch_chk: %0d credits above the context count", credits);
 
   a_io_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) io_count <= IO_LIMIT)
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(io_count) <= IO_LIMIT)
   else $error("csh_fetch_chk: %0d I/O commands in flight above the limit", io_count);
 
   a_pick_not_busy :
@@ -110,7 +110,7 @@ module csh_fetch_chk #(
     for (queue_index = 0; queue_index < NUM_QUEUES; queue_index++) begin : g_queue
       a_inflight_bound :
       assert property (@(posedge clk) disable iff (!rst_n)
-          inflight[queue_index*CNT_W +: CNT_W] <= NUM_CTX)
+          32'(inflight[queue_index*CNT_W +: CNT_W]) <= NUM_CTX)
       else $error("csh_fetch_chk: SQ %0d in-flight count out of range", queue_index);
     end
   endgenerate
@@ -119,6 +119,6 @@ module csh_fetch_chk #(
   // Coverage
   // ----------------------------------------------------------------------------
   c_full_burst : cover property (@(posedge clk) c2_issue && (c2_n == 8));
-  c_io_limit   : cover property (@(posedge clk) io_count == IO_LIMIT);
+  c_io_limit   : cover property (@(posedge clk) 32'(io_count) == IO_LIMIT);
 
 endmodule

@@ -213,7 +213,17 @@ module csh_fetch_ring (
   // ----------------------------------------------------------------------------
   // Slot bookkeeping
   // ----------------------------------------------------------------------------
-  integer slot_index;
+  integer                                    slot_index;
+  integer                                    fill_index;
+  reg [CSH_FETCH_MAX*CSH_SQE_SLOT_W-1:0]     ring_fill_slots;
+
+  // Slot numbers wrap at the ring size, so each is formed at slot width
+  always @(*) begin
+    for (fill_index = 0; fill_index < CSH_FETCH_MAX; fill_index = fill_index + 1) begin
+      ring_fill_slots[fill_index*CSH_SQE_SLOT_W +: CSH_SQE_SLOT_W] =
+          ring_rsv_slot + fill_index[CSH_SQE_SLOT_W-1:0];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -248,10 +258,10 @@ module csh_fetch_ring (
       if (ring_rsv_valid) begin
         for (slot_index = 0; slot_index < CSH_FETCH_MAX; slot_index = slot_index + 1) begin
           if (slot_index[CSH_FETCH_N_W-1:0] < ring_rsv_n) begin
-            ring_rsv_q[ring_rsv_slot + slot_index[CSH_SQE_SLOT_W-1:0]]  <= 1'b1;
-            ring_wrap_q[ring_rsv_slot + slot_index[CSH_SQE_SLOT_W-1:0]] <=
+            ring_rsv_q[ring_fill_slots[slot_index*CSH_SQE_SLOT_W +: CSH_SQE_SLOT_W]]  <= 1'b1;
+            ring_wrap_q[ring_fill_slots[slot_index*CSH_SQE_SLOT_W +: CSH_SQE_SLOT_W]] <=
                 ring_rsv_wrap_last && (slot_index[CSH_FETCH_N_W-1:0] == ring_rsv_n - 1'b1);
-            ring_sqid_q[(ring_rsv_slot + slot_index[CSH_SQE_SLOT_W-1:0])*CSH_QID_W +: CSH_QID_W] <=
+            ring_sqid_q[ring_fill_slots[slot_index*CSH_SQE_SLOT_W +: CSH_SQE_SLOT_W]*CSH_QID_W +: CSH_QID_W] <=
                 ring_rsv_sqid;
           end
         end

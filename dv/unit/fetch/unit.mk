@@ -1,0 +1,46 @@
+# ============================================================================
+# unit.mk
+# Unit tests of the submission fetch
+# ============================================================================
+
+FETCH_TB_F := dv/unit/fetch/fetch.f
+
+UNIT_TESTS += fetch_basic
+fetch_basic_TOP   := tb_csh_fetch
+fetch_basic_FLIST := $(FETCH_TB_F)
+fetch_basic_SEED  := 301
+
+UNIT_TESTS += fetch_wrap
+fetch_wrap_TOP   := tb_csh_fetch
+fetch_wrap_FLIST := $(FETCH_TB_F)
+fetch_wrap_SEED  := 302
+
+UNIT_TESTS += fetch_multi
+fetch_multi_TOP   := tb_csh_fetch
+fetch_multi_FLIST := $(FETCH_TB_F)
+fetch_multi_SEED  := 303
+
+UNIT_TESTS += fetch_credits
+fetch_credits_TOP   := tb_csh_fetch
+fetch_credits_FLIST := $(FETCH_TB_F)
+fetch_credits_SEED  := 304
+
+UNIT_TESTS += fetch_error
+fetch_error_TOP   := tb_csh_fetch
+fetch_error_FLIST := $(FETCH_TB_F)
+fetch_error_SEED  := 305
+
+UNIT_TESTS += fetch_delete
+fetch_delete_TOP   := tb_csh_fetch
+fetch_delete_FLIST := $(FETCH_TB_F)
+fetch_delete_SEED  := 306
+
+UNIT_TESTS += fetch_wrr
+fetch_wrr_TOP   := tb_csh_fetch
+fetch_wrr_FLIST := $(FETCH_TB_F)
+fetch_wrr_SEED  := 307
+
+UNIT_TESTS += fetch_reset
+fetch_reset_TOP   := tb_csh_fetch
+fetch_reset_FLIST := $(FETCH_TB_F)
+fetch_reset_SEED  := 308
