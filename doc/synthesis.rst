@@ -1,0 +1,151 @@
+.. ============================================================================
+.. synthesis.rst
+.. ASAP7 synthesis of csh_nvme
+.. ============================================================================
+
+=============================
+Cashel-NVMe Synthesis
+=============================
+
+1 Design
+========
+
+The full-size block (``csh_nvme`` with 33 queue pairs and 256 contexts) is
+synthesized for ASAP7 by the synthesis step of the OpenROAD flow scripts,
+with Yosys reading the RTL through its slang front end. The files in
+``rtl/csh_nvme.f`` are read with ``rtl/include`` on the include path. The
+macro simulation models in ``rtl/macros`` are never read, because the RAM
+wrappers instantiate the platform macros by name and the flow takes them as
+black boxes from their Liberty files.
+
+The run is started from the project root with ``FLOW_HOME`` pointing to the
+flow scripts::
+
+    make synth
+
+The target clears earlier synthesis results, runs the flow up to the
+synthesized database, times it with ``syn/synth_timing.tcl`` and prints the
+figures of section 4. It fails when the flow fails or when a figure cannot be
+read from the flow's reports. A missed target is printed as MISSED and does
+not fail the target. Output goes to ``build/syn``, and the flow's own log is
+``build/syn/flow.log``.
+
+2 Configuration
+===============
+
+``syn/config.mk`` is the flow configuration. Its settings are listed in the
+following table.
+
+=======================  ==================  =================================
+Setting                  Value               Reason
+=======================  ==================  =================================
+SYNTH_HDL_FRONTEND       slang               Verilog-2005 with include files
+SYNTH_ARGS               -noabc              Generic abc pass skipped, cells
+                                             are mapped by the flow's abc
+ADDER_MAP_FILE           empty               No full-adder extraction
+VERILOG_FILES            from the file list  Nested lists expanded, repeats
+                                             removed
+ADDITIONAL_LEFS, LIBS    7 macro shapes      Exactly the shapes instantiated
+CORNER, CORNERS          WC, WC BC           Slow corner for mapping
+MACRO_PLACE_HALO         2 2                 Macro keep-out in um
+GDS_ALLOW_EMPTY          fake.*              Macros have no layout
+WORK_HOME                build/syn           Results stay out of the tree
+=======================  ==================  =================================
+
+The macro Liberty files hold one corner, so the WC and BC corners both use
+them. The macro list must follow the RAM wrappers. A shape that is
+instantiated but not listed stops the flow, and a shape that is listed but
+not instantiated is reported by ``make synth``.
+
+3 Constraints
+=============
+
+``syn/constraint.sdc`` holds one clock and the port delays, which are listed
+in the following table. ASAP7 times are in picoseconds.
+
+=======================  ==========  ========================================
+Constraint               Value (ps)  Applies to
+=======================  ==========  ========================================
+Clock period             3125        ``clk`` (320 MHz)
+Input delay, maximum     1000        All inputs except ``clk``
+Input delay, minimum     20          All inputs except ``clk``
+Output delay, maximum    1000        All outputs
+Output delay, minimum    -20         All outputs
+=======================  ==========  ========================================
+
+Every partner of the block is assumed to register its side of the interface
+on the same clock. The maximum delays leave a third of the period outside
+the block for the partner's clock-to-output or setup time and the route
+between blocks. The minimum input delay is the clock-to-output time of a
+fast-corner flop with no wire credit, and the minimum output delay is minus
+the hold time of the receiving flop.
+
+There is one exception. The path from ``rst_n`` to the asynchronous reset
+pins of the flops is false, because the reset net is unbuffered until the
+reset tree is built during placement, so recovery and removal are not timed
+before it. Paths from ``rst_n`` into ready logic are still timed as data.
+
+4 Results
+=========
+
+The following figures were measured by ``make synth`` on the RTL of this
+revision. Flip-flops are counted in the flattened netlist and attributed to
+a unit by the first part of their instance name. A flop named after a
+net of the top level is counted as top level.
+
+=========  ============  ==========
+Unit       Instance      Flip-flops
+=========  ============  ==========
+csh_regs   ``u_regs``    1,393
+csh_qctx   ``u_qctx``    703
+csh_fetch  ``u_fetch``   3,231
+csh_cmd    ``u_cmd``     2,032
+csh_prp    ``u_prp``     1,141
+csh_dma    ``u_dma``     7,738
+csh_be     ``u_be``      434
+csh_cpl    ``u_cpl``     3,966
+csh_irq    ``u_irq``     961
+csh_fw     ``u_fw``      1,213
+Top level                3
+Total                    22,815
+=========  ============  ==========
+
+The macros in the netlist are given in the following table.
+
+==================  =====  ==========
+Macro               Count  Area (um²)
+==================  =====  ==========
+fakeram7_256x256    3      8,255.6
+fakeram7_64x256     3      4,552.2
+fakeram_256x128     2      2,751.9
+fakeram_256x64      1      688.0
+fakeram_512x8       1      172.0
+fakeregfile_32x46   12     989.0
+fakeregfile_64x64   2      458.6
+==================  =====  ==========
+
+The figures and their targets are given in the following table. Slack is taken with ideal clocks and no wire load, so it
+measures logic depth only.
+
+=========================  ===========  ============  ===========
+Figure                     Result       Target        Status
+=========================  ===========  ============  ===========
+Flip-flops                 22,815       < 24,000      MET
+Standard-cell area         19,222 um²   < 30,000 um²  MET
+Worst setup slack, WC      +1,000 ps    ≥ 0 ps        MET
+Worst hold slack, BC       -2 ps        none          not checked
+=========================  ===========  ============  ===========
+
+The worst setup path runs from ``rst_n`` to ``s_axil_arready``, because the
+ready outputs are gated by ``rst_n`` combinationally and so carry both port
+budgets. The worst path between flops has about 1.6 ns of slack. The hold
+result is from flops that drive macro write-data pins directly, with ideal
+clocks, and is left to hold repair after clock tree synthesis.
+
+5 What was not run
+==================
+
+``make synth`` stops at the synthesized netlist. Floorplan, placement, clock
+tree synthesis, routing and the timing and hold checks that follow them
+belong to ``make pnr``, which was not part of this work. The gate-level test
+of the synthesized netlist was not run either.

@@ -1,0 +1,62 @@
+# ============================================================================
+# config.mk
+# OpenROAD flow configuration for csh_nvme on ASAP7
+# ============================================================================
+
+SYN_DIR      := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+PROJECT_ROOT := $(patsubst %/,%,$(dir $(SYN_DIR)))
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+export PLATFORM    = asap7
+export DESIGN_NAME = csh_nvme
+
+# A file list is read line by line, with comments dropped and nested -f lists
+# expanded. The common blocks appear in several unit lists, so the result is
+# sorted to drop the repeats that slang would reject as redefinitions.
+flist_words = $(shell sed -e 's://.*$$::' -e 's:^[[:space:]]*-f[[:space:]]*:-f@:' $(1))
+flist_files = $(foreach word,$(call flist_words,$(1)),$(if $(filter -f@%,$(word)),$(call flist_files,$(PROJECT_ROOT)/$(patsubst -f@%,%,$(word))),$(filter %.v %.sv,$(word))))
+
+export VERILOG_FILES       := $(sort $(addprefix $(PROJECT_ROOT)/,$(call flist_files,$(PROJECT_ROOT)/rtl/csh_nvme.f)))
+export VERILOG_INCLUDE_DIRS  = $(PROJECT_ROOT)/rtl/include
+export SDC_FILE              = $(SYN_DIR)/constraint.sdc
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+# ----------------------------------------------------------------------------
+# Macros
+# ----------------------------------------------------------------------------
+# Exactly the shapes that the RAM wrappers instantiate
+SYN_MACROS = fakeram7_256x256 \
+             fakeram7_64x256 \
+             fakeram_256x128 \
+             fakeram_256x64 \
+             fakeram_512x8 \
+             fakeregfile_32x46 \
+             fakeregfile_64x64
+
+export ADDITIONAL_LEFS  = $(foreach macro,$(SYN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(SYN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# ----------------------------------------------------------------------------
+# Corners
+# ----------------------------------------------------------------------------
+# The macro Liberty files have one corner, so both corners share them
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Work folders
+# ----------------------------------------------------------------------------
+export WORK_HOME   ?= $(PROJECT_ROOT)/build/syn
+export FLOW_VARIANT = base

@@ -1,0 +1,42 @@
+# ============================================================================
+# constraint.sdc
+# Clock, port delays and exceptions for csh_nvme
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# Clock
+# ----------------------------------------------------------------------------
+# The flow takes the abc target period from a line of exactly this form
+set clk_period 3125
+
+create_clock -name core_clk -period $clk_period [get_ports clk]
+
+# ----------------------------------------------------------------------------
+# Port delays
+# ----------------------------------------------------------------------------
+# Every partner (PCIe user side, back end, buffer SRAM fabric, management core)
+# is registered at its boundary on the same clock. A third of the period is
+# left to its clock-to-output or setup time and the route between the blocks.
+# The minimum input delay is the fast-corner clock-to-output of that flop with
+# no wire credit. The minimum output delay is minus the hold time of the
+# receiving flop, so hold is met at its pin without any wire delay.
+set input_delay_max   1000
+set input_delay_min   20
+set output_delay_max  1000
+set output_delay_min  -20
+
+set clock_object [get_clocks core_clk]
+set data_inputs  [all_inputs -no_clocks]
+
+set_input_delay  -max $input_delay_max  -clock $clock_object $data_inputs
+set_input_delay  -min $input_delay_min  -clock $clock_object $data_inputs
+set_output_delay -max $output_delay_max -clock $clock_object [all_outputs]
+set_output_delay -min $output_delay_min -clock $clock_object [all_outputs]
+
+# ----------------------------------------------------------------------------
+# Exceptions
+# ----------------------------------------------------------------------------
+# rst_n reaches every asynchronous reset pin on one unbuffered net until the
+# reset tree is built in placement, so recovery and removal checks on those
+# pins are not timed here. Its paths into ready logic stay timed as data.
+set_false_path -from [get_ports rst_n] -to [all_registers -async_pins]
