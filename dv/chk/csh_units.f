@@ -1,0 +1,27 @@
+// ============================================================================
+// csh_units.f
+// Unit checkers and their binds
+// ============================================================================
+dv/chk/csh_regs_chk.sv
+dv/chk/csh_regs_binds.sv
+dv/chk/csh_qctx_chk.sv
+dv/chk/csh_qctx_binds.sv
+dv/chk/csh_fetch_chk.sv
+dv/chk/csh_fetch_binds.sv
+dv/chk/csh_cmd_chk.sv
+dv/chk/csh_cmd_binds.sv
+dv/chk/csh_prp_chk.sv
+dv/chk/csh_prp_binds.sv
+dv/chk/csh_be_chk.sv
+dv/chk/csh_be_binds.sv
+dv/chk/csh_dma_rd_chk.sv
+dv/chk/csh_dma_rd_binds.sv
+dv/chk/csh_dma_wr_chk.sv
+dv/chk/csh_dma_wr_binds.sv
+dv/chk/csh_cpl_chk.sv
+dv/chk/csh_cpl_binds.sv
+dv/chk/csh_irq_agg_chk.sv
+dv/chk/csh_irq_chk.sv
+dv/chk/csh_irq_binds.sv
+dv/chk/csh_fw_chk.sv
+dv/chk/csh_fw_binds.sv

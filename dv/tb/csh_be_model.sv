@@ -1,0 +1,501 @@
+// ============================================================================
+// csh_be_model.sv
+// Flash back-end model behind the descriptor interface
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module csh_be_model
+  import csh_tb_pkg::*;
+(
+  input  logic        clk,
+  input  logic        rst_n,
+
+  input  logic        cmd_valid,
+  output logic        cmd_ready = 1'b0,
+  input  logic [7:0]  cmd_ctx,
+  input  logic [7:0]  cmd_opcode,
+  input  logic [31:0] cmd_nsid,
+  input  logic [63:0] cmd_slba,
+  input  logic [15:0] cmd_nlb,
+  input  logic        cmd_fua,
+  input  logic [6:0]  cmd_chunks,
+  input  logic [5:0]  cmd_sqid,
+  input  logic [15:0] cmd_cid,
+  input  logic [15:0] cmd_seq,
+
+  input  logic        abort_valid,
+  output logic        abort_ready = 1'b0,
+  input  logic [1:0]  abort_kind,
+  input  logic [5:0]  abort_sqid,
+  input  logic [15:0] abort_cid,
+  input  logic [15:0] abort_seq,
+
+  output logic        slot_valid = 1'b0,
+  input  logic        slot_ready,
+  output logic [7:0]  slot_ctx,
+  output logic [5:0]  slot_chunk,
+  output logic [31:0] slot_addr,
+  output logic        slot_err,
+
+  input  logic        chunk_valid,
+  output logic        chunk_ready = 1'b0,
+  input  logic [7:0]  chunk_ctx,
+  input  logic [5:0]  chunk_chunk,
+  input  logic [31:0] chunk_addr,
+  input  logic        chunk_err,
+
+  output logic        done_valid = 1'b0,
+  input  logic        done_ready,
+  output logic [7:0]  done_ctx,
+  output logic [14:0] done_status,
+  output logic [6:0]  done_slots
+);
+
+  // --------------------------------------------------------------------------
+  // Knobs
+  // --------------------------------------------------------------------------
+  int unsigned latency        = 100;
+  int unsigned latency_jitter = 0;
+  bit          shuffle        = 1;
+  int unsigned early_done_pct = 0;
+  int unsigned cmd_gap_pct    = 0;
+  int unsigned chunk_gap_pct  = 0;
+  int unsigned slot_gap_pct   = 0;
+  int unsigned slot_limit     = BUF_SLOTS;
+  int unsigned lba_shift[5]   = '{9, 9, 9, 9, 9};
+
+  bit [14:0]   inject_status[int unsigned];
+  int          inject_slot_err[int unsigned];
+
+  function automatic int unsigned command_key(int unsigned sqid, int unsigned cid);
+    return (sqid << 16) | cid;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Flash contents
+  // --------------------------------------------------------------------------
+
+  // Namespace bytes live at (NSID << 52) + byte address. A block is filled
+  // from the pattern when it is first written, so a present block is exact.
+  function automatic longint unsigned flash_addr(int unsigned nsid, longint unsigned lba,
+                                                 int unsigned offset);
+    return (longint'(nsid) << 52) + (lba << lba_shift[nsid]) + offset;
+  endfunction
+
+  function automatic bit [7:0] flash_read(int unsigned nsid, longint unsigned lba, int unsigned offset);
+    longint unsigned addr;
+    addr = flash_addr(nsid, lba, offset);
+    if (csh_tb_top.flash_store.exists(addr)) return csh_tb_top.flash_store.read_byte(addr);
+    return flash_pattern(nsid, lba, offset);
+  endfunction
+
+  function automatic void flash_write(int unsigned nsid, longint unsigned lba, int unsigned offset,
+                                      bit [7:0] value);
+    longint unsigned addr;
+    addr = flash_addr(nsid, lba, offset);
+    if (!csh_tb_top.flash_store.exists(addr)) begin
+      longint unsigned base;
+      base = (lba << lba_shift[nsid]) + offset;
+      base = base & ~64'hFFF;
+      for (int i = 0; i < 4096; i++) begin
+        longint unsigned byte_addr;
+        byte_addr = base + i;
+        csh_tb_top.flash_store.write_byte((longint'(nsid) << 52) + byte_addr,
+                                          flash_pattern(nsid, byte_addr >> lba_shift[nsid],
+                                                        byte_addr & ((64'h1 << lba_shift[nsid]) - 1)));
+      end
+    end
+    csh_tb_top.flash_store.write_byte(addr, value);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Command and slot records
+  // --------------------------------------------------------------------------
+  typedef struct {
+    bit [7:0]        opcode;
+    int unsigned     nsid;
+    longint unsigned slba;
+    int unsigned     nlb;
+    int unsigned     chunks;
+    int unsigned     sqid;
+    int unsigned     cid;
+    bit [15:0]       seq;
+    longint unsigned due;
+    int unsigned     length;
+    int              pending[$];
+    int unsigned     slots_sent;
+    int unsigned     slots_on_bus;
+    bit              aborted;
+    bit              done_queued;
+    bit [14:0]       status;
+    int              err_chunk;
+  } command_t;
+
+  typedef struct {
+    bit              busy;
+    bit              handed;
+    int unsigned     ctx;
+    int unsigned     chunk;
+    bit [7:0]        opcode;
+    int unsigned     nsid;
+    longint unsigned slba;
+    int unsigned     length;
+  } slot_t;
+
+  typedef struct {
+    int unsigned ctx;
+    bit [14:0]   status;
+    int unsigned slots;
+  } done_t;
+
+  command_t    commands[int unsigned];
+  int unsigned arrival_order[$];
+  slot_t       slots[BUF_SLOTS];
+  int unsigned free_slots[$];
+  done_t       done_queue[$];
+  int unsigned slots_busy;
+  int unsigned abort_count;
+  int unsigned early_done_hits;
+  int unsigned quick_slots;
+  int unsigned chunk_err_count;
+  bit          bus_slot_last;
+
+  // --------------------------------------------------------------------------
+  // Abort rule on sequence numbers
+  // --------------------------------------------------------------------------
+  function automatic bit seq_older(bit [15:0] reference, bit [15:0] candidate);
+    bit [15:0] distance;
+    distance = reference - candidate;
+    return distance >= 1 && distance <= 16'd32767;
+  endfunction
+
+  typedef struct {
+    bit [1:0]        kind;
+    int unsigned     sqid;
+    int unsigned     cid;
+    bit [15:0]       seq;
+    longint unsigned arrival;
+  } abort_t;
+
+  abort_t          recent_aborts[$];
+  longint unsigned descriptors_seen;
+
+  function automatic bit abort_hits(abort_t abort, int unsigned sqid, int unsigned cid, bit [15:0] seq);
+    bit hit;
+    hit = seq_older(abort.seq, seq);
+    if (abort.kind == 2'd0) hit = hit && abort.sqid == sqid && abort.cid == cid;
+    if (abort.kind == 2'd1) hit = hit && abort.sqid == sqid;
+    return hit;
+  endfunction
+
+  function automatic void apply_abort(bit [1:0] kind, int unsigned sqid, int unsigned cid,
+                                      bit [15:0] seq);
+    abort_t abort;
+    abort_count++;
+    abort.kind = kind;
+    abort.sqid = sqid;
+    abort.cid = cid;
+    abort.seq = seq;
+    abort.arrival = descriptors_seen;
+    // Descriptors may arrive after their abort, so it is kept for a while
+    recent_aborts.push_back(abort);
+    while (recent_aborts.size() != 0 && descriptors_seen - recent_aborts[0].arrival > 4096)
+      void'(recent_aborts.pop_front());
+    if (kind == 2'd3) begin
+      tb_error($sformatf("back end: abort of reserved kind 3"));
+      return;
+    end
+    foreach (commands[ctx]) begin
+      bit hit;
+      hit = seq_older(seq, commands[ctx].seq);
+      if (kind == 2'd0) hit = hit && commands[ctx].sqid == sqid && commands[ctx].cid == cid;
+      if (kind == 2'd1) hit = hit && commands[ctx].sqid == sqid;
+      if (hit && !commands[ctx].done_queued && !commands[ctx].aborted) begin
+        commands[ctx].aborted = 1'b1;
+        commands[ctx].pending.delete();
+        commands[ctx].status = ST_ABORT_REQUESTED;
+      end
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Slot selection
+  // --------------------------------------------------------------------------
+  function automatic void fill_read_slot(int unsigned slot, int unsigned ctx, int unsigned chunk);
+    command_t cmd;
+    bit [31:0] base;
+    int unsigned first;
+    int unsigned last;
+    cmd = commands[ctx];
+    base = BUF_SLOT_BASE + 32'(slot) * CHUNK_BYTES;
+    first = chunk * CHUNK_BYTES;
+    last = (first + CHUNK_BYTES < cmd.length) ? first + CHUNK_BYTES : cmd.length;
+    for (int unsigned t = first; t < last; t++) begin
+      longint unsigned lba;
+      int unsigned offset;
+      lba = cmd.slba + (t >> lba_shift[cmd.nsid]);
+      offset = t & ((1 << lba_shift[cmd.nsid]) - 1);
+      csh_tb_top.u_buf_mem.write_byte(base + (t - first), flash_read(cmd.nsid, lba, offset));
+    end
+    for (int unsigned t = last - first; t < CHUNK_BYTES; t++)
+      csh_tb_top.u_buf_mem.write_byte(base + t, 8'hBD);
+  endfunction
+
+  function automatic void present_slot();
+    int unsigned candidates[$];
+    int unsigned ctx;
+    int unsigned pick;
+    int unsigned chunk;
+    int unsigned slot;
+
+    slot_valid <= 1'b0;
+    if (free_slots.size() == 0 || slots_busy >= slot_limit) return;
+    if (slot_gap_pct != 0 && ($urandom % 100) < slot_gap_pct) return;
+
+    foreach (arrival_order[i]) begin
+      int unsigned c;
+      c = arrival_order[i];
+      if (commands[c].due <= cycle && commands[c].pending.size() != 0) begin
+        candidates.push_back(c);
+        if (!shuffle) break;
+      end
+    end
+    if (candidates.size() == 0) return;
+
+    ctx = candidates[shuffle ? $urandom % candidates.size() : 0];
+    pick = shuffle ? $urandom % commands[ctx].pending.size() : 0;
+    chunk = commands[ctx].pending[pick];
+    commands[ctx].pending.delete(pick);
+
+    slot = free_slots.pop_front();
+    slots_busy++;
+    slots[slot].busy = 1'b1;
+    slots[slot].handed = 1'b0;
+    slots[slot].ctx = ctx;
+    slots[slot].chunk = chunk;
+    slots[slot].opcode = commands[ctx].opcode;
+    slots[slot].nsid = commands[ctx].nsid;
+    slots[slot].slba = commands[ctx].slba;
+    slots[slot].length = commands[ctx].length;
+
+    if (commands[ctx].err_chunk == int'(chunk)) begin
+      slot_err <= 1'b1;
+    end else begin
+      slot_err <= 1'b0;
+      if (commands[ctx].opcode == OPC_READ) fill_read_slot(slot, ctx, chunk);
+      else csh_tb_top.u_buf_mem.write_byte(BUF_SLOT_BASE + 32'(slot) * CHUNK_BYTES, 8'hEE);
+    end
+
+    if (cycle - commands[ctx].due <= 2 && latency == 0) quick_slots++;
+    slot_valid <= 1'b1;
+    slot_ctx <= 8'(ctx);
+    slot_chunk <= 6'(chunk);
+    slot_addr <= BUF_SLOT_BASE + 32'(slot) * CHUNK_BYTES;
+    commands[ctx].slots_sent++;
+    commands[ctx].slots_on_bus++;
+    bus_slot_last = (commands[ctx].pending.size() == 0);
+
+    // Done may overtake the last slot while that slot waits at the port
+    if (bus_slot_last && early_done_pct != 0 && ($urandom % 100) < early_done_pct)
+      queue_done(ctx);
+  endfunction
+
+  function automatic void queue_done(int unsigned ctx);
+    done_t d;
+    d.ctx = ctx;
+    d.status = commands[ctx].status;
+    d.slots = commands[ctx].slots_sent;
+    commands[ctx].done_queued = 1'b1;
+    done_queue.push_back(d);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Chunk return
+  // --------------------------------------------------------------------------
+  function automatic void take_chunk(bit [7:0] ctx, bit [5:0] chunk, bit [31:0] addr, bit err);
+    int unsigned slot;
+    if (addr < BUF_SLOT_BASE || addr[11:0] != 0 || ((addr - BUF_SLOT_BASE) >> 12) >= BUF_SLOTS) begin
+      tb_error($sformatf("back end: chunk return ctx %0d chunk %0d at unknown buffer address %h",
+                         ctx, chunk, addr));
+      return;
+    end
+    slot = (addr - BUF_SLOT_BASE) >> 12;
+    if (!slots[slot].busy || !slots[slot].handed) begin
+      tb_error($sformatf("back end: chunk return ctx %0d chunk %0d for slot %0d that is not held",
+                         ctx, chunk, slot));
+      return;
+    end
+    if (slots[slot].ctx != ctx || slots[slot].chunk != chunk)
+      tb_error($sformatf("back end: chunk return ctx %0d chunk %0d names slot %0d given to ctx %0d chunk %0d",
+                         ctx, chunk, slot, slots[slot].ctx, slots[slot].chunk));
+    if (err) chunk_err_count++;
+    csh_tb_top.u_ref.observe_be_chunk(ctx, chunk, err);
+
+    // Write data goes to flash only from a clean chunk
+    if (slots[slot].opcode == OPC_WRITE && !err && csh_tb_top.u_buf_mem.writes_pending(addr) != 0)
+      tb_error($sformatf("back end: Write chunk ctx %0d chunk %0d returned before its buffer writes have B responses",
+                         ctx, chunk));
+    if (slots[slot].opcode == OPC_WRITE && !err) begin
+      int unsigned first;
+      int unsigned last;
+      int unsigned shift;
+      shift = lba_shift[slots[slot].nsid];
+      first = slots[slot].chunk * CHUNK_BYTES;
+      last = (first + CHUNK_BYTES < slots[slot].length) ? first + CHUNK_BYTES : slots[slot].length;
+      for (int unsigned t = first; t < last; t++) begin
+        flash_write(slots[slot].nsid, slots[slot].slba + (t >> shift), t & ((1 << shift) - 1),
+                    csh_tb_top.u_buf_mem.read_byte(addr + (t - first)));
+      end
+    end
+    slots[slot].busy = 1'b0;
+    slots_busy--;
+    free_slots.push_back(slot);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Command arrival
+  // --------------------------------------------------------------------------
+  function automatic void take_command();
+    command_t   cmd;
+    int unsigned key;
+    int unsigned ctx;
+    ctx = cmd_ctx;
+
+    csh_tb_top.u_ref.observe_be_cmd(ctx, cmd_opcode, cmd_nsid, cmd_slba, cmd_nlb, cmd_fua, cmd_chunks,
+                                    cmd_sqid, cmd_cid, cmd_seq);
+
+    if (commands.exists(ctx)) begin
+      tb_error($sformatf("back end: descriptor for ctx %0d while its previous command has no done", ctx));
+      return;
+    end
+    foreach (slots[i]) begin
+      if (slots[i].busy && slots[i].ctx == ctx)
+        tb_error($sformatf("back end: descriptor for ctx %0d while slot %0d of its previous command is not returned",
+                           ctx, i));
+    end
+
+    cmd.opcode = cmd_opcode;
+    cmd.nsid = (cmd_nsid >= 1 && cmd_nsid <= 4) ? cmd_nsid : 1;
+    cmd.slba = cmd_slba;
+    cmd.nlb = cmd_nlb;
+    cmd.chunks = cmd_chunks;
+    cmd.sqid = cmd_sqid;
+    cmd.cid = cmd_cid;
+    cmd.seq = cmd_seq;
+    cmd.due = cycle + latency + (latency_jitter != 0 ? $urandom % latency_jitter : 0);
+    cmd.length = (cmd_opcode == OPC_FLUSH) ? 0 : (int'(cmd_nlb) + 1) << lba_shift[cmd.nsid];
+    cmd.slots_sent = 0;
+    cmd.slots_on_bus = 0;
+    cmd.aborted = 1'b0;
+    cmd.done_queued = 1'b0;
+    cmd.status = ST_SUCCESS;
+    cmd.err_chunk = -1;
+    for (int i = 0; i < int'(cmd_chunks); i++) cmd.pending.push_back(i);
+
+    key = command_key(cmd_sqid, cmd_cid);
+    if (inject_status.exists(key)) begin
+      cmd.status = inject_status[key];
+      inject_status.delete(key);
+    end
+    if (inject_slot_err.exists(key)) begin
+      cmd.err_chunk = inject_slot_err[key];
+      inject_slot_err.delete(key);
+    end
+    descriptors_seen++;
+    foreach (recent_aborts[i]) begin
+      if (abort_hits(recent_aborts[i], cmd.sqid, cmd.cid, cmd.seq)) begin
+        cmd.aborted = 1'b1;
+        cmd.pending.delete();
+        cmd.status = ST_ABORT_REQUESTED;
+      end
+    end
+    commands[ctx] = cmd;
+    arrival_order.push_back(ctx);
+  endfunction
+
+  function automatic void retire(int unsigned ctx);
+    commands.delete(ctx);
+    foreach (arrival_order[i]) begin
+      if (arrival_order[i] == ctx) begin
+        arrival_order.delete(i);
+        break;
+      end
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Channel process
+  // --------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_ready <= 1'b0;
+      abort_ready <= 1'b0;
+      chunk_ready <= 1'b0;
+      slot_valid <= 1'b0;
+      slot_ctx <= '0;
+      slot_chunk <= '0;
+      slot_addr <= '0;
+      slot_err <= 1'b0;
+      done_valid <= 1'b0;
+      done_ctx <= '0;
+      done_status <= '0;
+      done_slots <= '0;
+      commands.delete();
+      arrival_order.delete();
+      done_queue.delete();
+      recent_aborts.delete();
+      free_slots.delete();
+      for (int i = 0; i < BUF_SLOTS; i++) begin
+        slots[i].busy = 1'b0;
+        free_slots.push_back(i);
+      end
+      slots_busy = 0;
+    end else begin
+
+      // Inputs
+      if (cmd_valid && cmd_ready) take_command();
+      if (abort_valid && abort_ready) apply_abort(abort_kind, abort_sqid, abort_cid, abort_seq);
+      if (chunk_valid && chunk_ready) take_chunk(chunk_ctx, chunk_chunk, chunk_addr, chunk_err);
+
+      // Slot handoff
+      if (slot_valid && slot_ready) begin
+        int unsigned slot;
+        slot = (slot_addr - BUF_SLOT_BASE) >> 12;
+        slots[slot].handed = 1'b1;
+        if (commands.exists(slot_ctx)) commands[slot_ctx].slots_on_bus--;
+      end
+      if (!slot_valid || slot_ready) present_slot();
+
+      // Done once every slot is taken, or at once for an aborted command
+      foreach (commands[ctx]) begin
+        if (!commands[ctx].done_queued && commands[ctx].pending.size() == 0 &&
+            (commands[ctx].due <= cycle || commands[ctx].aborted) &&
+            (commands[ctx].slots_on_bus == 0 || commands[ctx].aborted))
+          queue_done(ctx);
+      end
+
+      if (!done_valid || done_ready) begin
+        if (done_valid) begin
+          if (commands.exists(done_ctx) && commands[done_ctx].slots_on_bus != 0) early_done_hits++;
+          csh_tb_top.u_ref.observe_be_done(done_ctx, done_status, done_slots);
+          retire(done_ctx);
+        end
+        done_valid <= 1'b0;
+        if (done_queue.size() != 0) begin
+          done_t d;
+          d = done_queue.pop_front();
+          done_valid <= 1'b1;
+          done_ctx <= 8'(d.ctx);
+          done_status <= d.status;
+          done_slots <= 7'(d.slots);
+        end
+      end
+
+      cmd_ready <= !(cmd_gap_pct != 0 && ($urandom % 100) < cmd_gap_pct);
+      abort_ready <= 1'b1;
+      chunk_ready <= !(chunk_gap_pct != 0 && ($urandom % 100) < chunk_gap_pct);
+    end
+  end
+
+endmodule
