@@ -322,8 +322,14 @@ module csh_cmd_update (
   assign cmd_stray_s2        = cmd_is_fwcpl_s2 && !cmd_op_ok_s2;
   assign cmd_abort_report_s2 = cmd_is_alloc_s2 ? cmd_report_s2 : cmd_track_report_s2;
   assign cmd_abort_slot_s2   = cmd_is_alloc_s2 ? cmd_report_slot_s2 : cmd_hit_slot_s2;
-  assign cmd_abort_result_s2 = cmd_is_alloc_s2 ? cmd_report_result_s2 :
-                               cmd_mark_s2     ? CSH_ABRES_ABORTED : CSH_ABRES_NORMAL;
+  // A command the back end itself ended with Command Abort Requested reports
+  // ABORTED at its completion point, so the slot and the CQ entry agree
+  wire cmd_cpl_abort_sts_s2 = (cmd_cpl_status_s2[CSH_STS_SCT_LSB+CSH_STS_SCT_W-1:0] ==
+                               CSH_STS_ABORT_REQUESTED[CSH_STS_SCT_LSB+CSH_STS_SCT_W-1:0]);
+
+  assign cmd_abort_result_s2 = cmd_is_alloc_s2                          ? cmd_report_result_s2 :
+                               (cmd_mark_s2 || (cmd_complete_s2 && cmd_cpl_abort_sts_s2)) ?
+                               CSH_ABRES_ABORTED : CSH_ABRES_NORMAL;
   assign cmd_fw_release_s2   = cmd_is_fwcpl_s2 && cmd_op_ok_s2;
 
   // ----------------------------------------------------------------------------
