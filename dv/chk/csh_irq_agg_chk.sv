@@ -1,0 +1,107 @@
+// ============================================================================
+// csh_irq_agg_chk.sv
+// Checker bound into csh_irq_agg
+// ============================================================================
+
+module csh_irq_agg_chk #(
+    parameter int NUM_QUEUES  = 33,
+    parameter int TOKEN_DEPTH = 4
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  cpl_irq_valid,
+    input logic                  cpl_irq_ready,
+    input logic [5:0]            cpl_irq_cqid,
+    input logic                  irq_qrd_valid,
+    input logic                  irq_qrd_ready,
+    input logic [5:0]            irq_qrd_qid,
+    input logic                  qctx_irq_rd_valid,
+    input logic                  irq_token_push,
+    input logic                  irq_token_in_ready,
+    input logic [2:0]            irq_token_count,
+    input logic [2:0]            irq_reserved_q,
+    input logic                  irq_rq_fire,
+    input logic                  irq_rq_load,
+    input logic                  irq_pend_in_ready,
+    input logic                  irq_pend_valid,
+    input logic                  irq_valid_s1,
+    input logic                  irq_send_s1,
+    input logic                  irq_inc_s1,
+    input logic                  irq_fire_s1,
+    input logic                  irq_tick_q,
+    input logic [NUM_QUEUES-1:0] irq_due_q,
+    input logic                  irq_due_busy_q
+);
+
+  // ----------------------------------------------------------------------------
+  // Handshakes
+  // ----------------------------------------------------------------------------
+  csh_vr_chk #(
+      .WIDTH(6)
+  ) u_cpl_irq_vr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(cpl_irq_valid),
+      .ready(cpl_irq_ready),
+      .data (cpl_irq_cqid)
+  );
+
+  csh_vr_chk #(
+      .WIDTH(6)
+  ) u_qrd_vr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(irq_qrd_valid),
+      .ready(irq_qrd_ready),
+      .data (irq_qrd_qid)
+  );
+
+  a_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !cpl_irq_ready)
+  else $error("csh_irq_agg_chk: notification ready in reset");
+
+  // ----------------------------------------------------------------------------
+  // FIFOs and credits
+  // ----------------------------------------------------------------------------
+  a_token_room :
+  assert property (@(posedge clk) disable iff (!rst_n) irq_token_push |-> irq_token_in_ready)
+  else $error("csh_irq_agg_chk: token pushed into a full FIFO");
+
+  a_pend_room :
+  assert property (@(posedge clk) disable iff (!rst_n) irq_rq_fire |-> irq_pend_in_ready)
+  else $error("csh_irq_agg_chk: row request without tracking room");
+
+  a_answer_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) qctx_irq_rd_valid |-> irq_pend_valid)
+  else $error("csh_irq_agg_chk: row answer without a request");
+
+  a_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (int'(irq_reserved_q) + int'(irq_token_count)) <= TOKEN_DEPTH)
+  else $error("csh_irq_agg_chk: reservations exceed the token FIFO");
+
+  a_reserved_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) irq_valid_s1 |-> (irq_reserved_q != 0))
+  else $error("csh_irq_agg_chk: answer without a reservation");
+
+  a_one_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $onehot0({irq_send_s1, irq_inc_s1, irq_fire_s1}))
+  else $error("csh_irq_agg_chk: more than one outcome for one answer");
+
+  a_due_answer_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) irq_fire_s1 |-> irq_due_busy_q)
+  else $error("csh_irq_agg_chk: timed message without a due request");
+
+  // ----------------------------------------------------------------------------
+  // Coverage
+  // ----------------------------------------------------------------------------
+  c_threshold : cover property (@(posedge clk) disable iff (!rst_n) irq_send_s1);
+  c_count     : cover property (@(posedge clk) disable iff (!rst_n) irq_inc_s1);
+  c_timer     : cover property (@(posedge clk) disable iff (!rst_n) irq_fire_s1);
+  c_due_many  : cover property (@(posedge clk) disable iff (!rst_n) $countones(irq_due_q) > 1);
+  c_tick      : cover property (@(posedge clk) disable iff (!rst_n) irq_tick_q);
+  c_credit_out : cover property (@(posedge clk) disable iff (!rst_n)
+                                 (int'(irq_reserved_q) + int'(irq_token_count)) == TOKEN_DEPTH);
+
+endmodule
