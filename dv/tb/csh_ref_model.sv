@@ -44,6 +44,7 @@ class csh_ref_model;
     int unsigned     tail;
     int unsigned     last_head;
     int unsigned     fetch;
+    longint unsigned submitted;
   } sq_t;
 
   cq_t cqs[NUM_QUEUES];
@@ -70,6 +71,7 @@ class csh_ref_model;
     int unsigned     sqid;
     int unsigned     cid;
     int unsigned     slot;
+    longint unsigned sq_index;
     sqe_t            sqe;
     bit [7:0]        opcode;
     bit              hw_path;
@@ -201,6 +203,7 @@ class csh_ref_model;
     sqs[qid].cqid = cqid;
     sqs[qid].tail = 0;
     sqs[qid].last_head = 0;
+    sqs[qid].submitted = 0;
   endfunction
 
   function void remove_sq(int unsigned qid);
@@ -347,6 +350,8 @@ class csh_ref_model;
     cmd.sqid = sqid;
     cmd.cid = sqe[0][31:16];
     cmd.slot = slot;
+    cmd.sq_index = sqs[sqid].submitted;
+    sqs[sqid].submitted++;
     cmd.sqe = sqe;
     cmd.opcode = sqe[0][7:0];
     cmd.nsid = sqe[1];
@@ -872,7 +877,10 @@ class csh_ref_model;
       from = (commands[uid].slot + 1) % size;
       d_head = (sqhd + size - from) % size;
       d_tail = (sqs[sqid].tail + size - from) % size;
-      if (sqhd >= size || d_head > d_tail)
+      // Once the host has submitted a full queue of entries behind this one,
+      // the consumed head may have lapped it and any position is legal
+      if (sqhd >= size ||
+          ((sqs[sqid].submitted - commands[uid].sq_index) < longint'(size) && d_head > d_tail))
         tb_error($sformatf("ref: SQ %0d CID %0d (slot %0d) reports SQ head %0d outside %0d..%0d",
                            sqid, cid, commands[uid].slot, sqhd, from, sqs[sqid].tail));
       d_last = (sqs[sqid].tail + size - sqs[sqid].last_head) % size;
