@@ -189,8 +189,11 @@ module csh_be_chk #(
   // ----------------------------------------------------------------------------
   // Back-end obligations
   // ----------------------------------------------------------------------------
-  // A context is live at the back end from its descriptor to its done
+  // A context is live at the back end from its descriptor to its done. A done
+  // may be taken while the command's last slot is still presented, so that
+  // slot keeps the context open until it is taken.
   logic [NUM_CTX-1:0] live;
+  logic [NUM_CTX-1:0] closing;
   logic [6:0]         chunks [NUM_CTX];
   logic [6:0]         slots  [NUM_CTX];
 
@@ -198,11 +201,16 @@ module csh_be_chk #(
   wire slot_take = be_slot_valid && be_slot_ready;
   wire done_take = be_done_valid && be_done_ready;
 
+  wire done_with_slot = done_take && be_slot_valid && (be_slot_ctx == be_done_ctx) && !slot_take;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      live <= '0;
+      live    <= '0;
+      closing <= '0;
     end else begin
+      if (slot_take) closing[be_slot_ctx] <= 1'b0;
       if (done_take) live[be_done_ctx] <= 1'b0;
+      if (done_with_slot) closing[be_done_ctx] <= 1'b1;
       if (cmd_take) live[be_cmd_ctx] <= 1'b1;
     end
   end
@@ -223,12 +231,13 @@ module csh_be_chk #(
   else $error("csh_be_chk: descriptor for context %0d still live at the back end", be_cmd_ctx);
 
   a_slot_after_descriptor :
-  assert property (@(posedge clk) disable iff (!rst_n) be_slot_valid |-> live[be_slot_ctx])
+  assert property (@(posedge clk) disable iff (!rst_n) be_slot_valid |-> live[be_slot_ctx] || closing[be_slot_ctx])
   else $error("csh_be_chk: slot for context %0d with no live descriptor", be_slot_ctx);
 
   a_slot_in_command :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   be_slot_valid && live[be_slot_ctx] |-> ({1'b0, be_slot_chunk} < chunks[be_slot_ctx]))
+                   be_slot_valid && (live[be_slot_ctx] || closing[be_slot_ctx]) |->
+                   ({1'b0, be_slot_chunk} < chunks[be_slot_ctx]))
   else $error("csh_be_chk: slot chunk %0d beyond the command", be_slot_chunk);
 
   a_slot_aligned :
@@ -241,7 +250,9 @@ module csh_be_chk #(
 
   a_done_counts_slots :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   done_take && live[be_done_ctx] |-> (be_done_slots == slots[be_done_ctx]))
+                   done_take && live[be_done_ctx] |->
+                   (be_done_slots == slots[be_done_ctx] +
+                    7'(be_slot_valid && (be_slot_ctx == be_done_ctx))))
   else $error("csh_be_chk: done reports %0d slots, %0d were sent", be_done_slots, slots[be_done_ctx]);
 
   a_chunk_aligned :
