@@ -1,0 +1,330 @@
+// ============================================================================
+// csh_fw_chk.sv
+// Checker bound into csh_fw
+// ============================================================================
+
+module csh_fw_chk #(
+    parameter int SLOTS = 4,
+    parameter int QID_W = 6,
+    parameter int SEQ_W = 16,
+    parameter int CTX_W = 8,
+    parameter int DEPTH = 16,
+    parameter int CNT_W = 5
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // APB
+    input logic        apb_psel,
+    input logic        apb_penable,
+    input logic        apb_pwrite,
+    input logic        apb_pready,
+    input logic [31:0] apb_prdata,
+    input logic        apb_pslverr,
+
+    // Queue primitive
+    input logic         fw_qctx_valid,
+    input logic         fw_qctx_ready,
+    input logic [104:0] fw_qctx_payload,
+    input logic         qctx_fw_done_valid,
+
+    // Mailbox
+    input logic             prp_mbox_valid,
+    input logic             prp_mbox_ready,
+    input logic [    541:0] prp_mbox_payload,
+    input logic [CNT_W-1:0] mbox_count,
+
+    // Firmware completion and DMA
+    input logic             fw_cpl_valid,
+    input logic             fw_cpl_ready,
+    input logic [     93:0] fw_cpl_payload,
+    input logic             fw_dma_valid,
+    input logic             fw_dma_ready,
+    input logic [     78:0] fw_dma_payload,
+    input logic             cmd_dmaret_valid,
+    input logic             cmd_dmaret_ready,
+    input logic [     28:0] cmd_dmaret_payload,
+    input logic [CNT_W-1:0] dma_outstanding,
+    input logic [CNT_W-1:0] ret_count,
+
+    // Aborts
+    input logic [      SLOTS-1:0] fw_abort_armed,
+    input logic [SLOTS*QID_W-1:0] fw_abort_sqid_flat,
+    input logic [   SLOTS*16-1:0] fw_abort_cid_flat,
+    input logic [SLOTS*SEQ_W-1:0] fw_abort_seq_flat,
+    input logic [    SLOTS*3-1:0] abort_state,
+    input logic                   fw_beabort_valid,
+    input logic                   fw_beabort_ready,
+    input logic [            1:0] fw_beabort_kind,
+    input logic [      QID_W-1:0] fw_beabort_sqid,
+    input logic [           15:0] fw_beabort_cid,
+    input logic [      SEQ_W-1:0] fw_beabort_seq,
+
+    // Misc outputs
+    input logic fw_shutdown_ack,
+    input logic fw_msixrd_valid,
+    input logic fw_irq
+);
+
+  // ----------------------------------------------------------------------------
+  // Handshakes
+  // ----------------------------------------------------------------------------
+  csh_vr_chk #(
+      .WIDTH(105)
+  ) u_qctx_vr_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(fw_qctx_valid),
+      .ready(fw_qctx_ready),
+      .data (fw_qctx_payload)
+  );
+
+  csh_vr_chk #(
+      .WIDTH(542)
+  ) u_mbox_vr_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(prp_mbox_valid),
+      .ready(prp_mbox_ready),
+      .data (prp_mbox_payload)
+  );
+
+  csh_vr_chk #(
+      .WIDTH(94)
+  ) u_cpl_vr_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(fw_cpl_valid),
+      .ready(fw_cpl_ready),
+      .data (fw_cpl_payload)
+  );
+
+  csh_vr_chk #(
+      .WIDTH(79)
+  ) u_dma_vr_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(fw_dma_valid),
+      .ready(fw_dma_ready),
+      .data (fw_dma_payload)
+  );
+
+  csh_vr_chk #(
+      .WIDTH(29)
+  ) u_dmaret_vr_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(cmd_dmaret_valid),
+      .ready(cmd_dmaret_ready),
+      .data (cmd_dmaret_payload)
+  );
+
+  csh_vr_chk #(
+      .WIDTH(2 + QID_W + 16 + SEQ_W)
+  ) u_beabort_vr_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(fw_beabort_valid),
+      .ready(fw_beabort_ready),
+      .data ({fw_beabort_kind, fw_beabort_sqid, fw_beabort_cid, fw_beabort_seq})
+  );
+
+  // ----------------------------------------------------------------------------
+  // APB completer
+  // ----------------------------------------------------------------------------
+  a_pready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pready |-> apb_psel && apb_penable)
+  else $error("csh_fw_chk: PREADY outside the access phase");
+
+  a_prdata_in_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(apb_pready && !apb_pwrite) |-> apb_prdata == 32'h0)
+  else $error("csh_fw_chk: PRDATA driven outside a completed read");
+
+  a_no_slverr :
+  assert property (@(posedge clk) disable iff (!rst_n) !apb_pslverr)
+  else $error("csh_fw_chk: PSLVERR asserted");
+
+  a_pready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !apb_pready)
+  else $error("csh_fw_chk: PREADY asserted in reset");
+
+  // ----------------------------------------------------------------------------
+  // One queue primitive at a time
+  // ----------------------------------------------------------------------------
+  logic qop_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qop_open_q <= 1'b0;
+    end else if (fw_qctx_valid && fw_qctx_ready) begin
+      qop_open_q <= 1'b1;
+    end else if (qctx_fw_done_valid) begin
+      qop_open_q <= 1'b0;
+    end
+  end
+
+  a_qop_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) qop_open_q |-> !fw_qctx_valid)
+  else $error("csh_fw_chk: new primitive offered before the previous one finished");
+
+  a_qop_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) qctx_fw_done_valid |-> qop_open_q)
+  else $error("csh_fw_chk: primitive done without a primitive in progress");
+
+  // ----------------------------------------------------------------------------
+  // Mailbox occupancy
+  // ----------------------------------------------------------------------------
+  a_mbox_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(mbox_count) <= DEPTH)
+  else $error("csh_fw_chk: mailbox count %0d above %0d", mbox_count, DEPTH);
+
+  a_mbox_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prp_mbox_valid && prp_mbox_ready |-> 32'(mbox_count) < DEPTH)
+  else $error("csh_fw_chk: mailbox entry taken while full");
+
+  a_mbox_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> (mbox_count == $past(
+      mbox_count
+  )) || (mbox_count == $past(
+      mbox_count
+  ) + 1'b1 && $past(
+      prp_mbox_valid && prp_mbox_ready
+  )) || (mbox_count == $past(
+      mbox_count
+  ) - 1'b1))
+  else $error("csh_fw_chk: mailbox count moved by more than one");
+
+  // ----------------------------------------------------------------------------
+  // Firmware DMA accounting
+  // ----------------------------------------------------------------------------
+  a_dma_outstanding_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(dma_outstanding) <= DEPTH)
+  else $error("csh_fw_chk: %0d firmware DMA requests outstanding", dma_outstanding);
+
+  a_dma_not_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fw_dma_valid && fw_dma_ready |-> 32'(dma_outstanding) < DEPTH)
+  else $error("csh_fw_chk: firmware DMA request taken with 16 outstanding");
+
+  a_ret_within_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) ret_count <= dma_outstanding)
+  else $error("csh_fw_chk: %0d returns held for %0d requests", ret_count, dma_outstanding);
+
+  a_ret_never_stalls :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_dmaret_valid |-> cmd_dmaret_ready)
+  else $error("csh_fw_chk: DMA return stalled, more returns than requests");
+
+  // ----------------------------------------------------------------------------
+  // Abort slots and requests
+  // ----------------------------------------------------------------------------
+  a_abort_kind_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) fw_beabort_valid |-> fw_beabort_kind != 2'd3)
+  else $error("csh_fw_chk: reserved abort kind");
+
+  a_abort_all_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fw_beabort_valid && fw_beabort_kind == 2'd2 |->
+                   fw_beabort_sqid == '0 && fw_beabort_cid == '0)
+  else $error("csh_fw_chk: abort of kind ALL names a queue or command");
+
+  generate
+    for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+      a_armed_matches_state :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       fw_abort_armed[s] == (abort_state[s*3+:3] == 3'd1))
+      else $error("csh_fw_chk: slot %0d armed output disagrees with its state", s);
+
+      a_state_legal :
+      assert property (@(posedge clk) disable iff (!rst_n) abort_state[s*3+:3] <= 3'd4)
+      else $error("csh_fw_chk: slot %0d in an unknown state", s);
+
+      a_armed_fields_stable :
+      assert property (@(posedge clk) disable iff (!rst_n) fw_abort_armed[s] && $past(
+          fw_abort_armed[s]
+      ) |-> $stable(
+          {
+            fw_abort_sqid_flat[s*QID_W+:QID_W],
+            fw_abort_cid_flat[s*16+:16],
+            fw_abort_seq_flat[s*SEQ_W+:SEQ_W]
+          }
+      ))
+      else $error("csh_fw_chk: slot %0d target changed while armed", s);
+
+      a_report_leaves_armed :
+      assert property (@(posedge clk) disable iff (!rst_n) $fell(
+          fw_abort_armed[s]
+      ) |-> abort_state[s*3+:3] != 3'd1)
+      else $error("csh_fw_chk: slot %0d left ARMED without a new state", s);
+
+      c_slot_aborted :
+      cover property (@(posedge clk) disable iff (!rst_n) $past(
+          abort_state[s*3+:3] == 3'd1
+      ) && abort_state[s*3+:3] == 3'd2);
+
+      c_slot_completed :
+      cover property (@(posedge clk) disable iff (!rst_n) $past(
+          abort_state[s*3+:3] == 3'd1
+      ) && abort_state[s*3+:3] == 3'd3);
+
+      c_slot_expired :
+      cover property (@(posedge clk) disable iff (!rst_n) $past(
+          abort_state[s*3+:3] == 3'd1
+      ) && abort_state[s*3+:3] == 3'd4);
+    end
+  endgenerate
+
+  // ----------------------------------------------------------------------------
+  // Pulses and tie-offs
+  // ----------------------------------------------------------------------------
+  a_shutdown_ack_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) fw_shutdown_ack |=> !fw_shutdown_ack)
+  else $error("csh_fw_chk: shutdown acknowledge longer than one cycle");
+
+  a_no_msix_window :
+  assert property (@(posedge clk) !fw_msixrd_valid)
+  else $error("csh_fw_chk: MSI-X read issued without a firmware window");
+
+  a_irq_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !fw_irq)
+  else $error("csh_fw_chk: fw_irq asserted in reset");
+
+  // ----------------------------------------------------------------------------
+  // Coverage
+  // ----------------------------------------------------------------------------
+  c_mbox_full :
+  cover property (@(posedge clk) disable iff (!rst_n) 32'(mbox_count) == DEPTH);
+
+  c_mbox_waits_full :
+  cover property (@(posedge clk) disable iff (!rst_n) prp_mbox_valid && 32'(mbox_count) == DEPTH);
+
+  c_apb_wait_state :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  apb_psel && apb_penable && !apb_pready ##1 apb_psel && apb_penable && !apb_pready);
+
+  c_dma_full :
+  cover property (@(posedge clk) disable iff (!rst_n) 32'(dma_outstanding) == DEPTH);
+
+  c_cpl_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) fw_cpl_valid && !fw_cpl_ready);
+
+  c_abort_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) fw_beabort_valid && !fw_beabort_ready);
+
+  c_abort_kind_cid :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  fw_beabort_valid && fw_beabort_ready && fw_beabort_kind == 2'd0);
+
+  c_abort_kind_sq :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  fw_beabort_valid && fw_beabort_ready && fw_beabort_kind == 2'd1);
+
+  c_abort_kind_all :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  fw_beabort_valid && fw_beabort_ready && fw_beabort_kind == 2'd2);
+
+  c_irq_rises :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(fw_irq));
+
+endmodule

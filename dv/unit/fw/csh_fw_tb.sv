@@ -1,0 +1,1278 @@
+// ============================================================================
+// csh_fw_tb.sv
+// Unit testbench for the firmware unit
+// ============================================================================
+
+module csh_fw_tb;
+
+  // ----------------------------------------------------------------------------
+  // Register offsets and codes, as the specification gives them
+  // ----------------------------------------------------------------------------
+  localparam bit [11:0] R_ID          = 12'h000;
+  localparam bit [11:0] R_HWSTAT      = 12'h004;
+  localparam bit [11:0] R_CC          = 12'h008;
+  localparam bit [11:0] R_EVT_STATUS  = 12'h010;
+  localparam bit [11:0] R_EVT_ENABLE  = 12'h014;
+  localparam bit [11:0] R_SHN_ACK     = 12'h018;
+  localparam bit [11:0] R_ARB         = 12'h020;
+  localparam bit [11:0] R_AGG_TICK    = 12'h024;
+  localparam bit [11:0] R_DBERR_INFO  = 12'h030;
+  localparam bit [11:0] R_DBERR_VALUE = 12'h034;
+  localparam bit [11:0] R_ERR_INFO    = 12'h040;
+  localparam bit [11:0] R_ERR_ADDR_LO = 12'h044;
+  localparam bit [11:0] R_ERR_ADDR_HI = 12'h048;
+  localparam bit [11:0] R_QOP_BASE_LO = 12'h060;
+  localparam bit [11:0] R_QOP_BASE_HI = 12'h064;
+  localparam bit [11:0] R_QOP_SIZE    = 12'h068;
+  localparam bit [11:0] R_QOP_ATTR    = 12'h06C;
+  localparam bit [11:0] R_QOP_AGG     = 12'h070;
+  localparam bit [11:0] R_QOP_CTRL    = 12'h074;
+  localparam bit [11:0] R_QOP_STATUS  = 12'h078;
+  localparam bit [11:0] R_NS_BASE     = 12'h080;
+  localparam bit [11:0] R_MBOX_COUNT  = 12'h200;
+  localparam bit [11:0] R_MBOX_INFO   = 12'h204;
+  localparam bit [11:0] R_MBOX_POP    = 12'h208;
+  localparam bit [11:0] R_MBOX_SQE    = 12'h240;
+  localparam bit [11:0] R_CPL_CTX     = 12'h300;
+  localparam bit [11:0] R_CPL_STATUS  = 12'h304;
+  localparam bit [11:0] R_CPL_DW0     = 12'h308;
+  localparam bit [11:0] R_CPL_DW1     = 12'h30C;
+  localparam bit [11:0] R_CPL_NDMA    = 12'h310;
+  localparam bit [11:0] R_CPL_CTRL    = 12'h314;
+  localparam bit [11:0] R_DMA_CTX     = 12'h340;
+  localparam bit [11:0] R_DMA_TOTAL   = 12'h344;
+  localparam bit [11:0] R_DMA_CHUNK   = 12'h348;
+  localparam bit [11:0] R_DMA_BYTES   = 12'h34C;
+  localparam bit [11:0] R_DMA_BUF     = 12'h350;
+  localparam bit [11:0] R_DMA_DIR     = 12'h354;
+  localparam bit [11:0] R_DMA_CTRL    = 12'h358;
+  localparam bit [11:0] R_RET_COUNT   = 12'h360;
+  localparam bit [11:0] R_RET         = 12'h364;
+  localparam bit [11:0] R_RET_POP     = 12'h368;
+  localparam bit [11:0] R_ABT_BASE    = 12'h400;
+
+  localparam int EV_MBOX       = 0;
+  localparam int EV_DMA_RET    = 1;
+  localparam int EV_QOP_DONE   = 2;
+  localparam int EV_DB_ERR     = 3;
+  localparam int EV_XFER_ERR   = 4;
+  localparam int EV_FWCPL_DROP = 5;
+  localparam int EV_ABORT      = 13;
+
+  localparam bit [2:0] OP_CREATE_SQ  = 3'd0;
+  localparam bit [2:0] OP_CREATE_CQ  = 3'd1;
+  localparam bit [2:0] OP_DELETE_SQ  = 3'd2;
+  localparam bit [2:0] OP_DELETE_CQ  = 3'd3;
+  localparam bit [2:0] OP_SET_AGG    = 3'd4;
+  localparam bit [2:0] OP_DEL_START  = 3'd6;
+
+  localparam bit [1:0] RES_OK      = 2'd0;
+  localparam bit [1:0] RES_REFUSED = 2'd1;
+  localparam bit [1:0] RES_BAD_QID = 2'd2;
+
+  localparam bit [2:0] CEV_ENABLE     = 3'd0;
+  localparam bit [2:0] CEV_DISABLE    = 3'd1;
+  localparam bit [2:0] CEV_SHN_NORMAL = 3'd2;
+  localparam bit [2:0] CEV_SHN_ABRUPT = 3'd3;
+  localparam bit [2:0] CEV_BAD_CONFIG = 3'd4;
+  localparam bit [2:0] CEV_FATAL      = 3'd5;
+  localparam bit [2:0] CEV_DISABLED   = 3'd6;
+
+  localparam bit [2:0] ABT_IDLE      = 3'd0;
+  localparam bit [2:0] ABT_ARMED     = 3'd1;
+  localparam bit [2:0] ABT_ABORTED   = 3'd2;
+  localparam bit [2:0] ABT_COMPLETED = 3'd3;
+  localparam bit [2:0] ABT_EXPIRED   = 3'd4;
+
+  localparam bit [1:0] ABK_CID = 2'd0;
+  localparam bit [1:0] ABK_SQ  = 2'd1;
+  localparam bit [1:0] ABK_ALL = 2'd2;
+
+  // ----------------------------------------------------------------------------
+  // Clock, reset and test control
+  // ----------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #5 clk = ~clk;
+
+  string       test_name;
+  int unsigned seed;
+  int unsigned errors = 0;
+  longint      cycle = 0;
+  int unsigned apb_gap_pct = 30;
+  int unsigned ready_pct = 60;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  bit debug_on;
+  initial debug_on = $test$plusargs("DEBUG");
+  always @(posedge clk) begin
+    if (debug_on) begin
+      $display("[%0t] psel %b en %b wr %b addr %h rdy %b rdata %h", $time, apb_psel, apb_penable,
+               apb_pwrite, apb_paddr, apb_pready, apb_prdata);
+    end
+  end
+
+  function automatic void fail(string text);
+    errors++;
+    $display("ERROR [%0d] %s", cycle, text);
+  endfunction
+
+  function automatic bit chance(int unsigned pct);
+    return ($urandom % 100) < pct;
+  endfunction
+
+  // ----------------------------------------------------------------------------
+  // DUT signals
+  // ----------------------------------------------------------------------------
+  logic         apb_psel = 1'b0;
+  logic         apb_penable = 1'b0;
+  logic         apb_pwrite = 1'b0;
+  logic [11:0]  apb_paddr = '0;
+  logic [31:0]  apb_pwdata = '0;
+  logic         apb_pready;
+  logic [31:0]  apb_prdata;
+  logic         apb_pslverr;
+  logic         fw_irq;
+  logic         fw_msixrd_valid;
+  logic [12:0]  fw_msixrd_addr;
+
+  logic         fw_qctx_valid;
+  logic [2:0]   fw_qctx_op;
+  logic [5:0]   fw_qctx_qid;
+  logic [63:0]  fw_qctx_base;
+  logic [11:0]  fw_qctx_qsize;
+  logic [5:0]   fw_qctx_cqid;
+  logic [1:0]   fw_qctx_prio;
+  logic [5:0]   fw_qctx_iv;
+  logic         fw_qctx_ien;
+  logic [7:0]   fw_qctx_thr;
+  logic [7:0]   fw_qctx_time;
+  logic         fw_qctx_cd;
+  logic         fw_qctx_ready = 1'b0;
+  logic         qctx_fw_done_valid = 1'b0;
+  logic [1:0]   qctx_fw_done_result = '0;
+  logic         qctx_evt_valid = 1'b0;
+  logic [2:0]   qctx_evt_op = '0;
+  logic [5:0]   qctx_evt_qid = '0;
+
+  logic         fw_shutdown_ack;
+  logic [2:0]   fw_arb_burst;
+  logic [7:0]   fw_arb_lpw;
+  logic [7:0]   fw_arb_mpw;
+  logic [7:0]   fw_arb_hpw;
+  logic [3:0]   fw_ns_active;
+  logic [3:0]   fw_ns_lba4k;
+  logic [255:0] fw_ns_size_flat;
+  logic [15:0]  fw_agg_tick;
+
+  logic [3:0]   fw_abort_armed;
+  logic [23:0]  fw_abort_sqid_flat;
+  logic [63:0]  fw_abort_cid_flat;
+  logic [63:0]  fw_abort_seq_flat;
+
+  logic         prp_mbox_valid = 1'b0;
+  logic         prp_mbox_ready;
+  logic [7:0]   prp_mbox_ctx = '0;
+  logic [5:0]   prp_mbox_sqid = '0;
+  logic [15:0]  prp_mbox_seq = '0;
+  logic [511:0] prp_mbox_sqe = '0;
+
+  logic         fw_dma_valid;
+  logic [7:0]   fw_dma_ctx;
+  logic [5:0]   fw_dma_chunk;
+  logic [18:0]  fw_dma_total_len;
+  logic [12:0]  fw_dma_nbytes;
+  logic [31:0]  fw_dma_buf_addr;
+  logic         fw_dma_dir;
+  logic         fw_dma_ready = 1'b0;
+
+  logic         fw_cpl_valid;
+  logic [7:0]   fw_cpl_ctx;
+  logic [14:0]  fw_cpl_status;
+  logic [31:0]  fw_cpl_dw0;
+  logic [31:0]  fw_cpl_dw1;
+  logic [6:0]   fw_cpl_nreq;
+  logic         fw_cpl_ready = 1'b0;
+
+  logic         cmd_dmaret_valid = 1'b0;
+  logic         cmd_dmaret_ready;
+  logic [7:0]   cmd_dmaret_ctx = '0;
+  logic [5:0]   cmd_dmaret_chunk = '0;
+  logic [14:0]  cmd_dmaret_status = '0;
+
+  logic         fw_beabort_valid;
+  logic [1:0]   fw_beabort_kind;
+  logic [5:0]   fw_beabort_sqid;
+  logic [15:0]  fw_beabort_cid;
+  logic [15:0]  fw_beabort_seq;
+  logic         fw_beabort_ready = 1'b0;
+
+  logic         regs_fw_evt_valid = 1'b0;
+  logic [2:0]   regs_fw_evt_code = '0;
+  logic         regs_fw_dberr_valid = 1'b0;
+  logic         regs_fw_dberr_sq = 1'b0;
+  logic [5:0]   regs_fw_dberr_qid = '0;
+  logic [31:0]  regs_fw_dberr_value = '0;
+  logic [1:0]   regs_fw_dberr_reason = '0;
+  logic [31:0]  regs_cc = '0;
+  logic [15:0]  fetch_seq_next = '0;
+  logic         cmd_fw_stray_valid = 1'b0;
+  logic [7:0]   cmd_fw_stray_ctx = '0;
+  logic         cmd_fw_abort_valid = 1'b0;
+  logic [1:0]   cmd_fw_abort_slot = '0;
+  logic         cmd_fw_abort_result = 1'b0;
+  logic         dma_err_valid = 1'b0;
+  logic [2:0]   dma_err_kind = '0;
+  logic [63:0]  dma_err_addr = '0;
+  logic [7:0]   dma_err_ctx = '0;
+  logic [1:0]   dma_err_resp = '0;
+
+  csh_fw #(
+    .NUM_QUEUES (33),
+    .NUM_CTX    (256)
+  ) u_dut (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .apb_psel             (apb_psel),
+    .apb_penable          (apb_penable),
+    .apb_pwrite           (apb_pwrite),
+    .apb_paddr            (apb_paddr),
+    .apb_pwdata           (apb_pwdata),
+    .apb_pready           (apb_pready),
+    .apb_prdata           (apb_prdata),
+    .apb_pslverr          (apb_pslverr),
+    .fw_irq               (fw_irq),
+    .fw_msixrd_valid      (fw_msixrd_valid),
+    .fw_msixrd_addr       (fw_msixrd_addr),
+    .fw_qctx_valid        (fw_qctx_valid),
+    .fw_qctx_op           (fw_qctx_op),
+    .fw_qctx_qid          (fw_qctx_qid),
+    .fw_qctx_base         (fw_qctx_base),
+    .fw_qctx_qsize        (fw_qctx_qsize),
+    .fw_qctx_cqid         (fw_qctx_cqid),
+    .fw_qctx_prio         (fw_qctx_prio),
+    .fw_qctx_iv           (fw_qctx_iv),
+    .fw_qctx_ien          (fw_qctx_ien),
+    .fw_qctx_thr          (fw_qctx_thr),
+    .fw_qctx_time         (fw_qctx_time),
+    .fw_qctx_cd           (fw_qctx_cd),
+    .fw_shutdown_ack      (fw_shutdown_ack),
+    .fw_arb_burst         (fw_arb_burst),
+    .fw_arb_lpw           (fw_arb_lpw),
+    .fw_arb_mpw           (fw_arb_mpw),
+    .fw_arb_hpw           (fw_arb_hpw),
+    .fw_ns_active         (fw_ns_active),
+    .fw_ns_lba4k          (fw_ns_lba4k),
+    .fw_ns_size_flat      (fw_ns_size_flat),
+    .fw_abort_armed       (fw_abort_armed),
+    .fw_abort_sqid_flat   (fw_abort_sqid_flat),
+    .fw_abort_cid_flat    (fw_abort_cid_flat),
+    .fw_abort_seq_flat    (fw_abort_seq_flat),
+    .prp_mbox_ready       (prp_mbox_ready),
+    .fw_dma_valid         (fw_dma_valid),
+    .fw_dma_ctx           (fw_dma_ctx),
+    .fw_dma_chunk         (fw_dma_chunk),
+    .fw_dma_total_len     (fw_dma_total_len),
+    .fw_dma_nbytes        (fw_dma_nbytes),
+    .fw_dma_buf_addr      (fw_dma_buf_addr),
+    .fw_dma_dir           (fw_dma_dir),
+    .fw_cpl_valid         (fw_cpl_valid),
+    .fw_cpl_ctx           (fw_cpl_ctx),
+    .fw_cpl_status        (fw_cpl_status),
+    .fw_cpl_dw0           (fw_cpl_dw0),
+    .fw_cpl_dw1           (fw_cpl_dw1),
+    .fw_cpl_nreq          (fw_cpl_nreq),
+    .cmd_dmaret_ready     (cmd_dmaret_ready),
+    .fw_beabort_valid     (fw_beabort_valid),
+    .fw_beabort_kind      (fw_beabort_kind),
+    .fw_beabort_sqid      (fw_beabort_sqid),
+    .fw_beabort_cid       (fw_beabort_cid),
+    .fw_beabort_seq       (fw_beabort_seq),
+    .fw_agg_tick          (fw_agg_tick),
+    .fw_msixrd_ready      (1'b0),
+    .irq_msixrd_valid     (1'b0),
+    .irq_msixrd_rdata     (32'h0),
+    .fw_qctx_ready        (fw_qctx_ready),
+    .qctx_fw_done_valid   (qctx_fw_done_valid),
+    .qctx_fw_done_result  (qctx_fw_done_result),
+    .qctx_sq_valid        ({33{1'b0}}),
+    .qctx_cq_valid        ({33{1'b0}}),
+    .qctx_evt_valid       (qctx_evt_valid),
+    .qctx_evt_op          (qctx_evt_op),
+    .qctx_evt_qid         (qctx_evt_qid),
+    .regs_ctrl_stop       (1'b0),
+    .regs_cc              (regs_cc),
+    .regs_fw_evt_valid    (regs_fw_evt_valid),
+    .regs_fw_evt_code     (regs_fw_evt_code),
+    .regs_fw_dberr_valid  (regs_fw_dberr_valid),
+    .regs_fw_dberr_sq     (regs_fw_dberr_sq),
+    .regs_fw_dberr_qid    (regs_fw_dberr_qid),
+    .regs_fw_dberr_value  (regs_fw_dberr_value),
+    .regs_fw_dberr_reason (regs_fw_dberr_reason),
+    .fetch_seq_next       (fetch_seq_next),
+    .prp_mbox_valid       (prp_mbox_valid),
+    .prp_mbox_ctx         (prp_mbox_ctx),
+    .prp_mbox_sqid        (prp_mbox_sqid),
+    .prp_mbox_seq         (prp_mbox_seq),
+    .prp_mbox_sqe         (prp_mbox_sqe),
+    .fw_dma_ready         (fw_dma_ready),
+    .fw_cpl_ready         (fw_cpl_ready),
+    .cmd_fw_stray_valid   (cmd_fw_stray_valid),
+    .cmd_fw_stray_ctx     (cmd_fw_stray_ctx),
+    .cmd_fw_abort_valid   (cmd_fw_abort_valid),
+    .cmd_fw_abort_slot    (cmd_fw_abort_slot),
+    .cmd_fw_abort_result  (cmd_fw_abort_result),
+    .cmd_dmaret_valid     (cmd_dmaret_valid),
+    .cmd_dmaret_ctx       (cmd_dmaret_ctx),
+    .cmd_dmaret_chunk     (cmd_dmaret_chunk),
+    .cmd_dmaret_status    (cmd_dmaret_status),
+    .fw_beabort_ready     (fw_beabort_ready),
+    .dma_err_valid        (dma_err_valid),
+    .dma_err_kind         (dma_err_kind),
+    .dma_err_addr         (dma_err_addr),
+    .dma_err_ctx          (dma_err_ctx),
+    .dma_err_resp         (dma_err_resp)
+  );
+
+  // ----------------------------------------------------------------------------
+  // APB driver
+  // ----------------------------------------------------------------------------
+  task automatic apb_access(input bit write, input bit [11:0] addr, input bit [31:0] data,
+                            output bit [31:0] rdata);
+    int unsigned waits;
+    @(posedge clk);
+    while (chance(apb_gap_pct)) @(posedge clk);
+    apb_psel    <= 1'b1;
+    apb_penable <= 1'b0;
+    apb_pwrite  <= write;
+    apb_paddr   <= addr;
+    apb_pwdata  <= write ? data : 32'h0;
+    @(posedge clk);
+    apb_penable <= 1'b1;
+    waits = 0;
+    do begin
+      @(posedge clk);
+      waits++;
+      if (waits > 200) begin
+        fail($sformatf("APB %s at %h has no PREADY", write ? "write" : "read", addr));
+        break;
+      end
+    end while (!apb_pready);
+    rdata = apb_prdata;
+    if (apb_pslverr) fail($sformatf("PSLVERR at %h", addr));
+    apb_psel    <= 1'b0;
+    apb_penable <= 1'b0;
+  endtask
+
+  task automatic wr(input bit [11:0] addr, input bit [31:0] data);
+    bit [31:0] unused;
+    apb_access(1'b1, addr, data, unused);
+  endtask
+
+  task automatic rd(input bit [11:0] addr, output bit [31:0] data);
+    apb_access(1'b0, addr, 32'h0, data);
+  endtask
+
+  task automatic expect_rd(input bit [11:0] addr, input bit [31:0] expected, input string what);
+    bit [31:0] got;
+    rd(addr, got);
+    if (got !== expected) fail($sformatf("%s: read %h at %h, expected %h", what, got, addr, expected));
+  endtask
+
+  task automatic idle(input int unsigned cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Pulse helpers for event inputs
+  // ----------------------------------------------------------------------------
+  task automatic ctrl_event(input bit [2:0] code);
+    regs_fw_evt_valid <= 1'b1;
+    regs_fw_evt_code  <= code;
+    @(posedge clk);
+    regs_fw_evt_valid <= 1'b0;
+  endtask
+
+  task automatic doorbell_error(input bit sq, input bit [5:0] qid, input bit [31:0] value,
+                                input bit [1:0] reason);
+    regs_fw_dberr_valid  <= 1'b1;
+    regs_fw_dberr_sq     <= sq;
+    regs_fw_dberr_qid    <= qid;
+    regs_fw_dberr_value  <= value;
+    regs_fw_dberr_reason <= reason;
+    @(posedge clk);
+    regs_fw_dberr_valid <= 1'b0;
+  endtask
+
+  task automatic transfer_error(input bit [2:0] kind, input bit [63:0] addr, input bit [7:0] ctx,
+                                input bit [1:0] resp);
+    dma_err_valid <= 1'b1;
+    dma_err_kind  <= kind;
+    dma_err_addr  <= addr;
+    dma_err_ctx   <= ctx;
+    dma_err_resp  <= resp;
+    @(posedge clk);
+    dma_err_valid <= 1'b0;
+  endtask
+
+  task automatic abort_report(input bit [1:0] slot, input bit aborted);
+    cmd_fw_abort_valid  <= 1'b1;
+    cmd_fw_abort_slot   <= slot;
+    cmd_fw_abort_result <= aborted;
+    @(posedge clk);
+    cmd_fw_abort_valid <= 1'b0;
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Queue context responder
+  // ----------------------------------------------------------------------------
+  // A small model of the queue context rules, so the unit sees realistic
+  // results and the DELETE_START event of a deletion.
+  typedef struct packed {
+    bit [2:0]  op;
+    bit [5:0]  qid;
+    bit [63:0] base;
+    bit [11:0] qsize;
+    bit [5:0]  cqid;
+    bit [1:0]  prio;
+    bit [5:0]  iv;
+    bit        ien;
+    bit [7:0]  thr;
+    bit [7:0]  time_;
+    bit        cd;
+  } prim_t;
+
+  bit    model_sq_valid[33];
+  bit    model_cq_valid[33];
+  bit [5:0] model_sq_cq[33];
+  prim_t prims_seen[$];
+  bit [15:0] delete_seq_seen[$];
+  int unsigned delete_drain_cycles = 20;
+
+  function automatic bit [1:0] model_result(prim_t p);
+    if (p.qid == 0 || p.qid > 32) return RES_BAD_QID;
+    case (p.op)
+      OP_CREATE_SQ: if (model_sq_valid[p.qid] || p.cqid > 32 || !model_cq_valid[p.cqid]) return RES_REFUSED;
+      OP_CREATE_CQ: if (model_cq_valid[p.qid]) return RES_REFUSED;
+      OP_DELETE_SQ: if (!model_sq_valid[p.qid]) return RES_REFUSED;
+      OP_DELETE_CQ: begin
+        if (!model_cq_valid[p.qid]) return RES_REFUSED;
+        for (int q = 0; q < 33; q++) if (model_sq_valid[q] && model_sq_cq[q] == p.qid) return RES_REFUSED;
+      end
+      OP_SET_AGG:   if (!model_cq_valid[p.qid]) return RES_REFUSED;
+      default:      return RES_REFUSED;
+    endcase
+    return RES_OK;
+  endfunction
+
+  initial begin
+    prim_t p;
+    bit [1:0] result;
+    forever begin
+      @(posedge clk);
+      fw_qctx_ready <= rst_n && chance(ready_pct);
+      if (rst_n && fw_qctx_valid && fw_qctx_ready) begin
+        fw_qctx_ready <= 1'b0;
+        p.op = fw_qctx_op;
+        p.qid = fw_qctx_qid;
+        p.base = fw_qctx_base;
+        p.qsize = fw_qctx_qsize;
+        p.cqid = fw_qctx_cqid;
+        p.prio = fw_qctx_prio;
+        p.iv = fw_qctx_iv;
+        p.ien = fw_qctx_ien;
+        p.thr = fw_qctx_thr;
+        p.time_ = fw_qctx_time;
+        p.cd = fw_qctx_cd;
+        prims_seen.push_back(p);
+        result = model_result(p);
+        repeat (1 + $urandom % 4) @(posedge clk);
+        if (result == RES_OK && p.op == OP_DELETE_SQ) begin
+          qctx_evt_valid <= 1'b1;
+          qctx_evt_op    <= OP_DEL_START;
+          qctx_evt_qid   <= p.qid;
+          @(posedge clk);
+          qctx_evt_valid <= 1'b0;
+          delete_seq_seen.push_back(fetch_seq_next);
+          repeat (delete_drain_cycles) @(posedge clk);
+        end
+        if (result == RES_OK) begin
+          case (p.op)
+            OP_CREATE_SQ: begin
+              model_sq_valid[p.qid] = 1'b1;
+              model_sq_cq[p.qid] = p.cqid;
+            end
+            OP_CREATE_CQ: model_cq_valid[p.qid] = 1'b1;
+            OP_DELETE_SQ: model_sq_valid[p.qid] = 1'b0;
+            OP_DELETE_CQ: model_cq_valid[p.qid] = 1'b0;
+            default: ;
+          endcase
+        end
+        qctx_fw_done_valid  <= 1'b1;
+        qctx_fw_done_result <= result;
+        @(posedge clk);
+        qctx_fw_done_valid <= 1'b0;
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Completion, DMA and abort sinks
+  // ----------------------------------------------------------------------------
+  typedef struct packed {
+    bit [7:0]  ctx;
+    bit [14:0] status;
+    bit [31:0] dw0;
+    bit [31:0] dw1;
+    bit [6:0]  nreq;
+  } cpl_t;
+
+  typedef struct packed {
+    bit [7:0]  ctx;
+    bit [5:0]  chunk;
+    bit [18:0] total;
+    bit [12:0] nbytes;
+    bit [31:0] buf_addr;
+    bit        dir;
+  } dma_t;
+
+  typedef struct packed {
+    bit [7:0]  ctx;
+    bit [5:0]  chunk;
+    bit [14:0] status;
+  } ret_t;
+
+  typedef struct packed {
+    bit [1:0]  kind;
+    bit [5:0]  sqid;
+    bit [15:0] cid;
+    bit [15:0] seq;
+  } abort_t;
+
+  cpl_t   cpls_seen[$];
+  dma_t   dmas_seen[$];
+  ret_t   rets_pending[$];
+  ret_t   rets_sent[$];
+  abort_t aborts_seen[$];
+
+  always @(posedge clk) begin
+    fw_cpl_ready     <= rst_n && chance(ready_pct);
+    fw_dma_ready     <= rst_n && chance(ready_pct);
+    fw_beabort_ready <= rst_n && chance(ready_pct);
+    if (rst_n && fw_cpl_valid && fw_cpl_ready) begin
+      cpls_seen.push_back('{fw_cpl_ctx, fw_cpl_status, fw_cpl_dw0, fw_cpl_dw1, fw_cpl_nreq});
+    end
+    if (rst_n && fw_dma_valid && fw_dma_ready) begin
+      dmas_seen.push_back('{fw_dma_ctx, fw_dma_chunk, fw_dma_total_len, fw_dma_nbytes,
+                            fw_dma_buf_addr, fw_dma_dir});
+      rets_pending.push_back('{fw_dma_ctx, fw_dma_chunk, ($urandom % 3 == 0) ? 15'h0004 : 15'h0000});
+    end
+    if (rst_n && fw_beabort_valid && fw_beabort_ready) begin
+      aborts_seen.push_back('{fw_beabort_kind, fw_beabort_sqid, fw_beabort_cid, fw_beabort_seq});
+    end
+  end
+
+  // Returns come back in a shuffled order a few cycles later
+  bit returns_on = 1'b1;
+
+  initial begin
+    ret_t r;
+    int unsigned pick;
+    forever begin
+      @(posedge clk);
+      if (rst_n && returns_on && rets_pending.size() != 0 && chance(30)) begin
+        pick = $urandom % rets_pending.size();
+        r = rets_pending[pick];
+        rets_pending.delete(pick);
+        cmd_dmaret_valid  <= 1'b1;
+        cmd_dmaret_ctx    <= r.ctx;
+        cmd_dmaret_chunk  <= r.chunk;
+        cmd_dmaret_status <= r.status;
+        do @(posedge clk); while (rst_n && !cmd_dmaret_ready);
+        if (rst_n) rets_sent.push_back(r);
+        cmd_dmaret_valid <= 1'b0;
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Mailbox source
+  // ----------------------------------------------------------------------------
+  typedef struct packed {
+    bit [7:0]   ctx;
+    bit [5:0]   sqid;
+    bit [15:0]  seq;
+    bit [511:0] sqe;
+  } mbox_t;
+
+  mbox_t mbox_to_send[$];
+  mbox_t mbox_sent[$];
+
+  initial begin
+    mbox_t m;
+    forever begin
+      @(posedge clk);
+      if (rst_n && mbox_to_send.size() != 0 && chance(50)) begin
+        m = mbox_to_send.pop_front();
+        prp_mbox_valid <= 1'b1;
+        prp_mbox_ctx   <= m.ctx;
+        prp_mbox_sqid  <= m.sqid;
+        prp_mbox_seq   <= m.seq;
+        prp_mbox_sqe   <= m.sqe;
+        do @(posedge clk); while (rst_n && !prp_mbox_ready);
+        if (rst_n) mbox_sent.push_back(m);
+        prp_mbox_valid <= 1'b0;
+      end
+    end
+  end
+
+  function automatic mbox_t random_entry();
+    mbox_t m;
+    m.ctx  = 8'($urandom);
+    m.sqid = 6'($urandom % 33);
+    m.seq  = 16'($urandom);
+    for (int i = 0; i < 16; i++) m.sqe[i*32+:32] = $urandom;
+    return m;
+  endfunction
+
+  // ----------------------------------------------------------------------------
+  // Test: identification, settings and namespace table
+  // ----------------------------------------------------------------------------
+  task automatic test_regs();
+    bit [31:0] arb;
+    bit [63:0] size;
+    bit [31:0] cfg;
+
+    expect_rd(R_ID, 32'h4353_0100, "ID");
+    expect_rd(R_AGG_TICK, 32'd32000, "AGG_TICK reset");
+    expect_rd(R_ARB, 32'h0, "ARB reset");
+    expect_rd(R_HWSTAT, 32'h0, "HWSTAT reset");
+    expect_rd(12'h00C, 32'h0, "unmapped");
+    expect_rd(12'hFFC, 32'h0, "unmapped top");
+    wr(12'h00C, 32'hFFFF_FFFF);
+    expect_rd(12'h00C, 32'h0, "unmapped after write");
+
+    regs_cc <= 32'h0046_4001;
+    idle(1);
+    expect_rd(R_CC, 32'h0046_4001, "CC copy");
+    wr(R_CC, 32'h0);
+    expect_rd(R_CC, 32'h0046_4001, "CC ignores writes");
+
+    for (int k = 0; k < 4; k++) begin
+      arb = $urandom;
+      wr(R_ARB, arb);
+      expect_rd(R_ARB, arb & 32'hFFFF_FF07, "ARB");
+      if (fw_arb_burst !== arb[2:0] || fw_arb_lpw !== arb[15:8] || fw_arb_mpw !== arb[23:16] ||
+          fw_arb_hpw !== arb[31:24])
+        fail("ARB fields at the ports");
+    end
+
+    wr(R_AGG_TICK, 32'hABCD_1234);
+    expect_rd(R_AGG_TICK, 32'h0000_1234, "AGG_TICK");
+    if (fw_agg_tick !== 16'h1234) fail("fw_agg_tick");
+
+    for (int n = 0; n < 4; n++) begin
+      size = {$urandom, $urandom};
+      cfg  = $urandom;
+      wr(R_NS_BASE + 12'(16 * n) + 12'h4, size[31:0]);
+      wr(R_NS_BASE + 12'(16 * n) + 12'h8, size[63:32]);
+      wr(R_NS_BASE + 12'(16 * n), cfg);
+      expect_rd(R_NS_BASE + 12'(16 * n), cfg & 32'h11, "NS_CFG");
+      expect_rd(R_NS_BASE + 12'(16 * n) + 12'h4, size[31:0], "NSZE low");
+      expect_rd(R_NS_BASE + 12'(16 * n) + 12'h8, size[63:32], "NSZE high");
+      expect_rd(R_NS_BASE + 12'(16 * n) + 12'hC, 32'h0, "NS gap");
+      if (fw_ns_active[n] !== cfg[0] || fw_ns_lba4k[n] !== cfg[4] ||
+          fw_ns_size_flat[n*64+:64] !== size)
+        fail($sformatf("namespace %0d at the ports", n + 1));
+    end
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Test: mailbox
+  // ----------------------------------------------------------------------------
+  task automatic check_head(input mbox_t m);
+    bit [31:0] word;
+    expect_rd(R_MBOX_INFO, {m.seq, 2'b00, m.sqid, m.ctx}, "MBOX_INFO");
+    for (int i = 0; i < 16; i++) begin
+      rd(R_MBOX_SQE + 12'(4 * i), word);
+      if (word !== m.sqe[i*32+:32])
+        fail($sformatf("MBOX_SQE dword %0d read %h, expected %h", i, word, m.sqe[i*32+:32]));
+    end
+  endtask
+
+  task automatic test_mbox();
+    bit [31:0] count;
+    bit [31:0] status;
+    mbox_t     m;
+    int        popped = 0;
+    int        total = 40;
+
+    expect_rd(R_MBOX_COUNT, 0, "empty count");
+    expect_rd(R_MBOX_INFO, 0, "empty INFO");
+    expect_rd(R_MBOX_SQE + 12'h8, 0, "empty SQE");
+    wr(R_MBOX_POP, 1);
+    expect_rd(R_MBOX_COUNT, 0, "pop of empty");
+
+    for (int i = 0; i < total; i++) mbox_to_send.push_back(random_entry());
+
+    // Fill to 16 and check the source is held off
+    count = 0;
+    for (int k = 0; k < 400 && count != 16; k++) rd(R_MBOX_COUNT, count);
+    if (count != 16) fail($sformatf("mailbox reached %0d entries, expected 16", count));
+    idle(40);
+    expect_rd(R_MBOX_COUNT, 16, "count stays 16");
+    if (mbox_sent.size() != 16) fail($sformatf("%0d entries taken while full", mbox_sent.size()));
+    if (!prp_mbox_valid || prp_mbox_ready) fail("source not held off while full");
+    rd(R_EVT_STATUS, status);
+    if (!status[EV_MBOX]) fail("MBOX event clear while entries wait");
+
+    // Drain in order while the source keeps filling
+    while (popped < total) begin
+      rd(R_MBOX_COUNT, count);
+      if (count > 16) fail($sformatf("count %0d", count));
+      if (count == 0) begin
+        idle(5);
+        continue;
+      end
+      m = mbox_sent[popped];
+      check_head(m);
+      wr(R_MBOX_POP, 1);
+      popped++;
+    end
+    idle(10);
+    expect_rd(R_MBOX_COUNT, 0, "drained count");
+    rd(R_EVT_STATUS, status);
+    if (status[EV_MBOX]) fail("MBOX event set while empty");
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Test: queue primitives
+  // ----------------------------------------------------------------------------
+  task automatic run_prim(input prim_t p, output bit [1:0] result);
+    bit [31:0] status;
+    int        polls = 0;
+    wr(R_QOP_BASE_LO, p.base[31:0]);
+    wr(R_QOP_BASE_HI, p.base[63:32]);
+    wr(R_QOP_SIZE, {20'h0, p.qsize});
+    wr(R_QOP_ATTR, {7'h0, p.ien, 2'h0, p.iv, 6'h0, p.prio, 2'h0, p.cqid});
+    wr(R_QOP_AGG, {15'h0, p.cd, p.time_, p.thr});
+    wr(R_QOP_CTRL, {1'b1, 17'h0, p.qid, 5'h0, p.op});
+    do begin
+      rd(R_QOP_STATUS, status);
+      polls++;
+    end while (status[0] && polls < 200);
+    if (status[0]) fail("QOP still busy");
+    result = status[9:8];
+  endtask
+
+  task automatic test_qop();
+    prim_t     p;
+    prim_t     seen;
+    bit [1:0]  result;
+    bit [1:0]  expected;
+    bit [31:0] status;
+    abort_t    a;
+
+    wr(R_EVT_ENABLE, 32'h1 << EV_QOP_DONE);
+    for (int k = 0; k < 60; k++) begin
+      p.op    = (k < 6) ? OP_CREATE_CQ : 3'($urandom % 5);
+      p.qid   = (k % 17 == 5) ? 6'd0 : 6'(1 + $urandom % 8);
+      p.base  = {$urandom, $urandom} & 64'hFFFF_FFFF_FFFF_F000;
+      p.qsize = 12'($urandom);
+      p.cqid  = 6'(1 + $urandom % 8);
+      p.prio  = 2'($urandom);
+      p.iv    = 6'($urandom % 33);
+      p.ien   = 1'($urandom);
+      p.thr   = 8'($urandom);
+      p.time_ = 8'($urandom);
+      p.cd    = 1'($urandom);
+      expected = model_result(p);
+      fetch_seq_next <= 16'($urandom);
+      run_prim(p, result);
+      if (result !== expected) fail($sformatf("QOP op %0d qid %0d result %0d, expected %0d",
+                                              p.op, p.qid, result, expected));
+      if (prims_seen.size() != 1) begin
+        fail("primitive not seen once at the port");
+      end else begin
+        seen = prims_seen.pop_front();
+        if (seen != p) fail($sformatf("primitive payload differs for op %0d", p.op));
+      end
+      rd(R_EVT_STATUS, status);
+      if (!status[EV_QOP_DONE]) fail("QOP_DONE not raised");
+      if (!fw_irq) fail("fw_irq low with QOP_DONE enabled");
+      wr(R_EVT_STATUS, 32'h1 << EV_QOP_DONE);
+      idle(2);
+      if (fw_irq) fail("fw_irq high after clearing QOP_DONE");
+
+      if (p.op == OP_DELETE_SQ && expected == RES_OK) begin
+        if (aborts_seen.size() != 1 || delete_seq_seen.size() != 1) begin
+          fail("no SQ abort for a deletion");
+        end else begin
+          a = aborts_seen.pop_front();
+          if (a.kind != ABK_SQ || a.sqid != p.qid || a.seq != delete_seq_seen.pop_front())
+            fail("SQ abort fields");
+        end
+      end else if (aborts_seen.size() != 0) begin
+        fail("abort sent for a primitive other than a deletion");
+      end
+    end
+
+    // GO while busy is ignored
+    delete_drain_cycles = 80;
+    p.op = OP_CREATE_CQ;
+    p.qid = 6'd20;
+    model_cq_valid[20] = 1'b0;
+    ready_pct = 0;
+    wr(R_QOP_CTRL, {1'b1, 17'h0, 6'd20, 5'h0, OP_CREATE_CQ});
+    fork
+      wr(R_QOP_CTRL, {1'b1, 17'h0, 6'd21, 5'h0, OP_CREATE_CQ});
+      begin
+        idle(10);
+        ready_pct = 60;
+      end
+    join
+    idle(30);
+    expect_rd(R_QOP_CTRL, {1'b0, 17'h0, 6'd21, 5'h0, OP_CREATE_CQ}, "QOP_CTRL fields after GO while busy");
+    if (prims_seen.size() != 1) fail($sformatf("%0d primitives after GO while busy", prims_seen.size()));
+    prims_seen.delete();
+    delete_drain_cycles = 20;
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Test: firmware completions and DMA
+  // ----------------------------------------------------------------------------
+  task automatic test_xfer();
+    cpl_t      c;
+    cpl_t      cpl_expect[$];
+    dma_t      d;
+    dma_t      dma_expect[$];
+    ret_t      r;
+    bit [31:0] word;
+    int        issued = 0;
+    int        popped = 0;
+
+    // Completions written back to back without polling
+    for (int k = 0; k < 12; k++) begin
+      c.ctx = 8'($urandom);
+      c.status = 15'($urandom);
+      c.dw0 = $urandom;
+      c.dw1 = $urandom;
+      c.nreq = 7'($urandom);
+      cpl_expect.push_back(c);
+      wr(R_CPL_CTX, {24'h0, c.ctx});
+      wr(R_CPL_STATUS, {17'h0, c.status});
+      wr(R_CPL_DW0, c.dw0);
+      wr(R_CPL_DW1, c.dw1);
+      wr(R_CPL_NDMA, {25'h0, c.nreq});
+      wr(R_CPL_CTRL, 32'h1);
+    end
+    idle(30);
+    expect_rd(R_CPL_CTRL, 32'h0, "FWCPL_CTRL idle");
+    if (cpls_seen.size() != cpl_expect.size()) fail($sformatf("%0d completions, expected %0d",
+                                                              cpls_seen.size(), cpl_expect.size()));
+    while (cpls_seen.size() != 0 && cpl_expect.size() != 0) begin
+      if (cpls_seen.pop_front() != cpl_expect.pop_front()) fail("completion payload");
+    end
+
+    // Dropped completion report
+    cmd_fw_stray_valid <= 1'b1;
+    cmd_fw_stray_ctx   <= 8'hA5;
+    @(posedge clk);
+    cmd_fw_stray_valid <= 1'b0;
+    idle(2);
+    expect_rd(R_CPL_CTRL, 32'h0000_A500, "DROP_CTX");
+    rd(R_EVT_STATUS, word);
+    if (!word[EV_FWCPL_DROP]) fail("FWCPL_DROP not raised");
+    wr(R_EVT_STATUS, 32'h1 << EV_FWCPL_DROP);
+
+    // DMA requests, with returns held back so 16 become outstanding
+    returns_on = 1'b0;
+    for (int k = 0; k < 20; k++) begin
+      d.ctx = 8'($urandom);
+      d.chunk = 6'($urandom);
+      d.total = 19'($urandom);
+      d.nbytes = 13'(1 + $urandom % 4096);
+      d.buf_addr = $urandom & 32'hFFFF_F000;
+      d.dir = 1'($urandom);
+      wr(R_DMA_CTX, {24'h0, d.ctx});
+      wr(R_DMA_TOTAL, {13'h0, d.total});
+      wr(R_DMA_CHUNK, {26'h0, d.chunk});
+      wr(R_DMA_BYTES, {19'h0, d.nbytes});
+      wr(R_DMA_BUF, d.buf_addr | 32'h0000_0ABC);
+      wr(R_DMA_DIR, {31'h0, d.dir});
+      rd(R_DMA_CTRL, word);
+      wr(R_DMA_CTRL, 32'h1);
+      if (!word[0]) begin
+        dma_expect.push_back(d);
+        issued++;
+      end
+      // New operands while the request is offered must not change it
+      wr(R_DMA_CTX, 32'h0);
+      wr(R_DMA_BYTES, 32'h0);
+      idle(8);
+    end
+    if (issued != 16) fail($sformatf("%0d DMA requests accepted before the limit, expected 16", issued));
+    expect_rd(R_DMA_CTRL, 32'h1, "FWDMA_CTRL at 16 outstanding");
+    if (dmas_seen.size() != 16) fail($sformatf("%0d DMA requests at the port", dmas_seen.size()));
+    while (dmas_seen.size() != 0 && dma_expect.size() != 0) begin
+      if (dmas_seen.pop_front() != dma_expect.pop_front()) fail("DMA request payload");
+    end
+
+    returns_on = 1'b1;
+    while (popped < 16) begin
+      rd(R_RET_COUNT, word);
+      if (word == 0) begin
+        idle(5);
+        continue;
+      end
+      if (rets_sent.size() == 0) begin
+        fail("return counted but none sent");
+        break;
+      end
+      r = rets_sent.pop_front();
+      expect_rd(R_RET, {1'b0, r.status, 2'b00, r.chunk, r.ctx}, "FWDMA_RET");
+      rd(R_EVT_STATUS, word);
+      if (!word[EV_DMA_RET]) fail("DMA_RET event clear with returns waiting");
+      wr(R_RET_POP, 1);
+      popped++;
+    end
+    expect_rd(R_RET_COUNT, 0, "returns drained");
+    expect_rd(R_RET, 0, "empty FWDMA_RET");
+    expect_rd(R_DMA_CTRL, 0, "FWDMA_CTRL after drain");
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Test: abort slots
+  // ----------------------------------------------------------------------------
+  task automatic arm_slot(input int s, input bit [5:0] sqid, input bit [15:0] cid, input bit [15:0] seq);
+    wr(R_ABT_BASE + 12'(16 * s), {10'h0, sqid, cid});
+    wr(R_ABT_BASE + 12'(16 * s) + 12'h4, {16'h0, seq});
+    wr(R_ABT_BASE + 12'(16 * s) + 12'h8, 32'h1);
+  endtask
+
+  task automatic expect_state(input int s, input bit [2:0] state, input string what);
+    expect_rd(R_ABT_BASE + 12'(16 * s) + 12'hC, {29'h0, state}, what);
+    if (fw_abort_armed[s] !== (state == ABT_ARMED)) fail($sformatf("%s: armed output", what));
+  endtask
+
+  task automatic expect_abort(input bit [1:0] kind, input bit [5:0] sqid, input bit [15:0] cid,
+                              input bit [15:0] seq, input string what);
+    abort_t a;
+    for (int k = 0; k < 100 && aborts_seen.size() == 0; k++) @(posedge clk);
+    if (aborts_seen.size() == 0) begin
+      fail($sformatf("%s: no abort request", what));
+      return;
+    end
+    a = aborts_seen.pop_front();
+    if (a.kind != kind || a.sqid != sqid || a.cid != cid || a.seq != seq)
+      fail($sformatf("%s: abort %0d/%0d/%h/%h, expected %0d/%0d/%h/%h", what, a.kind, a.sqid, a.cid,
+                     a.seq, kind, sqid, cid, seq));
+  endtask
+
+  task automatic test_abort();
+    bit [15:0] seq [4];
+    bit [31:0] word;
+
+    fetch_seq_next <= 16'hFFF0;
+    idle(1);
+    for (int s = 0; s < 4; s++) begin
+      seq[s] = 16'hFFF0 - 16'(s);
+      arm_slot(s, 6'(s + 3), 16'h100 + 16'(s), seq[s]);
+      expect_abort(ABK_CID, 6'(s + 3), 16'h100 + 16'(s), seq[s], "arm");
+      expect_state(s, ABT_ARMED, "armed");
+      if (fw_abort_sqid_flat[s*6+:6] !== 6'(s + 3) || fw_abort_cid_flat[s*16+:16] !== 16'h100 + 16'(s) ||
+          fw_abort_seq_flat[s*16+:16] !== seq[s])
+        fail($sformatf("slot %0d vectors", s));
+    end
+
+    // Target writes and ARM are ignored while armed
+    wr(R_ABT_BASE, 32'h003F_FFFF);
+    wr(R_ABT_BASE + 12'h4, 32'hFFFF);
+    wr(R_ABT_BASE + 12'h8, 32'h1);
+    expect_rd(R_ABT_BASE, {10'h0, 6'd3, 16'h100}, "ID held while armed");
+    idle(10);
+    if (aborts_seen.size() != 0) fail("ARM of an armed slot sent an abort");
+
+    // Reports
+    abort_report(2'd0, 1'b1);
+    abort_report(2'd1, 1'b0);
+    idle(2);
+    expect_state(0, ABT_ABORTED, "slot 0 aborted");
+    expect_state(1, ABT_COMPLETED, "slot 1 completed");
+    rd(R_EVT_STATUS, word);
+    if (!word[EV_ABORT]) fail("ABORT event not raised");
+    wr(R_EVT_STATUS, 32'h1 << EV_ABORT);
+    abort_report(2'd0, 1'b0);
+    idle(2);
+    expect_state(0, ABT_ABORTED, "second report ignored");
+    rd(R_EVT_STATUS, word);
+    if (word[EV_ABORT]) fail("ABORT event from an ignored report");
+
+    // Expiry: exactly 16384 ahead stays armed, one more expires
+    fetch_seq_next <= seq[2] + 16'd16384;
+    idle(4);
+    expect_state(2, ABT_ARMED, "16384 entries after");
+    fetch_seq_next <= seq[2] + 16'd16385;
+    idle(4);
+    expect_state(2, ABT_EXPIRED, "expired");
+    expect_state(3, ABT_EXPIRED, "older slot expired");
+
+    // Disarm and a quick re-arm
+    wr(R_ABT_BASE + 12'h8, 32'h2);
+    expect_state(0, ABT_IDLE, "disarmed");
+    fetch_seq_next <= 16'h0100;
+    arm_slot(0, 6'd9, 16'hBEEF, 16'h00F0);
+    expect_abort(ABK_CID, 6'd9, 16'hBEEF, 16'h00F0, "re-arm");
+    expect_state(0, ABT_ARMED, "re-armed");
+    wr(R_ABT_BASE + 12'h8, 32'h2);
+    wr(R_ABT_BASE + 12'h8, 32'h1);
+    expect_abort(ABK_CID, 6'd9, 16'hBEEF, 16'h00F0, "arm right after disarm");
+
+    // Abort of kind ALL on a disable and an abrupt shutdown
+    fetch_seq_next <= 16'h1234;
+    idle(1);
+    ctrl_event(CEV_DISABLE);
+    expect_abort(ABK_ALL, 6'd0, 16'h0, 16'h1234, "disable");
+    fetch_seq_next <= 16'h4321;
+    idle(1);
+    ctrl_event(CEV_SHN_ABRUPT);
+    expect_abort(ABK_ALL, 6'd0, 16'h0, 16'h4321, "abrupt shutdown");
+    ctrl_event(CEV_SHN_NORMAL);
+    ctrl_event(CEV_ENABLE);
+    idle(20);
+    if (aborts_seen.size() != 0) fail("abort on an event that needs none");
+
+    // All three kinds waiting at once behind a stalled back end
+    wr(R_ABT_BASE + 12'h28, 32'h2);
+    ready_pct = 0;
+    idle(2);
+    fetch_seq_next <= 16'h0A00;
+    ctrl_event(CEV_DISABLE);
+    fetch_seq_next <= 16'h0A01;
+    ctrl_event(CEV_SHN_ABRUPT);
+    qctx_evt_valid <= 1'b1;
+    qctx_evt_op    <= OP_DEL_START;
+    qctx_evt_qid   <= 6'd12;
+    fetch_seq_next <= 16'h0A02;
+    @(posedge clk);
+    qctx_evt_valid <= 1'b0;
+    arm_slot(2, 6'd13, 16'h7777, 16'h09FF);
+    idle(10);
+    ready_pct = 60;
+    expect_abort(ABK_ALL, 6'd0, 16'h0, 16'h0A00, "first ALL behind a stall");
+    expect_abort(ABK_ALL, 6'd0, 16'h0, 16'h0A01, "second ALL behind a stall");
+    expect_abort(ABK_SQ, 6'd12, 16'h0, 16'h0A02, "SQ behind a stall");
+    expect_abort(ABK_CID, 6'd13, 16'h7777, 16'h09FF, "CID behind a stall");
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Test: events, captures and interrupt
+  // ----------------------------------------------------------------------------
+  task automatic test_events();
+    bit [2:0]  codes [7] = '{CEV_ENABLE, CEV_DISABLE, CEV_SHN_NORMAL, CEV_SHN_ABRUPT, CEV_BAD_CONFIG,
+                             CEV_FATAL, CEV_DISABLED};
+    bit [2:0]  states [7] = '{3'd1, 3'd2, 3'd3, 3'd4, 3'd5, 3'd5, 3'd0};
+    int        bits [7] = '{6, 7, 8, 9, 10, 11, 12};
+    bit [31:0] word;
+
+    expect_rd(R_EVT_STATUS, 0, "events at reset");
+    expect_rd(R_EVT_ENABLE, 0, "enable at reset");
+    wr(R_EVT_ENABLE, 32'hFFFF_FFFF);
+    expect_rd(R_EVT_ENABLE, 32'h0000_3FFF, "enable width");
+    wr(R_EVT_ENABLE, 0);
+
+    for (int k = 0; k < 7; k++) begin
+      ctrl_event(codes[k]);
+      idle(1);
+      expect_rd(R_HWSTAT, {29'h0, states[k]}, $sformatf("HWSTAT after code %0d", codes[k]));
+      rd(R_EVT_STATUS, word);
+      if (!word[bits[k]]) fail($sformatf("event bit %0d not set", bits[k]));
+      if (fw_irq) fail("fw_irq with nothing enabled");
+      wr(R_EVT_ENABLE, 32'h1 << bits[k]);
+      idle(2);
+      if (!fw_irq) fail($sformatf("fw_irq low for bit %0d", bits[k]));
+      wr(R_EVT_STATUS, 32'hFFFF_FFFF);
+      idle(2);
+      if (fw_irq) fail("fw_irq after W1C");
+      expect_rd(R_EVT_STATUS, 0, "W1C");
+      wr(R_EVT_ENABLE, 0);
+    end
+    while (aborts_seen.size() != 0) void'(aborts_seen.pop_front());
+
+    // Doorbell capture keeps the first error
+    doorbell_error(1'b1, 6'd7, 32'hDEAD_0001, 2'd1);
+    doorbell_error(1'b0, 6'd9, 32'h0000_0002, 2'd2);
+    idle(1);
+    expect_rd(R_DBERR_INFO, 32'h8001_1007, "DBERR_INFO with overflow");
+    expect_rd(R_DBERR_VALUE, 32'hDEAD_0001, "DBERR_VALUE");
+    wr(R_EVT_STATUS, 32'h1 << EV_DB_ERR);
+    expect_rd(R_DBERR_INFO, 32'h0001_1007, "overflow cleared");
+    doorbell_error(1'b0, 6'd9, 32'h0000_0002, 2'd2);
+    idle(1);
+    expect_rd(R_DBERR_INFO, 32'h0002_0009, "rearmed capture");
+    expect_rd(R_DBERR_VALUE, 32'h0000_0002, "rearmed value");
+    wr(R_EVT_STATUS, 32'h1 << EV_DB_ERR);
+
+    // Transfer error capture
+    transfer_error(3'd6, 64'h0000_0001_2345_6780, 8'h42, 2'd3);
+    transfer_error(3'd2, 64'h0, 8'h0, 2'd2);
+    idle(1);
+    expect_rd(R_ERR_INFO, 32'h8000_42D6, "ERR_INFO");
+    expect_rd(R_ERR_ADDR_LO, 32'h2345_6780, "ERR_ADDR low");
+    expect_rd(R_ERR_ADDR_HI, 32'h0000_0001, "ERR_ADDR high");
+    wr(R_EVT_STATUS, 32'h1 << EV_XFER_ERR);
+    transfer_error(3'd3, 64'hFFFF_0000_0000_1000, 8'h07, 2'd2);
+    idle(1);
+    expect_rd(R_ERR_INFO, 32'h0000_0783, "ERR_INFO rearmed");
+    expect_rd(R_ERR_ADDR_HI, 32'hFFFF_0000, "ERR_ADDR high rearmed");
+
+    // A new error in the cycle of the clear is kept
+    fork
+      wr(R_EVT_STATUS, 32'h1 << EV_XFER_ERR);
+      begin
+        do @(posedge clk); while (!(apb_psel && !apb_penable));
+        transfer_error(3'd1, 64'h55, 8'h11, 2'd2);
+      end
+    join
+    rd(R_EVT_STATUS, word);
+    if (!word[EV_XFER_ERR]) fail("error in the clear cycle lost");
+    expect_rd(R_ERR_INFO, 32'h0000_1181, "capture from the clear cycle");
+
+    // Shutdown acknowledge is a one-cycle pulse per write of 1
+    fork
+      wr(R_SHN_ACK, 32'h1);
+      begin
+        int pulses = 0;
+        repeat (12) begin
+          @(posedge clk);
+          if (fw_shutdown_ack) pulses++;
+        end
+        if (pulses != 1) fail($sformatf("%0d shutdown acknowledge pulses", pulses));
+      end
+    join
+    wr(R_SHN_ACK, 32'h0);
+    idle(3);
+    if (fw_shutdown_ack) fail("acknowledge from a write of 0");
+    expect_rd(R_SHN_ACK, 0, "SHN_ACK reads 0");
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Test: reset in mid traffic, access in the first cycle after it
+  // ----------------------------------------------------------------------------
+  task automatic test_reset();
+    bit [31:0] word;
+
+    wr(R_ARB, 32'h0102_0304);
+    wr(R_AGG_TICK, 32'h10);
+    for (int i = 0; i < 20; i++) mbox_to_send.push_back(random_entry());
+    wr(R_EVT_ENABLE, 32'h1);
+    arm_slot(1, 6'd4, 16'h44, 16'h0);
+    idle(30);
+
+    // Reset in the middle of mailbox writes and an APB access
+    fork
+      rd(R_MBOX_COUNT, word);
+      begin
+        idle(1);
+        @(negedge clk);
+        rst_n = 1'b0;
+        prp_mbox_valid = 1'b0;
+        cmd_dmaret_valid = 1'b0;
+      end
+    join_any
+    idle(3);
+    disable fork;
+    apb_psel    <= 1'b0;
+    apb_penable <= 1'b0;
+    mbox_to_send.delete();
+    prp_mbox_valid <= 1'b0;
+    idle(3);
+    if (apb_pready || fw_irq || fw_qctx_valid || fw_dma_valid || fw_cpl_valid || fw_beabort_valid ||
+        prp_mbox_ready || cmd_dmaret_ready)
+      fail("an output is active in reset");
+
+    // Setup phase in the first cycle after release
+    @(negedge clk);
+    rst_n = 1'b1;
+    apb_psel    <= 1'b1;
+    apb_pwrite  <= 1'b0;
+    apb_paddr   <= R_AGG_TICK;
+    apb_penable <= 1'b0;
+    @(posedge clk);
+    apb_penable <= 1'b1;
+    do @(posedge clk); while (!apb_pready);
+    if (apb_prdata !== 32'd32000) fail($sformatf("first read after reset %h", apb_prdata));
+    apb_psel    <= 1'b0;
+    apb_penable <= 1'b0;
+
+    mbox_sent.delete();
+    aborts_seen.delete();
+    expect_rd(R_MBOX_COUNT, 0, "mailbox after reset");
+    expect_rd(R_ARB, 0, "ARB after reset");
+    expect_rd(R_EVT_ENABLE, 0, "enable after reset");
+    expect_state(1, ABT_IDLE, "slot after reset");
+    expect_rd(R_RET_COUNT, 0, "returns after reset");
+
+    // The unit works again after the reset
+    mbox_to_send.push_back(random_entry());
+    for (int k = 0; k < 100 && mbox_sent.size() == 0; k++) @(posedge clk);
+    idle(4);
+    expect_rd(R_MBOX_COUNT, 1, "entry after reset");
+    if (mbox_sent.size() == 1) check_head(mbox_sent[0]);
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Main
+  // ----------------------------------------------------------------------------
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "fw_regs";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    #1 rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    case (test_name)
+      "fw_regs":   test_regs();
+      "fw_mbox":   test_mbox();
+      "fw_qop":    test_qop();
+      "fw_xfer":   test_xfer();
+      "fw_abort":  test_abort();
+      "fw_events": test_events();
+      "fw_reset":  test_reset();
+      default:     fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    idle(10);
+    if (errors == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s: %0d errors", test_name, errors);
+    $finish;
+  end
+
+  initial begin
+    #2000000;
+    $display("FAIL %s: timeout", test_name);
+    $finish;
+  end
+
+endmodule
+
+// The top-level testbench binds its own APB checker at csh_nvme
+bind csh_fw csh_apb_chk #(
+    .ADDR_W(CSH_APB_AW),
+    .DATA_W(CSH_REG_W)
+) u_csh_fw_apb_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .psel   (apb_psel),
+    .penable(apb_penable),
+    .pwrite (apb_pwrite),
+    .paddr  (apb_paddr),
+    .pwdata (apb_pwdata),
+    .pready (apb_pready),
+    .prdata (apb_prdata),
+    .pslverr(apb_pslverr)
+);
