@@ -1,6 +1,6 @@
 # ============================================================================
 # Makefile
-# Lint, elaboration and test targets
+# Lint, test, coverage, formal, mutant and synthesis targets
 # ============================================================================
 
 SHELL       := /bin/bash
@@ -129,3 +129,59 @@ model:
 
 clean:
 	rm -rf $(BUILD)/unit $(BUILD)/tb $(BUILD)/test $(BUILD)/elab
+
+# ----------------------------------------------------------------------------
+# Mutants
+# ----------------------------------------------------------------------------
+# Runs the active rows of dv/mutants/mutants.tsv, each on its own copy of the tree
+.PHONY: mutants
+
+MUTANT_MANIFEST := $(BUILD)/mutants/unit_tests.txt
+
+mutants:
+	$(shell mkdir -p $(BUILD)/mutants)
+	$(file >$(MUTANT_MANIFEST),$(UNIT_MANIFEST))
+	@$(PYTHON) scripts/mutants.py run --manifest $(MUTANT_MANIFEST) --work $(BUILD)/mutants \
+	  --jobs $(NPROC) --timeout $(TOP_TIMEOUT) --top-tests $(TOP_TESTS) \
+	  --tb-flist $(TB_F) --tb-top $(TB_TOP)
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+# The flow scripts live outside the project and are found through FLOW_HOME
+SYN_CONFIG  := $(abspath syn/config.mk)
+SYN_WORK    := $(BUILD)/syn
+SYN_STAGE   := asap7/$(TOP)/base
+SYN_REPORTS := $(SYN_WORK)/reports/$(SYN_STAGE)
+SYN_RESULTS := $(SYN_WORK)/results/$(SYN_STAGE)
+SYN_LOGS    := $(SYN_WORK)/logs/$(SYN_STAGE)
+SYN_FLOW     = TMPDIR=/tmp NUM_CORES=$(NPROC) $(MAKE) --no-print-directory \
+  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(abspath $(SYN_WORK))
+
+.PHONY: synth
+
+# Synthesis always starts clean, so the figures belong to the current RTL
+synth:
+	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || { \
+	  echo "ERROR FLOW_HOME does not point to the OpenROAD flow scripts"; exit 1; }
+	@mkdir -p $(SYN_WORK)
+	@echo "synth: $(TOP) on ASAP7, flow log in $(SYN_WORK)/flow.log"
+	@{ $(SYN_FLOW) clean_synth && rm -f $(SYN_LOGS)/synth_timing.log && \
+	   $(SYN_FLOW) synth && \
+	   $(SYN_FLOW) run RUN_SCRIPT=$(abspath syn/synth_timing.tcl) RUN_LOG_NAME_STEM=synth_timing; \
+	 } > $(SYN_WORK)/flow.log 2>&1 || { \
+	  tail -20 $(SYN_WORK)/flow.log; echo "ERROR synthesis flow failed, see $(SYN_WORK)/flow.log"; exit 1; }
+	@libs=$$($(SYN_FLOW) -s print-ADDITIONAL_LIBS | sed -n 's/^ADDITIONAL_LIBS://p'); \
+	$(PYTHON) scripts/synth_report.py --design $(TOP) \
+	  --stat $(SYN_REPORTS)/synth_stat.txt \
+	  --netlist $(SYN_RESULTS)/1_2_yosys.v \
+	  --timing-log $(SYN_LOGS)/synth_timing.log \
+	  --timing-report $(SYN_REPORTS)/synth_timing.rpt \
+	  --yosys-logs $(SYN_LOGS)/1_1_yosys_canonicalize.log $(SYN_LOGS)/1_2_yosys.log \
+	  --macro-libs $$libs
+
+# ----------------------------------------------------------------------------
+# Coverage and formal
+# ----------------------------------------------------------------------------
+include mk/coverage.mk
+include mk/formal.mk

@@ -122,7 +122,7 @@ def read_top_tests(path, tb_flist, tb_top, build_root):
 # ----------------------------------------------------------------------------
 # Build and run
 # ----------------------------------------------------------------------------
-def run_build(build, jobs):
+def run_build(build, jobs, extra_flags=()):
     os.makedirs(build.out_dir, exist_ok=True)
     for flist in build.flists:
         if not os.path.exists(flist):
@@ -135,6 +135,7 @@ def run_build(build, jobs):
     for flist in build.flists:
         cmd += ["-f", flist]
     cmd += build.flags
+    cmd += list(extra_flags)
     try:
         result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                 text=True, check=False)
@@ -173,7 +174,7 @@ def judge(test, log_text, returncode):
     return "PASS", ""
 
 
-def run_test(test, build, log_dir, timeout):
+def run_test(test, build, log_dir, timeout, coverage_dir=None):
     log_path = os.path.join(log_dir, test.name + ".log")
     start = time.time()
     if not build.ok:
@@ -188,6 +189,9 @@ def run_test(test, build, log_dir, timeout):
            "+SEED=%s" % test.seed,
            "+verilator+seed+%s" % test.seed,
            "+verilator+rand+reset+2"] + test.plusargs
+    if coverage_dir:
+        cmd.append("+verilator+coverage+file+%s"
+                   % os.path.abspath(os.path.join(coverage_dir, test.name + ".dat")))
     with open(log_path, "w", encoding="utf-8") as handle:
         handle.write(" ".join(cmd) + "\n")
         handle.flush()
@@ -253,10 +257,17 @@ def main():
     parser.add_argument("--unit-timeout", type=int, default=300)
     parser.add_argument("--top-timeout", type=int, default=600)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--extra-flags", default="",
+                        help="Verilator options added to every build")
+    parser.add_argument("--coverage-dir",
+                        help="write each test's coverage data here as <test>.dat")
     args = parser.parse_args()
 
     log_dir = os.path.join(args.build, "test")
     os.makedirs(log_dir, exist_ok=True)
+    extra_flags = args.extra_flags.split()
+    if args.coverage_dir:
+        os.makedirs(args.coverage_dir, exist_ok=True)
     known = read_known_issues(args.known)
     tests = []
     builds = {}
@@ -305,7 +316,7 @@ def main():
         per_build = max(1, args.jobs // workers)
         print("Building %d testbenches" % len(needed), flush=True)
         with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-            list(pool.map(lambda build: run_build(build, per_build), needed))
+            list(pool.map(lambda build: run_build(build, per_build, extra_flags), needed))
         for build in needed:
             if not build.ok:
                 print("  %s: %s (see %s)" % (build.top, build.note,
@@ -315,7 +326,8 @@ def main():
     print("Running %d tests" % len(runnable), flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_test, test, builds[test.build_key], log_dir,
-                               timeouts[test.kind]) for test in runnable]
+                               timeouts[test.kind], args.coverage_dir)
+                   for test in runnable]
         for future in futures:
             future.result()
 

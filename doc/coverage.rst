@@ -1,0 +1,181 @@
+.. ============================================================================
+.. coverage.rst
+.. Code and cover point coverage of csh_nvme
+.. ============================================================================
+
+=============================
+Cashel-NVMe Coverage
+=============================
+
+1 Design
+========
+
+Coverage is measured by building every unit testbench and the top-level
+testbench a second time with Verilator coverage enabled, running every test
+of ``make test`` on its usual seed, and merging the data of all runs. The
+target is run from the project root::
+
+    make coverage
+
+The builds add ``--coverage-line --coverage-user`` to the test options, and
+toggle coverage is left off. Each run writes ``build/coverage/data/<test>.dat``.
+The files are merged by ``verilator_coverage --write`` into
+``build/coverage/merged.dat``, which ``scripts/coverage_report.py`` reads.
+Annotated sources are written to ``build/coverage/annotate``, the uncovered
+points to ``build/coverage/uncovered.txt`` and the printed report to
+``build/coverage/report.txt``. The tests are run by ``scripts/run_tests.py``,
+so a failing test is reported in the same table as in ``make test``. A test
+that stops on an error leaves no data, and the report lists it by name.
+
+Only files under ``rtl/`` are counted. Testbench and checker code is left
+out. A point of a module is counted once, however many instances, parameter
+sets and testbenches contain it, and it is covered when any run reaches it.
+The target exits non-zero when a figure is below its target.
+
+2 Metrics
+=========
+
+Verilator 5.052 places the points of the following table. Its
+``--coverage-line`` option places both the line and the branch points, and
+``verilator_coverage`` reports them as separate types. The branch type is the
+one that stands for branches.
+
+============  ==========  ==================================================  ======
+Metric        Type        Point                                               Target
+============  ==========  ==================================================  ======
+Line          ``line``    Every procedural block, every arm of an ``if``      90%
+                          chain with an ``else``, every ``case`` item
+Branch        ``branch``  Both arms of every ``if`` without an ``else``, and  90%
+                          both arms of every conditional operator
+Cover points  ``user``    Every ``cover property`` in the checkers under      100%
+                          ``dv/chk``, counted once per statement
+============  ==========  ==================================================  ======
+
+Line points are blocks, not source lines, so a file of continuous
+assignments and instances only (``csh_nvme.v``, ``csh_dma_rd.v``,
+``csh_fw.v`` and the macro wrappers) has no point. The cover point target is
+every cover point of the test plan, which lives in the checkers. A cover
+statement of a checker that no testbench binds counts as unhit.
+
+3 Exclusions
+============
+
+Exclusions are kept in ``dv/coverage/exclusions.txt``, one per line as file,
+line range and reason. A line without a reason, or one that names a missing
+file, stops the report. An exclusion that no longer matches a point is
+printed as such. Only code that cannot be reached by design is excluded. The
+exclusions are listed in the following table.
+
+====================================  =========  ===============================================
+File                                  Lines      Reason
+====================================  =========  ===============================================
+``rtl/macros/*.v``                    all        Simulation models of the ASAP7 hard macros,
+                                                 black boxes in synthesis
+``rtl/include/csh_clog2.vh``          all        Constant function, evaluated during elaboration
+``rtl/include/csh_ram_shape_fn.vh``   all        Constant functions, evaluated during elaboration
+``rtl/fw/csh_fw_mbox.v``              141-142    Default arm of the mailbox write state machine
+``rtl/fw/csh_fw_mbox.v``              241-242    Default arm of the mailbox read state machine
+``rtl/fw/csh_fw_qop.v``               200-201    Default arm of the queue operation state machine
+``rtl/fw/csh_fw_xfer.v``              375-376    Default arm of the transfer read state machine
+``rtl/prp/csh_prp_lookup.v``          328-329    Default arm of the lookup engine step machine
+``rtl/qctx/csh_qctx.v``               466-467    Default arm of a full case (all 8 states named)
+``rtl/regs/csh_regs.v``               537-538    Default arm of the BAR0 write state machine
+``rtl/regs/csh_regs.v``               593-594    Default arm of the BAR0 read state machine
+``rtl/regs/csh_regs_ctrl.v``          351-352    Default arm of the controller state machine
+``rtl/regs/csh_regs_db.v``            202-203    Default arm of the doorbell state machine
+====================================  =========  ===============================================
+
+Every state register with an excluded default arm is reset and is only
+assigned named states, so its default arm can be reached only from an
+illegal encoding. The exclusions remove 10 line points from the design RTL,
+besides the macro models and the constant functions.
+
+4 Results
+=========
+
+The figures below were measured by ``make coverage`` on the tree as it stood
+when this document was written. Of the 118 tests, 117 left data. The known
+issue ``dr02_done_before_slot`` stops on a checker error and leaves none. The
+16 corner-case tests from ``write_basic`` to ``fw_stray_completion`` were
+listed but not yet present in the top-level testbench, so each ended at once
+with an unknown-test error and added only its reset sequence.
+
+The overall figures are given in the following table.
+
+============  ===========  ======  ======
+Metric        Measured     Target  Result
+============  ===========  ======  ======
+Line          591/596      90%     PASS
+              (99.2%)
+Branch        1186/1194    90%     PASS
+              (99.3%)
+Cover points  95/97        100%    FAIL
+              (97.9%)
+============  ===========  ======  ======
+
+The figures per unit are given in the following table.
+
+========  ===============  ================
+Unit      Line             Branch
+========  ===============  ================
+be        3/3 (100%)       10/10 (100%)
+cmd       39/39 (100%)     154/154 (100%)
+common    25/25 (100%)     42/42 (100%)
+cpl       35/35 (100%)     66/66 (100%)
+dma       120/120 (100%)   238/242 (98.3%)
+fetch     66/66 (100%)     92/92 (100%)
+fw        80/80 (100%)     243/244 (99.6%)
+irq       42/42 (100%)     59/60 (98.3%)
+prp       30/30 (100%)     104/104 (100%)
+qctx      47/47 (100%)     46/46 (100%)
+regs      104/109 (95.4%)  132/134 (98.5%)
+========  ===============  ================
+
+The cover points of every checker were hit except the two of the following
+table.
+
+=========================  ==========================  ==============================
+Checker                    Cover point                 Condition not reached
+=========================  ==========================  ==============================
+``dv/chk/csh_be_chk.sv``   ``c_abort_full``            Abort request held by a full
+                                                       back-end abort queue
+``dv/chk/csh_cmd_chk.sv``  ``c_return_out_of_order``   Two DMA returns in a row out
+                                                       of issue order
+=========================  ==========================  ==============================
+
+5 Uncovered Areas
+=================
+
+The points left uncovered are listed per unit in the following table, with
+the kind of test that would reach them.
+
+========  ======================================  ===========================================
+Unit      Location                                Missing case
+========  ======================================  ===========================================
+regs      ``csh_regs_ctrl.v`` 232-234             CC.EN cleared while the controller waits
+                                                  for the admin queues to be created
+regs      ``csh_regs_ctrl.v`` 254-260, 271-277    Admin CQ or SQ creation failing, and CC.EN
+                                                  cleared during either creation
+regs      ``csh_regs.v`` 520, 576                 MSI-X table write or read not granted in
+                                                  the cycle it is requested
+dma       ``csh_dma.v`` 548                       Host error response reaching the error
+                                                  capture at the top level (SLVERR or DECERR)
+dma       ``csh_dma_rd_chunk.v`` 193-194          Read chunk whose first segment is empty
+dma       ``csh_dma_wr_align.v`` 191              Aligner beat emitted without consuming
+                                                  input
+fw        ``csh_fw_qop.v`` 194                    Flush step of a queue operation with an
+                                                  abort still pending
+irq       ``csh_irq.v`` 355                       Resend flag held with neither an unmask nor
+                                                  a resend taken
+========  ======================================  ===========================================
+
+6 Not Measured
+==============
+
+Toggle, expression and FSM coverage are not measured. Covergroups are not
+used, because ``get_coverage()`` returns 0 in this Verilator, and cover points
+are read from the coverage data instead. On the shared 8-core machine used
+here, under a load of other builds, a run that rebuilt every testbench took
+24 minutes and a run with most testbenches unchanged took 8 minutes. Nearly
+all of the time is spent in the C++ builds, and the tests take about two
+minutes.
