@@ -735,6 +735,8 @@ module csh_top_tests;
     end_test(1'b1);
   endtask
 
+  `include "dv/tb/csh_corner_tests.sv"
+
   // --------------------------------------------------------------------------
   // Test selection
   // --------------------------------------------------------------------------
@@ -762,6 +764,7 @@ module csh_top_tests;
       "perf_seq_write_dword":           test_perf_seq_write(4);
       "perf_rand_read":                 test_perf_rand_read();
       default: begin
+        run_corner_test(test_name, corner_test_found);
         $display("ERROR unknown test %s", test_name);
         $finish;
       end

@@ -1,0 +1,101 @@
+# Cashel-NVMe
+
+Cashel-NVMe (`csh_nvme`) is the hardware NVMe command and data path of a
+DRAM-less PCIe Gen4 x4 client SSD controller. It serves 33 queue pairs and
+256 commands in flight, parses Read, Write and Flush in hardware, hands every
+other command to firmware verbatim, and moves PRP data over a 256-bit AXI4
+host port. Per-queue and per-command state sits in SRAM macros. The block runs
+on one 320 MHz clock and targets ASAP7. RTL is Verilog-2005, and the testbench
+and checkers are SystemVerilog.
+
+## Block diagram
+
+```
+            BAR0 (AXI4-Lite)                              APB (firmware)
+                  |                                             |
+            +-----v-----+   doorbells   +-----------+     +-----v-----+
+            | csh_regs  |-------------->| csh_fetch |     |  csh_fw   |--> fw_irq
+            +-----+-----+               +-----+-----+     +--+-----+--+
+                  |  primitives              | SQEs          ^     | aborts
+            +-----v-----+              +-----v-----+         |     |
+            | csh_qctx  |              |  csh_cmd  |<--------+     |
+            +-----------+              +-----+-----+  fw cpl/DMA   |
+                                             | dispatch, chunks    |
+                                       +-----v-----+  mailbox      |
+                                       |  csh_prp  |---------------+
+                                       +--+-----+--+               |
+                               descriptor |     | chunks      +----v-----+
+                                       +--v--+  |             |  csh_be  |<--> back end
+                                       | ... |  |             +----------+
+                                       +-----+  |
+            +-----------+  CQ entries  +--------v--------+
+            |  csh_cpl  |------------->|     csh_dma     |<--> host AXI4 (256-bit)
+            +-----+-----+              | read and write  |<--> buffer AXI4 (256-bit)
+                  | notify             |     movers      |
+            +-----v-----+  MSI-X token +--------^--------+
+            |  csh_irq  |----------------------+
+            +-----------+
+```
+
+The units, their RAMs and the messages between them are described in
+doc/architecture.rst. Everything visible at the ports and registers is
+specified in doc/interface.rst, and the register header for software is
+sw/csh_nvme_regs.h.
+
+## Repository
+
+| Folder   | Contents                                                         |
+|----------|------------------------------------------------------------------|
+| rtl/     | RTL, one folder per unit, `.f` file lists, include files         |
+| rtl/macros/ | Simulation models of the ASAP7 fakeram and fakeregfile macros |
+| dv/      | Checkers (dv/chk), unit testbenches (dv/unit), top-level testbench (dv/tb), test lists |
+| model/   | Murphi models of the queue protocol and the completion pipeline  |
+| doc/     | Specification, architecture, design review, protocol models      |
+| syn/     | ASAP7 synthesis configuration                                    |
+| sw/      | C register header                                                |
+| scripts/ | Test runner and elaboration script                               |
+
+## Build and test
+
+The test command is
+
+```
+make lint test elab
+```
+
+which `.ci/run` calls. It needs Verilator 5, slang, Yosys with read_slang and
+Python 3 on PATH. `make model` runs the Murphi models (Debian package rumur)
+and is not part of CI.
+
+| Target     | What it does                                                         |
+|------------|----------------------------------------------------------------------|
+| lint       | Verilator -Wall and slang on each file list, waivers in rtl/lint     |
+| test       | Unit tests and top-level tests, ending with `N passed, N failed`     |
+| elab       | Yosys reads the design and rejects latches, loops, undriven or multiply driven nets |
+| model      | Murphi protocol models                                               |
+| mutants    | One-line RTL faults from dv/mutants/mutants.tsv, each run against its test |
+| synth      | ASAP7 synthesis through the OpenROAD flow scripts (outside CI)       |
+
+## Features
+
+The following work today and are exercised by the tests named in
+doc/design_review.rst and dv/tests/top_tests.txt:
+
+- BAR0 registers (CAP, VS, CC, CSTS, AQA, ASQ, ACQ), enable, disable, normal
+  and abrupt shutdown sequencing, doorbell checks with firmware events.
+- 33 queue pairs, queue primitives for firmware, admin pair creation on enable.
+- Round-robin and weighted round-robin arbitration with admin and urgent
+  classes and arbitration burst, SQ reads of up to eight entries.
+- Read, Write and Flush parsed in hardware with namespace, LBA range, MDTS,
+  PSDT and PRP offset checks. Every other command goes to the firmware
+  mailbox, and firmware moves its data with DMA requests and completes it.
+- 256 contexts with an admin reserve of eight, PRP1 and PRP2, PRP lists read
+  eight entries at a time, chained lists.
+- One shared host DMA engine: 32 read tags, read data landing by tag through a
+  per-tag residue store, a realigner for dword offsets, bursts of at most
+  512 bytes that never cross 4 KiB.
+- Completion engine with per-SQ pending lists, phase tags, SQ head reporting
+  and CQ-full backpressure, implicit completion on SQ deletion and disable.
+- MSI-X table and PBA in BAR0, per-CQ aggregation, masking, message lookup
+  at the head of the write queue.
+- Aborts by SQID and CID with fetch sequence numbers, error capture.
