@@ -87,3 +87,10 @@ common_ram_1r1w_200x64_TOP   := tb_csh_ram_1r1w
 common_ram_1r1w_200x64_FLIST := $(COMMON_TB_F)
 common_ram_1r1w_200x64_FLAGS := -GDEPTH=200 -GWIDTH=64 -GSHAPE=17
 common_ram_1r1w_200x64_SEED  := 113
+
+# Fewer words than one macro, so the short-address branch is built
+UNIT_TESTS += common_ram_1r1w_12x46
+common_ram_1r1w_12x46_TOP   := tb_csh_ram_1r1w
+common_ram_1r1w_12x46_FLIST := $(COMMON_TB_F)
+common_ram_1r1w_12x46_FLAGS := -GDEPTH=12 -GWIDTH=46 -GSHAPE=18
+common_ram_1r1w_12x46_SEED  := 114

@@ -1,0 +1,184 @@
+=====================================
+Cashel-NVMe Mutants
+=====================================
+
+1 Method
+========
+
+A mutant is a one-line fault placed in a copy of the RTL. Each one is run
+against the test named for it, and it is killed when that test fails, by a
+checker message, a bound assertion or the testbench cycle watchdog. A test
+that still passes leaves a survivor. A build error or a wall-clock time-out
+is recorded as such and never counts as a kill.
+
+The rows are kept in ``dv/mutants/mutants.tsv``. Every row gives the file,
+the line number, the old and the new text of the line, the operator, whether
+the line is control or data, the catching test and a status. Rows are only
+added. A row leaves the table only if its mutant does not build or its line
+is gone from the RTL.
+
+2 Operators
+===========
+
+A line qualifies when at least one operator of the following table applies
+to it. Operators act only on the right-hand side of an assignment, on a
+continuation line of an expression, or on an ``if`` condition. Selects,
+replication counts and literals are left alone, because changes there alter
+widths rather than logic.
+
+=============  ====================================================================
+Operator       Change
+=============  ====================================================================
+eq_ne          ``==`` becomes ``!=``, and ``!=`` becomes ``==``
+lt_le          ``<``, ``<=``, ``>``, ``>=`` become ``<=``, ``<``, ``>=``, ``>``
+and_or         Binary ``&`` becomes ``|``, and ``|`` becomes ``&``
+land_lor       ``&&`` becomes ``||``, and ``||`` becomes ``&&``
+add_sub        Binary ``+`` becomes ``-``, and ``-`` becomes ``+``
+const_flip     ``1'b0`` becomes ``1'b1``, and ``1'b1`` becomes ``1'b0``
+index_off      A constant bit index ``[k]`` becomes ``[k-1]``, or ``[1]`` for ``[0]``
+cond_negate    ``if (c)`` becomes ``if (!(c))``
+reset_rhs      A register's right-hand side is replaced by its reset value
+=============  ====================================================================
+
+A constant default at the top of a combinational block (``x = {W{1'b0}};``)
+is not flipped, because the lines below it nearly always overwrite it and the
+mutant would be equivalent.
+
+3 Draw
+======
+
+The draw is made by ``scripts/mutants.py draw``. The 30 rows are shared
+among the ten units and ``rtl/common`` in proportion to their lines of code,
+with at least one row each. Half of the rows are control lines and half are
+data lines. A line is control when it is an ``if`` condition or when it
+drives a single bit, or a vector named as a valid, ready, state, counter,
+pointer or similar. Any other vector is data.
+
+For each unit and class, the candidate lines are put in order by ``shuf``
+with a random source generated from a fixed seed, which the table's first
+line records, so the draw can be repeated exactly. The lines are taken in
+that order. The operator and its position on the line are chosen by a
+generator seeded with the same seed and the line's place. A mutant that
+fails Verilator lint of its module is passed over for the next line in the
+order, so drawn rows build.
+
+The script refuses to draw over an existing table. Later rows are added with
+``scripts/mutants.py draw --add N``, which uses the next seed and skips lines
+already in the table.
+
+The catching test is set from the file the line is in. It is a unit test
+of that unit's testbench, or the top-level test ``read_many`` for
+``csh_dma.v``, which no unit testbench covers. Four rows were moved to
+another test after the draw, as given in the following table.
+
+=====  ========================  ======================  ==================================================
+Id     Drawn with                Now                     Reason
+=====  ========================  ======================  ==================================================
+m02    common_ram_1r1w_32x224    common_ram_1r1w_12x46   The line is built only for a RAM with fewer words
+                                                         than one macro, so a test of that size was added
+m04    regs_doorbell             regs_enable             The doorbell test never reads CC
+m08    read_many                 fetch_wrr               The fetch unit testbench landed after the draw
+m09    read_many                 fetch_credits           As m08
+=====  ========================  ======================  ==================================================
+
+4 Running
+=========
+
+``make mutants`` runs every active row. Each mutant is applied to a copy of
+``rtl/`` and ``dv/`` in ``build/mutants/<id>/``, and the run stops that row
+with an error if the old text is not found at its line. Every named test is
+first run on an unchanged copy, and a row whose test fails there is reported
+as an error. Mutants run in parallel, one job per core. A mutant's time-out
+is three times its test's time on the unchanged copy plus 60 s.
+
+The run ends with a line ``N passed, N failed``, where passed counts killed
+mutants and failed counts survivors and errors that are not waived. A waiver
+is a line in ``dv/mutants/waivers.txt`` with the row id and its reason. At
+most two waivers are accepted, and one is in use (section 6).
+
+A row is active when the unit tests of its testbench pass under
+``make test-unit``. Pending rows are not run. Rows can be moved with
+``scripts/mutants.py mark active|pending``.
+
+The old text is compared with alignment spaces collapsed, because Verible
+realigns lines when a file is edited. When a line has moved,
+``scripts/mutants.py relines`` sets its new line number, and with
+``--drop-gone`` it removes a row whose line is gone.
+
+5 Results
+=========
+
+The last run was made with ``make mutants`` on every active row. It ended
+with ``20 passed, 0 failed`` and one waived survivor. The results are given
+in the following table.
+
+=====  ======  =======  ===========  ======================  ================
+Id     Unit    Class    Operator     Test                    Result
+=====  ======  =======  ===========  ======================  ================
+m01    common  control  cond_negate  common_skid             killed
+m02    common  data     const_flip   common_ram_1r1w_12x46   killed
+m03    regs    control  lt_le        regs_doorbell           killed
+m04    regs    data     const_flip   regs_enable             killed
+m05    regs    data     const_flip   regs_doorbell           survived, waived
+m06    qctx    control  eq_ne        qctx_prims              killed
+m07    qctx    data     and_or       qctx_prims              killed
+m08    fetch   control  cond_negate  fetch_wrr               killed
+m09    fetch   data     const_flip   fetch_credits           killed
+m10    cmd     control  land_lor     cmd_traffic             killed
+m11    cmd     control  land_lor     cmd_traffic             killed
+m12    cmd     data     const_flip   cmd_traffic             killed
+m13    cmd     data     land_lor     cmd_traffic             killed
+m14    prp     control  land_lor     prp_random              killed
+m15    prp     data     const_flip   prp_random              killed
+m16    dma     control  land_lor     dma_rd_random           killed
+m17    dma     control  cond_negate  dma_wr_misc             killed
+m18    dma     control  eq_ne        dma_wr_misc             killed
+m20    dma     data     const_flip   dma_wr_misc             killed
+m21    dma     data     const_flip   dma_wr_misc             killed
+m22    be      control  land_lor     be_random               killed
+=====  ======  =======  ===========  ======================  ================
+
+Every active row built, and no row timed out. The run took about 28 minutes
+on a shared eight-core machine that was also running other builds. Each
+mutant needs its own Verilator build, so that time is set by the builds.
+
+6 Survivors
+===========
+
+Two mutants survived. Row m05 sets the write strobe of an MSI-X read request
+to all ones. The interrupt unit samples ``regs_msix_wstrb`` only together
+with ``regs_msix_write``, so the fault cannot reach a port of ``csh_nvme``.
+It is waived in ``dv/mutants/waivers.txt``. The waiver should be replaced by
+an eqy proof over ``csh_regs`` and ``csh_irq`` together, which has not been
+run.
+
+Row m30 turns the one-hot slot decode of ``csh_fw_abort`` into a mask of the
+addressed slot and every slot above it. An arm of one slot is then held
+while any higher slot is in its quiet time. The tests miss it, because no
+case arms a slot while a higher slot is quiet and checks that the write
+completes without wait states. Such a case is needed in ``fw_abort``. The
+row is pending with the other firmware rows.
+
+7 Pending rows
+==============
+
+The rows in the following table are pending and are not run by
+``make mutants``.
+
+=====  ======  ======================  ==================================================
+Id     Unit    Test                    Reason
+=====  ======  ======================  ==================================================
+m19    dma     read_many               ``csh_dma.v`` has no unit testbench, and the
+                                       top-level build takes about 5 minutes
+m23    cpl     cpl_random              The completion engine testbench does not build
+m24    cpl     cpl_random              As m23
+m25    irq     irq_random              The interrupt unit testbench does not build
+m26    irq     irq_random              As m25
+m27    fw      fw_events               The firmware unit has not landed
+m28    fw      fw_events               As m27
+m29    fw      fw_mbox                 As m27
+m30    fw      fw_abort                As m27, and the mutant survives (section 6)
+=====  ======  ======================  ==================================================
+
+The firmware rows were run by hand with ``scripts/mutants.py run``. Rows m27,
+m28 and m29 were killed and m30 survived.
