@@ -1,0 +1,288 @@
+.. ============================================================================
+.. formal.rst
+.. SymbiYosys proofs at small sizes
+.. ============================================================================
+
+===========================
+Cashel-NVMe formal proofs
+===========================
+
+1 Design
+========
+
+The proofs run SymbiYosys on single units at four queues and eight
+contexts (``NUM_QUEUES`` = 4, ``NUM_CTX`` = 8). Each proof has a wrapper in
+``formal/`` that instantiates the unit, drives its inputs as free values,
+and restricts them only by the handshake rules of the interface
+specification (section Handshakes) and by the channel rules stated in
+section 3. A property module is bound into the unit and holds the
+properties as clocked ``assert property`` statements of one expression
+each, which Yosys and Verilator both accept. Lemmas that only help a proof
+close sit in the wrapper.
+
+Yosys reads the sources through ``read_slang``. Reset is low in the first
+cycle and high after it. Internal signals are reached by hierarchical
+reference from the wrapper or through the bind.
+
+Two replacement models of ``csh_ram_sp`` are used in place of the wrapper
+from ``rtl/common``. The free model returns an unconstrained value on every
+read, which covers every RAM content. It is used where RAM data never steers
+the logic under proof (the SQE staging ring in ``csh_fetch`` and the
+completion record RAM in the ``cpl_cq`` proof). The exact model keeps the
+contents in flops with the read timing of the wrapper, and returns a free
+value on the read port in a write cycle. It is used by the ``csh_cmd`` and
+``cpl_records`` proofs. ``csh_ram_1r1w`` is used unchanged.
+
+2 Proofs
+========
+
+The proofs and the requirement each one covers are listed in the following
+table. The engine and depth are those run by ``make formal``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 44 16 12
+
+   * - Proof
+     - Unit
+     - Property
+     - Engine
+     - Depth
+   * - fetch_head_tail
+     - csh_fetch
+     - Consumed head and fetch pointer of every SQ stay inside the queue,
+       and the fetch pointer never passes the tail, nor the head the fetch
+       pointer (``a_ptr_range``, ``a_head_ptr_tail``)
+     - smtbmc bmc
+     - 10
+   * - fetch_inflight
+     - csh_fetch
+     - ``fetch_sq_idle`` is never 1 while an entry of that SQ is reserved
+       in the staging ring or offered on ``fetch_cmd`` (``a_idle_ring``,
+       ``a_idle_cmd``), with the exact count and the ring occupancy as
+       lemmas
+     - smtbmc bmc
+     - 10
+   * - dma_rd_tags
+     - csh_dma_rd_tag
+     - No AR is issued on an ARID whose read is still outstanding, so at
+       most 32 reads are outstanding, and at most 28 tags hold data reads
+       (``a_ar_id_free``, ``a_ar_busy``, ``a_open_busy``,
+       ``a_data_bound``, ``a_data_busy``)
+     - smtbmc k-induction
+     - unbounded
+   * - cmd_owner
+     - csh_cmd
+     - A context leaves the free list only while free, gets one completion
+       record per allocation, and a firmware completion passes the owner
+       check only for a context allocated to firmware and not yet completed
+       (``a_pop_free``, ``a_record_once``, ``a_fwcpl_owner``,
+       ``a_fwcpl_after_disp``, ``a_disp_owner``)
+     - smtbmc bmc
+     - 28
+   * - cpl_cq
+     - csh_cpl
+     - A CQ entry is offered only when (tail + 1) mod size differs from the
+       head, at the slot of the reference tail, with the reference phase,
+       which starts at 1 and inverts at each wrap (``a_cq_known``,
+       ``a_cq_not_full``, ``a_cq_phase``, ``a_cq_slot``)
+     - smtbmc bmc
+     - 18
+   * - cpl_records
+     - csh_cpl
+     - Each record is freed once, with its own SQ, and its CQ entry carries
+       its own SQID and CID (``a_free_once``, ``a_free_sqid``,
+       ``a_entry_held``, ``a_entry_ids``)
+     - smtbmc bmc
+     - 14
+   * - prp_segments
+     - csh_prp_lookup
+     - Segment 0 of a resolved chunk is not longer than the chunk, is not
+       empty and ends inside its page. When a second segment exists,
+       segment 0 ends exactly at the page boundary and segment 1 starts a
+       page and fits in it (``a_seg_sum``, ``a_seg0_nonempty``,
+       ``a_seg0_in_page``, ``a_seg0_to_boundary``, ``a_seg1_in_page``)
+     - smtbmc k-induction
+     - unbounded
+
+A bounded proof shows that no counterexample exists within the stated
+number of cycles after reset and is not a proof for longer runs. The abc
+pdr engine was tried first on every proof and did not finish in the time
+given (15 minutes for ``csh_fetch`` and ``csh_cpl``, 7 for
+``csh_dma_rd_tag``, 4 for ``csh_cmd`` and 1 for ``csh_prp_lookup``). The
+proofs are therefore bounded or, where the wrapper lemmas make the property
+inductive, proved by k-induction. Induction on ``fetch_inflight`` failed
+from unreachable states of the staging pipeline, so that proof is bounded
+too.
+
+3 Assumptions
+=============
+
+Every proof assumes the following:
+
+* reset is low in the first cycle only,
+* queue and context numbers on inputs are below 4 and 8,
+* the valid inputs modelled by the wrapper are low while reset is low.
+
+The further channel rules of each proof are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Proof
+     - Channel rules assumed
+   * - fetch_head_tail, fetch_inflight
+     - An SQ has 1 to 16 entries and is created only while it is invalid and
+       ``fetch_sq_idle`` is 1. Its tail is 0 after reset and creation, and
+       otherwise moves forward from the old tail without reaching the
+       consumed head, inside the queue, in any cycle. Queue rows come back
+       in request order, one per accepted request, with the size of the
+       queue they were read for. A read beat lands only on a half slot of an
+       accepted SQ read that has not landed yet. ``cpl_free`` names an SQ
+       only while an entry of that SQ has left on ``fetch_cmd`` and is not
+       yet freed. Doorbell events, valid and deleting bits, arbitration
+       settings and the enable are free.
+   * - dma_rd_tags
+     - A tag is released by the landing logic only while its read is
+       outstanding on AR. Request inputs from fetch, PRP and the chunk
+       mover are free.
+   * - cmd_owner
+     - ``cpl_free`` names a context only after its completion record was
+       taken and before it was freed. Slots, dones, chunk returns, firmware
+       DMA requests and firmware completions are free, so stray and
+       repeated ones reach the owner checks.
+   * - cpl_cq, cpl_records
+     - A CQ has 2 to 16 entries and is created only while it is invalid and
+       no SQ with records maps to it. An SQ is created only while it holds
+       no record. The head is 0 after reset and creation, and otherwise
+       moves forward over posted entries only. Attribute rows come back one
+       per accepted request with the size of the CQ read. A record names a
+       context that the unit does not hold. Doorbell events, deleting bits
+       and stop are free.
+   * - prp_segments
+     - A chunk is taken only while the engine is idle, holds its length and
+       skip bit until the engine is idle again, and is at most 4096 bytes
+       long. Pointer rows, list windows and the chained pointer are free.
+
+Cover statements in the wrappers check that the assumptions leave the
+interesting cases reachable. The first step at which each was reached by
+smtbmc in cover mode is listed in the following table. ``c_head_wrap`` was
+not reached within 16 steps, so the bounded fetch proofs do not see a
+consumed head wrap. These runs are not part of ``make formal``.
+
+=====================  ==================================================  =====
+Cover                  Case                                                Step
+=====================  ==================================================  =====
+``c_head_wrap``        Consumed head of an SQ wraps to 0                   none
+``c_free``             Last entry of SQ 0 in flight is freed               14
+``c_second_lap``       CQ entry written with phase 0 after a wrap          16
+``c_full``             CQ found full and parked                            10
+``c_fw_completion``    Record of a firmware context taken                  24
+``c_stray``            Stray firmware completion reported                  19
+``c_two_segments``     Chunk resolved into two segments                    8
+=====================  ==================================================  =====
+
+4 Assertions in simulation
+==========================
+
+The property modules are bound in the same way in Verilator runs. Several
+properties already exist in the bound checkers of ``dv/chk``, as listed in
+the following table. The others are to move into the checker named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Formal assertion
+     - Checker
+     - Existing concurrent assertion
+   * - ``a_data_bound``, ``a_data_busy``
+     - csh_dma_rd_chk
+     - ``a_data_tags``, ``a_data_tags_busy``
+   * - ``a_ar_busy``
+     - csh_dma_rd_chk
+     - ``a_ar_tag_busy``
+   * - ``a_ar_id_free``, ``a_open_busy``
+     - csh_dma_rd_chk
+     - none, from ``csh_dma_rd_props``
+   * - ``a_seg_sum``, ``a_seg0_nonempty``, ``a_seg0_in_page``
+     - csh_prp_chk
+     - ``a_seg0_in_page``
+   * - ``a_seg0_to_boundary``, ``a_seg1_in_page``
+     - csh_prp_chk
+     - ``a_seg1_shape``, with the segment 1 length bounded by
+       ``a_chunk_page`` of csh_dma_rd_chk
+   * - ``a_free_once``, ``a_free_sqid``
+     - csh_cpl_chk
+     - ``a_free_once``, ``a_free_sqid``
+   * - ``a_entry_held``, ``a_entry_ids``
+     - csh_cpl_chk
+     - ``a_entry_matches_record``
+   * - ``a_cq_not_full``
+     - csh_cpl_chk
+     - ``a_not_full_at_claim``
+   * - ``a_cq_known``, ``a_cq_phase``, ``a_cq_slot``
+     - csh_cpl_chk
+     - none, from ``csh_cpl_props``
+   * - ``a_ptr_range``, ``a_head_ptr_tail``, ``a_idle_ring``,
+       ``a_idle_cmd``
+     - csh_fetch_chk
+     - none, from ``csh_fetch_props``
+   * - ``a_pop_free``, ``a_record_once``, ``a_fwcpl_owner``,
+       ``a_fwcpl_after_disp``, ``a_disp_owner``
+     - csh_cmd_chk
+     - none, from ``csh_cmd_props``
+
+5 Results
+=========
+
+The results of the last run of ``make formal`` (Yosys 0.69, SBY 0.68,
+Yices 2.7.0) are listed in the following table. The run took 1 minute 52
+seconds with seven proofs in parallel. Each proof stops after 420 seconds,
+and a proof that stops early is reported as UNKNOWN and fails the target.
+Under a heavily loaded host, ``cmd_owner`` at depth 30 and ``cpl_records``
+at depth 16 reached that limit, so the depths above were chosen to finish
+with margin.
+
+===============  ==================  =========  ======  ==========
+Proof            Engine              Depth      Result  Time (s)
+===============  ==================  =========  ======  ==========
+fetch_head_tail  smtbmc bmc          10         PASS    73
+fetch_inflight   smtbmc bmc          10         PASS    52
+dma_rd_tags      smtbmc k-induction  unbounded  PASS    8
+cmd_owner        smtbmc bmc          28         PASS    98
+cpl_cq           smtbmc bmc          18         PASS    78
+cpl_records      smtbmc bmc          14         PASS    111
+prp_segments     smtbmc k-induction  unbounded  PASS    1
+===============  ==================  =========  ======  ==========
+
+Two proofs are unbounded and five are bounded. No counterexample to a
+property was found. The k-induction attempts on ``fetch_inflight`` failed
+only in unreachable starting states, not in runs from reset.
+
+6 Not proved
+============
+
+The following parts of the requirement list are not proved by these runs:
+
+* Every fetched entry yields exactly one completion with its own command
+  and queue IDs. The proofs cover the pieces inside single units
+  (``a_record_once`` in ``csh_cmd``, ``a_free_once`` and ``a_entry_ids`` in
+  ``csh_cpl``). The chain through ``csh_prp``, ``csh_be`` and the tracker,
+  which links a fetched entry to its record, spans several units with RAMs
+  and is left to simulation against the reference model.
+* PRP ranges cover the transfer length exactly with no overlap. Only the
+  shape of each chunk's two segments is proved. The chunk lengths made by
+  the tracker, the host pages chosen from PRP1, PRP2 and list entries, and
+  the list walk across chained pages are not proved.
+* The fetch, completion and context proofs are bounded at the depths in
+  section 2. They say nothing about states first reached later, for example
+  a queue of more than 16 entries or a context reused more than once.
+* The SQ head property is proved for queues of up to 16 entries, so the
+  4 KiB page limit of an SQ read is never the smallest limit in the proof.
+* The proofs of ``csh_dma_rd_tag`` and ``csh_prp_lookup`` cover those
+  sub-blocks alone. Their assumptions (tags released only while
+  outstanding, a chunk held by the pending store) are not proved against
+  ``csh_dma_rd_land`` and ``csh_prp_pending``.
+* Resets other than the first cycle are not explored.

@@ -1,0 +1,16 @@
+// ============================================================================
+// cmd.f
+// Sources of the cmd proof, as copied by sby
+// ============================================================================
+csh_ffs.v
+csh_fifo.v
+csh_rr_arb.v
+csh_cmd_freelist.v
+csh_cmd_parse.v
+csh_cmd_update.v
+csh_cmd_track.v
+csh_cmd.v
+csh_formal_ram_sp_exact.v
+csh_cmd_props.sv
+csh_cmd_props_bind.sv
+csh_cmd_formal.sv

@@ -1,0 +1,48 @@
+# ============================================================================
+# cmd.sby
+# Context ownership proofs
+# ============================================================================
+
+[tasks]
+cover
+owner_pdr   owner
+owner_bmc   owner
+
+[options]
+cover: mode cover
+cover: depth 40
+owner_pdr: mode prove
+owner_bmc: mode bmc
+timeout 420
+owner_bmc: depth 28
+
+[engines]
+cover: smtbmc yices
+owner_pdr: abc pdr
+owner_bmc: smtbmc yices
+
+[script]
+read_slang -I include -f cmd.f --top csh_cmd_formal
+prep -top csh_cmd_formal
+flatten
+owner_pdr: memory_map -formal
+owner_pdr: opt_clean
+owner_pdr: techmap
+owner_pdr: opt -fast
+setundef -anyseq
+
+[files]
+include rtl/include
+formal/cmd.f
+rtl/common/csh_ffs.v
+rtl/common/csh_fifo.v
+rtl/common/csh_rr_arb.v
+rtl/cmd/csh_cmd_freelist.v
+rtl/cmd/csh_cmd_parse.v
+rtl/cmd/csh_cmd_update.v
+rtl/cmd/csh_cmd_track.v
+rtl/cmd/csh_cmd.v
+formal/csh_formal_ram_sp_exact.v
+formal/csh_cmd_props.sv
+formal/csh_cmd_props_bind.sv
+formal/csh_cmd_formal.sv

@@ -1,0 +1,14 @@
+// ============================================================================
+// cpl.f
+// Sources of the cpl proof, as copied by sby
+// ============================================================================
+csh_ffs.v
+csh_fifo.v
+csh_rr_arb.v
+csh_ram_1r1w.v
+csh_ram_1r1w_macro.v
+csh_cpl_attr.v
+csh_cpl.v
+csh_cpl_props.sv
+csh_cpl_props_bind.sv
+csh_cpl_formal.sv

@@ -1,0 +1,55 @@
+# ============================================================================
+# cpl.sby
+# CQ space, phase and record proofs
+# ============================================================================
+
+[tasks]
+cover
+cq_pdr       cq pdr
+records_pdr  records pdr
+cq_bmc       cq bmc
+records_bmc  records bmc
+
+[options]
+cover: mode cover
+cover: depth 30
+pdr: mode prove
+bmc: mode bmc
+cq_bmc: depth 18
+records_bmc: depth 14
+timeout 420
+
+[engines]
+cover: smtbmc yices
+pdr: abc pdr
+bmc: smtbmc yices
+
+[script]
+cq:      read_slang -I include -f cpl.f csh_formal_ram_sp.v --top csh_cpl_formal
+records: read_slang -I include -f cpl.f csh_formal_ram_sp_exact.v --top csh_cpl_formal
+cover:   read_slang -I include -f cpl.f csh_formal_ram_sp_exact.v --top csh_cpl_formal
+prep -top csh_cpl_formal
+flatten
+cq:      chformal -remove c:*a_free_* c:*a_entry_*
+records: chformal -remove c:*a_cq_* c:*a_tail_model
+pdr: memory_map -formal
+pdr: opt_clean
+pdr: techmap
+pdr: opt -fast
+setundef -anyseq
+
+[files]
+include rtl/include
+formal/cpl.f
+rtl/common/csh_ffs.v
+rtl/common/csh_fifo.v
+rtl/common/csh_rr_arb.v
+rtl/common/csh_ram_1r1w.v
+rtl/common/csh_ram_1r1w_macro.v
+rtl/cpl/csh_cpl_attr.v
+rtl/cpl/csh_cpl.v
+formal/csh_formal_ram_sp.v
+formal/csh_formal_ram_sp_exact.v
+formal/csh_cpl_props.sv
+formal/csh_cpl_props_bind.sv
+formal/csh_cpl_formal.sv

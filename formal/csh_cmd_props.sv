@@ -1,0 +1,88 @@
+// ============================================================================
+// csh_cmd_props.sv
+// Context ownership properties
+// ============================================================================
+
+module csh_cmd_props #(
+    parameter int NUM_CTX = 256,
+    parameter int CTX_W   = 8
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             pop,
+    input logic             pop_fw,
+    input logic [CTX_W-1:0] pop_ctx,
+    input logic             disp_valid,
+    input logic             disp_ready,
+    input logic [CTX_W-1:0] disp_ctx,
+    input logic             disp_fw,
+    input logic             cpl_valid,
+    input logic             cpl_ready,
+    input logic [CTX_W-1:0] cpl_ctx,
+    input logic             free_valid,
+    input logic [CTX_W-1:0] free_ctx,
+    input logic             fwcpl_ok,
+    input logic [CTX_W-1:0] fwcpl_ctx
+);
+
+  localparam logic [1:0] FREE = 2'd0;
+  localparam logic [1:0] HW   = 2'd1;
+  localparam logic [1:0] FW   = 2'd2;
+
+  // ----------------------------------------------------------------------------
+  // Reference owner of each context
+  // ----------------------------------------------------------------------------
+  // The owner is taken at allocation. The record bit is set once the
+  // completion record has left, the dispatch bit once the entry has.
+  logic [NUM_CTX*2-1:0] own_q;
+  logic [NUM_CTX-1:0]   rec_q;
+  logic [NUM_CTX-1:0]   disp_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_q  <= '0;
+      rec_q  <= '0;
+      disp_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (pop && (pop_ctx == CTX_W'(c))) begin
+          own_q[c*2+:2] <= pop_fw ? FW : HW;
+          rec_q[c]      <= 1'b0;
+          disp_q[c]     <= 1'b0;
+        end else if (free_valid && (free_ctx == CTX_W'(c))) begin
+          own_q[c*2+:2] <= FREE;
+        end else begin
+          if (disp_valid && disp_ready && (disp_ctx == CTX_W'(c))) begin
+            disp_q[c] <= 1'b1;
+          end
+          if (cpl_valid && cpl_ready && (cpl_ctx == CTX_W'(c))) begin
+            rec_q[c] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Exclusive ownership
+  // ----------------------------------------------------------------------------
+  a_pop_free :
+  assert property (@(posedge clk) !rst_n || !pop || ((pop_ctx < NUM_CTX) && (own_q[pop_ctx*2+:2] == FREE)));
+
+  a_record_once :
+  assert property (@(posedge clk) !rst_n || !cpl_valid ||
+      ((own_q[cpl_ctx*2+:2] != FREE) && !rec_q[cpl_ctx]));
+
+  a_fwcpl_owner :
+  assert property (@(posedge clk) !rst_n || !fwcpl_ok ||
+      ((own_q[fwcpl_ctx*2+:2] == FW) && !rec_q[fwcpl_ctx]));
+
+  // Firmware can only name a context it was given in the mailbox
+  a_fwcpl_after_disp :
+  assert property (@(posedge clk) !rst_n || !fwcpl_ok || disp_q[fwcpl_ctx]);
+
+  a_disp_owner :
+  assert property (@(posedge clk) !rst_n || !disp_valid ||
+      ((own_q[disp_ctx*2+:2] == (disp_fw ? FW : HW)) && !disp_q[disp_ctx] && !rec_q[disp_ctx]));
+
+endmodule

@@ -1,0 +1,113 @@
+// ============================================================================
+// csh_dma_rd_formal.sv
+// Read tag proof wrapper and environment rules
+// ============================================================================
+
+module csh_dma_rd_formal (
+    input logic         clk,
+    input logic         fetch_hrd_valid,
+    input logic [63:0]  fetch_hrd_addr,
+    input logic [4:0]   fetch_hrd_beats,
+    input logic [7:0]   fetch_hrd_cookie,
+    input logic         prp_hrd_valid,
+    input logic [63:0]  prp_hrd_addr,
+    input logic [4:0]   prp_hrd_beats,
+    input logic [7:0]   prp_hrd_cookie,
+    input logic         chunk_req_valid,
+    input logic [111:0] chunk_req_data,
+    input logic         land_free_valid,
+    input logic [4:0]   land_free_tag,
+    input logic         m_axi_host_arready
+);
+
+  // ----------------------------------------------------------------------------
+  // Reset
+  // ----------------------------------------------------------------------------
+  logic started_q = 1'b0;
+  always_ff @(posedge clk) started_q <= 1'b1;
+  wire rst_n = started_q;
+
+  // ----------------------------------------------------------------------------
+  // Unit under proof
+  // ----------------------------------------------------------------------------
+  wire         fetch_hrd_ready;
+  wire         prp_hrd_ready;
+  wire         chunk_req_ready;
+  wire         grant_valid;
+  wire [2:0]   grant_entry;
+  wire         grant_last;
+  wire         row_wen;
+  wire [4:0]   row_waddr;
+  wire [84:0]  row_wdata;
+  wire [95:0]  rot_flat;
+  wire [63:0]  dest_flat;
+  wire [31:0]  tag_busy;
+  wire [5:0]   data_count;
+  wire         arvalid;
+  wire [4:0]   arid;
+  wire [63:0]  araddr;
+  wire [7:0]   arlen;
+  wire [2:0]   arsize;
+  wire [1:0]   arburst;
+
+  csh_dma_rd_tag u_tag (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .fetch_hrd_valid       (fetch_hrd_valid),
+      .fetch_hrd_ready       (fetch_hrd_ready),
+      .fetch_hrd_addr        (fetch_hrd_addr),
+      .fetch_hrd_beats       (fetch_hrd_beats),
+      .fetch_hrd_cookie      (fetch_hrd_cookie),
+      .prp_hrd_valid         (prp_hrd_valid),
+      .prp_hrd_ready         (prp_hrd_ready),
+      .prp_hrd_addr          (prp_hrd_addr),
+      .prp_hrd_beats         (prp_hrd_beats),
+      .prp_hrd_cookie        (prp_hrd_cookie),
+      .dma_rd_chunk_req_valid(chunk_req_valid),
+      .dma_rd_chunk_req_ready(chunk_req_ready),
+      .dma_rd_chunk_req_data (chunk_req_data),
+      .dma_rd_tag_grant_valid(grant_valid),
+      .dma_rd_tag_grant_entry(grant_entry),
+      .dma_rd_tag_grant_last (grant_last),
+      .dma_rd_land_free_valid(land_free_valid),
+      .dma_rd_land_free_tag  (land_free_tag),
+      .dma_rd_tag_row_wen    (row_wen),
+      .dma_rd_tag_row_waddr  (row_waddr),
+      .dma_rd_tag_row_wdata  (row_wdata),
+      .dma_rd_tag_rot_flat   (rot_flat),
+      .dma_rd_tag_dest_flat  (dest_flat),
+      .dma_rd_tag_busy       (tag_busy),
+      .dma_rd_tag_data_count (data_count),
+      .m_axi_host_arvalid    (arvalid),
+      .m_axi_host_arready    (m_axi_host_arready),
+      .m_axi_host_arid       (arid),
+      .m_axi_host_araddr     (araddr),
+      .m_axi_host_arlen      (arlen),
+      .m_axi_host_arsize     (arsize),
+      .m_axi_host_arburst    (arburst)
+  );
+
+  // ----------------------------------------------------------------------------
+  // Tag release by the landing logic
+  // ----------------------------------------------------------------------------
+  // A tag is released only after the last R beat of a read accepted on AR
+  always_comb begin
+    if (land_free_valid) begin
+      assume (rst_n);
+      assume (u_tag.u_csh_dma_rd_props.open_q[land_free_tag]);
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Count lemma
+  // ----------------------------------------------------------------------------
+  a_count_exact :
+  assert property (@(posedge clk) !rst_n || (32'(data_count) == $countones(u_tag.dma_rd_tag_data_vec)));
+
+  // ----------------------------------------------------------------------------
+  // Reachability
+  // ----------------------------------------------------------------------------
+  c_data_limit :
+  cover property (@(posedge clk) rst_n && (data_count == 6'd28));
+
+endmodule

@@ -1,0 +1,191 @@
+// ============================================================================
+// csh_prp_formal.sv
+// PRP lookup proof wrapper and environment rules
+// ============================================================================
+
+module csh_prp_formal (
+    clk,
+    prp_look_take,
+    prp_ptr_rdata,
+    prp_land_busy,
+    prp_bank0_rdata,
+    prp_bank1_rdata,
+    prp_next_rdata,
+    prp_eng_index,
+    prp_eng_ctx,
+    prp_eng_chunk,
+    prp_eng_dir,
+    prp_eng_buf_addr,
+    prp_eng_nbytes,
+    prp_eng_total_len,
+    prp_eng_fw,
+    prp_eng_skip,
+    prp_eng_host_err,
+    prp_eng_blocked,
+    prp_hrd_ready,
+    prp_chunk_ready
+);
+
+`include "csh_params.vh"
+`include "csh_msg.vh"
+`include "csh_nvme_defs.vh"
+`include "csh_prp_defs.vh"
+
+  localparam IW = CSH_PRP_PEND_W;
+
+  input wire clk;
+  input wire                       prp_look_take;
+  input wire [CSH_PRP_PTR_W-1:0]   prp_ptr_rdata;
+  input wire                       prp_land_busy;
+  input wire [CSH_PRP_BANK_W-1:0]  prp_bank0_rdata;
+  input wire [CSH_PRP_BANK_W-1:0]  prp_bank1_rdata;
+  input wire [CSH_PRP_NEXT_W-1:0]  prp_next_rdata;
+  input wire [IW-1:0]              prp_eng_index;
+  input wire [CSH_CTX_W-1:0]       prp_eng_ctx;
+  input wire [CSH_CHUNK_W-1:0]     prp_eng_chunk;
+  input wire                       prp_eng_dir;
+  input wire [CSH_BUF_AW-1:0]      prp_eng_buf_addr;
+  input wire [CSH_CHUNK_LEN_W-1:0] prp_eng_nbytes;
+  input wire [CSH_XFER_W-1:0]      prp_eng_total_len;
+  input wire                       prp_eng_fw;
+  input wire                       prp_eng_skip;
+  input wire                       prp_eng_host_err;
+  input wire                       prp_eng_blocked;
+  input wire                       prp_hrd_ready;
+  input wire                       prp_chunk_ready;
+
+  // ----------------------------------------------------------------------------
+  // Reset
+  // ----------------------------------------------------------------------------
+  logic started_q = 1'b0;
+  always_ff @(posedge clk) started_q <= 1'b1;
+  wire rst_n = started_q;
+
+  // ----------------------------------------------------------------------------
+  // Unit under proof
+  // ----------------------------------------------------------------------------
+  wire                       prp_eng_idle;
+  wire                       prp_ptr_free;
+  wire                       prp_win_read_s3;
+  wire                       prp_eng_out;
+  wire                       prp_eng_fill;
+  wire                       prp_eng_wait;
+  wire [CSH_PRP_TAG_W-1:0]   prp_eng_fill_tag;
+  wire                       prp_hrd_valid;
+  wire [CSH_HADDR_W-1:0]     prp_hrd_addr;
+  wire [CSH_RD_BEATS_W-1:0]  prp_hrd_beats;
+  wire [CSH_COOKIE_W-1:0]    prp_hrd_cookie;
+  wire                       prp_chunk_valid;
+  wire [CSH_CTX_W-1:0]       prp_chunk_ctx;
+  wire [CSH_CHUNK_W-1:0]     prp_chunk_chunk;
+  wire                       prp_chunk_dir;
+  wire [CSH_BUF_AW-1:0]      prp_chunk_buf_addr;
+  wire [CSH_CHUNK_LEN_W-1:0] prp_chunk_nbytes;
+  wire                       prp_chunk_fw;
+  wire                       prp_chunk_skip;
+  wire [CSH_STATUS_W-1:0]    prp_chunk_status;
+  wire [CSH_HADDR_W-1:0]     prp_chunk_seg0_addr;
+  wire [CSH_CHUNK_LEN_W-1:0] prp_chunk_seg0_len;
+  wire [CSH_HADDR_W-1:0]     prp_chunk_seg1_addr;
+
+  csh_prp_lookup u_lookup (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .prp_eng_idle        (prp_eng_idle),
+      .prp_ptr_free        (prp_ptr_free),
+      .prp_win_read_s3     (prp_win_read_s3),
+      .prp_eng_out         (prp_eng_out),
+      .prp_eng_fill        (prp_eng_fill),
+      .prp_eng_wait        (prp_eng_wait),
+      .prp_eng_fill_tag    (prp_eng_fill_tag),
+      .prp_hrd_valid       (prp_hrd_valid),
+      .prp_hrd_addr        (prp_hrd_addr),
+      .prp_hrd_beats       (prp_hrd_beats),
+      .prp_hrd_cookie      (prp_hrd_cookie),
+      .prp_chunk_valid     (prp_chunk_valid),
+      .prp_chunk_ctx       (prp_chunk_ctx),
+      .prp_chunk_chunk     (prp_chunk_chunk),
+      .prp_chunk_dir       (prp_chunk_dir),
+      .prp_chunk_buf_addr  (prp_chunk_buf_addr),
+      .prp_chunk_nbytes    (prp_chunk_nbytes),
+      .prp_chunk_fw        (prp_chunk_fw),
+      .prp_chunk_skip      (prp_chunk_skip),
+      .prp_chunk_status    (prp_chunk_status),
+      .prp_chunk_seg0_addr (prp_chunk_seg0_addr),
+      .prp_chunk_seg0_len  (prp_chunk_seg0_len),
+      .prp_chunk_seg1_addr (prp_chunk_seg1_addr),
+      .prp_look_take       (prp_look_take),
+      .prp_ptr_rdata       (prp_ptr_rdata),
+      .prp_land_busy       (prp_land_busy),
+      .prp_bank0_rdata     (prp_bank0_rdata),
+      .prp_bank1_rdata     (prp_bank1_rdata),
+      .prp_next_rdata      (prp_next_rdata),
+      .prp_eng_index       (prp_eng_index),
+      .prp_eng_ctx         (prp_eng_ctx),
+      .prp_eng_chunk       (prp_eng_chunk),
+      .prp_eng_dir         (prp_eng_dir),
+      .prp_eng_buf_addr    (prp_eng_buf_addr),
+      .prp_eng_nbytes      (prp_eng_nbytes),
+      .prp_eng_total_len   (prp_eng_total_len),
+      .prp_eng_fw          (prp_eng_fw),
+      .prp_eng_skip        (prp_eng_skip),
+      .prp_eng_host_err    (prp_eng_host_err),
+      .prp_eng_blocked     (prp_eng_blocked),
+      .prp_hrd_ready       (prp_hrd_ready),
+      .prp_chunk_ready     (prp_chunk_ready)
+  );
+
+  // ----------------------------------------------------------------------------
+  // Chunk held by the pending store
+  // ----------------------------------------------------------------------------
+  // The pending store holds the chunk under lookup, and the tracker never
+  // makes a chunk longer than one buffer slot.
+  logic [CSH_CHUNK_LEN_W-1:0] nbytes_q;
+  logic                       skip_q;
+
+  always_ff @(posedge clk) begin
+    if (prp_look_take) begin
+      nbytes_q <= prp_eng_nbytes;
+      skip_q   <= prp_eng_skip;
+    end
+  end
+
+  always_comb begin
+    assume (prp_eng_nbytes <= CSH_CHUNK_LEN_W'(4096));
+    if (!prp_eng_idle) begin
+      assume (prp_eng_nbytes == nbytes_q);
+      assume (prp_eng_skip == skip_q);
+    end
+    if (prp_look_take) begin
+      assume (rst_n);
+      assume (prp_eng_idle);
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Step lemmas
+  // ----------------------------------------------------------------------------
+  // Values formed in earlier steps still match the held chunk, so the proof
+  // closes by induction while the engine waits.
+  wire [CSH_CHUNK_LEN_W:0] hi_sum = {2'b00, u_lookup.prp_ofs_s2} + {1'b0, nbytes_q};
+  wire after_arith  = u_lookup.prp_step_locate || u_lookup.prp_step_select || u_lookup.prp_step_decide;
+  wire after_locate = u_lookup.prp_step_select || u_lookup.prp_step_decide;
+
+  a_lemma_arith :
+  assert property (@(posedge clk) !rst_n || !after_arith ||
+      ((u_lookup.prp_need_hi_s3 == (hi_sum > 14'd4096)) &&
+       (u_lookup.prp_first_len_s3 == 13'd4096 - {1'b0, u_lookup.prp_ofs_s2})));
+
+  a_lemma_locate :
+  assert property (@(posedge clk) !rst_n || !after_locate ||
+      ((u_lookup.prp_seg1_s4 == u_lookup.prp_need_hi_s3) &&
+       (u_lookup.prp_len0_s4 == (u_lookup.prp_need_hi_s3 ? u_lookup.prp_first_len_s3 : nbytes_q))));
+
+  // ----------------------------------------------------------------------------
+  // Reachability
+  // ----------------------------------------------------------------------------
+  c_two_segments :
+  cover property (@(posedge clk) rst_n && prp_chunk_valid && !prp_chunk_skip &&
+      (prp_chunk_seg0_len < prp_chunk_nbytes));
+
+endmodule

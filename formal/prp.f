@@ -1,0 +1,8 @@
+// ============================================================================
+// prp.f
+// Sources of the prp proof, as copied by sby
+// ============================================================================
+csh_prp_lookup.v
+csh_prp_props.sv
+csh_prp_props_bind.sv
+csh_prp_formal.sv

@@ -1,0 +1,91 @@
+# ============================================================================
+# formal.mk
+# SymbiYosys proofs at small sizes
+# ============================================================================
+
+# Each proof names its sby file and task, and the engine and depth it reports.
+# A proof that ends in anything but PASS, a timeout included, fails the target.
+BUILD          ?= build
+FORMAL_DIR     := formal
+FORMAL_MK      := $(lastword $(MAKEFILE_LIST))
+FORMAL_BUILD   := $(BUILD)/formal
+FORMAL_JOBS    ?= 7
+FORMAL_TIMEOUT ?= 540
+
+FORMAL_PROOFS :=
+
+FORMAL_PROOFS += fetch_head_tail
+fetch_head_tail_SBY    := fetch.sby
+fetch_head_tail_TASK   := head_tail_bmc
+fetch_head_tail_ENGINE := smtbmc_bmc
+fetch_head_tail_DEPTH  := 10
+
+FORMAL_PROOFS += fetch_inflight
+fetch_inflight_SBY    := fetch.sby
+fetch_inflight_TASK   := inflight_bmc
+fetch_inflight_ENGINE := smtbmc_bmc
+fetch_inflight_DEPTH  := 10
+
+FORMAL_PROOFS += dma_rd_tags
+dma_rd_tags_SBY    := dma_rd.sby
+dma_rd_tags_TASK   := induction
+dma_rd_tags_ENGINE := smtbmc_k-induction
+dma_rd_tags_DEPTH  := unbounded
+
+FORMAL_PROOFS += cmd_owner
+cmd_owner_SBY    := cmd.sby
+cmd_owner_TASK   := owner_bmc
+cmd_owner_ENGINE := smtbmc_bmc
+cmd_owner_DEPTH  := 28
+
+FORMAL_PROOFS += cpl_cq
+cpl_cq_SBY    := cpl.sby
+cpl_cq_TASK   := cq_bmc
+cpl_cq_ENGINE := smtbmc_bmc
+cpl_cq_DEPTH  := 18
+
+FORMAL_PROOFS += cpl_records
+cpl_records_SBY    := cpl.sby
+cpl_records_TASK   := records_bmc
+cpl_records_ENGINE := smtbmc_bmc
+cpl_records_DEPTH  := 14
+
+FORMAL_PROOFS += prp_segments
+prp_segments_SBY    := prp.sby
+prp_segments_TASK   := prove
+prp_segments_ENGINE := smtbmc_k-induction
+prp_segments_DEPTH  := unbounded
+
+FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_PROOFS)))
+
+.PHONY: formal formal-tools formal-proofs
+
+formal: formal-tools
+	@rm -f $(FORMAL_RESULTS)
+	@$(MAKE) --no-print-directory -f $(FORMAL_MK) -k -j$(FORMAL_JOBS) BUILD=$(BUILD) formal-proofs || true
+	@pass=0; fail=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  line=$$(cat $(FORMAL_BUILD)/$$proof.result 2>/dev/null || echo "$$proof - - ERROR"); \
+	  echo "$$line" | awk '{ printf "formal: %-18s %-20s %-10s %s\n", $$1, $$2, $$3, $$4 }'; \
+	  case "$$line" in *" PASS") pass=$$((pass + 1)) ;; *) fail=$$((fail + 1)) ;; esac; \
+	done; \
+	echo "formal: $$pass passed, $$fail failed"; \
+	test $$fail -eq 0
+
+formal-tools:
+	@for tool in sby yosys yosys-abc yices-smt2; do \
+	  command -v $$tool >/dev/null || { echo "ERROR $$tool not found on PATH"; exit 1; }; \
+	done
+
+formal-proofs: $(FORMAL_RESULTS)
+
+# Each sby file stops its engines after 420 s, and the outer timeout only
+# catches a hung tool. An ERROR means the proof could not run, so it fails.
+$(FORMAL_BUILD)/%.result:
+	@mkdir -p $(FORMAL_BUILD)
+	@TMPDIR=/tmp timeout --kill-after=10 $(FORMAL_TIMEOUT) sby -f $(FORMAL_DIR)/$($*_SBY) -d $(FORMAL_BUILD)/$* \
+	  $($*_TASK) > $(FORMAL_BUILD)/$*.log 2>&1 || true
+	@status=$$(grep -oE 'DONE \((PASS|FAIL|UNKNOWN|TIMEOUT|ERROR)' $(FORMAL_BUILD)/$*.log | tail -1 | \
+	  sed 's/DONE (//'); \
+	case "$$status" in PASS|FAIL) ;; ERROR) status=FAIL ;; *) status=UNKNOWN ;; esac; \
+	echo "$* $($*_ENGINE) $($*_DEPTH) $$status" > $@
