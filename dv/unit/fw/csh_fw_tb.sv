@@ -93,7 +93,9 @@ module csh_fw_tb;
   // ----------------------------------------------------------------------------
   logic clk = 1'b0;
   logic rst_n = 1'b1;
-  always #5 clk = ~clk;
+  localparam int CLK_PERIOD = 10;
+
+  always #(CLK_PERIOD / 2) clk = ~clk;
 
   string       test_name;
   int unsigned seed;
@@ -1064,6 +1066,26 @@ module csh_fw_tb;
     expect_abort(ABK_ALL, 6'd0, 16'h0, 16'h0A01, "second ALL behind a stall");
     expect_abort(ABK_SQ, 6'd12, 16'h0, 16'h0A02, "SQ behind a stall");
     expect_abort(ABK_CID, 6'd13, 16'h7777, 16'h09FF, "CID behind a stall");
+
+    // Arming one slot is not held by the quiet time of another
+    begin
+      int unsigned gap_saved;
+      longint      arm_start;
+      gap_saved   = apb_gap_pct;
+      apb_gap_pct = 0;
+      wr(R_ABT_BASE + 12'h18, 32'h2);
+      wr(R_ABT_BASE + 12'h10, {10'h0, 6'd21, 16'h5151});
+      wr(R_ABT_BASE + 12'h14, {16'h0, 16'h0A00});
+      wr(R_ABT_BASE + 12'h28, 32'h2);
+      arm_start = $time;
+      wr(R_ABT_BASE + 12'h18, 32'h1);
+      if (($time - arm_start) > 64'(4 * CLK_PERIOD))
+        fail($sformatf("ARM of slot 1 took %0d cycles while slot 2 was quiet",
+                       ($time - arm_start) / 64'(CLK_PERIOD)));
+      expect_abort(ABK_CID, 6'd21, 16'h5151, 16'h0A00, "arm beside a quiet slot");
+      expect_state(1, ABT_ARMED, "armed beside a quiet slot");
+      apb_gap_pct = gap_saved;
+    end
   endtask
 
   // ----------------------------------------------------------------------------
