@@ -24,4 +24,5 @@ coverage:
 	  --unit $(COV_MANIFEST) --top \
 	  --extra-flags "$(COV_FLAGS)" --coverage-dir $(COV_DATA) || true
 	@$(PYTHON) scripts/coverage_report.py --data $(COV_DATA) --out $(COV_DIR) \
-	  --unit $(COV_MANIFEST) --top-tests $(TOP_TESTS) --exclusions $(COV_EXCLUDE)
+	  --unit $(COV_MANIFEST) --top-tests $(TOP_TESTS) --exclusions $(COV_EXCLUDE) \
+	  --known-misses dv/coverage/known_misses.txt

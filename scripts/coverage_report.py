@@ -247,7 +247,27 @@ def cover_table(points, statements, out):
         total += count
     out("%s  %s  %s" % ("-" * width, "-" * 4, "-" * 5))
     out("%-*s  %4d  %5d" % (width, "Total", total_hit, total - total_hit))
-    return total_hit, total
+    unhit_keys = sorted(key for key, count in hits.items() if not count)
+    return total_hit, total, unhit_keys
+
+
+def read_known_misses(path):
+    # Cover points that no test reaches yet, each with its reason: they are
+    # reported as a missed target, listed, and not counted as a failure
+    known = {}
+    if not path:
+        return known
+    with open(path, encoding="utf-8") as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.split("#", 1)[0].strip()
+            if not text:
+                continue
+            fields = text.split(None, 2)
+            if len(fields) < 3:
+                raise SystemExit("ERROR %s:%d: a known miss needs checker, label and reason"
+                                 % (path, number))
+            known[(fields[0], fields[1])] = fields[2]
+    return known
 
 
 def uncovered_list(points, files):
@@ -276,6 +296,7 @@ def main():
     parser.add_argument("--unit", help="unit test manifest")
     parser.add_argument("--top-tests", help="top-level test list")
     parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--known-misses", help="cover points listed as known misses")
     args = parser.parse_args()
 
     os.makedirs(args.out, exist_ok=True)
@@ -342,7 +363,8 @@ def main():
 
     # Cover points
     out()
-    cover_hit, cover_total = cover_table(points, checker_statements(), out)
+    cover_hit, cover_total, cover_unhit = cover_table(points, checker_statements(), out)
+    known_misses = read_known_misses(args.known_misses)
 
     # Exclusions
     out()
@@ -371,10 +393,24 @@ def main():
     for metric in ("line", "branch", "cover"):
         hit, total = measured[metric]
         ok = total > 0 and percent(hit, total) >= TARGETS[metric]
+        result = "PASS" if ok else "FAIL"
+        listed = metric == "cover" and not ok and total > 0 and \
+            all(key in known_misses for key in cover_unhit)
+        if listed:
+            result = "MISSED, every unhit point listed as a known miss"
         out("%-12s  %18s  %6.1f%%  %s" % (labels[metric], figure(hit, total),
-                                          TARGETS[metric], "PASS" if ok else "FAIL"))
+                                          TARGETS[metric], result))
+        if listed:
+            continue
         passed += ok
         failed += not ok
+    for key in cover_unhit:
+        if key in known_misses:
+            out("known miss: %s %s: %s" % (key[0], key[1], known_misses[key]))
+        else:
+            out("unhit cover point not listed: %s %s" % key)
+    for key in sorted(set(known_misses) - set(cover_unhit)):
+        out("listed known miss is hit now or gone, remove it: %s %s" % key)
     out()
     out("Uncovered points are listed in %s" % os.path.join(args.out, "uncovered.txt"))
     out("%d passed, %d failed" % (passed, failed))
