@@ -60,20 +60,23 @@ sw/csh_nvme_regs.h.
 The test command is
 
 ```
-make lint test elab
+make lint test elab mutants coverage formal
 ```
 
-which `.ci/run` calls. It needs Verilator 5, slang, Yosys with read_slang and
-Python 3 on PATH. `make model` runs the Murphi models (Debian package rumur)
-and is not part of CI.
+which `.ci/run` calls. It needs Verilator 5, slang, Yosys with read_slang,
+SymbiYosys with Yices and Python 3 on PATH. `make model` runs the Murphi models
+(Debian package rumur) and `make synth` runs ASAP7 synthesis through the
+OpenROAD flow scripts in `$FLOW_HOME`; neither is part of CI.
 
 | Target     | What it does                                                         |
 |------------|----------------------------------------------------------------------|
 | lint       | Verilator -Wall and slang on each file list, waivers in rtl/lint     |
 | test       | Unit tests and top-level tests, ending with `N passed, N failed`     |
 | elab       | Yosys reads the design and rejects latches, loops, undriven or multiply driven nets |
-| model      | Murphi protocol models                                               |
 | mutants    | One-line RTL faults from dv/mutants/mutants.tsv, each run against its test |
+| coverage   | Line, branch and cover-point coverage over all tests (doc/coverage.rst) |
+| formal     | SymbiYosys proofs at four queues and eight contexts (doc/formal.rst) |
+| model      | Murphi protocol models                                               |
 | synth      | ASAP7 synthesis through the OpenROAD flow scripts (outside CI)       |
 
 ## Features
@@ -99,3 +102,24 @@ doc/design_review.rst and dv/tests/top_tests.txt:
 - MSI-X table and PBA in BAR0, per-CQ aggregation, masking, message lookup
   at the head of the write queue.
 - Aborts by SQID and CID with fetch sequence numbers, error capture.
+
+## Measured results
+
+The targets are those of the requirements. Each figure below names the make
+target that measured it. The throughput figures are printed by the
+performance tests in `make test` (lines starting with `STATS`), and the area
+figures by `make synth` (doc/synthesis.rst).
+
+| Target | Requirement | Measured | Measured by |
+|--------|-------------|----------|-------------|
+| Flip-flops | under 24,000 | 22,815 | `make synth` |
+| Standard-cell area, macros excluded | under 0.03 mm2 | 0.0192 mm2 (19,222 um2) | `make synth` |
+| Sequential 128 KiB reads, eight queues at QD 32, host W | at least 22 B/cycle | 31.7 B/cycle | `make test` (`perf_seq_read`) |
+| Sequential 128 KiB writes, 320-cycle host read latency, host R | at least 22 B/cycle | 31.1 B/cycle | `make test` (`perf_seq_write`) |
+| Same, PRP1 at a dword offset | at least 22 B/cycle | 29.0 B/cycle | `make test` (`perf_seq_write_dword`) |
+| Random 4 KiB reads, 32 queues, back end after 640 cycles | one completion per 160 cycles or better | one per 132 cycles | `make test` (`perf_rand_read`) |
+| Setup slack at the slow corner after synthesis, 320 MHz | not negative | +1000 ps (ideal clocks, before placement) | `make synth` |
+
+Place and route (`make pnr`) has not been run, so timing after placement and
+routing, hold after clock tree synthesis and the gate-level test are not
+known yet.
