@@ -1,3 +1,8 @@
+.. ============================================================================
+.. design_review.rst
+.. Findings of the architecture reviews
+.. ============================================================================
+
 =============
 Design Review
 =============
@@ -11,8 +16,11 @@ failed under the plan, with its severity and the fix now in the design. Rows
 DR-1 to DR-11 come from the first review and rows DR-12 to DR-16 from the
 second. No finding eased a requirement or a target.
 
-The last column names the test or run that covers the finding. A test marked
-"not written yet" is planned under that name and has no code so far.
+The last column names the tests, bound checker assertions, proofs and runs
+that exercise the failing case. Top-level tests are those of the top-level
+test list, and unit tests those of the unit makefiles. Where a check is only
+partly covered, the cell says what is missing. Apart from the synthesis
+figure, the table reports no results.
 
 .. list-table::
    :header-rows: 1
@@ -33,8 +41,15 @@ The last column names the test or run that covers the finding. A test marked
      - Every entry passes the PRP walker, which writes the PRP row before it
        releases the descriptor or mailbox entry. A list read belongs to a
        chunk, and the chunk is not passed on until the read has landed.
-     - ``dr01_prp_row_before_descriptor`` (not written yet), and an assertion
-       that no PRP row is read between allocation and its write
+     - Top-level test ``dr01_prp_row_before_descriptor``, in which short
+       commands reuse contexts and the back end answers each descriptor at once
+       while long PRP lists keep the walker busy. Unit test ``prp_reuse``
+       (three contexts). The csh_prp_chk assertions ``a_bedesc_after_row`` and
+       ``a_mbox_after_row``, and ``a_no_pointer_read_while_open``,
+       ``a_no_window_read_while_open`` and ``a_no_fill_while_open``, which
+       forbid a row read or a list fill for a context whose row is not yet
+       written. Their window opens when the dispatch is offered to the walker,
+       not at allocation.
    * - DR-2
      - ``be_done`` overtakes a ``be_slot`` held back by a full chunk pipeline.
        The command completes, its context is reused, and the late slot is
@@ -42,8 +57,10 @@ The last column names the test or run that covers the finding. A test marked
      - High, data corruption
      - ``be_done`` carries the number of slots sent. The tracker completes a
        command only when that many slots have been received and returned.
-     - ``dr02_done_before_last_slot`` with success, error and abort statuses
-       (not written yet)
+     - Top-level test ``dr02_done_before_slot``, in which the back end sends
+       every ``be_done`` early, with success, an error status, a media error on
+       a slot and an abort. The csh_be_chk assertions ``a_done_counts_slots``
+       and ``a_slot_after_descriptor``.
    * - DR-3
      - Identify, Get Log Page and Dataset Management need data transfer, but
        firmware has no way to start one through the block. The data never
@@ -52,15 +69,24 @@ The last column names the test or run that covers the finding. A test marked
      - Firmware DMA requests over APB enter the chunk pipeline at the tracker.
        A firmware completion states how many requests it issued and waits for
        their return.
-     - ``dr03_identify_through_firmware`` (not written yet)
+     - Top-level test ``identify_fw_dma`` (Identify through firmware DMA at a
+       page and at dword offsets, data checked in host memory, CQ entry checked
+       against the B responses of the data). Unit test ``cmd_firmware``. Partly
+       covered, because the top-level firmware model moves data from buffer to
+       host only. The host-to-buffer direction is driven in the csh_cmd and
+       csh_fw unit tests alone.
    * - DR-4
      - Firmware completes context 17 while it is a hardware Read in flight.
        The CQ entry goes out before the data and the context is freed twice.
      - High, broken ownership
      - Each context row holds an owner state. A firmware completion for a
        context that firmware does not hold is dropped and reported.
-     - ``dr04_stray_firmware_completion`` (not written yet), and a formal
-       property on exclusive ownership with an unconstrained APB
+     - Top-level test ``fw_stray_completion`` (a firmware completion for the
+       context of a Read held at the back end, and one for a free context).
+       Unit test ``cmd_firmware`` with stray completions. Formal proof
+       ``cmd_owner`` at eight contexts, bounded at 28 cycles. Partly covered,
+       because the proof drives the firmware completion input of csh_cmd
+       freely, not the APB port.
    * - DR-5
      - An SQ fetch returns DECERR and the zeroed entries parse as commands,
        complete a live CID or move data to arbitrary addresses. Separately, a
@@ -71,7 +97,11 @@ The last column names the test or run that covers the finding. A test marked
        credit and count returned and the SQ head held, and CSTS.CFS is set.
        The chunk tracker keeps an error bit per chunk that drives
        ``be_chunk_err``.
-     - ``dr05_sq_fetch_error`` and ``dr05_slverr_mid_write`` (not written yet)
+     - Top-level tests ``sq_fetch_error`` (DECERR on SQ reads) and
+       ``slverr_mid_write`` (SLVERR on one host page of a 128 KiB Write, failed
+       chunks returned with ``be_chunk_err`` and kept out of flash). Unit test
+       ``fetch_error``. Partly covered, because no test controls whether a
+       chunk has passed the tracker before its read fails.
    * - DR-6
      - An SQ is deleted while its CQ is full and the host waits for the Delete
        SQ completion before it consumes entries. The aborted commands wait for
@@ -80,8 +110,10 @@ The last column names the test or run that covers the finding. A test marked
      - High, hang
      - Completion records wait on per-SQ lists. Records of a deleting SQ are
        freed without a CQ entry. An abrupt shutdown drains like a disable.
-     - ``dr06_delete_sq_cq_full`` and ``dr06_abrupt_shutdown_cq_full`` (not
-       written yet)
+     - Top-level tests ``delete_sq_in_flight``, where the host holds the CQ
+       full until the Delete I/O Submission Queue completion has arrived, and
+       ``shutdown_abrupt``, where a CQ is left full with completions pending.
+       Unit test ``cpl_delete``.
    * - DR-7
      - Delete SQ meets a fetch already past its attribute read, or an entry
        between the staging ring and the allocator. Both counters read zero
@@ -91,8 +123,10 @@ The last column names the test or run that covers the finding. A test marked
      - One in-flight count per SQ is raised at fetch issue, in the cycle the
        deleting bit is sampled. The deletion ends only when the SQ has no fetch
        in progress and its count is zero.
-     - ``dr07_delete_races_fetch`` (not written yet), and a formal property on
-       the in-flight count
+     - Unit test ``fetch_delete`` (deletion with an SQ read in flight, and a
+       doorbell in the cycle the deleting bit rises). Formal proof
+       ``fetch_inflight``, bounded at 10 cycles. Partly covered, because no
+       top-level test forces a deletion against a fetch of the same SQ.
    * - DR-8
      - The host leaves one CQ full. Every context parks on it, the staging
        ring stalls on allocation, and the admin queue stops too, so the host
@@ -100,7 +134,8 @@ The last column names the test or run that covers the finding. A test marked
      - High, hang
      - Context credits are taken at fetch, so allocation never waits. A
        reserve of contexts is kept for the admin queue.
-     - ``dr08_cq_full_admin_progress`` (not written yet)
+     - Top-level tests ``dr08_admin_reserve`` and ``aer_admin_reserve``. Unit
+       test ``fetch_credits``.
    * - DR-9
      - A 128 KiB Write with a dword-offset PRP1 needs two buffer beats per host
        beat, which caps the read channel at 16 bytes per cycle against the
@@ -108,7 +143,10 @@ The last column names the test or run that covers the finding. A test marked
      - High, target missed
      - A per-tag residue store merges consecutive beats of one tag, so every
        host beat costs one buffer beat.
-     - Performance run ``perf_seq_write_dword_offset`` (not written yet)
+     - Top-level test ``perf_seq_write_dword`` (128 KiB Writes on eight queues
+       with PRP1 at dword offset 4 and a 320-cycle host read latency, against
+       22 bytes per cycle). Unit tests ``dma_rd_perf_offset`` and
+       ``prp_perf_offset``.
    * - DR-10
      - The plan's own storage came to about 22,400 flip-flops before any
        control logic, 93% of the 24,000 limit.
@@ -116,17 +154,19 @@ The last column names the test or run that covers the finding. A test marked
      - The free list is a 512 x 8 macro with a flop prefetch. Pending-list
        links live in the completion record rows and aggregation settings in the
        queue attribute rows.
-     - Synthesis run (``make synth``) reporting fewer than 24,000 flip-flops
-       (not run yet)
+     - ``make synth``, which measured 22,815 flip-flops against the limit of
+       24,000.
    * - DR-11
      - The MSI-X table is a macro without reset, so Vector Control reads an
        unknown or stale unmasked value after reset and a message can go to a
        stale address.
      - Medium, conformance
      - The 33 mask bits are flops that reset to masked.
-     - ``dr11_msix_mask_after_reset``, reading every Vector Control in the
-       first cycle after reset and after a reset in mid-traffic (not written
-       yet)
+     - Top-level tests ``dr11_mask_reset`` and ``reset_mid_traffic``, which
+       read a Vector Control in the first cycle after a reset in mid-traffic
+       and then all 33. The csh_irq_chk assertions ``a_mask_after_reset`` and
+       ``a_pba_after_reset``, which check all vectors in that cycle. Unit test
+       ``irq_reset``.
    * - DR-12
      - Firmware arms an abort slot for SQID 3, CID 9. The target completes
        before any checkpoint sees the slot, the host reuses CID 9, and the
@@ -137,7 +177,11 @@ The last column names the test or run that covers the finding. A test marked
        and sent with the descriptor. A slot and a ``be_abort`` carry the Abort
        command's own number and hit only older commands. A slot expires after
        16,384 further entries.
-     - ``dr12_abort_cid_reuse`` (not written yet)
+     - Top-level tests ``abort_cid_reuse`` (an Abort for CID 5 held in the
+       mailbox while a Write reuses CID 5) and ``abort_hit``. Unit tests
+       ``cmd_abort`` (slots aimed at live commands and at entries still to
+       come, some of them younger than the slot) and ``fw_abort`` (expiry at
+       16,384 entries).
    * - DR-13
      - An abrupt shutdown clears CSTS.RDY while CC.EN is still 1, which the
        host reads as a controller failure. CSTS.SHST reports 10b before
@@ -147,7 +191,8 @@ The last column names the test or run that covers the finding. A test marked
      - CSTS.RDY stays 1 while CC.EN is 1 and the queues stay in place.
        CSTS.SHST becomes 10b only after the drain has ended and firmware has
        written its shutdown acknowledge.
-     - ``dr13_abrupt_shutdown_ack`` (not written yet)
+     - Top-level tests ``shutdown_abrupt`` and ``shutdown_normal``. Unit test
+       ``regs_shutdown``. The csh_regs_chk assertion ``a_shst_done_after_ack``.
    * - DR-14
      - Firmware holds four Asynchronous Event Requests, which use up a reserve
        of four admin contexts. With the I/O contexts parked on a full CQ, the
@@ -155,8 +200,11 @@ The last column names the test or run that covers the finding. A test marked
      - High, hang
      - The admin reserve is the AER limit plus four (8 contexts). I/O commands
        in flight are held to 248 at all times by the credit check at fetch.
-     - ``dr14_aer_reserve_cq_full`` (not written yet), and a formal bound on
-       I/O contexts in flight
+     - Top-level test ``aer_admin_reserve`` (four AERs held by firmware and
+       every I/O context held behind a full CQ). Unit test ``fetch_credits``.
+       The csh_fetch_chk assertion ``a_io_bound``. Partly covered, because the
+       formal bound on I/O contexts in flight was not written. The bound is
+       checked in simulation only.
    * - DR-15
      - A message is queued for a vector, the host masks the vector and moves
        its address, and the queued message then goes out to the old address.
@@ -164,7 +212,9 @@ The last column names the test or run that covers the finding. A test marked
      - Mask, MSI-X Enable and the table entry are read when the message
        reaches the head of the host write queue. A BAR0 read is answered only
        after every message looked up before it has its B response.
-     - ``dr15_mask_move_vector`` (not written yet)
+     - Top-level test ``msix_mask_queued`` (mask, read back and move the
+       address of a vector under traffic). The csh_regs_chk assertion
+       ``a_read_held``. Unit test ``irq_mask``.
    * - DR-16
      - The block is reset alone in mid-traffic. Read data and write responses
        of the old transfers meet reused tags, staging slots and contexts, and
@@ -174,5 +224,9 @@ The last column names the test or run that covers the finding. A test marked
      - The specification requires the host bridge, buffer interconnect and
        back end to be reset with ``rst_n``. A bound checker flags any response
        with no outstanding request.
-     - ``dr16_reset_mid_traffic`` for a full reset in mid-traffic, and
-       ``dr16_stale_response_flagged`` for the checker (not written yet)
+     - Top-level tests ``reset_mid_traffic`` and ``reset_block_stale`` (full
+       reset with host and back-end transfers in flight). The csh_axi_chk
+       checks for an R beat or B response with no request outstanding, and the
+       csh_be_chk assertions ``a_slot_after_descriptor`` and
+       ``a_done_for_live``. Partly covered, because no test injects a stale
+       response to show that the checkers flag it.

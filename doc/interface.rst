@@ -1,3 +1,8 @@
+.. ============================================================================
+.. interface.rst
+.. Port and register specification
+.. ============================================================================
+
 =====================================
 Cashel-NVMe Interface Specification
 =====================================
@@ -215,7 +220,8 @@ listed below. Section 3 gives the register map.
 The slave handles one write and one read at a time. AW and W may arrive in
 either order, and the write takes effect before its B response is sent. Writes
 take effect in the order they arrive. A read and a write that are in progress
-together may be ordered either way.
+together may be ordered either way. Back-to-back doorbell writes are taken at
+an average of one every 7.1 cycles.
 
 2.4 Host memory master
 ----------------------
@@ -335,7 +341,8 @@ address. In the first beat the bytes below the start address are not written
 tag that is not reused until the RLAST beat of the previous read with that tag
 has been received. Reads with different tags may return in any order and may be
 interleaved at beat level. All writes use ID 0, so their B responses return in
-AW order.
+AW order. The write data of a burst may be presented before its AW, on this
+master and on the buffer master.
 
 2.5 Buffer master
 -----------------
@@ -549,9 +556,8 @@ changes nothing. A write to an unmapped address or to a read-only register
 changes nothing, and a read of an unmapped address returns 0. All responses are
 OKAY. Reserved bits read as 0 and ignore writes.
 
-A BAR0 read response is held until each MSI-X message whose table lookup took
-place before the read was accepted has received its B response (section 9.3).
-No other rule delays a read.
+A BAR0 read can be held behind MSI-X message writes (section 9.3). No other
+rule delays a read.
 
 3.2 Register map
 ----------------
@@ -727,7 +733,7 @@ keep their value. EN, SHN, IOSQES and IOCQES always take the written value.
      - Arbitration, 000b round robin or 001b weighted round robin with urgent
    * - SHN
      - 15:14
-     - Shutdown notification, 01b normal, 10b abrupt
+     - Shutdown notification, 01b normal, 10b or 11b abrupt
    * - IOSQES
      - 19:16
      - I/O SQ entry size, checked by firmware when an I/O SQ is created (6)
@@ -804,6 +810,8 @@ order of the following table. Doorbell addresses above the 33 queue pairs (from
        write), (n - h) mod size is at most (t - h) mod size (reason BEYOND)
 
 An SQ that is being deleted stays valid for doorbells until its deletion ends.
+A tail value written during the deletion is stored but starts no fetch. Once
+the deletion has ended the SQ is invalid, and a tail write fails with ABSENT.
 A stored SQ tail value that leaves the fetch pointer behind makes (tail - fetch
 pointer) mod size new entries available. The block does not check whether the
 host overran entries it had not yet fetched. A stored CQ head value frees the
@@ -854,11 +862,29 @@ or the PBA.
 4.1 Access rules
 ----------------
 
-APB accesses are 32 bits wide. An access may be held with PREADY low for a few
-cycles. PSLVERR is always 0. A read of an unmapped address returns 0, and a
-write to one changes nothing. Reserved bits read as 0. No read has a side
-effect. A bit marked "go" starts an action when written with 1 and reads as 1
-while that action is busy.
+APB accesses are 32 bits wide. PSLVERR is always 0. A read of an unmapped
+address returns 0, and a write to one changes nothing. Reserved bits read as 0.
+No read has a side effect. A bit marked "go" starts an action when written with
+1 and reads as 1 while that action is busy.
+
+Every access has one wait state, because PREADY is registered. The accesses
+that can be held longer are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Access
+     - Held
+   * - Read of MBOX_INFO, MBOX_SQE or FWDMA_RET while its FIFO is not empty
+     - 2 to 4 wait states in all
+   * - Write of an FWCPL register
+     - Until the previous firmware completion has been taken
+   * - Write of QOP_BASE, QOP_SIZE, QOP_ATTR, QOP_AGG or QOP_CTRL
+     - While a started primitive waits to be taken, which can last until a
+       primitive of the enable or disable sequence has finished
+   * - Write of ARM to ABT_CTRL
+     - Until 8 cycles after the slot last left ARMED
 
 4.2 Register map
 ----------------
@@ -1125,7 +1151,10 @@ The codes are listed below.
 EVT_STATUS holds one bit per event, listed below. Bits 0 and 1 follow the level
 of their FIFO and ignore writes. The other bits are set by the event and
 cleared by writing 1. ``fw_irq`` is high while any bit of EVT_STATUS AND
-EVT_ENABLE is set.
+EVT_ENABLE is set. The controller events (bits 6 to 12) take effect one per
+cycle. Events raised in the same cycle take effect lowest bit first, and HWSTAT
+is left as the last of them leaves it. A repeat of an event that has not yet
+taken effect is merged with it.
 
 .. list-table::
    :header-rows: 1
@@ -1189,8 +1218,9 @@ ARB holds the arbitration settings in the layout of Set Features Arbitration
 (NVM Express Base Specification, section Arbitration feature): AB in bits 2:0,
 LPW in 15:8, MPW in 23:16 and HPW in 31:24. A new value applies from the next
 arbitration decision. AGG_TICK sets the length of the aggregation time unit in
-cycles. The tick counter restarts when AGG_TICK is written. A value of 0 stops
-the tick, so aggregation timers never expire.
+cycles. The tick counter restarts when a value different from the current one
+is written. A write of the current value has no effect. A value of 0 stops the
+tick, so aggregation timers never expire.
 
 4.5 Error captures
 ------------------
@@ -1225,8 +1255,11 @@ listed below. DBERR_VALUE holds the 32-bit value that was written.
 
 ERR_INFO holds the kind in bits 2:0, bit 4 set for the buffer port, the AXI
 response in bits 7:6 and the context in bits 15:8. ERR_ADDR holds the start
-address of the failed burst. The kinds are listed below. The context field is
-valid for kinds 1, 2, 3, 6 and 7.
+address of the failed burst, except for BUF_WRITE, where it holds the 4 KiB
+aligned slot address of the chunk. A host read raises one error however many of
+its beats fail, and reports the response of the first failing beat. Each failed
+host write burst raises its own error. The kinds are listed below. The context
+field is valid for kinds 1, 2, 3, 6 and 7.
 
 .. list-table::
    :header-rows: 1
@@ -1304,8 +1337,12 @@ operations are listed below.
      - CQ QID gets THR, TIME and CD
      - The CQ is not valid
 
-The result codes are OK (0), REFUSED (1) and BAD_QID (2). BAD_QID is returned
-for QID 0 or a QID above 32. A refused or BAD_QID operation changes nothing.
+Operation codes 5 to 7 are refused whatever the QID. The result codes are OK
+(0), REFUSED (1) and BAD_QID (2). BAD_QID is returned for QID 0 or a QID above
+32. A refused or BAD_QID operation changes nothing. The primitives of firmware
+and those of the enable and disable sequences (section 10) run one at a time,
+in the order they start. A DELETE_SQ keeps the next primitive waiting until its
+deletion has ended.
 The primitives check only the consistency of the queue state. Queue size, IV
 range, CQID 0 and the other checks of the NVMe admin commands are left to
 firmware. Firmware should start a primitive only in the READY state. One
@@ -1318,7 +1355,8 @@ READY state stays valid until the next disable ends.
 Namespace NSID n + 1 (n = 0 to 3) is described at 080h + 16n. NS_CFG bit 0 is
 ACTIVE and bit 4 selects 4 KiB LBAs (0 gives 512 B). NS_NSZE holds the size in
 LBAs as a 64-bit value. A command is checked against the table as it stands
-when the command is parsed.
+when the command is parsed. Firmware must change NS_NSZE and LBA4K of an entry
+only while its ACTIVE bit is 0.
 
 4.8 Mailbox
 -----------
@@ -1361,11 +1399,12 @@ Internal Error (06h) and must not be counted in FWCPL_NDMA.
 
 Each request returns once, in completion order, into a 16-entry FIFO.
 FWDMA_RET holds CTX in bits 7:0, CHUNK in bits 13:8 and STATUS in bits 30:16 of
-the head return. A status of 0 means the bytes were moved. Any other status
-means the request moved no data or only part of it. The status is Data Transfer
-Error (04h) for a host error response, Internal Error (06h) for a buffer error
-response, PRP Offset Invalid (13h) for a bad PRP, or the error already recorded
-for the command. A write of 1 to FWDMA_RET_POP bit 0 removes the head return.
+the head return, and reads as 0 when the FIFO is empty. A status of 0 means the
+bytes were moved. Any other status means the request moved no data or only part
+of it. The status is Data Transfer Error (04h) for a host error response,
+Internal Error (06h) for a buffer error response, PRP Offset Invalid (13h) for
+a bad PRP, or the error already recorded for the command. A write of 1 to
+FWDMA_RET_POP bit 0 removes the head return.
 
 4.11 Abort slots
 ----------------
@@ -1387,10 +1426,10 @@ Each of the four abort slots has a state in ABT_STATE, coded as listed below.
      - Looking for its target
    * - 2
      - ABORTED
-     - Marked a command, which completes as aborted
+     - A matching command completed with Command Abort Requested (0007h)
    * - 3
      - COMPLETED
-     - A matching command reached its completion point unmarked
+     - A matching command completed with any other status
    * - 4
      - EXPIRED
      - 16384 entries were numbered after the slot's own number
@@ -1493,9 +1532,9 @@ A Flush with NSID FFFFFFFFh is accepted whatever the namespace table holds.
 An entry that passes its checks holds a context until it is freed. A Read,
 Write or Flush is sent on ``be_cmd`` with ``be_cmd_chunks`` = ceil(L / 4096)
 (0 for Flush). Any other entry goes into the mailbox. When the mailbox is full,
-the entry waits and holds up the entries parsed after it. A command marked
-aborted before dispatch (section 10.7) is neither sent nor placed in the
-mailbox.
+the entry waits and holds up the entries parsed after it. A command that an
+abort slot marks at allocation or dispatch (section 10.7) is sent neither to
+the back end nor to the mailbox, and reaches its completion point at once.
 
 5.5 PRP handling
 ----------------
@@ -1516,12 +1555,15 @@ starts at offset 0. Chains may be of any length. A list entry or chain pointer
 whose bits 11:0 are not 0 fails the command with PRP Offset Invalid (4013h),
 and no host access uses it.
 
-List entries are fetched eight at a time. One list read covers 8 to 64 bytes,
-is 8-byte aligned and stays inside the list page. It may read up to seven
-entries beyond the last one the command needs, but not beyond the end of the
-list page. A list read is issued only on behalf of a chunk that needs one of its
-entries, and the same entry may be read more than once. A host error response on
-a list read fails the command with Data Transfer Error (0004h).
+List entries are fetched by reads of one or two beats (32 or 64 bytes), each
+32-byte aligned. A list read never crosses the 4 KiB boundary of its list page.
+It may cover up to three entries before the first one it needs and entries
+beyond the last one the command needs. A list read is issued only on behalf of
+a chunk that needs one of its entries. The list reads of a command may be
+issued in any order, and the same entry may be read more than once. A host
+error response on a list read fails the command with Data Transfer Error
+(0004h). This status also applies when the same chunk finds a list entry with a
+nonzero offset.
 
 5.6 Data movement
 -----------------
@@ -1541,6 +1583,12 @@ Once a command has an error recorded (check, data transfer, buffer, slot or
 abort), its remaining chunks move no data and are returned with
 ``be_chunk_err`` set. The first error recorded is the one reported.
 
+Within one chunk, an error already recorded for the command outranks an error
+of the chunk itself. For a Write chunk a host error response (0004h) outranks a
+buffer error response (0006h). For a Read chunk the buffer error outranks the
+host error. When a buffer read of a Read chunk fails, the host write bursts of
+the chunk are still issued, with their strobes clear up to the end of the chunk.
+
 5.7 Completion
 --------------
 
@@ -1550,11 +1598,14 @@ command, its firmware completion) has been received and all slots counted in
 returned. A command that failed its checks reaches it at once. The command then
 waits for a slot in its CQ. A CQ entry is written only when (tail + 1) mod size
 differs from the stored head, so a CQ of N entries holds at most N - 1 unconsumed
-entries. A full CQ does not delay entries for other CQs.
+entries. A completion that finds its CQ full waits for a head doorbell of that
+CQ. Every valid head doorbell of the CQ makes it check again, also one that
+frees no slot. A full CQ does not delay entries for other CQs.
 
 Each CQ entry is written as one single-beat burst of 16 bytes at CQ base + 16 x
 tail. The tail then advances, and the phase inverts each time the tail wraps to
-0. The entry contents are listed below.
+0. The block can write one CQ entry every 2 cycles across all CQs, and one
+every 3 cycles to a single CQ. The entry contents are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1588,7 +1639,8 @@ tail. The tail then advances, and the phase inverts each time the tail wraps to
 The SQ head advances past an entry when that entry leaves the staging ring. It
 therefore lies past the command's own entry and at or before the stored tail.
 In the order CQ entries of one SQ are written, SQHD does not move backwards.
-The context is freed once the CQ entry write has been queued.
+The context is freed when the CQ entry write is taken into the host write
+queue, not when the host consumes the entry.
 
 6 Back-End Protocol
 ===================
@@ -1615,8 +1667,10 @@ slot with ``be_slot_err`` set moves no data. It records Unrecovered Read Error
 (0281h) unless the command already has an error, and is returned with
 ``be_chunk_err`` set.
 
-The block accepts ``be_done`` within a bounded number of cycles. It may hold
-``be_slot`` while its chunk pipeline is full.
+The block accepts ``be_done`` within 48 cycles while its completion engine
+takes new completions. A completion waits while an earlier completion of the
+same SQ is being placed in the CQ, so ``be_done`` can then wait longer. The
+block may hold ``be_slot`` while its chunk pipeline is full.
 
 6.2 Obligations of the back end
 -------------------------------
@@ -1747,10 +1801,10 @@ free.
 ---------------
 
 Each CQ has an interrupt vector (IV) and an enable (IEN). A CQ with IEN clear
-never requests a message. The admin CQ uses vector 0 with IEN set and is not
-aggregated, so each of its entries requests a message. An I/O CQ keeps a count
-c of entries written and not yet signalled, and a timer. The settings THR,
-TIME and CD come from QOP_AGG at creation or from SET_AGG.
+never requests a message. The admin CQ is not aggregated (section 10.1), so
+each of its entries requests its own message. An I/O CQ keeps a count c of
+entries written and not yet signalled, and a timer. The settings THR, TIME and
+CD come from QOP_AGG at creation or from SET_AGG.
 
 When an entry of the CQ is queued for writing, c is incremented. A message is
 requested and c is cleared when CD is 1, when c is above THR (THR is 0-based,
@@ -1760,6 +1814,15 @@ TIME while c is above 0, a message is requested and c is cleared. A timed
 message is therefore requested between (TIME - 1) x AGG_TICK and TIME x AGG_TICK
 cycles after the first unsignalled entry. A requested message is queued behind
 the CQ entries it signals.
+
+A timed message that has been requested but not yet queued also signals the
+entries of its CQ written in the meantime. Those entries request no message of
+their own, and the message is queued after the last of them.
+
+After SET_AGG the new THR applies from the next entry of the CQ, and the new
+TIME from the next entry that restarts the timer. CREATE_CQ and DELETE_CQ clear
+the count and timer of their CQ. The end of a disable clears them for every CQ,
+so entries not yet signalled then get no message.
 
 9.2 Masking and pending bits
 ----------------------------
@@ -1775,6 +1838,8 @@ up its vector at that moment. The outcome is listed below.
      - Outcome
    * - ``msix_enable`` is 0
      - Nothing is written and nothing is made pending
+   * - The vector is 33 or above (an IV that firmware did not check)
+     - Nothing is written and nothing is made pending
    * - The vector mask bit or ``msix_fn_mask`` is 1
      - The PBA bit of the vector is set and nothing is written
    * - Otherwise
@@ -1782,19 +1847,21 @@ up its vector at that moment. The outcome is listed below.
        values current at the lookup, and the PBA bit is cleared
 
 When the vector mask bit is cleared by a BAR0 write, or ``msix_fn_mask`` falls,
-while the PBA bit of a vector is set, a message for that vector is queued. It is
-looked up like any other message. If the vector is masked again by then, the
-bit stays set and nothing is written. A message write is one single-beat burst
-with four strobes set at the address.
+while the PBA bit of a vector is set, one message for that vector is queued. It
+is looked up like any other message. If the vector is masked again by then, the
+bit stays set and nothing is written. If another message of the vector has
+cleared the PBA bit before this one is queued, it is dropped. A message write is
+one single-beat burst with four strobes set at the address.
 
 9.3 Held BAR0 reads
 -------------------
 
-A BAR0 read is answered only after each message whose lookup took place
-before the read was accepted has received its B response. A host that masks a
-vector and then reads any BAR0 register therefore knows that no message with
-the old address or data is still on its way. It may then change the entry
-safely. Any lookup after the mask write took effect finds the vector masked.
+A BAR0 read is answered only after each message write whose lookup took place
+before the read was accepted has received its B response. A lookup that writes
+nothing holds no read. A host that masks a vector and then reads any BAR0
+register therefore knows that no message with the old address or data is still
+on its way. It may then change the entry safely. Any lookup after the mask write
+took effect finds the vector masked.
 
 10 Mode Changes
 ===============
@@ -1806,10 +1873,10 @@ The controller follows CC.EN as a level. When CC.EN is 1 and the controller is
 DISABLED, the enable sequence starts. It waits until the block has finished its
 own initialisation after reset, then checks CC.MPS = 0, CC.CSS = 000b and CC.AMS
 = 000b or 001b. With a good configuration it creates the admin queue pair from
-AQA, ASQ and ACQ (SQ 0 maps to CQ 0, vector 0, IEN 1), clears CSTS.SHST, sets
-CSTS.RDY and raises ENABLED. With a bad configuration it sets CSTS.CFS, leaves
-RDY at 0, raises BAD_CONFIG and waits for CC.EN to be cleared. CSTS.RDY rises
-within CAP.TO of the write that set CC.EN.
+AQA, ASQ and ACQ (SQ 0 maps to CQ 0 with vector 0, IEN 1, CD 1 and TIME 0),
+clears CSTS.SHST, sets CSTS.RDY and raises ENABLED. With a bad configuration it
+sets CSTS.CFS, leaves RDY at 0, raises BAD_CONFIG and waits for CC.EN to be
+cleared. CSTS.RDY rises within CAP.TO of the write that set CC.EN.
 
 10.2 Disable
 ------------
@@ -1823,7 +1890,9 @@ must complete the commands it holds. When all contexts are free and no host or
 buffer transfer is outstanding, all queues become invalid, CSTS.RDY and
 CSTS.CFS are cleared, CSTS.SHST is cleared unless a shutdown was reported
 (section 10.4), and DISABLED is raised. After a read of CSTS returns RDY = 0,
-the block issues no host access until it is enabled again.
+the block issues no host access until it is enabled again. This idle condition,
+and those of the shutdowns below, must hold for 4 consecutive cycles before
+they take effect.
 
 A disable that has started always finishes. If CC.EN is set again before
 then, the enable sequence starts after the disable has ended.
@@ -1841,10 +1910,10 @@ becomes 10b. An acknowledge written earlier is remembered. CSTS.RDY stays 1.
 10.4 Abrupt shutdown
 --------------------
 
-For SHN = 10b CSTS.SHST becomes 01b, SHN_ABRUPT is raised, and the commands in
-flight are aborted and drained as for a disable, without CQ entries. CSTS.RDY
-stays 1 while CC.EN is 1, and the queues stay valid. CSTS.SHST becomes 10b
-once the drain has ended and firmware has written SHN_ACK.
+For SHN = 10b or 11b CSTS.SHST becomes 01b, SHN_ABRUPT is raised, and the
+commands in flight are aborted and drained as for a disable, without CQ entries.
+CSTS.RDY stays 1 while CC.EN is 1, and the queues stay valid. CSTS.SHST becomes
+10b once the drain has ended and firmware has written SHN_ACK.
 
 After either shutdown has started, a further change of CC.SHN has no effect,
 and fetching stays stopped until CC.EN is cleared and set again. CQ head
@@ -1859,14 +1928,22 @@ enable.
 DELETE_SQ sets the SQ's deleting state at once, so no new fetch of the SQ
 starts, and sends an abort of kind 1 to the back end. Each command of the SQ
 found at a checkpoint (allocation, dispatch, slot arrival, chunk return and
-done) is marked aborted. Commands of the SQ that have not yet claimed a CQ
-slot are freed without a CQ entry or message, so the deletion does not wait for CQ
-space. Firmware must pop and complete the commands of the SQ that it holds. The
-deletion ends, the SQ becomes invalid and QOP_DONE is raised, when no fetch of
-the SQ is in progress and no fetched entry of the SQ is still in flight.
+done) is marked aborted. Once the deleting state is set, no command of the SQ
+claims a CQ slot. Such commands are freed without a CQ entry or message. The
+deletion therefore does not wait for CQ space, and it ends even when the host
+consumes nothing from the CQ until the Delete I/O Submission Queue completion
+has arrived. A CQ entry that had claimed its slot when the deleting state was
+set is still written. It reaches host memory ahead of that completion, because
+both use write ID 0. Firmware must pop and complete the commands of the SQ that
+it holds. The deletion ends, the SQ becomes invalid and QOP_DONE is raised, when
+no fetch of the SQ is in progress and no fetched entry of the SQ is still in
+flight.
 
 At the ports, each command of the SQ either gets one CQ entry (with any status)
-or none. No host access on behalf of the SQ takes place after QOP_DONE.
+or none. No host access on behalf of the SQ takes place after QOP_DONE. The
+SQHD field of an entry that the host reaps after the Delete I/O Submission
+Queue completion refers to the deleted SQ and has no meaning for an SQ created
+later with the same QID.
 
 10.6 CQ deletion
 ----------------
@@ -1884,15 +1961,22 @@ Only a command fetched before the Abort command can match, so a later command
 that reuses the CID is never hit. The back end applies the same rule to
 ``be_abort``. For kinds 1 and 2, ``be_abort_seq`` is the next number to be
 assigned, so all commands already numbered are older and no later one is hit.
+For kind 1 it is taken in the cycle the SQ's deleting state is set.
 
 A matching command is marked aborted at any checkpoint it passes before its
 completion point (allocation, dispatch, slot arrival, chunk return and done).
-The slot then moves to ABORTED. A marked command moves no more data and
-completes with Command Abort Requested (0007h), or with an error recorded
-earlier. A command whose checks failed, or that reaches its completion point
-unmarked while the slot is armed, completes with its own status, and the slot
-moves to COMPLETED. A slot whose target is past its completion point when the
-slot is armed, or does not exist, stays ARMED. It moves to EXPIRED when (next
+A marked command moves no more data and completes with Command Abort Requested
+(0007h), or with an error recorded earlier. A command whose checks failed
+completes with its own status.
+
+The slot state is set at the completion point of the matching command, from
+the status of its CQ entry. The slot moves to ABORTED when that status is
+0007h. This includes a command that was not marked but for which the back end
+returned 0007h in ``be_done_status`` after its own abort. For any other status
+the slot moves to COMPLETED, also for a marked command that completes with an
+error recorded earlier. The slot state and the CQ entry status therefore always
+agree. A slot whose target is past its completion point when the slot is
+armed, or does not exist, stays ARMED. It moves to EXPIRED when (next
 number - s) mod 65536 exceeds 16384. Firmware may disarm it earlier at its own
 choice.
 
@@ -1909,9 +1993,10 @@ accepts a transfer (section 2.1).
 
 An access presented to BAR0 or APB in the first cycle after ``rst_n`` is
 released is accepted and answered with the reset values, with the usual wait
-states. CSTS.RDY cannot rise before the block has finished its initialisation,
-which is included in the CAP.TO bound. A CC.EN written to 1 earlier is acted on
-when it has finished.
+states. The block finishes its own initialisation about 261 cycles (one per
+context plus 5) after ``rst_n`` is released. CSTS.RDY cannot rise before then,
+and the time is included in the CAP.TO bound. A CC.EN written to 1 earlier is
+acted on when it has finished.
 
 The host bridge, the buffer interconnect and the back end must be reset
 together with ``rst_n`` and must keep no transfer from before it. Resetting the
@@ -1984,8 +2069,8 @@ in the following table.
        is claimed by one completion and the phase follows the slot.
    * - CQ head doorbell against a completion waiting for space on that CQ
      - The completion sees the old or the new head. If it sees the CQ full, the
-       doorbell wakes it and it is retried, so it is not left waiting with
-       space free.
+       doorbell makes it check again (section 5.7), so it is never left
+       waiting with space free.
    * - Queue create against a host doorbell for that queue
      - The doorbell is either rejected with ABSENT or applied after the new
        queue's pointers were cleared. It is never applied and then cleared.
@@ -2005,10 +2090,23 @@ in the following table.
        (section 9.3).
    * - ``msix_fn_mask`` or ``msix_enable`` change against a queued message
      - The value at the lookup decides.
+   * - Unmask or ``msix_fn_mask`` fall against another message of that vector
+     - The message queued by the unmask is dropped if the other message has
+       cleared the PBA bit before it is queued. Otherwise it is looked up like
+       any other message (section 9.2).
+   * - Timed message against further entries of its CQ
+     - A message requested and not yet queued also signals them and is queued
+       after the last of them (section 9.1).
+   * - SET_AGG against entries of that CQ
+     - THR applies from the next entry, TIME from the next entry that restarts
+       the timer.
    * - Abort slot armed against a normal completion of its target
-     - Whichever comes first decides. Marked before the completion point gives
-       0007h and ABORTED. Completion point first gives the command's own status
-       and COMPLETED. The CQ entry status and the slot state always agree.
+     - Whichever comes first decides whether the command is marked, and the
+       slot state follows the status of the CQ entry (section 10.7). A marked
+       command gives 0007h and ABORTED, or an error recorded earlier and
+       COMPLETED. An unmarked command gives its own status and COMPLETED, or
+       ABORTED when the back end returned 0007h after its own abort. The CQ
+       entry status and the slot state always agree.
    * - ``be_abort`` against a new descriptor that reuses the CID
      - The new command has a younger sequence number and is not hit.
    * - ``be_done`` against a slot held by the block
@@ -2025,13 +2123,27 @@ in the following table.
      - The completion point waits for FWCPL_NDMA returns, so the order of the
        two writes is free.
    * - DELETE_SQ against commands of that SQ at all stages
-     - As section 10.5. Each gets at most one CQ entry.
+     - As section 10.5. Each gets at most one CQ entry, and an entry that is
+       written reaches host memory before the Delete I/O Submission Queue
+       completion.
+   * - SQ tail doorbell during a deletion of that SQ
+     - The value is stored and starts no fetch. After the deletion has ended
+       the write fails with ABSENT.
    * - DELETE_CQ against CREATE_SQ naming it
      - Primitives run one at a time, so the first started decides.
+   * - Firmware primitive against the enable or disable sequence
+     - They run one at a time in the order they start. A DELETE_SQ holds the
+       others back until its deletion has ended.
    * - Namespace table write against a command being parsed
-     - The command is checked against the old or the new entry as a whole.
-   * - ARB or AGG_TICK write against arbitration or a running timer
-     - Applies from the next decision or tick.
+     - Firmware changes the size and format only while the namespace is
+       inactive, so the command sees an inactive namespace or a whole entry.
+   * - ARB write against arbitration
+     - Applies from the next decision.
+   * - AGG_TICK write against a running timer
+     - A different value restarts the tick count. The current value written
+       again has no effect.
+   * - Two controller events in one cycle
+     - They take effect lowest EVT_STATUS bit first (section 4.3).
    * - CC write against a doorbell write
      - BAR0 writes take effect in arrival order.
    * - Enable against the block's initialisation after reset

@@ -187,59 +187,72 @@ The following are outside the pipeline model:
 6 Decisions for the specification
 =================================
 
-The following rules were fixed while building the models. The architecture
-leaves them open, and the specification must state them.
+The following rules were fixed while building the models, where the
+architecture left them open. Each rule that can be seen at the ports is now
+stated in the Cashel-NVMe Interface Specification, in the section given in
+the last column. The others concern the inside of ``csh_cpl`` and are marked
+internal. D7 is internal but can lengthen the wait for ``be_done``, which
+the specification states.
 
-====  =======================================================================
-No.   Decision
-====  =======================================================================
-D1    The head doorbell pointer RAM returns the old value when S1 reads it
-      in the cycle of a doorbell write. There is no write-through bypass
-D2    A head doorbell event sets the CQ's recheck bit when the CQ is busy
-      or is being picked in that cycle. Recheck is cleared at the pick, and
-      a set in the same cycle wins over the clear
-D3    The S2 full check treats a head doorbell event for its CQ in the same
-      cycle as a set recheck bit
-D4    A CQ found full with recheck is released (busy cleared, not parked)
-      and competes in the arbiter again. It is not re-read in place
-D5    A parked CQ is woken by every valid head doorbell write to it, also
-      one that frees no slot. A CQ that is still full is parked again at S2
-D6    The busy bit is set at the pick and cleared at S3, or at S2 when the
-      CQ is parked or retried. It must not clear at S2 when the record
-      passes, because S1 of the next pick would read the old tail
-D7    A record is not appended to an SQ pending list while that SQ's head
-      record is in S1, S2 or S3, counting the pick cycle. The append waits,
-      because the pop at S3 uses the link read at S1
-D8    The record is freed at S3 when the write request is accepted, not
-      when the host reaps the entry
-D9    Once the deleting bit is set, no record of that SQ claims a CQ slot.
-      The claim stage samples the bit, and a record of a deleting SQ is
-      freed there without a write and without moving the tail. Entries that
-      claimed a slot earlier are written normally and reach host memory
-      before the Delete SQ completion, which uses the same write ID.
-      Implicit completions therefore never appear on the CQ, and every CID
-      of the SQ without a CQ entry ahead of the Delete SQ completion was
-      completed implicitly or never fetched
-D10   Delete SQ must finish when the host does not reap its CQ until the
-      Delete SQ completion arrives
-D11   An SQ tail doorbell that arrives while the SQ is deleting is written
-      to the tail pointer and starts no fetch. One that arrives after the
-      SQ became invalid is an invalid doorbell write
-D12   The SQ head field of a CQ entry reaped after the Delete SQ completion
-      refers to the deleted SQ and carries no meaning for a new SQ
-D13   A CQ head doorbell is beyond the posted entries when
-      (new - old) mod size > (tail - old) mod size, where old is the
+====  =============================================================  =========
+No.   Decision                                                       Section
+====  =============================================================  =========
+D1    The head doorbell pointer RAM returns the old value when S1    internal
+      reads it in the cycle of a doorbell write. There is no
+      write-through bypass
+D2    A head doorbell event sets the CQ's recheck bit when the CQ    internal
+      is busy or is being picked in that cycle. Recheck is cleared
+      at the pick, and a set in the same cycle wins over the clear
+D3    The S2 full check treats a head doorbell event for its CQ in   internal
+      the same cycle as a set recheck bit
+D4    A CQ found full with recheck is released (busy cleared, not    internal
+      parked) and competes in the arbiter again. It is not re-read
+      in place
+D5    A parked CQ is woken by every valid head doorbell write to     5.7
+      it, also one that frees no slot. A CQ that is still full is
+      parked again at S2
+D6    The busy bit is set at the pick and cleared at S3, or at S2    internal
+      when the CQ is parked or retried. It must not clear at S2
+      when the record passes, because S1 of the next pick would
+      read the old tail
+D7    A record is not appended to an SQ pending list while that      6.1
+      SQ's head record is in S1, S2 or S3, counting the pick cycle.
+      The append waits, because the pop at S3 uses the link read at
+      S1
+D8    The record is freed at S3 when the write request is accepted,  5.7
+      not when the host reaps the entry
+D9    Once the deleting bit is set, no record of that SQ claims a    10.5
+      CQ slot. The claim stage samples the bit, and a record of a
+      deleting SQ is freed there without a write and without moving
+      the tail. Entries that claimed a slot earlier are written
+      normally and reach host memory before the Delete SQ
+      completion, which uses the same write ID. Implicit
+      completions therefore never appear on the CQ, and every CID
+      of the SQ without a CQ entry ahead of the Delete SQ
+      completion was completed implicitly or never fetched
+D10   Delete SQ must finish when the host does not reap its CQ       10.5
+      until the Delete SQ completion arrives
+D11   An SQ tail doorbell that arrives while the SQ is deleting is   3.7
+      written to the tail pointer and starts no fetch. One that
+      arrives after the SQ became invalid is an invalid doorbell
+      write
+D12   The SQ head field of a CQ entry reaped after the Delete SQ     10.5
+      completion refers to the deleted SQ and carries no meaning
+      for a new SQ
+D13   A CQ head doorbell is beyond the posted entries when (new -    3.7
+      old) mod size > (tail - old) mod size, where old is the
       current head doorbell value
-D14   An MSI-X request that is pending when a further CQ entry of the CQ is
-      posted covers that entry too. The message is always queued after the
-      last entry it covers
-====  =======================================================================
+D14   An MSI-X request that is pending when a further CQ entry of    9.1
+      the CQ is posted covers that entry too. The message is always
+      queued after the last entry it covers
+====  =============================================================  =========
 
 7 Counterexamples
 =================
 
-Each case below was seen during development and must become a directed
-test in the RTL testbench. Cycle numbers count from the pick.
+Each case below was seen during development and is reproduced by a
+directed test on the RTL, named with the case. Cycle numbers count from the
+pick.
 
 **C1 Completion reaped after Delete SQ completes (message model).**
 Stimulus: the host submits one command, the controller posts its CQ entry,
@@ -248,7 +261,12 @@ host reaps the entry. Expected: the entry is a valid completion and is
 reaped normally. Seen: the model's host applied the entry's SQ head to
 the SQ state it had reset, and the check that the SQ head does not pass
 the tail failed. Fix: the host ignores the SQ head of entries of a
-deleted SQ (D12).
+deleted SQ (D12). Test: the top-level test ``delete_sq_in_flight``. The
+host holds CQ 1 full with three entries posted and more commands waiting,
+firmware deletes SQ 1, and the host reaps the posted entries only after the
+Delete I/O Submission Queue completion. They must be reaped as normal
+completions, and no further entry may reach CQ 1 once the deletion has
+started.
 
 **C2 Append during the claim pipeline (pipeline model).**
 Stimulus: the SQ 0 list holds one record R0. Cycle 0: the arbiter picks
@@ -256,7 +274,12 @@ SQ 0 and S1 reads R0's link, which is empty. Cycle 1: the tracker
 appends R2 to SQ 0, writing R0's link. Cycle 2: S3 claims the slot for R0
 and pops the list with the link read in cycle 0. Expected: the SQ 0 list
 head becomes R2. Seen: the link is empty although the list is not, so R2
-is lost and never posted. Fix: D7.
+is lost and never posted. Fix: D7. Test: the ``csh_cpl`` unit test
+``cpl_c2_append_in_pipe``. It appends a second record to SQ 0 at each of
+six offsets from the submission of the first, so the append meets S1, S2
+and S3 in turn, and checks that all 12 records are posted.
+The bound checker assertion ``a_no_append_in_pipe`` flags an append while
+the SQ's head record is in the pipeline.
 
 **C3 Head doorbell in the S2 cycle (pipeline model).**
 Stimulus: CQ 0 holds one unreaped entry (tail 1, head doorbell 0) and
@@ -265,7 +288,10 @@ host reaps and its CQ 0 head doorbell write of 1 lands while S2 checks.
 Expected: the record is posted. Seen: S2 used the registered recheck bit,
 which was clear, and parked CQ 0. The event set recheck on a CQ that then
 left the pipeline, no further doorbell could come, and the record waited
-forever with the CQ empty. Fix: D3.
+forever with the CQ empty. Fix: D3. Test: the ``csh_cpl`` unit test
+``cpl_c3_db_in_s2``, which sets up this case with a CQ of two entries and
+lands the head doorbell while S2 checks. It fails if the race does not
+reach the full check or if the record is not posted.
 
 **C4 Head doorbell in the S1 cycle (pipeline model).**
 Stimulus: CQ 0 holds one unreaped entry (tail 1, head doorbell 0) and
@@ -274,7 +300,10 @@ head doorbell write of 1 lands, and the RAM returns the old head 0.
 Expected: the record is posted. Seen: the busy bit was still clear, so
 the event set no recheck, and the CQ was not parked, so the event was
 dropped. S2 found the CQ full and parked it, and the record waited
-forever with the CQ empty. Fix: D1 and D2.
+forever with the CQ empty. Fix: D1 and D2. Test: the ``csh_cpl`` unit
+test ``cpl_c4_db_in_s1``. The doorbell event arrives in the pick cycle and
+the head pointer moves one cycle later, so the pick reads the old head. It
+has the same two checks as ``cpl_c3_db_in_s2``.
 
 The checks themselves were tested by injecting one fault at a time into a
 copy of a model. Every fault below was caught, and each also makes a
