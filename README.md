@@ -123,3 +123,21 @@ figures by `make synth` (doc/synthesis.rst).
 Place and route (`make pnr`) has not been run, so timing after placement and
 routing, hold after clock tree synthesis and the gate-level test are not
 known yet.
+
+## Known issues
+
+Each entry is a missed target, a check not yet run, or a weakness found while
+building the block, with its reason. No test is known to fail.
+
+| Item | Status and reason |
+|------|-------------------|
+| `make pnr` | Not run. Timing after placement and routing, hold after clock tree synthesis and the gate-level test from unknown values are not known. Synthesis shows ready outputs that depend on `rst_n` through gates only, and `m_axi_host_rready` behind a chain of about nine gates, as the first paths to watch. |
+| Formal depth | Of the seven proofs in `make formal`, two are unbounded (k-induction) and five are bounded at depths 10 to 28, because the abc pdr engine did not finish on any unit within 15 minutes. The fetch proofs at depth 10 never see an entry completing or the consumed head wrapping (doc/formal.rst). |
+| Formal scope | Two properties of the requirements are proved only in their single-unit pieces: every fetched entry yields exactly one completion end to end, and PRP ranges cover the transfer exactly with no overlap. End to end they are checked by the reference model in simulation only. |
+| Formal properties in simulation | The new properties of csh_fetch, csh_cmd, csh_cpl and csh_dma_rd are bound only in the formal wrappers (formal/*_props.sv), not yet in the units' checkers, so they do not run in Verilator. |
+| Mutant m05 | Waived: it changes the write strobe of an MSI-X read, which no port can observe. The eqy proof of equivalence has not been run. |
+| Design-review coverage | DR-3 (firmware data from host to buffer at the top level), DR-5 (a chunk that passed the tracker before its read failed), DR-7 (deletion racing a fetch of the same SQ) and DR-16 (an injected stale response) are only partly covered; doc/design_review.rst says what is missing. |
+| PRP lookup | The list-window lookup handles one chunk at a time in six steps. It sustains one chunk per 6 cycles, far above the one per 128 cycles the targets need, but it is not a full pipeline. |
+| Flip-flops | 22,815 meets the limit of 24,000 but exceeds the design aim of 20,000; csh_cpl, csh_fetch and csh_dma are above their planned shares. |
+| Formatting | Not every RTL file has been through `verible-verilog-format`, because its default settings remove the column alignment the team uses. |
+| CI time | `.ci/run` takes about half an hour on an 8-core machine; on 2 cores it would take roughly three times as long. |
