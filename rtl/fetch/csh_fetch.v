@@ -135,7 +135,6 @@ module csh_fetch #(
   reg                         fetch_qrd_valid_q;
   reg                         fetch_c1_valid_q;
   reg  [CSH_QID_W-1:0]        fetch_qrd_qid_q;
-  reg                         fetch_qrd_kind_q;
   wire [2:0]                  fetch_pickq_count;
   wire                        fetch_pickq_in_ready;
   wire                        fetch_io_room = (fetch_io_q < CSH_FETCH_IO_LIMIT[CSH_FETCH_CNT_W-1:0]);
@@ -209,15 +208,12 @@ module csh_fetch #(
     if (!rst_n) begin
       fetch_qrd_valid_q <= 1'b0;
       fetch_qrd_qid_q   <= {CSH_QID_W{1'b0}};
-      fetch_qrd_kind_q  <= CSH_FETCH_RD_PICK;
     end else if (fetch_qrd_free) begin
       fetch_qrd_valid_q <= fetch_pick || fetch_prio_rd_req;
       if (fetch_prio_rd_req) begin
-        fetch_qrd_qid_q  <= fetch_prio_qid;
-        fetch_qrd_kind_q <= CSH_FETCH_RD_PRIO;
+        fetch_qrd_qid_q <= fetch_prio_qid;
       end else if (fetch_pick) begin
-        fetch_qrd_qid_q  <= fetch_arb_qid;
-        fetch_qrd_kind_q <= CSH_FETCH_RD_PICK;
+        fetch_qrd_qid_q <= fetch_arb_qid;
       end
     end
   end

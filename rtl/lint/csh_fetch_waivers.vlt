@@ -11,8 +11,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/fetch/csh_fetch.v" -match "*'qctx_rd_row
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fetch/csh_fetch.v" -match "*'dma_rsp_last'*"
 // Credits are counted per SQ, and the freed context number belongs to the parser
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fetch/csh_fetch.v" -match "*'cpl_free_ctx'*"
-// The request kind travels in the row FIFO, and the register copy is kept for waveforms
-lint_off -rule UNUSEDSIGNAL -file "*rtl/fetch/csh_fetch.v" -match "*'fetch_qrd_kind_q'*"
 // Picks are throttled by the issue FIFO's count, so its ready is only checked by the checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fetch/csh_fetch.v" -match "*'fetch_hrdq_in_ready'*"
 // The one-hot output of the priority search is not needed beside its index
