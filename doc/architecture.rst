@@ -24,13 +24,13 @@ The units are listed in the following table.
 =========  ==============================  ==============================================
 Module     Owns                            Job
 =========  ==============================  ==============================================
-csh_regs   BAR0 registers, SQ tail and     CAP, VS, CC, CSTS, AQA, ASQ, ACQ; enable,
-           CQ head pointer flops           disable and shutdown sequencing; doorbell checks
+csh_regs   BAR0 registers, SQ tail RAM     CAP, VS, CC, CSTS, AQA, ASQ, ACQ; enable,
+                                           disable and shutdown sequencing; doorbell checks
 csh_qctx   Queue attribute RAM, valid      Queue primitives, admin pair creation, shared
            and deleting bits               row read port
-csh_fetch  Fetch and consumed-head         RR and WRR arbitration, SQ reads of up to eight
-           pointers, staging ring,         entries, context credits, per-SQ in-flight
-           credits, in-flight counts       counts, fetch sequence numbers
+csh_fetch  SQ row RAM (fetch pointer,     RR and WRR arbitration, SQ reads of up to eight
+           in-flight count, priority),     entries, context credits, per-SQ in-flight
+           staging ring, credits           counts, fetch sequence numbers
 csh_cmd    Context table RAM, free list    Field checks, context allocation, dispatch,
                                            command tracker
 csh_prp    PRP RAM                         PRP row write before release, chunk resolution,
@@ -38,10 +38,10 @@ csh_prp    PRP RAM                         PRP row write before release, chunk r
 csh_dma    Read tags, residue store,       Host read and write movers, buffer master,
            chunk tables, host write queue  realignment, MSI-X lookup
 csh_be     Descriptor and abort queues     Back-end ports
-csh_cpl    CQ tails and phases, record     Pending lists, scheduler, CQ entries, frees
-           RAM with pending lists
+csh_cpl    CQ and SQ row RAMs, record      CQ head checks, pending lists, scheduler,
+           RAM with pending lists          CQ entries, SQ head reporting, frees
 csh_irq    MSI-X table, mask and PBA       Aggregation, masking, message tokens
-           flops, aggregation counters
+           flops, aggregation row RAM
 csh_fw     Mailbox RAM, abort slots,       APB map, queue primitives for firmware,
            error capture                   firmware completions and DMA, events
 =========  ==============================  ==============================================
@@ -98,13 +98,85 @@ SQE staging ring        csh_fetch  64 x 256        fakeram7_64x256
 Mailbox                 csh_fw     32 x 256        fakeram7_64x256
 Per-tag residue         csh_dma    32 x 224        fakeregfile_32x46, tiled
 MSI-X address and data  csh_irq    33 x 96         flops
+SQ tail                 csh_regs   33 x 12         fakeregfile_64x64
+SQ rows                 csh_fetch  33 x 32         fakeregfile_64x64
+CQ and SQ rows          csh_cpl    33 x 64         fakeregfile_64x64
+Aggregation rows        csh_irq    33 x 24         fakeregfile_64x64
 ======================  =========  ==============  ==========================
+
+3.1 Per-queue state
+-------------------
+
+Every multi-bit per-queue field sits in a row of a 1R1W RAM owned by the
+unit that advances it. Per-queue flops are kept only for single-bit flags
+that an arbiter or scheduler must see for all queues at once (valid,
+deleting, pending, busy, recheck, parked, due, armed, idle) and for the 33
+MSI-X mask bits. Only such one-bit flag vectors cross unit boundaries. A
+multi-bit value owned by another unit arrives in the message that changes
+it, or from a copy that the reader keeps from such messages.
+
+A read in the same cycle as a write to the same row returns the old value,
+in the macro model and in the wrapper. Each owner updates its rows through
+one pipeline, and every kind of operation on a row (picks, issues, frees,
+drops, links, posts, doorbells, sweeps) is either forwarded from the write
+stage or stalled by the busy and recheck bits of section 7. A post holds
+both rows it touches, its SQ row and its CQ row.
+
+The rows and the channels that feed them are listed in the following table.
+
+==========  ==================================  ==========================================
+Owner       Row fields                          Written from
+==========  ==================================  ==========================================
+csh_regs    SQ tail                             SQ tail doorbell, cleared on Create SQ
+csh_fetch   Fetch pointer, in-flight count,     Picks and issues, drops, frees from
+            priority class                      ``cpl_free_*``, Create SQ event
+csh_cpl     CQ: tail, phase, head doorbell      CQ head doorbell from ``regs_cq_db_*``,
+            value. SQ: CQ ID, SQ size, head     posts, links of ``cmd_cpl_*`` records,
+            copy, pending-list head and tail    Create SQ and Create CQ events
+csh_irq     Unsignalled count, deadline         CQ entries from ``cpl_irq_*``, sweeps
+==========  ==================================  ==========================================
+
+SQ tail doorbells are checked by ``csh_regs`` against the queue's valid bit
+and size and written into the SQ tail RAM. Its read port belongs to the
+``csh_fetch`` pick pipeline (``fetch_sqt_rd_*`` and ``regs_sqt_rd_data``).
+The event on ``regs_sq_db_*`` leaves at least one cycle after the write, so
+a pick that reads the row after the event sees the new tail, and a pick
+already past its read is caught by the recheck bit.
+
+CQ head doorbells that pass the valid and size checks go to ``csh_cpl`` on
+``regs_cq_db_*`` with their value. ``csh_cpl`` checks the value against the
+entries it has posted, writes it into the CQ row, wakes a parked CQ and
+answers on ``cpl_cq_db_done_*``. ``csh_regs`` waits for that answer before
+it completes the BAR0 write, and reports a refused value through the same
+firmware event as its own checks.
+
+Each entry carries its SQ slot index from ``csh_fetch`` (``fetch_cmd_slot``)
+through the context row to the completion record (``cmd_cpl_slot``), beside
+its fetch sequence number (``cmd_cpl_seq``). When ``csh_cpl`` links a record
+that is newer than the one that last moved the head copy of its SQ, it moves
+the copy to the slot after the record's own. Records of one SQ can link out
+of fetch order, so the slot alone cannot tell an old record from a new one
+once the SQ has wrapped, and the sequence number decides. A CQ entry reports the head copy at posting time, so it
+always lies past its own entry and never moves backwards on one SQ. No head
+message passes from ``csh_fetch`` to ``csh_cpl``, because such a message could
+arrive after the record it must cover.
+
+An operation enters a row pipeline only when the message it will send has a
+reserved place downstream, so nothing waits inside a pipeline. ``csh_fetch``
+takes one free per cycle on ``cpl_free_*`` without backpressure and applies
+it without waiting on any other unit. The loop from ``csh_fetch`` through
+the staging ring, the parser and ``csh_cpl`` back to ``csh_fetch`` therefore
+has one link that never waits, and cannot close into a wait cycle.
+
+The aggregation time condition is kept as a deadline in the row and a
+per-CQ armed bit in flops. The rows of armed CQs are swept one per cycle,
+which visits each CQ at least once every 33 cycles, well inside one tick.
 
 4 Command flow
 ==============
 
 A host write to an SQ tail doorbell is checked by ``csh_regs`` against the
-queue's valid bit and size and written to the tail flops. The accepted write
+queue's valid bit and size and written to the SQ tail RAM. The accepted write
 sets the queue's pending bit in ``csh_fetch``. The arbiter picks a pending SQ
 that is not busy, and the fetch pipeline reads the tail, its own fetch
 pointer and the queue's attributes, reserves staging slots and context
@@ -115,8 +187,7 @@ deleting bit is sampled.
 Read data lands in the reserved staging slots by cookie and beat. The ring
 is consumed in reservation order, so entries of one SQ reach the parser in
 SQ order, and each entry is numbered with the next fetch sequence number as
-it leaves. The consumed head of the SQ advances with it, and that head is
-the SQ head that completions report.
+it leaves, with the index of its SQ slot.
 
 ``csh_cmd`` allocates a context for every entry, which never waits because
 the credit was taken at fetch, checks it, and writes the context row. Good
@@ -154,12 +225,15 @@ Channel                     From, to         Content
 ``<unit>_qrd_*``            unit, qctx       Row read request by queue ID
 ``qctx_<unit>_rd_valid``    qctx, unit       Row on ``qctx_rd_row``
 ``qctx_evt_*``              qctx, all        Create, delete start, delete, invalidate
-``regs_sq_db_*``            regs, fetch      Accepted SQ tail doorbell
-``regs_cq_db_*``            regs, cpl        Accepted CQ head doorbell
+``regs_sq_db_*``            regs, fetch      Accepted SQ tail doorbell, after the RAM write
+``fetch_sqt_rd_*``          fetch, regs      SQ tail RAM read (QID), data next cycle on
+                                             ``regs_sqt_rd_data``
+``regs_cq_db_*``            regs, cpl        CQ head doorbell (QID, value), handshake
+``cpl_cq_db_done_*``        cpl, regs        Head doorbell accepted or refused
 ``fetch_hrd_*``             fetch, dma       SQ read (address, beats, first slot)
 ``prp_hrd_*``               prp, dma         PRP list read (address, beats, cookie)
 ``dma_*_rsp_valid``         dma, fetch/prp   Read beat on ``dma_rsp_*`` with cookie and beat
-``fetch_cmd_*``             fetch, cmd       Entry with SQID and sequence number
+``fetch_cmd_*``             fetch, cmd       Entry with SQID, SQ slot and sequence number
 ``cmd_disp_*``              cmd, prp         Checked entry, context, length, chunk count
 ``prp_bedesc_*``            prp, be          Command descriptor
 ``prp_mbox_*``              prp, fw          Entry for firmware
@@ -172,7 +246,7 @@ Channel                     From, to         Content
 ``dma_ret_*``               dma, cmd         Finished chunk with status
 ``cmd_bechunk_*``           cmd, be          Chunk return to the back end
 ``cmd_dmaret_*``            cmd, fw          Firmware DMA return
-``cmd_cpl_*``               cmd, cpl         Completion record
+``cmd_cpl_*``               cmd, cpl         Completion record with SQ slot and sequence
 ``cpl_cqe_*``               cpl, dma         CQ entry write
 ``cpl_free_*``              cpl, cmd/fetch   Context freed
 ``cpl_irq_*``               cpl, irq         CQ entry accepted for a CQ

@@ -447,7 +447,10 @@ module csh_tb_top;
   csh_sparse_mem flash_store = new(8'h00);
   csh_ref_model  u_ref       = new(host_store, flash_store);
 
-  csh_top_tests u_tests ();
+  csh_top_tests     u_tests ();
+  csh_feature_tests u_feature_tests ();
+  csh_error_tests   u_error_tests ();
+  csh_random_tests  u_random_tests ();
 
   // --------------------------------------------------------------------------
   // Reset behaviour at the ports

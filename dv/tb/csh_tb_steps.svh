@@ -1,0 +1,140 @@
+// ============================================================================
+// csh_tb_steps.svh
+// Statistics and common steps shared by the test modules
+// ============================================================================
+
+  int unsigned     seed = 1;
+  bit              traffic_stop;
+  int unsigned     traffic_running;
+
+  // --------------------------------------------------------------------------
+  // Statistics window
+  // --------------------------------------------------------------------------
+  longint unsigned stat_cycle;
+  longint unsigned stat_w_bytes;
+  longint unsigned stat_r_bytes;
+  longint unsigned stat_cqes;
+  longint unsigned stat_first_cqe;
+
+  function automatic void stats_begin();
+    stat_cycle = cycle;
+    stat_w_bytes = csh_tb_top.u_host_mem.w_bytes;
+    stat_r_bytes = csh_tb_top.u_host_mem.r_bytes;
+    stat_cqes = csh_tb_top.u_ref.completions;
+  endfunction
+
+  function automatic real w_rate();
+    longint unsigned span = cycle - stat_cycle;
+    if (span == 0) return 0.0;
+    return real'(csh_tb_top.u_host_mem.w_bytes - stat_w_bytes) / real'(span);
+  endfunction
+
+  function automatic real r_rate();
+    longint unsigned span = cycle - stat_cycle;
+    if (span == 0) return 0.0;
+    return real'(csh_tb_top.u_host_mem.r_bytes - stat_r_bytes) / real'(span);
+  endfunction
+
+  function automatic real completion_interval();
+    longint unsigned count = csh_tb_top.u_ref.completions - stat_cqes;
+    if (count == 0) return 0.0;
+    return real'(cycle - stat_cycle) / real'(count);
+  endfunction
+
+  function automatic void print_stats(string label);
+    $display("STATS %s: %0d cycles, host W %0.2f bytes/cycle, host R %0.2f bytes/cycle, %0d completions, one per %0.1f cycles",
+             label, cycle - stat_cycle, w_rate(), r_rate(),
+             csh_tb_top.u_ref.completions - stat_cqes, completion_interval());
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Common steps
+  // --------------------------------------------------------------------------
+  task automatic start_threads();
+    csh_tb_top.u_drv.reaper_on = 1'b1;
+    csh_tb_top.u_drv.halted = 1'b0;
+    csh_tb_top.u_fw.halted = 1'b0;
+    fork
+      csh_tb_top.u_fw.run();
+      csh_tb_top.u_drv.reaper();
+    join_none
+  endtask
+
+  task automatic stop_threads();
+    csh_tb_top.u_fw.stop();
+    csh_tb_top.u_drv.stop();
+    while (traffic_running != 0) @(posedge csh_tb_top.clk);
+    csh_tb_top.u_drv.reset_state();
+    csh_tb_top.u_fw.reset_state();
+  endtask
+
+  task automatic setup_namespaces();
+    csh_tb_top.u_fw.set_namespace(1, 1'b1, 9, 64'h0010_0000);
+    csh_tb_top.u_fw.set_namespace(2, 1'b1, 12, 64'h0004_0000);
+    csh_tb_top.u_fw.set_namespace(3, 1'b0, 9, 64'h0000_1000);
+    csh_tb_top.u_fw.set_namespace(4, 1'b1, 12, 64'h0000_0400);
+  endtask
+
+  task automatic bring_up(input int unsigned admin_size);
+    csh_tb_top.apply_reset(10);
+    start_threads();
+    csh_tb_top.u_fw.check_id();
+    csh_tb_top.u_fw.enable_events(32'h0000_3FFF);
+    setup_namespaces();
+    csh_tb_top.u_drv.program_vector(0, 1'b0);
+    csh_tb_top.u_drv.enable(admin_size, 3'b000);
+  endtask
+
+  // Bring-up after a reset that left host-side state behind
+  task automatic restart(input int unsigned admin_size);
+    start_threads();
+    csh_tb_top.u_fw.enable_events(32'h0000_3FFF);
+    setup_namespaces();
+    csh_tb_top.u_drv.program_vector(0, 1'b0);
+    csh_tb_top.u_drv.enable(admin_size, 3'b000);
+  endtask
+
+  task automatic drain(input longint unsigned limit);
+    longint unsigned start;
+    start = cycle;
+    while (csh_tb_top.u_ref.outstanding() != 0 && cycle - start < limit) @(posedge csh_tb_top.clk);
+    if (csh_tb_top.u_ref.outstanding() != 0)
+      tb_error($sformatf("%0d commands still outstanding after %0d cycles of drain",
+                         csh_tb_top.u_ref.outstanding(), limit));
+    // Let trailing messages land
+    repeat (200) @(posedge csh_tb_top.clk);
+  endtask
+
+  task automatic end_test(input bit check_messages);
+    drain(400000);
+    csh_tb_top.u_ref.final_check(check_messages);
+    print_stats("test");
+    $display("INFO  [%0d] host data bytes checked %0d, flash bytes checked %0d, BAR0 accesses %0d, APB accesses %0d",
+             cycle, csh_tb_top.u_ref.data_bytes_checked, csh_tb_top.u_ref.flash_bytes_checked,
+             csh_tb_top.u_axil.port.accesses, csh_tb_top.u_apb.port.accesses);
+    if (error_count == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", error_count);
+    $finish;
+  endtask
+
+  task automatic expect_status(input int unsigned uid, input bit [14:0] status, input string what);
+    if (!csh_tb_top.u_drv.results[uid].done)
+      tb_error($sformatf("%s: command did not complete", what));
+    else if (csh_tb_top.u_drv.results[uid].status != status)
+      tb_error($sformatf("%s: status %04h (%s), expected %04h (%s)", what,
+                         csh_tb_top.u_drv.results[uid].status,
+                         status_name(csh_tb_top.u_drv.results[uid].status), status,
+                         status_name(status)));
+  endtask
+
+  // A random Read with its length drawn from the given range of LBAs
+  task automatic random_read(input int unsigned qid, input int unsigned nsid, input int unsigned max_nlb,
+                             output int unsigned uid);
+    longint unsigned size;
+    int unsigned nlb;
+    longint unsigned slba;
+    size = csh_tb_top.u_ref.ns_size[nsid];
+    nlb = $urandom % (max_nlb + 1);
+    slba = $urandom % (size - nlb);
+    csh_tb_top.u_drv.submit_io(qid, OPC_READ, nsid, slba, nlb, -1, -1, uid);
+  endtask
