@@ -30,7 +30,15 @@ module csh_irq_agg_chk #(
     input logic                  irq_fire_s1,
     input logic                  irq_tick_q,
     input logic [NUM_QUEUES-1:0] irq_due_q,
-    input logic                  irq_due_busy_q
+    input logic                  irq_due_busy_q,
+    input logic [NUM_QUEUES-1:0] irq_armed_q,
+    input logic                  irq_sweep_ren,
+    input logic [5:0]            irq_sweep_qid_q,
+    input logic                  irq_sweep_valid_s1,
+    input logic                  irq_sweep_hit_s1,
+    input logic                  irq_expire_s1,
+    input logic                  irq_fwd_hit_s1,
+    input logic                  irq_arm_s1
 );
 
   // ----------------------------------------------------------------------------
@@ -94,6 +102,49 @@ module csh_irq_agg_chk #(
   else $error("csh_irq_agg_chk: timed message without a due request");
 
   // ----------------------------------------------------------------------------
+  // Armed bits and the sweep
+  // ----------------------------------------------------------------------------
+  a_admin_never_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) !irq_armed_q[0])
+  else $error("csh_irq_agg_chk: admin CQ armed");
+
+  a_armed_not_due :
+  assert property (@(posedge clk) disable iff (!rst_n) (irq_armed_q & irq_due_q) == '0)
+  else $error("csh_irq_agg_chk: CQ both armed and due");
+
+  a_sweep_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(irq_sweep_qid_q) < NUM_QUEUES)
+  else $error("csh_irq_agg_chk: sweep pointer out of range");
+
+  a_expire_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) irq_expire_s1 |-> irq_sweep_valid_s1)
+  else $error("csh_irq_agg_chk: expiry without a deadline read");
+
+  // Cycles each armed CQ has waited for its deadline read
+  int unsigned sweep_wait[NUM_QUEUES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int q = 0; q < NUM_QUEUES; q++) sweep_wait[q] <= 0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (!irq_armed_q[q] || (irq_sweep_ren && int'(irq_sweep_qid_q) == q)) begin
+          sweep_wait[q] <= 0;
+        end else begin
+          sweep_wait[q] <= sweep_wait[q] + 1;
+        end
+      end
+    end
+  end
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_sweep
+    a_sweep_period :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     irq_armed_q[q] |-> (sweep_wait[q] < NUM_QUEUES))
+    else $error("csh_irq_agg_chk: armed CQ %0d not swept within %0d cycles", q, NUM_QUEUES);
+  end
+
+  // ----------------------------------------------------------------------------
   // Coverage
   // ----------------------------------------------------------------------------
   c_threshold : cover property (@(posedge clk) disable iff (!rst_n) irq_send_s1);
@@ -101,6 +152,11 @@ module csh_irq_agg_chk #(
   c_timer     : cover property (@(posedge clk) disable iff (!rst_n) irq_fire_s1);
   c_due_many  : cover property (@(posedge clk) disable iff (!rst_n) $countones(irq_due_q) > 1);
   c_tick      : cover property (@(posedge clk) disable iff (!rst_n) irq_tick_q);
+  c_expire    : cover property (@(posedge clk) disable iff (!rst_n) irq_expire_s1);
+  c_forward   : cover property (@(posedge clk) disable iff (!rst_n) irq_fwd_hit_s1 && irq_inc_s1);
+  c_arm       : cover property (@(posedge clk) disable iff (!rst_n) irq_arm_s1);
+  c_sweep_meets_notify : cover property (@(posedge clk) disable iff (!rst_n)
+                                         irq_sweep_valid_s1 && irq_sweep_hit_s1);
   c_credit_out : cover property (@(posedge clk) disable iff (!rst_n)
                                  (int'(irq_reserved_q) + int'(irq_token_count)) == TOKEN_DEPTH);
 

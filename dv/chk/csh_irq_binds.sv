@@ -63,5 +63,13 @@ bind csh_irq_agg csh_irq_agg_chk #(
     .irq_fire_s1       (irq_fire_s1),
     .irq_tick_q        (irq_tick_q),
     .irq_due_q         (irq_due_q),
-    .irq_due_busy_q    (irq_due_busy_q)
+    .irq_due_busy_q    (irq_due_busy_q),
+    .irq_armed_q       (irq_armed_q),
+    .irq_sweep_ren     (irq_sweep_ren),
+    .irq_sweep_qid_q   (irq_sweep_qid_q),
+    .irq_sweep_valid_s1(irq_sweep_valid_s1),
+    .irq_sweep_hit_s1  (irq_sweep_hit_s1),
+    .irq_expire_s1     (irq_expire_s1),
+    .irq_fwd_hit_s1    (irq_fwd_hit_s1),
+    .irq_arm_s1        (irq_arm_s1)
 );

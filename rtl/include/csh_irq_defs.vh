@@ -36,3 +36,10 @@ localparam CSH_IRQ_TOKEN_CNT_W    = 3;
 localparam CSH_IRQ_PEND_DEPTH     = 4;
 localparam CSH_IRQ_KIND_NOTIFY    = 1'b0;
 localparam CSH_IRQ_KIND_DUE       = 1'b1;
+
+// ----------------------------------------------------------------------------
+// Aggregation rows
+// ----------------------------------------------------------------------------
+// Deadlines are compared modulo 2^CSH_IRQ_DEADLINE_W, so the width must hold
+// the largest TIME plus the ticks of one sweep period with a bit to spare.
+localparam CSH_IRQ_DEADLINE_W     = 10;

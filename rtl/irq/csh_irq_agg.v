@@ -29,9 +29,12 @@ module csh_irq_agg (
 
 `include "csh_params.vh"
 `include "csh_msg.vh"
+`include "csh_ram_shapes.vh"
 `include "csh_irq_defs.vh"
 
-  localparam PEND_W = 1 + CSH_QID_W;
+  localparam PEND_W  = 1 + CSH_QID_W;
+  localparam DL_W    = CSH_IRQ_DEADLINE_W;
+  localparam [CSH_QID_W-1:0] LAST_QID = NUM_QUEUES - 1;
 
   input  wire                   clk;
   input  wire                   rst_n;
@@ -58,8 +61,7 @@ module csh_irq_agg (
   // State
   // ----------------------------------------------------------------------------
   reg                          irq_run_q;
-  reg  [CSH_AGG_W-1:0]         irq_count_q [0:NUM_QUEUES-1];
-  reg  [CSH_AGG_W-1:0]         irq_timer_q [0:NUM_QUEUES-1];
+  reg  [NUM_QUEUES-1:0]        irq_armed_q;
   reg  [NUM_QUEUES-1:0]        irq_due_q;
   reg                          irq_due_busy_q;
   reg  [CSH_IRQ_TOKEN_CNT_W-1:0] irq_reserved_q;
@@ -80,6 +82,15 @@ module csh_irq_agg (
   reg  [CSH_TICK_W-1:0]        irq_tick_set_q;
   reg  [CSH_TICK_W-1:0]        irq_tick_cnt_q;
   reg                          irq_tick_q;
+  reg  [DL_W-1:0]              irq_now_q;
+
+  reg  [CSH_QID_W-1:0]         irq_sweep_qid_q;
+  reg                          irq_sweep_valid_s1;
+  reg  [CSH_QID_W-1:0]         irq_sweep_qid_s1;
+
+  reg                          irq_fwd_valid_q;
+  reg  [CSH_QID_W-1:0]         irq_fwd_qid_q;
+  reg  [CSH_AGG_W-1:0]         irq_fwd_count_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -109,6 +120,15 @@ module csh_irq_agg (
     end else begin
       irq_tick_cnt_q <= irq_tick_cnt_q - 1'b1;
       irq_tick_q     <= 1'b0;
+    end
+  end
+
+  // Tick count, the time base of the deadlines
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_now_q <= {DL_W{1'b0}};
+    end else if (irq_tick_q) begin
+      irq_now_q <= irq_now_q + 1'b1;
     end
   end
 
@@ -231,10 +251,54 @@ module csh_irq_agg (
   end
 
   // ----------------------------------------------------------------------------
+  // Count rows
+  // ----------------------------------------------------------------------------
+  // The count of a CQ is valid only while its armed bit is set, so clearing a
+  // CQ touches flops alone and the rows need no reset.
+  wire [CSH_QID_W-1:0] irq_pend_qid = irq_pend_data[CSH_QID_W-1:0];
+  wire [CSH_AGG_W-1:0] irq_count_rdata;
+  wire                 irq_count_wen;
+  wire [CSH_AGG_W-1:0] irq_count_wdata;
+
+  csh_ram_1r1w #(
+    .DEPTH (NUM_QUEUES),
+    .WIDTH (CSH_AGG_W),
+    .SHAPE (CSH_SHAPE_RF_64X64)
+  ) u_count_ram (
+    .clk       (clk),
+    .ram_ren   (qctx_irq_rd_valid),
+    .ram_raddr (irq_pend_qid),
+    .ram_rdata (irq_count_rdata),
+    .ram_wen   (irq_count_wen),
+    .ram_waddr (irq_qid_s1),
+    .ram_wdata (irq_count_wdata),
+    .ram_wmask ({CSH_AGG_W{1'b1}})
+  );
+
+  // A row written in the cycle it was read comes from the forward register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_fwd_valid_q <= 1'b0;
+      irq_fwd_qid_q   <= {CSH_QID_W{1'b0}};
+      irq_fwd_count_q <= {CSH_AGG_W{1'b0}};
+    end else begin
+      irq_fwd_valid_q <= irq_count_wen;
+      if (irq_count_wen) begin
+        irq_fwd_qid_q   <= irq_qid_s1;
+        irq_fwd_count_q <= irq_count_wdata;
+      end
+    end
+  end
+
+  wire irq_fwd_hit_s1 = irq_fwd_valid_q && (irq_fwd_qid_q == irq_qid_s1);
+
+  // ----------------------------------------------------------------------------
   // Decision
   // ----------------------------------------------------------------------------
   // The admin CQ, a CQ with CD set and a CQ with TIME 0 signal every entry.
-  wire [CSH_AGG_W-1:0] irq_count_s1 = irq_count_q[irq_qid_s1];
+  wire                 irq_armed_s1 = irq_armed_q[irq_qid_s1];
+  wire [CSH_AGG_W-1:0] irq_row_count_s1 = irq_fwd_hit_s1 ? irq_fwd_count_q : irq_count_rdata;
+  wire [CSH_AGG_W-1:0] irq_count_s1 = irq_armed_s1 ? irq_row_count_s1 : {CSH_AGG_W{1'b0}};
   wire                 irq_due_s1   = irq_due_q[irq_qid_s1];
   wire                 irq_plain_s1 = (irq_qid_s1 == {CSH_QID_W{1'b0}}) || irq_cd_s1 ||
                                       (irq_time_s1 == {CSH_AGG_W{1'b0}});
@@ -243,8 +307,12 @@ module csh_irq_agg (
   wire                 irq_full_s1   = (irq_count_s1 >= irq_thr_s1);
   wire                 irq_send_s1   = irq_notify_s1 && (irq_plain_s1 || irq_full_s1);
   wire                 irq_inc_s1    = irq_notify_s1 && !irq_plain_s1 && !irq_full_s1;
+  wire                 irq_arm_s1    = irq_inc_s1 && !irq_armed_s1;
   wire                 irq_done_s1   = irq_valid_s1 && (irq_kind_s1 == CSH_IRQ_KIND_DUE);
   wire                 irq_fire_s1   = irq_done_s1 && irq_due_s1 && irq_ien_s1;
+
+  assign irq_count_wen   = irq_inc_s1;
+  assign irq_count_wdata = irq_count_s1 + 1'b1;
 
   assign irq_token_push        = irq_send_s1 || irq_fire_s1 || irq_resend_take;
   assign irq_token_push_vector = irq_resend_take ? irq_resend_vector : irq_iv_s1;
@@ -277,7 +345,61 @@ module csh_irq_agg (
   end
 
   // ----------------------------------------------------------------------------
-  // Per-CQ count, timer and due bit
+  // Deadline rows
+  // ----------------------------------------------------------------------------
+  // A tick in the arming cycle is not counted, so the deadline starts from the
+  // tick count after this cycle.
+  wire [DL_W-1:0] irq_now_next       = irq_now_q + {{(DL_W - 1) {1'b0}}, irq_tick_q};
+  wire [DL_W-1:0] irq_deadline_wdata = irq_now_next +
+                                       {{(DL_W - CSH_AGG_W) {1'b0}}, irq_time_s1};
+  wire [DL_W-1:0] irq_deadline_rdata;
+  wire            irq_sweep_ren = irq_armed_q[irq_sweep_qid_q];
+
+  csh_ram_1r1w #(
+    .DEPTH (NUM_QUEUES),
+    .WIDTH (DL_W),
+    .SHAPE (CSH_SHAPE_RF_64X64)
+  ) u_deadline_ram (
+    .clk       (clk),
+    .ram_ren   (irq_sweep_ren),
+    .ram_raddr (irq_sweep_qid_q),
+    .ram_rdata (irq_deadline_rdata),
+    .ram_wen   (irq_arm_s1),
+    .ram_waddr (irq_qid_s1),
+    .ram_wdata (irq_deadline_wdata),
+    .ram_wmask ({DL_W{1'b1}})
+  );
+
+  // ----------------------------------------------------------------------------
+  // Sweep
+  // ----------------------------------------------------------------------------
+  // The pointer steps every cycle and reads the row only of an armed CQ. A CQ
+  // armed in the read cycle is skipped until the next pass, because its row is
+  // being written then and the read would return the old deadline.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_sweep_qid_q    <= {CSH_QID_W{1'b0}};
+      irq_sweep_valid_s1 <= 1'b0;
+      irq_sweep_qid_s1   <= {CSH_QID_W{1'b0}};
+    end else begin
+      irq_sweep_qid_q    <= (irq_sweep_qid_q == LAST_QID) ? {CSH_QID_W{1'b0}} :
+                                                            irq_sweep_qid_q + 1'b1;
+      irq_sweep_valid_s1 <= irq_sweep_ren;
+      irq_sweep_qid_s1   <= irq_sweep_qid_q;
+    end
+  end
+
+  // The deadline is reached when the tick count is at or past it, modulo the
+  // deadline width. The CQ must still be armed, and a send in the same cycle
+  // takes precedence.
+  wire [DL_W-1:0] irq_sweep_late   = irq_now_q - irq_deadline_rdata;
+  wire            irq_sweep_hit_s1 = irq_valid_s1 && (irq_qid_s1 == irq_sweep_qid_s1);
+  wire            irq_expire_s1    = irq_sweep_valid_s1 && irq_armed_q[irq_sweep_qid_s1] &&
+                                     !irq_sweep_late[DL_W-1] &&
+                                     !(irq_sweep_hit_s1 && irq_send_s1);
+
+  // ----------------------------------------------------------------------------
+  // Per-CQ armed and due bits
   // ----------------------------------------------------------------------------
   wire irq_evt_all = qctx_evt_valid && (qctx_evt_op == CSH_QOP_INVALIDATE);
   wire irq_evt_one = qctx_evt_valid && ((qctx_evt_op == CSH_QOP_CREATE_CQ) ||
@@ -287,18 +409,15 @@ module csh_irq_agg (
   generate
     for (q = 0; q < NUM_QUEUES; q = q + 1) begin : g_cq
       wire irq_hit    = (irq_qid_s1 == q);
-      wire irq_armed  = (irq_count_q[q] != {CSH_AGG_W{1'b0}});
-      wire irq_expire = irq_tick_q && irq_armed && !irq_due_q[q] &&
-                        (irq_timer_q[q] <= {{(CSH_AGG_W - 1) {1'b0}}, 1'b1});
+      wire irq_expire = irq_expire_s1 && (irq_sweep_qid_s1 == q);
       wire irq_clear  = irq_evt_all || (irq_evt_one && (qctx_evt_qid == q));
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          irq_count_q[q] <= {CSH_AGG_W{1'b0}};
-          irq_timer_q[q] <= {CSH_AGG_W{1'b0}};
+          irq_armed_q[q] <= 1'b0;
           irq_due_q[q]   <= 1'b0;
         end else if (irq_clear) begin
-          irq_count_q[q] <= {CSH_AGG_W{1'b0}};
+          irq_armed_q[q] <= 1'b0;
           irq_due_q[q]   <= 1'b0;
         end else begin
           if (irq_hit && irq_done_s1) begin
@@ -306,19 +425,12 @@ module csh_irq_agg (
           end
 
           if (irq_hit && irq_send_s1) begin
-            irq_count_q[q] <= {CSH_AGG_W{1'b0}};
+            irq_armed_q[q] <= 1'b0;
           end else if (irq_expire) begin
-            irq_count_q[q] <= {CSH_AGG_W{1'b0}};
+            irq_armed_q[q] <= 1'b0;
             irq_due_q[q]   <= 1'b1;
-          end else if (irq_hit && irq_inc_s1) begin
-            irq_count_q[q] <= irq_count_q[q] + 1'b1;
-            if (!irq_armed) begin
-              irq_timer_q[q] <= irq_time_s1;
-            end else if (irq_tick_q) begin
-              irq_timer_q[q] <= irq_timer_q[q] - 1'b1;
-            end
-          end else if (irq_tick_q && irq_armed) begin
-            irq_timer_q[q] <= irq_timer_q[q] - 1'b1;
+          end else if (irq_hit && irq_arm_s1) begin
+            irq_armed_q[q] <= 1'b1;
           end
         end
       end

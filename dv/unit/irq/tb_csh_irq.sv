@@ -12,6 +12,7 @@ module tb_csh_irq;
   localparam int NV       = 33;
   localparam int QLAT     = 2;
   localparam int SLACK    = 16;
+  localparam int SWEEP    = 33;
 
   localparam logic [12:0] PBA0     = 13'h1000;
   localparam logic [12:0] PBA1     = 13'h1004;
@@ -166,6 +167,16 @@ module tb_csh_irq;
   int          bar0_rsp_seen;
   logic [31:0] bar0_rsp_data;
   bit          notify_taken;
+
+  // Entries decided in the cycle their own CQ's deadline is checked, counted
+  // only to show that the stimulus reaches that case
+  int          sweep_meets;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_agg.irq_sweep_valid_s1 && u_dut.u_agg.irq_sweep_hit_s1) begin
+      sweep_meets++;
+    end
+  end
 
   function automatic void fail(string why);
     errors++;
@@ -388,6 +399,22 @@ module tb_csh_irq;
     cpl_irq_valid = 1'b1;
     cpl_irq_cqid  = 6'(q);
     do @(negedge clk); while (!notify_taken && rst_n);
+    cpl_irq_valid = 1'b0;
+  endtask
+
+  // Holds the notification valid for n transfers, so they can be back to back
+  task automatic notify_burst(int q, int n);
+    int taken;
+    @(negedge clk);
+    if (!rst_n) return;
+    taken         = 0;
+    cpl_irq_valid = 1'b1;
+    cpl_irq_cqid  = 6'(q);
+    while (taken < n && rst_n) begin
+      notify_taken = 1'b0;
+      @(negedge clk);
+      if (notify_taken) taken++;
+    end
     cpl_irq_valid = 1'b0;
   endtask
 
@@ -641,10 +668,10 @@ module tb_csh_irq;
     idle(3);
     prior = tok_count[q];
     lo    = longint'(time_units) * longint'(tick) - longint'(tick);
-    hi    = longint'(time_units) * longint'(tick) + longint'(SLACK);
+    hi    = longint'(time_units) * longint'(tick) + longint'(SWEEP) + longint'(SLACK);
     notify(q);
     start = notify_last[q];
-    idle(time_units * tick + SLACK + 10);
+    idle(time_units * tick + SWEEP + SLACK + 10);
     drain();
     if (tok_count[q] != prior + 1) begin
       fail($sformatf("%0s: %0d timed messages", what, tok_count[q] - prior));
@@ -672,7 +699,7 @@ module tb_csh_irq;
     idle(400);
     expect_tokens(4, 0, "tick 0");
     fw_agg_tick = 16'd5;
-    idle(3 * 5 + SLACK);
+    idle(3 * 5 + SWEEP + SLACK);
     drain();
     expect_tokens(4, 1, "timer after the tick is set");
 
@@ -696,6 +723,62 @@ module tb_csh_irq;
     if (tok_count[6] == 0 || tok_last[6] < notify_last[6]) begin
       fail("last entry of a timed CQ not signalled");
     end
+  endtask
+
+  task automatic test_sweep();
+    program_table();
+    unmask_all();
+    msix_enable = 1'b1;
+    lookup_on   = 1'b1;
+
+    // back-to-back entries read the count the previous one wrote
+    fw_agg_tick = 16'd0;
+    set_row(9, 9, 1'b1, 2, 50, 1'b0);
+    set_row(10, 10, 1'b1, 255, 50, 1'b0);
+    set_row(11, 11, 1'b1, 0, 50, 1'b0);
+    set_row(12, 12, 1'b1, 5, 0, 1'b0);
+    notify_burst(9, 30);
+    notify_burst(10, 512);
+    notify_burst(11, 20);
+    notify_burst(12, 10);
+    drain();
+    expect_tokens(9, 10, "threshold 2, back to back");
+    expect_tokens(10, 2, "threshold 255, back to back");
+    expect_tokens(11, 20, "threshold 0, back to back");
+    expect_tokens(12, 10, "time 0, back to back");
+
+    // the largest time
+    timed_case(13, 1, 255, "tick 1 time 255");
+    timed_case(14, 3, 255, "tick 3 time 255");
+    timed_case(15, 1, 1, "tick 1 time 1");
+
+    // every I/O CQ armed at once, each signalled once. Timed messages of
+    // different CQs queue behind one another for their attribute rows, so only
+    // the count is checked here and the bound by the single-CQ cases above.
+    clear_observed();
+    fw_agg_tick = 16'd2;
+    for (int q = 1; q < NQ; q++) set_row(q, q, 1'b1, 255, 3, 1'b0);
+    for (int q = 1; q < NQ; q++) notify(q);
+    idle(3 * 2 + SWEEP + SLACK + 40);
+    drain(200);
+    for (int q = 1; q < NQ; q++) expect_tokens(q, 1, "all CQs armed");
+
+    // entries of one CQ keep arriving while its deadline is swept
+    clear_observed();
+    fw_agg_tick = 16'd1;
+    set_row(16, 16, 1'b1, 255, 2, 1'b0);
+    sweep_meets = 0;
+    for (int i = 0; i < 300; i++) begin
+      notify_burst(16, urand(1, 8));
+      idle(urand(0, 6));
+    end
+    idle(2 * 1 + SWEEP + SLACK);
+    drain();
+    if (sweep_meets == 0) fail("no entry met a sweep of its own CQ");
+    if (tok_count[16] == 0 || tok_last[16] < notify_last[16]) begin
+      fail("last entry of a swept CQ not signalled");
+    end
+    if (tok_count[16] > notify_count[16]) fail("more messages than entries");
   endtask
 
   task automatic test_reset();
@@ -769,7 +852,7 @@ module tb_csh_irq;
     join
 
     tok_ready_pct = 100;
-    idle(5 * 7 + SLACK);
+    idle(5 * 7 + SWEEP + SLACK);
     drain(100);
     for (int q = 0; q < nq; q++) begin
       if (!row_ien[q]) begin
@@ -838,6 +921,7 @@ module tb_csh_irq;
       "irq_mask":   test_mask();
       "irq_agg":    test_agg();
       "irq_timer":  test_timer();
+      "irq_sweep":  test_sweep();
       "irq_reset":  test_reset();
       "irq_random": test_random();
       default:      fail("unknown test");
