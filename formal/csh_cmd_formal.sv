@@ -14,6 +14,7 @@ module csh_cmd_formal (
     fetch_cmd_sqe,
     fetch_cmd_sqid,
     fetch_cmd_seq,
+    fetch_cmd_slot,
     fw_ns_active,
     fw_ns_lba4k,
     fw_ns_size_flat,
@@ -75,6 +76,7 @@ module csh_cmd_formal (
   input wire [CSH_SQE_W-1:0]                 fetch_cmd_sqe;
   input wire [CSH_QID_W-1:0]                 fetch_cmd_sqid;
   input wire [CSH_SEQ_W-1:0]                 fetch_cmd_seq;
+  input wire [CSH_QPTR_W-1:0]                fetch_cmd_slot;
   input wire [CSH_NUM_NS-1:0]                fw_ns_active;
   input wire [CSH_NUM_NS-1:0]                fw_ns_lba4k;
   input wire [CSH_NUM_NS*CSH_LBA_W-1:0]      fw_ns_size_flat;
@@ -174,6 +176,8 @@ module csh_cmd_formal (
   wire [CSH_STATUS_W-1:0]              cmd_cpl_status;
   wire [CSH_DW_W-1:0]                  cmd_cpl_dw0;
   wire [CSH_DW_W-1:0]                  cmd_cpl_dw1;
+  wire [CSH_QPTR_W-1:0]                cmd_cpl_slot;
+  wire [CSH_SEQ_W-1:0]                 cmd_cpl_seq;
 
   csh_cmd #(
       .NUM_QUEUES(NQ),
@@ -228,6 +232,8 @@ module csh_cmd_formal (
       .cmd_cpl_status      (cmd_cpl_status),
       .cmd_cpl_dw0         (cmd_cpl_dw0),
       .cmd_cpl_dw1         (cmd_cpl_dw1),
+      .cmd_cpl_slot        (cmd_cpl_slot),
+      .cmd_cpl_seq         (cmd_cpl_seq),
       .qctx_sq_deleting    (qctx_sq_deleting),
       .regs_ctrl_stop      (regs_ctrl_stop),
       .cpl_free_valid      (cpl_free_valid),
@@ -237,6 +243,7 @@ module csh_cmd_formal (
       .fetch_cmd_sqe       (fetch_cmd_sqe),
       .fetch_cmd_sqid      (fetch_cmd_sqid),
       .fetch_cmd_seq       (fetch_cmd_seq),
+      .fetch_cmd_slot      (fetch_cmd_slot),
       .fw_ns_active        (fw_ns_active),
       .fw_ns_lba4k         (fw_ns_lba4k),
       .fw_ns_size_flat     (fw_ns_size_flat),

@@ -497,6 +497,8 @@ module csh_nvme #(
   wire [CSH_STATUS_W-1:0] cmd_cpl_status;
   wire [CSH_DW_W-1:0] cmd_cpl_dw0;
   wire [CSH_DW_W-1:0] cmd_cpl_dw1;
+  wire [CSH_QPTR_W-1:0] cmd_cpl_slot;
+  wire [CSH_SEQ_W-1:0] cmd_cpl_seq;
   wire cmd_cpl_ready;
   wire fw_beabort_valid;
   wire [CSH_ABK_W-1:0] fw_beabort_kind;
@@ -793,6 +795,8 @@ module csh_nvme #(
     .cmd_cpl_status      (cmd_cpl_status),
     .cmd_cpl_dw0         (cmd_cpl_dw0),
     .cmd_cpl_dw1         (cmd_cpl_dw1),
+    .cmd_cpl_slot        (cmd_cpl_slot),
+    .cmd_cpl_seq         (cmd_cpl_seq),
     .qctx_sq_deleting    (qctx_sq_deleting),
     .regs_ctrl_stop      (regs_ctrl_stop),
     .cpl_free_valid      (cpl_free_valid),
@@ -802,6 +806,7 @@ module csh_nvme #(
     .fetch_cmd_sqe       (fetch_cmd_sqe),
     .fetch_cmd_sqid      (fetch_cmd_sqid),
     .fetch_cmd_seq       (fetch_cmd_seq),
+    .fetch_cmd_slot      (fetch_cmd_slot),
     .fw_ns_active        (fw_ns_active),
     .fw_ns_lba4k         (fw_ns_lba4k),
     .fw_ns_size_flat     (fw_ns_size_flat),

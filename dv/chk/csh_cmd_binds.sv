@@ -16,6 +16,7 @@ bind csh_cmd csh_cmd_chk #(
     .fetch_cmd_sqe      (fetch_cmd_sqe),
     .fetch_cmd_sqid     (fetch_cmd_sqid),
     .fetch_cmd_seq      (fetch_cmd_seq),
+    .fetch_cmd_slot     (fetch_cmd_slot),
     .cmd_disp_valid     (cmd_disp_valid),
     .cmd_disp_ready     (cmd_disp_ready),
     .cmd_disp_ctx       (cmd_disp_ctx),
@@ -88,6 +89,8 @@ bind csh_cmd csh_cmd_chk #(
     .cmd_cpl_status     (cmd_cpl_status),
     .cmd_cpl_dw0        (cmd_cpl_dw0),
     .cmd_cpl_dw1        (cmd_cpl_dw1),
+    .cmd_cpl_slot       (cmd_cpl_slot),
+    .cmd_cpl_seq        (cmd_cpl_seq),
     .cmd_fw_stray_valid (cmd_fw_stray_valid),
     .cmd_fw_stray_ctx   (cmd_fw_stray_ctx),
     .cmd_fw_abort_valid (cmd_fw_abort_valid),
@@ -113,5 +116,10 @@ bind csh_cmd csh_cmd_chk #(
     .cmd_ret_owner_s2   (cmd_chk_ret_owner_s2),
     .cmd_count_s2       (cmd_chk_count_s2),
     .cmd_overflow_s2    (cmd_chk_overflow_s2),
-    .cmd_short_s2       (cmd_chk_short_s2)
+    .cmd_short_s2       (cmd_chk_short_s2),
+    .cmd_alloc_valid_s3 (cmd_alloc_valid_s3),
+    .cmd_alloc_grant_s3 (cmd_alloc_grant_s3),
+    .cmd_alloc_ctx_s3   (cmd_alloc_ctx_s3),
+    .cmd_alloc_slot_s3  (cmd_alloc_slot_s3),
+    .cmd_alloc_seq_s3   (cmd_alloc_seq_s3)
 );

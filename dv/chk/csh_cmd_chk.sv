@@ -14,6 +14,7 @@ module csh_cmd_chk (
     fetch_cmd_sqe,
     fetch_cmd_sqid,
     fetch_cmd_seq,
+    fetch_cmd_slot,
     cmd_disp_valid,
     cmd_disp_ready,
     cmd_disp_ctx,
@@ -86,6 +87,8 @@ module csh_cmd_chk (
     cmd_cpl_status,
     cmd_cpl_dw0,
     cmd_cpl_dw1,
+    cmd_cpl_slot,
+    cmd_cpl_seq,
     cmd_fw_stray_valid,
     cmd_fw_stray_ctx,
     cmd_fw_abort_valid,
@@ -111,7 +114,12 @@ module csh_cmd_chk (
     cmd_ret_owner_s2,
     cmd_count_s2,
     cmd_overflow_s2,
-    cmd_short_s2
+    cmd_short_s2,
+    cmd_alloc_valid_s3,
+    cmd_alloc_grant_s3,
+    cmd_alloc_ctx_s3,
+    cmd_alloc_slot_s3,
+    cmd_alloc_seq_s3
 );
 
   parameter int NUM_CTX     = 256;
@@ -135,6 +143,7 @@ module csh_cmd_chk (
   input logic [CSH_SQE_W-1:0]          fetch_cmd_sqe;
   input logic [CSH_QID_W-1:0]          fetch_cmd_sqid;
   input logic [CSH_SEQ_W-1:0]          fetch_cmd_seq;
+  input logic [CSH_QPTR_W-1:0]         fetch_cmd_slot;
   input logic                          cmd_disp_valid;
   input logic                          cmd_disp_ready;
   input logic [CSH_CTX_W-1:0]          cmd_disp_ctx;
@@ -207,6 +216,8 @@ module csh_cmd_chk (
   input logic [CSH_STATUS_W-1:0]       cmd_cpl_status;
   input logic [CSH_DW_W-1:0]           cmd_cpl_dw0;
   input logic [CSH_DW_W-1:0]           cmd_cpl_dw1;
+  input logic [CSH_QPTR_W-1:0]         cmd_cpl_slot;
+  input logic [CSH_SEQ_W-1:0]          cmd_cpl_seq;
   input logic                          cmd_fw_stray_valid;
   input logic [CSH_CTX_W-1:0]          cmd_fw_stray_ctx;
   input logic                          cmd_fw_abort_valid;
@@ -233,18 +244,23 @@ module csh_cmd_chk (
   input logic                          cmd_count_s2;
   input logic                          cmd_overflow_s2;
   input logic                          cmd_short_s2;
+  input logic                          cmd_alloc_valid_s3;
+  input logic                          cmd_alloc_grant_s3;
+  input logic [CSH_CTX_W-1:0]          cmd_alloc_ctx_s3;
+  input logic [CSH_QPTR_W-1:0]         cmd_alloc_slot_s3;
+  input logic [CSH_SEQ_W-1:0]          cmd_alloc_seq_s3;
 
   // ----------------------------------------------------------------------------
   // Handshakes
   // ----------------------------------------------------------------------------
   csh_vr_chk #(
-      .WIDTH(CSH_SQE_W + CSH_QID_W + CSH_SEQ_W)
+      .WIDTH(CSH_SQE_W + CSH_QID_W + CSH_SEQ_W + CSH_QPTR_W)
   ) u_fetch_cmd_vr (
       .clk  (clk),
       .rst_n(rst_n),
       .valid(fetch_cmd_valid),
       .ready(fetch_cmd_ready),
-      .data ({fetch_cmd_sqe, fetch_cmd_sqid, fetch_cmd_seq})
+      .data ({fetch_cmd_sqe, fetch_cmd_sqid, fetch_cmd_seq, fetch_cmd_slot})
   );
 
   csh_vr_chk #(
@@ -342,13 +358,14 @@ module csh_cmd_chk (
   );
 
   csh_vr_chk #(
-      .WIDTH(CSH_CTX_W + CSH_QID_W + CSH_CID_W + CSH_STATUS_W + 2 * CSH_DW_W)
+      .WIDTH(CSH_CTX_W + CSH_QID_W + CSH_CID_W + CSH_STATUS_W + 2 * CSH_DW_W + CSH_QPTR_W + CSH_SEQ_W)
   ) u_cpl_vr (
       .clk  (clk),
       .rst_n(rst_n),
       .valid(cmd_cpl_valid),
       .ready(cmd_cpl_ready),
-      .data ({cmd_cpl_ctx, cmd_cpl_sqid, cmd_cpl_cid, cmd_cpl_status, cmd_cpl_dw0, cmd_cpl_dw1})
+      .data ({cmd_cpl_ctx, cmd_cpl_sqid, cmd_cpl_cid, cmd_cpl_status, cmd_cpl_dw0, cmd_cpl_dw1,
+              cmd_cpl_slot, cmd_cpl_seq})
   );
 
   // ----------------------------------------------------------------------------
@@ -440,6 +457,39 @@ module csh_cmd_chk (
       allocated_count <= allocated_count + 32'(cmd_pop_s0) - 32'(cpl_free_valid);
     end
   end
+
+  // Slot and sequence number of each context, taken when its entry is accepted
+  logic [CSH_QPTR_W-1:0] entry_slot_q[CTX_SPAN];
+  logic [CSH_SEQ_W-1:0]  entry_seq_q[CTX_SPAN];
+
+  always_ff @(posedge clk) begin
+    if (cmd_pop_s0) begin
+      entry_slot_q[cmd_head_ctx_s0] <= fetch_cmd_slot;
+      entry_seq_q[cmd_head_ctx_s0]  <= fetch_cmd_seq;
+    end
+  end
+
+  a_pop_with_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmd_pop_s0 |-> fetch_cmd_valid && fetch_cmd_ready)
+  else $error("csh_cmd_chk: context taken without an accepted entry");
+
+  a_alloc_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmd_alloc_valid_s3 && cmd_alloc_grant_s3 |->
+                   cmd_alloc_slot_s3 == entry_slot_q[cmd_alloc_ctx_s3] &&
+                   cmd_alloc_seq_s3 == entry_seq_q[cmd_alloc_ctx_s3])
+  else $error("csh_cmd_chk: context %0d allocated with slot %0d, its entry had slot %0d",
+              cmd_alloc_ctx_s3, cmd_alloc_slot_s3, entry_slot_q[cmd_alloc_ctx_s3]);
+
+  a_record_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmd_cpl_valid |->
+                   cmd_cpl_slot == entry_slot_q[cmd_cpl_ctx] &&
+                   cmd_cpl_seq == entry_seq_q[cmd_cpl_ctx])
+  else $error("csh_cmd_chk: record of context %0d carries slot %0d seq %0d, its entry had %0d %0d",
+              cmd_cpl_ctx, cmd_cpl_slot, cmd_cpl_seq, entry_slot_q[cmd_cpl_ctx],
+              entry_seq_q[cmd_cpl_ctx]);
 
   a_idle_matches :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_idle == (allocated_count == 0))

@@ -56,6 +56,8 @@ module csh_cmd #(
   cmd_cpl_status,
   cmd_cpl_dw0,
   cmd_cpl_dw1,
+  cmd_cpl_slot,
+  cmd_cpl_seq,
   qctx_sq_deleting,
   regs_ctrl_stop,
   cpl_free_valid,
@@ -65,6 +67,7 @@ module csh_cmd #(
   fetch_cmd_sqe,
   fetch_cmd_sqid,
   fetch_cmd_seq,
+  fetch_cmd_slot,
   fw_ns_active,
   fw_ns_lba4k,
   fw_ns_size_flat,
@@ -164,6 +167,8 @@ module csh_cmd #(
   output wire [CSH_STATUS_W-1:0] cmd_cpl_status;
   output wire [CSH_DW_W-1:0] cmd_cpl_dw0;
   output wire [CSH_DW_W-1:0] cmd_cpl_dw1;
+  output wire [CSH_QPTR_W-1:0] cmd_cpl_slot;
+  output wire [CSH_SEQ_W-1:0] cmd_cpl_seq;
 
   input  wire [NUM_QUEUES-1:0] qctx_sq_deleting;
   input  wire regs_ctrl_stop;
@@ -174,6 +179,7 @@ module csh_cmd #(
   input  wire [CSH_SQE_W-1:0] fetch_cmd_sqe;
   input  wire [CSH_QID_W-1:0] fetch_cmd_sqid;
   input  wire [CSH_SEQ_W-1:0] fetch_cmd_seq;
+  input  wire [CSH_QPTR_W-1:0] fetch_cmd_slot;
   input  wire [CSH_NUM_NS-1:0] fw_ns_active;
   input  wire [CSH_NUM_NS-1:0] fw_ns_lba4k;
   input  wire [CSH_NUM_NS*CSH_LBA_W-1:0] fw_ns_size_flat;
@@ -256,6 +262,7 @@ module csh_cmd #(
   wire [CSH_QID_W-1:0]        cmd_alloc_sqid_s3;
   wire [CSH_CID_W-1:0]        cmd_alloc_cid_s3;
   wire [CSH_SEQ_W-1:0]        cmd_alloc_seq_s3;
+  wire [CSH_QPTR_W-1:0]       cmd_alloc_slot_s3;
   wire [CSH_OPC_W-1:0]        cmd_alloc_opc_s3;
   wire                        cmd_alloc_dir_s3;
   wire                        cmd_alloc_fw_s3;
@@ -276,6 +283,7 @@ module csh_cmd #(
       .fetch_cmd_sqe             (fetch_cmd_sqe),
       .fetch_cmd_sqid            (fetch_cmd_sqid),
       .fetch_cmd_seq             (fetch_cmd_seq),
+      .fetch_cmd_slot            (fetch_cmd_slot),
       .fw_ns_active              (fw_ns_active),
       .fw_ns_lba4k               (fw_ns_lba4k),
       .fw_ns_size_flat           (fw_ns_size_flat),
@@ -305,6 +313,7 @@ module csh_cmd #(
       .cmd_alloc_sqid_s3         (cmd_alloc_sqid_s3),
       .cmd_alloc_cid_s3          (cmd_alloc_cid_s3),
       .cmd_alloc_seq_s3          (cmd_alloc_seq_s3),
+      .cmd_alloc_slot_s3         (cmd_alloc_slot_s3),
       .cmd_alloc_opc_s3          (cmd_alloc_opc_s3),
       .cmd_alloc_dir_s3          (cmd_alloc_dir_s3),
       .cmd_alloc_fw_s3           (cmd_alloc_fw_s3),
@@ -346,6 +355,7 @@ module csh_cmd #(
       .cmd_alloc_sqid_s3         (cmd_alloc_sqid_s3),
       .cmd_alloc_cid_s3          (cmd_alloc_cid_s3),
       .cmd_alloc_seq_s3          (cmd_alloc_seq_s3),
+      .cmd_alloc_slot_s3         (cmd_alloc_slot_s3),
       .cmd_alloc_opc_s3          (cmd_alloc_opc_s3),
       .cmd_alloc_dir_s3          (cmd_alloc_dir_s3),
       .cmd_alloc_fw_s3           (cmd_alloc_fw_s3),
@@ -423,6 +433,8 @@ module csh_cmd #(
       .cmd_cpl_status            (cmd_cpl_status),
       .cmd_cpl_dw0               (cmd_cpl_dw0),
       .cmd_cpl_dw1               (cmd_cpl_dw1),
+      .cmd_cpl_slot              (cmd_cpl_slot),
+      .cmd_cpl_seq               (cmd_cpl_seq),
       .cmd_fw_stray_valid        (cmd_fw_stray_valid),
       .cmd_fw_stray_ctx          (cmd_fw_stray_ctx),
       .cmd_fw_abort_valid        (cmd_fw_abort_valid),

@@ -11,6 +11,7 @@ module csh_cmd_parse (
     fetch_cmd_sqe,
     fetch_cmd_sqid,
     fetch_cmd_seq,
+    fetch_cmd_slot,
     fw_ns_active,
     fw_ns_lba4k,
     fw_ns_size_flat,
@@ -40,6 +41,7 @@ module csh_cmd_parse (
     cmd_alloc_sqid_s3,
     cmd_alloc_cid_s3,
     cmd_alloc_seq_s3,
+    cmd_alloc_slot_s3,
     cmd_alloc_opc_s3,
     cmd_alloc_dir_s3,
     cmd_alloc_fw_s3,
@@ -78,6 +80,7 @@ module csh_cmd_parse (
   input  wire [CSH_SQE_W-1:0]                 fetch_cmd_sqe;
   input  wire [CSH_QID_W-1:0]                 fetch_cmd_sqid;
   input  wire [CSH_SEQ_W-1:0]                 fetch_cmd_seq;
+  input  wire [CSH_QPTR_W-1:0]                fetch_cmd_slot;
   input  wire [CSH_NUM_NS-1:0]                fw_ns_active;
   input  wire [CSH_NUM_NS-1:0]                fw_ns_lba4k;
   input  wire [CSH_NUM_NS*CSH_LBA_W-1:0]      fw_ns_size_flat;
@@ -107,6 +110,7 @@ module csh_cmd_parse (
   output wire [CSH_QID_W-1:0]                 cmd_alloc_sqid_s3;
   output wire [CSH_CID_W-1:0]                 cmd_alloc_cid_s3;
   output wire [CSH_SEQ_W-1:0]                 cmd_alloc_seq_s3;
+  output wire [CSH_QPTR_W-1:0]                cmd_alloc_slot_s3;
   output wire [CSH_OPC_W-1:0]                 cmd_alloc_opc_s3;
   output wire                                 cmd_alloc_dir_s3;
   output wire                                 cmd_alloc_fw_s3;
@@ -309,6 +313,7 @@ module csh_cmd_parse (
   reg [CSH_SQE_W-1:0]        cmd_entry_sqe_s2;
   reg [CSH_QID_W-1:0]        cmd_entry_sqid_s2;
   reg [CSH_SEQ_W-1:0]        cmd_entry_seq_s2;
+  reg [CSH_QPTR_W-1:0]       cmd_entry_slot_s2;
   reg [CSH_CTX_W-1:0]        cmd_entry_ctx_s2;
   reg                        cmd_entry_fw_s2;
   reg                        cmd_entry_dir_s2;
@@ -340,6 +345,7 @@ module csh_cmd_parse (
       cmd_entry_sqe_s2           <= fetch_cmd_sqe;
       cmd_entry_sqid_s2          <= fetch_cmd_sqid;
       cmd_entry_seq_s2           <= fetch_cmd_seq;
+      cmd_entry_slot_s2          <= fetch_cmd_slot;
       cmd_entry_ctx_s2           <= cmd_head_ctx_s0;
       cmd_entry_fw_s2            <= cmd_fw_s1;
       cmd_entry_dir_s2           <= cmd_write_s1 ? CSH_DIR_FROM_HOST : CSH_DIR_TO_HOST;
@@ -359,6 +365,7 @@ module csh_cmd_parse (
   reg [CSH_QID_W-1:0]        cmd_alloc_sqid_q;
   reg [CSH_CID_W-1:0]        cmd_alloc_cid_q;
   reg [CSH_SEQ_W-1:0]        cmd_alloc_seq_q;
+  reg [CSH_QPTR_W-1:0]       cmd_alloc_slot_q;
   reg [CSH_OPC_W-1:0]        cmd_alloc_opc_q;
   reg                        cmd_alloc_dir_q;
   reg                        cmd_alloc_fw_q;
@@ -385,6 +392,7 @@ module csh_cmd_parse (
       cmd_alloc_sqid_q          <= cmd_entry_sqid_s2;
       cmd_alloc_cid_q           <= cmd_entry_sqe_s2[CSH_SQE_CID_LSB+:CSH_SQE_CID_W];
       cmd_alloc_seq_q           <= cmd_entry_seq_s2;
+      cmd_alloc_slot_q          <= cmd_entry_slot_s2;
       cmd_alloc_opc_q           <= cmd_entry_sqe_s2[CSH_SQE_OPC_LSB+:CSH_SQE_OPC_W];
       cmd_alloc_dir_q           <= cmd_entry_dir_s2;
       cmd_alloc_fw_q            <= cmd_entry_fw_s2;
@@ -418,6 +426,7 @@ module csh_cmd_parse (
   assign cmd_alloc_sqid_s3          = cmd_alloc_sqid_q;
   assign cmd_alloc_cid_s3           = cmd_alloc_cid_q;
   assign cmd_alloc_seq_s3           = cmd_alloc_seq_q;
+  assign cmd_alloc_slot_s3          = cmd_alloc_slot_q;
   assign cmd_alloc_opc_s3           = cmd_alloc_opc_q;
   assign cmd_alloc_dir_s3           = cmd_alloc_dir_q;
   assign cmd_alloc_fw_s3            = cmd_alloc_fw_q;

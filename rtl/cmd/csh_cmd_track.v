@@ -15,6 +15,7 @@ module csh_cmd_track (
     cmd_alloc_sqid_s3,
     cmd_alloc_cid_s3,
     cmd_alloc_seq_s3,
+    cmd_alloc_slot_s3,
     cmd_alloc_opc_s3,
     cmd_alloc_dir_s3,
     cmd_alloc_fw_s3,
@@ -92,6 +93,8 @@ module csh_cmd_track (
     cmd_cpl_status,
     cmd_cpl_dw0,
     cmd_cpl_dw1,
+    cmd_cpl_slot,
+    cmd_cpl_seq,
     cmd_fw_stray_valid,
     cmd_fw_stray_ctx,
     cmd_fw_abort_valid,
@@ -127,7 +130,8 @@ module csh_cmd_track (
   localparam CHUNK_DATA_W = CSH_CTX_W + CSH_CHUNK_W + 1 + CSH_BUF_AW + CSH_CHUNK_LEN_W + CSH_XFER_W + 2;
   localparam BECH_DATA_W  = CSH_CTX_W + CSH_CHUNK_W + CSH_BUF_AW + 1;
   localparam DRET_DATA_W  = CSH_CTX_W + CSH_CHUNK_W + CSH_STATUS_W;
-  localparam CPL_DATA_W   = CSH_CTX_W + CSH_QID_W + CSH_CID_W + CSH_STATUS_W + 2 * CSH_DW_W;
+  localparam CPL_DATA_W   = CSH_CTX_W + CSH_QID_W + CSH_CID_W + CSH_STATUS_W + 2 * CSH_DW_W +
+                            CSH_QPTR_W + CSH_SEQ_W;
 
   localparam integer     OUT_DEPTH_INT = CSH_CMD_OUT_DEPTH;
   localparam [RES_W-1:0] RES_FULL      = OUT_DEPTH_INT[RES_W-1:0];
@@ -143,6 +147,7 @@ module csh_cmd_track (
   input  wire [CSH_QID_W-1:0]                 cmd_alloc_sqid_s3;
   input  wire [CSH_CID_W-1:0]                 cmd_alloc_cid_s3;
   input  wire [CSH_SEQ_W-1:0]                 cmd_alloc_seq_s3;
+  input  wire [CSH_QPTR_W-1:0]                cmd_alloc_slot_s3;
   input  wire [CSH_OPC_W-1:0]                 cmd_alloc_opc_s3;
   input  wire                                 cmd_alloc_dir_s3;
   input  wire                                 cmd_alloc_fw_s3;
@@ -220,6 +225,8 @@ module csh_cmd_track (
   output wire [CSH_STATUS_W-1:0]              cmd_cpl_status;
   output wire [CSH_DW_W-1:0]                  cmd_cpl_dw0;
   output wire [CSH_DW_W-1:0]                  cmd_cpl_dw1;
+  output wire [CSH_QPTR_W-1:0]                cmd_cpl_slot;
+  output wire [CSH_SEQ_W-1:0]                 cmd_cpl_seq;
   output wire                                 cmd_fw_stray_valid;
   output wire [CSH_CTX_W-1:0]                 cmd_fw_stray_ctx;
   output wire                                 cmd_fw_abort_valid;
@@ -258,6 +265,7 @@ module csh_cmd_track (
   reg [CSH_QID_W-1:0]        cmd_new_sqid_s1;
   reg [CSH_CID_W-1:0]        cmd_new_cid_s1;
   reg [CSH_SEQ_W-1:0]        cmd_new_seq_s1;
+  reg [CSH_QPTR_W-1:0]       cmd_new_slot_s1;
   reg [CSH_OPC_W-1:0]        cmd_new_opc_s1;
   reg                        cmd_new_fw_s1;
 
@@ -505,6 +513,7 @@ module csh_cmd_track (
       cmd_new_sqid_s1      <= cmd_alloc_sqid_s3;
       cmd_new_cid_s1       <= cmd_alloc_cid_s3;
       cmd_new_seq_s1       <= cmd_alloc_seq_s3;
+      cmd_new_slot_s1      <= cmd_alloc_slot_s3;
       cmd_new_opc_s1       <= cmd_alloc_opc_s3;
       cmd_new_fw_s1        <= cmd_alloc_fw_s3;
     end
@@ -525,6 +534,7 @@ module csh_cmd_track (
     cmd_new_row_s1[CSH_CMD_ROW_SQID_LSB+:CSH_QID_W]       = cmd_new_sqid_s1;
     cmd_new_row_s1[CSH_CMD_ROW_CID_LSB+:CSH_CID_W]        = cmd_new_cid_s1;
     cmd_new_row_s1[CSH_CMD_ROW_SEQ_LSB+:CSH_SEQ_W]        = cmd_new_seq_s1;
+    cmd_new_row_s1[CSH_CMD_ROW_SLOT_LSB+:CSH_QPTR_W]      = cmd_new_slot_s1;
     cmd_new_row_s1[CSH_CMD_ROW_OPC_LSB+:CSH_OPC_W]        = cmd_new_opc_s1;
     cmd_new_row_s1[CSH_CMD_ROW_DIR_BIT]                   = cmd_flag_s1;
     cmd_new_row_s1[CSH_CMD_ROW_LEN_LSB+:CSH_XFER_W]       = cmd_len_s1;
@@ -795,7 +805,9 @@ module csh_cmd_track (
           cmd_cpl_cid,
           cmd_cpl_status,
           cmd_cpl_dw0,
-          cmd_cpl_dw1} = cmd_cpl_out;
+          cmd_cpl_dw1,
+          cmd_cpl_slot,
+          cmd_cpl_seq} = cmd_cpl_out;
 
   // ----------------------------------------------------------------------------
   // Firmware events

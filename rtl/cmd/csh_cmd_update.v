@@ -60,7 +60,8 @@ module csh_cmd_update (
   localparam CHUNK_DATA_W = CSH_CTX_W + CSH_CHUNK_W + 1 + CSH_BUF_AW + CSH_CHUNK_LEN_W + CSH_XFER_W + 2;
   localparam BECH_DATA_W  = CSH_CTX_W + CSH_CHUNK_W + CSH_BUF_AW + 1;
   localparam DRET_DATA_W  = CSH_CTX_W + CSH_CHUNK_W + CSH_STATUS_W;
-  localparam CPL_DATA_W   = CSH_CTX_W + CSH_QID_W + CSH_CID_W + CSH_STATUS_W + 2 * CSH_DW_W;
+  localparam CPL_DATA_W   = CSH_CTX_W + CSH_QID_W + CSH_CID_W + CSH_STATUS_W + 2 * CSH_DW_W +
+                            CSH_QPTR_W + CSH_SEQ_W;
 
   localparam [CSH_CHUNK_LEN_W-1:0] FULL_CHUNK = CSH_CHUNK_BYTES;
 
@@ -114,6 +115,7 @@ module csh_cmd_update (
   wire [CSH_QID_W-1:0]     cmd_sqid_s2    = cmd_row_s2[CSH_CMD_ROW_SQID_LSB+:CSH_QID_W];
   wire [CSH_CID_W-1:0]     cmd_cid_s2     = cmd_row_s2[CSH_CMD_ROW_CID_LSB+:CSH_CID_W];
   wire [CSH_SEQ_W-1:0]     cmd_seq_s2     = cmd_row_s2[CSH_CMD_ROW_SEQ_LSB+:CSH_SEQ_W];
+  wire [CSH_QPTR_W-1:0]    cmd_slot_s2    = cmd_row_s2[CSH_CMD_ROW_SLOT_LSB+:CSH_QPTR_W];
   wire                     cmd_dir_s2     = cmd_row_s2[CSH_CMD_ROW_DIR_BIT];
   wire [CSH_XFER_W-1:0]    cmd_xfer_s2    = cmd_row_s2[CSH_CMD_ROW_LEN_LSB+:CSH_XFER_W];
   wire [CSH_SLOTCNT_W-1:0] cmd_chunks_s2  = cmd_row_s2[CSH_CMD_ROW_CHUNKS_LSB+:CSH_SLOTCNT_W];
@@ -311,7 +313,9 @@ module csh_cmd_update (
                             cmd_cid_s2,
                             cmd_cpl_status_s2,
                             cmd_dw0_next_s2,
-                            cmd_dw1_next_s2};
+                            cmd_dw1_next_s2,
+                            cmd_slot_s2,
+                            cmd_seq_s2};
 
   // ----------------------------------------------------------------------------
   // Firmware events

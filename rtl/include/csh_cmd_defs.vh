@@ -32,7 +32,8 @@ localparam        CSH_CMD_ROW_ERR_LSB     = 112;
 localparam        CSH_CMD_ROW_ABORT_BIT   = 127;
 localparam        CSH_CMD_ROW_DW0_LSB     = 128;
 localparam        CSH_CMD_ROW_DW1_LSB     = 160;
-localparam        CSH_CMD_ROW_USED_W      = 192;
+localparam        CSH_CMD_ROW_SLOT_LSB    = 192;
+localparam        CSH_CMD_ROW_USED_W      = CSH_CMD_ROW_SLOT_LSB + CSH_QPTR_W;
 
 // ----------------------------------------------------------------------------
 // Tracker operations, also the arbiter request index

@@ -72,6 +72,8 @@ module tb_csh_cmd;
   logic [CSH_STATUS_W-1:0]              cmd_cpl_status;
   logic [CSH_DW_W-1:0]                  cmd_cpl_dw0;
   logic [CSH_DW_W-1:0]                  cmd_cpl_dw1;
+  logic [CSH_QPTR_W-1:0]                cmd_cpl_slot;
+  logic [CSH_SEQ_W-1:0]                 cmd_cpl_seq;
 
   logic [NUM_QUEUES-1:0]                qctx_sq_deleting;
   logic                                 regs_ctrl_stop;
@@ -82,6 +84,7 @@ module tb_csh_cmd;
   logic [CSH_SQE_W-1:0]                 fetch_cmd_sqe;
   logic [CSH_QID_W-1:0]                 fetch_cmd_sqid;
   logic [CSH_SEQ_W-1:0]                 fetch_cmd_seq;
+  logic [CSH_QPTR_W-1:0]                fetch_cmd_slot;
   logic [CSH_NUM_NS-1:0]                fw_ns_active;
   logic [CSH_NUM_NS-1:0]                fw_ns_lba4k;
   logic [CSH_NUM_NS*CSH_LBA_W-1:0]      fw_ns_size_flat;
@@ -177,6 +180,8 @@ module tb_csh_cmd;
       .cmd_cpl_status     (cmd_cpl_status),
       .cmd_cpl_dw0        (cmd_cpl_dw0),
       .cmd_cpl_dw1        (cmd_cpl_dw1),
+      .cmd_cpl_slot       (cmd_cpl_slot),
+      .cmd_cpl_seq        (cmd_cpl_seq),
       .qctx_sq_deleting   (qctx_sq_deleting),
       .regs_ctrl_stop     (regs_ctrl_stop),
       .cpl_free_valid     (cpl_free_valid),
@@ -186,6 +191,7 @@ module tb_csh_cmd;
       .fetch_cmd_sqe      (fetch_cmd_sqe),
       .fetch_cmd_sqid     (fetch_cmd_sqid),
       .fetch_cmd_seq      (fetch_cmd_seq),
+      .fetch_cmd_slot     (fetch_cmd_slot),
       .fw_ns_active       (fw_ns_active),
       .fw_ns_lba4k        (fw_ns_lba4k),
       .fw_ns_size_flat    (fw_ns_size_flat),
@@ -260,6 +266,7 @@ module tb_csh_cmd;
     int          sqid;
     int          cid;
     int          seq;
+    int          slot;
     bit          fw;
     bit          write;
     int          len;
@@ -387,6 +394,9 @@ module tb_csh_cmd;
   int       count_fail;
   int       count_disp;
   int       count_fw;
+  int       count_rec_fail;
+  int       count_rec_hw;
+  int       count_rec_fw;
   int       count_slot;
   int       count_ret;
   int       count_abort;
@@ -816,6 +826,7 @@ module tb_csh_cmd;
         fetch_cmd_sqe     <= '0;
         fetch_cmd_sqid    <= '0;
         fetch_cmd_seq     <= '0;
+        fetch_cmd_slot    <= '0;
         be_tslot_valid    <= 1'b0;
         be_tslot_ctx      <= '0;
         be_tslot_chunk    <= '0;
@@ -864,6 +875,7 @@ module tb_csh_cmd;
         e.sqid = int'(fetch_cmd_sqid);
         e.cid  = int'(fetch_cmd_sqe[31:16]);
         e.seq  = int'(fetch_cmd_seq);
+        e.slot = int'(fetch_cmd_slot);
         e.sqe  = fetch_cmd_sqe;
         e.ctx  = -1;
         reference_checks(fetch_cmd_sqe, e.sqid, e.fw, e.status, e.len, e.chunks);
@@ -1054,6 +1066,11 @@ module tb_csh_cmd;
         free_t  f;
         cid = int'(cmd_cpl_cid);
         ctx = int'(cmd_cpl_ctx);
+        if (entries.exists(cid) &&
+            (int'(cmd_cpl_slot) != entries[cid].slot || int'(cmd_cpl_seq) != entries[cid].seq)) begin
+          fail($sformatf("CID %0d record carries slot %0d seq %0d, expected slot %0d seq %0d", cid,
+                         cmd_cpl_slot, cmd_cpl_seq, entries[cid].slot, entries[cid].seq));
+        end
         if (!entries.exists(cid)) begin
           fail($sformatf("completion for unknown CID %0d", cid));
         end else if (entries[cid].ctx < 0) begin
@@ -1066,6 +1083,7 @@ module tb_csh_cmd;
           busy[ctx] = 1'b1;
           entries[cid].ctx = ctx;
           count_fail++;
+          count_rec_fail++;
         end else begin
           if (entries[cid].ctx != ctx || !trk[ctx].exp_cpl)
             fail($sformatf("completion of CID %0d on context %0d not expected", cid, ctx));
@@ -1076,6 +1094,8 @@ module tb_csh_cmd;
                            cmd_cpl_status, cmd_cpl_dw0, trk[ctx].exp_status, trk[ctx].dw0));
           trk[ctx].exp_cpl = 1'b0;
           trk[ctx].held    = 1'b0;
+          if (trk[ctx].fw) count_rec_fw++;
+          else count_rec_hw++;
         end
         completed++;
         f.ctx  = ctx;
@@ -1162,6 +1182,7 @@ module tb_csh_cmd;
       fetch_cmd_sqe   <= sqe;
       fetch_cmd_sqid  <= CSH_QID_W'(sqid);
       fetch_cmd_seq   <= CSH_SEQ_W'(seq_next);
+      fetch_cmd_slot  <= CSH_QPTR_W'($urandom);
       seq_next = (seq_next + 1) & 'hFFFF;
       cid_next++;
       issued++;
@@ -1471,6 +1492,8 @@ module tb_csh_cmd;
 
     $display("%s: %0d entries, %0d dispatched (%0d firmware), %0d failed at parse, %0d slots, %0d returns",
              test_name, issued, count_disp, count_fw, count_fail, count_slot, count_ret);
+    $display("%s: slot and seq checked on %0d parser, %0d hardware and %0d firmware records",
+             test_name, count_rec_fail, count_rec_hw, count_rec_fw);
     $display("%s: %0d aborted and %0d normal abort reports, %0d stray reports, %0d cycles", test_name,
              count_abort, count_normal, count_stray, cycle);
     $display("%s: %0d dones before their last slot, %0d returns out of chunk order", test_name,
