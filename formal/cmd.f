@@ -8,6 +8,7 @@ csh_rr_arb.v
 csh_cmd_freelist.v
 csh_cmd_parse.v
 csh_cmd_update.v
+csh_cmd_outbuf.v
 csh_cmd_track.v
 csh_cmd.v
 csh_formal_ram_sp_exact.v

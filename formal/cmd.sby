@@ -40,6 +40,7 @@ rtl/common/csh_rr_arb.v
 rtl/cmd/csh_cmd_freelist.v
 rtl/cmd/csh_cmd_parse.v
 rtl/cmd/csh_cmd_update.v
+rtl/cmd/csh_cmd_outbuf.v
 rtl/cmd/csh_cmd_track.v
 rtl/cmd/csh_cmd.v
 formal/csh_formal_ram_sp_exact.v

@@ -9,7 +9,7 @@ bind csh_dma_wr csh_dma_wr_chk #(
     .RESP_DEPTH       (CSH_DMA_WR_RESP_DEPTH),
     .ERR_DEPTH      (CSH_DMA_WR_ERR_DEPTH),
     .RD_TRACK_DEPTH (CSH_DMA_WR_RD_TRACK_DEPTH),
-    .ERR_CW         (ERR_CW)
+    .ERR_CW         ($clog2(CSH_DMA_WR_ERR_DEPTH + 1))
 ) u_csh_dma_wr_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -84,8 +84,8 @@ bind csh_dma_wr csh_dma_wr_chk #(
     .buf_err_valid     (buf_err_valid),
     .buf_err_entry     (buf_err_entry),
     .rd_err_valid      (rd_err_valid),
-    .host_err_count    (host_err_count),
-    .rd_err_count      (rd_err_count),
+    .host_err_count    (u_err.host_err_count),
+    .rd_err_count      (u_err.rd_err_count),
     .head_state        (u_queue.head_state_q),
     .order_valid       (u_queue.order_valid),
     .order_head        (u_queue.order_head),
@@ -93,5 +93,5 @@ bind csh_dma_wr csh_dma_wr_chk #(
     .realign_prime     (realign_prime),
     .realign_seg_start (realign_seg_valid && (u_align.align_consumed_q == '0) &&
                         (u_align.align_emit_q == '0)),
-    .seg_two           (intake_has1)
+    .seg_two           (u_seg.intake_has1)
 );

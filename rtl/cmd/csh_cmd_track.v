@@ -125,16 +125,12 @@ module csh_cmd_track (
 
   localparam CTX_AW       = csh_clog2(NUM_CTX);
   localparam ROW_W        = CSH_CMD_ROW_USED_W;
-  localparam RES_W        = CSH_CMD_RES_W;
   localparam NUM_OPS      = CSH_CMD_NUM_OPS;
   localparam CHUNK_DATA_W = CSH_CTX_W + CSH_CHUNK_W + 1 + CSH_BUF_AW + CSH_CHUNK_LEN_W + CSH_XFER_W + 2;
   localparam BECH_DATA_W  = CSH_CTX_W + CSH_CHUNK_W + CSH_BUF_AW + 1;
   localparam DRET_DATA_W  = CSH_CTX_W + CSH_CHUNK_W + CSH_STATUS_W;
   localparam CPL_DATA_W   = CSH_CTX_W + CSH_QID_W + CSH_CID_W + CSH_STATUS_W + 2 * CSH_DW_W +
                             CSH_QPTR_W + CSH_SEQ_W;
-
-  localparam integer     OUT_DEPTH_INT = CSH_CMD_OUT_DEPTH;
-  localparam [RES_W-1:0] RES_FULL      = OUT_DEPTH_INT[RES_W-1:0];
 
   input  wire                                 clk;
   input  wire                                 rst_n;
@@ -286,10 +282,6 @@ module csh_cmd_track (
   reg                        cmd_report_result_s2;
   reg [ROW_W-1:0]            cmd_row_s2;
 
-  reg [RES_W-1:0]            cmd_res_chunk_q;
-  reg [RES_W-1:0]            cmd_res_bechunk_q;
-  reg [RES_W-1:0]            cmd_res_dmaret_q;
-  reg [RES_W-1:0]            cmd_res_cpl_q;
 
   // ----------------------------------------------------------------------------
   // Issue conditions
@@ -299,10 +291,10 @@ module csh_cmd_track (
   // while stage 2 owns the port.
   wire cmd_read_ok_s0 = cmd_init_done && !cmd_op_valid_s2;
 
-  wire cmd_chunk_room_s0   = (cmd_res_chunk_q != RES_FULL);
-  wire cmd_bechunk_room_s0 = (cmd_res_bechunk_q != RES_FULL);
-  wire cmd_dmaret_room_s0  = (cmd_res_dmaret_q != RES_FULL);
-  wire cmd_cpl_room_s0     = (cmd_res_cpl_q != RES_FULL);
+  wire cmd_chunk_room_s0;
+  wire cmd_bechunk_room_s0;
+  wire cmd_dmaret_room_s0;
+  wire cmd_cpl_room_s0;
 
   function busy_ctx;
     input [CSH_CTX_W-1:0] ctx;
@@ -655,7 +647,7 @@ module csh_cmd_track (
   wire cmd_push_cpl_s2     = cmd_op_valid_s2 && cmd_cpl_push_s2;
 
   // ----------------------------------------------------------------------------
-  // Reservation counts
+  // Output buffers
   // ----------------------------------------------------------------------------
   wire cmd_take_chunk_s0   = cmd_issue_s0 && res_chunk(cmd_op_s0);
   wire cmd_take_bechunk_s0 = cmd_issue_s0 && res_bechunk(cmd_op_s0, cmd_flag_s0);
@@ -670,144 +662,63 @@ module csh_cmd_track (
   wire cmd_drop_cpl_s2     = cmd_op_valid_s2 && res_cpl(cmd_op_s2, cmd_status_s2) &&
                              !cmd_cpl_push_s2;
 
-  wire cmd_pop_chunk   = cmd_chunk_valid && cmd_chunk_ready;
-  wire cmd_pop_bechunk = cmd_bechunk_valid && cmd_bechunk_ready;
-  wire cmd_pop_dmaret  = cmd_dmaret_valid && cmd_dmaret_ready;
-  wire cmd_pop_cpl     = cmd_cpl_valid && cmd_cpl_ready;
-
-  function [RES_W-1:0] res_next;
-    input [RES_W-1:0] count;
-    input             take;
-    input             drop;
-    input             pop;
-    begin
-      res_next = count + {{(RES_W - 1) {1'b0}}, take} - {{(RES_W - 1) {1'b0}}, drop} -
-                 {{(RES_W - 1) {1'b0}}, pop};
-    end
-  endfunction
-
-  wire [RES_W-1:0] cmd_res_chunk_next   = res_next(cmd_res_chunk_q, cmd_take_chunk_s0,
-                                                  cmd_drop_chunk_s2, cmd_pop_chunk);
-  wire [RES_W-1:0] cmd_res_bechunk_next = res_next(cmd_res_bechunk_q, cmd_take_bechunk_s0,
-                                                  cmd_drop_bechunk_s2, cmd_pop_bechunk);
-  wire [RES_W-1:0] cmd_res_dmaret_next  = res_next(cmd_res_dmaret_q, cmd_take_dmaret_s0,
-                                                  cmd_drop_dmaret_s2, cmd_pop_dmaret);
-  wire [RES_W-1:0] cmd_res_cpl_next     = res_next(cmd_res_cpl_q, cmd_take_cpl_s0, cmd_drop_cpl_s2,
-                                                  cmd_pop_cpl);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmd_res_chunk_q   <= {RES_W{1'b0}};
-      cmd_res_bechunk_q <= {RES_W{1'b0}};
-      cmd_res_dmaret_q  <= {RES_W{1'b0}};
-      cmd_res_cpl_q     <= {RES_W{1'b0}};
-    end else begin
-      cmd_res_chunk_q   <= cmd_res_chunk_next;
-      cmd_res_bechunk_q <= cmd_res_bechunk_next;
-      cmd_res_dmaret_q  <= cmd_res_dmaret_next;
-      cmd_res_cpl_q     <= cmd_res_cpl_next;
-    end
-  end
-
-  // ----------------------------------------------------------------------------
-  // Output buffers
-  // ----------------------------------------------------------------------------
-  wire cmd_chunk_in_ready;
-  wire cmd_bechunk_in_ready;
-  wire cmd_dmaret_in_ready;
-  wire cmd_cpl_in_ready;
-
-  wire [CHUNK_DATA_W-1:0] cmd_chunk_out;
-  wire [BECH_DATA_W-1:0]  cmd_bechunk_out;
-  wire [DRET_DATA_W-1:0]  cmd_dmaret_out;
-  wire [CPL_DATA_W-1:0]   cmd_cpl_out;
-
-  wire [RES_W-1:0] cmd_chunk_count;
-  wire [RES_W-1:0] cmd_bechunk_count;
-  wire [RES_W-1:0] cmd_dmaret_count;
-  wire [RES_W-1:0] cmd_cpl_count;
-
-  csh_fifo #(
-      .WIDTH(CHUNK_DATA_W),
-      .DEPTH(CSH_CMD_OUT_DEPTH)
-  ) u_chunk_out (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (cmd_push_chunk_s2),
-      .in_ready  (cmd_chunk_in_ready),
-      .in_data   (cmd_chunk_data_s2),
-      .out_valid (cmd_chunk_valid),
-      .out_ready (cmd_chunk_ready),
-      .out_data  (cmd_chunk_out),
-      .fifo_count(cmd_chunk_count)
+  csh_cmd_outbuf u_outbuf (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cmd_take_chunk_s0  (cmd_take_chunk_s0),
+      .cmd_take_bechunk_s0(cmd_take_bechunk_s0),
+      .cmd_take_dmaret_s0 (cmd_take_dmaret_s0),
+      .cmd_take_cpl_s0    (cmd_take_cpl_s0),
+      .cmd_drop_chunk_s2  (cmd_drop_chunk_s2),
+      .cmd_drop_bechunk_s2(cmd_drop_bechunk_s2),
+      .cmd_drop_dmaret_s2 (cmd_drop_dmaret_s2),
+      .cmd_drop_cpl_s2    (cmd_drop_cpl_s2),
+      .cmd_push_chunk_s2  (cmd_push_chunk_s2),
+      .cmd_chunk_data_s2  (cmd_chunk_data_s2),
+      .cmd_push_bechunk_s2(cmd_push_bechunk_s2),
+      .cmd_bechunk_data_s2(cmd_bechunk_data_s2),
+      .cmd_push_dmaret_s2 (cmd_push_dmaret_s2),
+      .cmd_dmaret_data_s2 (cmd_dmaret_data_s2),
+      .cmd_push_cpl_s2    (cmd_push_cpl_s2),
+      .cmd_cpl_data_s2    (cmd_cpl_data_s2),
+      .cmd_chunk_room_s0  (cmd_chunk_room_s0),
+      .cmd_bechunk_room_s0(cmd_bechunk_room_s0),
+      .cmd_dmaret_room_s0 (cmd_dmaret_room_s0),
+      .cmd_cpl_room_s0    (cmd_cpl_room_s0),
+      .cmd_chunk_valid    (cmd_chunk_valid),
+      .cmd_chunk_ready    (cmd_chunk_ready),
+      .cmd_chunk_ctx      (cmd_chunk_ctx),
+      .cmd_chunk_chunk    (cmd_chunk_chunk),
+      .cmd_chunk_dir      (cmd_chunk_dir),
+      .cmd_chunk_buf_addr (cmd_chunk_buf_addr),
+      .cmd_chunk_nbytes   (cmd_chunk_nbytes),
+      .cmd_chunk_total_len(cmd_chunk_total_len),
+      .cmd_chunk_skip     (cmd_chunk_skip),
+      .cmd_chunk_fw       (cmd_chunk_fw),
+      .cmd_bechunk_valid  (cmd_bechunk_valid),
+      .cmd_bechunk_ready  (cmd_bechunk_ready),
+      .cmd_bechunk_ctx    (cmd_bechunk_ctx),
+      .cmd_bechunk_chunk  (cmd_bechunk_chunk),
+      .cmd_bechunk_addr   (cmd_bechunk_addr),
+      .cmd_bechunk_err    (cmd_bechunk_err),
+      .cmd_dmaret_valid   (cmd_dmaret_valid),
+      .cmd_dmaret_ready   (cmd_dmaret_ready),
+      .cmd_dmaret_ctx     (cmd_dmaret_ctx),
+      .cmd_dmaret_chunk   (cmd_dmaret_chunk),
+      .cmd_dmaret_status  (cmd_dmaret_status),
+      .cmd_cpl_valid      (cmd_cpl_valid),
+      .cmd_cpl_ready      (cmd_cpl_ready),
+      .cmd_cpl_ctx        (cmd_cpl_ctx),
+      .cmd_cpl_sqid       (cmd_cpl_sqid),
+      .cmd_cpl_cid        (cmd_cpl_cid),
+      .cmd_cpl_status     (cmd_cpl_status),
+      .cmd_cpl_dw0        (cmd_cpl_dw0),
+      .cmd_cpl_dw1        (cmd_cpl_dw1),
+      .cmd_cpl_slot       (cmd_cpl_slot),
+      .cmd_cpl_seq        (cmd_cpl_seq),
+      .cmd_chk_overflow_s2(cmd_chk_overflow_s2),
+      .cmd_chk_short_s2   (cmd_chk_short_s2)
   );
-
-  csh_fifo #(
-      .WIDTH(BECH_DATA_W),
-      .DEPTH(CSH_CMD_OUT_DEPTH)
-  ) u_bechunk_out (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (cmd_push_bechunk_s2),
-      .in_ready  (cmd_bechunk_in_ready),
-      .in_data   (cmd_bechunk_data_s2),
-      .out_valid (cmd_bechunk_valid),
-      .out_ready (cmd_bechunk_ready),
-      .out_data  (cmd_bechunk_out),
-      .fifo_count(cmd_bechunk_count)
-  );
-
-  csh_fifo #(
-      .WIDTH(DRET_DATA_W),
-      .DEPTH(CSH_CMD_OUT_DEPTH)
-  ) u_dmaret_out (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (cmd_push_dmaret_s2),
-      .in_ready  (cmd_dmaret_in_ready),
-      .in_data   (cmd_dmaret_data_s2),
-      .out_valid (cmd_dmaret_valid),
-      .out_ready (cmd_dmaret_ready),
-      .out_data  (cmd_dmaret_out),
-      .fifo_count(cmd_dmaret_count)
-  );
-
-  csh_fifo #(
-      .WIDTH(CPL_DATA_W),
-      .DEPTH(CSH_CMD_OUT_DEPTH)
-  ) u_cpl_out (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (cmd_push_cpl_s2),
-      .in_ready  (cmd_cpl_in_ready),
-      .in_data   (cmd_cpl_data_s2),
-      .out_valid (cmd_cpl_valid),
-      .out_ready (cmd_cpl_ready),
-      .out_data  (cmd_cpl_out),
-      .fifo_count(cmd_cpl_count)
-  );
-
-  assign {cmd_chunk_ctx,
-          cmd_chunk_chunk,
-          cmd_chunk_dir,
-          cmd_chunk_buf_addr,
-          cmd_chunk_nbytes,
-          cmd_chunk_total_len,
-          cmd_chunk_skip,
-          cmd_chunk_fw} = cmd_chunk_out;
-
-  assign {cmd_bechunk_ctx, cmd_bechunk_chunk, cmd_bechunk_addr, cmd_bechunk_err} = cmd_bechunk_out;
-
-  assign {cmd_dmaret_ctx, cmd_dmaret_chunk, cmd_dmaret_status} = cmd_dmaret_out;
-
-  assign {cmd_cpl_ctx,
-          cmd_cpl_sqid,
-          cmd_cpl_cid,
-          cmd_cpl_status,
-          cmd_cpl_dw0,
-          cmd_cpl_dw1,
-          cmd_cpl_slot,
-          cmd_cpl_seq} = cmd_cpl_out;
 
   // ----------------------------------------------------------------------------
   // Firmware events
@@ -854,15 +765,5 @@ module csh_cmd_track (
   assign cmd_chk_done_again_s2 = cmd_op_valid_s2 && cmd_fault_done_again;
   assign cmd_chk_ret_owner_s2  = cmd_op_valid_s2 && cmd_fault_ret_owner;
   assign cmd_chk_count_s2      = cmd_op_valid_s2 && cmd_fault_count;
-
-  assign cmd_chk_overflow_s2 = (cmd_push_chunk_s2 && !cmd_chunk_in_ready) ||
-                               (cmd_push_bechunk_s2 && !cmd_bechunk_in_ready) ||
-                               (cmd_push_dmaret_s2 && !cmd_dmaret_in_ready) ||
-                               (cmd_push_cpl_s2 && !cmd_cpl_in_ready);
-
-  assign cmd_chk_short_s2 = (cmd_res_chunk_q < cmd_chunk_count) ||
-                            (cmd_res_bechunk_q < cmd_bechunk_count) ||
-                            (cmd_res_dmaret_q < cmd_dmaret_count) ||
-                            (cmd_res_cpl_q < cmd_cpl_count);
 
 endmodule

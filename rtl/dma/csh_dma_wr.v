@@ -85,18 +85,10 @@ module csh_dma_wr (
 
   localparam NUM           = CSH_DMA_WR_CHUNKS;
   localparam EW            = CSH_DMA_WR_ENTRY_W;
-  localparam SEG_CW        = csh_clog2(CSH_DMA_WR_SEG_DEPTH + 1);
-  localparam ERR_CW        = csh_clog2(CSH_DMA_WR_ERR_DEPTH + 1);
-  localparam ERR_W         = CSH_ERRK_W + CSH_HADDR_W + CSH_CTX_W + CSH_RESP_W;
   localparam AR_SEG_W      = CSH_DMA_WR_BEAT_AW + CSH_DMA_WR_SEG_BEATS_W + CSH_DMA_WR_LEN_W;
   localparam AW_SEG_W      = CSH_HADDR_W + CSH_CHUNK_LEN_W + CSH_DMA_WR_LEN_W + EW + 1;
   localparam REALIGN_SEG_W = EW + 1 + CSH_DMA_WR_SHIFT_W + 1 + 2 * CSH_DMA_WR_SEG_BEATS_W +
                         CSH_DMA_WR_HOST_START_W + CSH_DMA_WR_LANE_W;
-
-  localparam integer      SEG_FULL_INT = CSH_DMA_WR_SEG_DEPTH;
-  localparam integer      ERR_FULL_INT = CSH_DMA_WR_ERR_DEPTH;
-  localparam [SEG_CW-1:0] SEG_FULL     = SEG_FULL_INT[SEG_CW-1:0];
-  localparam [ERR_CW-1:0] ERR_FULL     = ERR_FULL_INT[ERR_CW-1:0];
 
   input  wire                       clk;
   input  wire                       rst_n;
@@ -235,17 +227,6 @@ module csh_dma_wr (
   // ----------------------------------------------------------------------------
   // Skip chunks and empty chunks bypass the table through one holding
   // register and are returned with the status they came with.
-  reg                       intake_valid_q;
-  reg                       intake_sel_q;
-  reg                       intake_has1_q;
-  reg [EW-1:0]              intake_entry_q;
-  reg [CSH_HADDR_W-1:0]     intake_host0_q;
-  reg [CSH_HADDR_W-1:0]     intake_host1_q;
-  reg [CSH_CHUNK_LEN_W-1:0] intake_len0_m1_q;
-  reg [CSH_CHUNK_LEN_W-1:0] intake_len1_m1_q;
-  reg [CSH_BUF_AW-1:0]      intake_buf0_q;
-  reg [CSH_BUF_AW-1:0]      intake_buf1_q;
-
   reg                    skip_valid_q;
   reg [CSH_CTX_W-1:0]    skip_ctx_q;
   reg [CSH_CHUNK_W-1:0]  skip_chunk_q;
@@ -253,166 +234,49 @@ module csh_dma_wr (
   reg                    skip_fw_q;
   reg [CSH_STATUS_W-1:0] skip_status_q;
 
+  wire intake_valid;
   wire intake_empty     = (dma_wr_chunk_nbytes == {CSH_CHUNK_LEN_W{1'b0}});
   wire intake_bypass    = dma_wr_chunk_skip || intake_empty;
-  wire intake_ready_new = !intake_valid_q && chunk_free_any;
+  wire intake_ready_new = !intake_valid && chunk_free_any;
   wire intake_take      = dma_wr_chunk_valid && dma_wr_chunk_ready && !intake_bypass;
   wire skip_take        = dma_wr_chunk_valid && dma_wr_chunk_ready && intake_bypass;
   wire skip_release;
 
   assign dma_wr_chunk_ready = dma_wr_run_q && (intake_bypass ? !skip_valid_q : intake_ready_new);
 
-  wire [CSH_BUF_AW-1:0]      intake_seg0_ext;
-  wire                       intake_has1    = dma_wr_chunk_seg0_len < dma_wr_chunk_nbytes;
-  wire [CSH_CHUNK_LEN_W-1:0] intake_seg0_m1 = dma_wr_chunk_seg0_len - 1'b1;
-  wire [CSH_CHUNK_LEN_W-1:0] intake_all_m1  = dma_wr_chunk_nbytes - 1'b1;
-  wire [CSH_CHUNK_LEN_W-1:0] intake_len1_m1 = dma_wr_chunk_nbytes + ~dma_wr_chunk_seg0_len;
-  wire [CSH_BUF_AW-1:0]      intake_buf1    = dma_wr_chunk_buf_addr + intake_seg0_ext;
-
-  assign intake_seg0_ext = {{(CSH_BUF_AW - CSH_CHUNK_LEN_W) {1'b0}}, dma_wr_chunk_seg0_len};
-
   // ----------------------------------------------------------------------------
-  // Segment emitter
-  // ----------------------------------------------------------------------------
-  wire [SEG_CW-1:0] ar_seg_count;
-  wire [SEG_CW-1:0] aw_seg_count;
-  wire [SEG_CW-1:0] realign_seg_count;
-  wire              seg_room = (ar_seg_count != SEG_FULL) && (aw_seg_count != SEG_FULL) &&
-                               (realign_seg_count != SEG_FULL);
-  wire seg_push = intake_valid_q && seg_room;
-  wire seg_last = intake_sel_q || !intake_has1_q;
-
-  wire [CSH_HADDR_W-1:0]     seg_host   = intake_sel_q ? intake_host1_q : intake_host0_q;
-  wire [CSH_CHUNK_LEN_W-1:0] seg_len_m1 = intake_sel_q ? intake_len1_m1_q : intake_len0_m1_q;
-  wire [CSH_BUF_AW-1:0]      seg_buf    = intake_sel_q ? intake_buf1_q : intake_buf0_q;
-
-  // Last byte of the segment, counted from its first beat and from its first
-  // 512-byte block, for the host and the buffer side
-  wire [CSH_CHUNK_LEN_W-1:0] seg_host_beat_ofs   = {{(CSH_CHUNK_LEN_W - 5) {1'b0}}, seg_host[4:0]};
-  wire [CSH_CHUNK_LEN_W-1:0] seg_buf_beat_ofs    = {{(CSH_CHUNK_LEN_W - 5) {1'b0}}, seg_buf[4:0]};
-  wire [CSH_CHUNK_LEN_W-1:0] seg_host_block_ofs  = {{(CSH_CHUNK_LEN_W - 9) {1'b0}}, seg_host[8:0]};
-  wire [CSH_CHUNK_LEN_W-1:0] seg_buf_block_ofs   = {{(CSH_CHUNK_LEN_W - 9) {1'b0}}, seg_buf[8:0]};
-  wire [CSH_CHUNK_LEN_W-1:0] seg_host_last       = seg_host_beat_ofs + seg_len_m1;
-  wire [CSH_CHUNK_LEN_W-1:0] seg_buf_last        = seg_buf_beat_ofs + seg_len_m1;
-  wire [CSH_CHUNK_LEN_W-1:0] seg_host_block_last = seg_host_block_ofs + seg_len_m1;
-  wire [CSH_CHUNK_LEN_W-1:0] seg_buf_block_last  = seg_buf_block_ofs + seg_len_m1;
-
-  wire [CSH_DMA_WR_SEG_BEATS_W-1:0] seg_host_beats_m1 = seg_host_last[CSH_CHUNK_LEN_W-1:5];
-  wire [CSH_DMA_WR_SEG_BEATS_W-1:0] seg_buf_beats_m1  = seg_buf_last[CSH_CHUNK_LEN_W-1:5];
-  wire [CSH_DMA_WR_SHIFT_W-1:0]     seg_shift         = seg_buf[4:2] - seg_host[4:2];
-  wire                              seg_prime         = (seg_buf[4:2] >= seg_host[4:2]);
-
-  wire [AR_SEG_W-1:0]      ar_seg_in;
-  wire [AW_SEG_W-1:0]      aw_seg_in;
-  wire [REALIGN_SEG_W-1:0] realign_seg_in;
-
-  assign ar_seg_in      = {seg_buf[CSH_BUF_AW-1:5],
-                           seg_buf_beats_m1,
-                           seg_buf_block_last[8:5]};
-  assign aw_seg_in      = {seg_host,
-                           seg_len_m1,
-                           seg_host_block_last[8:5],
-                           intake_entry_q,
-                           seg_last};
-  assign realign_seg_in = {intake_entry_q,
-                           seg_last,
-                           seg_shift,
-                           seg_prime,
-                           seg_host_beats_m1,
-                           seg_buf_beats_m1,
-                           seg_host[8:2],
-                           seg_host_last[4:0]};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      intake_valid_q <= 1'b0;
-      intake_sel_q   <= 1'b0;
-      intake_has1_q  <= 1'b0;
-      intake_entry_q <= {EW{1'b0}};
-    end else if (intake_take) begin
-      intake_valid_q <= 1'b1;
-      intake_sel_q   <= (dma_wr_chunk_seg0_len == {CSH_CHUNK_LEN_W{1'b0}});
-      intake_has1_q  <= intake_has1;
-      intake_entry_q <= chunk_free_entry;
-    end else if (seg_push) begin
-      if (seg_last) begin
-        intake_valid_q <= 1'b0;
-      end else begin
-        intake_sel_q <= 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (intake_take) begin
-      intake_host0_q   <= dma_wr_chunk_seg0_addr;
-      intake_host1_q   <= dma_wr_chunk_seg1_addr;
-      intake_len0_m1_q <= intake_has1 ? intake_seg0_m1 : intake_all_m1;
-      intake_len1_m1_q <= intake_len1_m1;
-      intake_buf0_q    <= dma_wr_chunk_buf_addr;
-      intake_buf1_q    <= intake_buf1;
-    end
-  end
-
-  // ----------------------------------------------------------------------------
-  // Segment queues
+  // Segments
   // ----------------------------------------------------------------------------
   wire                     ar_seg_valid;
   wire                     ar_seg_ready;
-  wire                     ar_seg_in_ready;
   wire [AR_SEG_W-1:0]      ar_seg_out;
   wire                     aw_seg_valid;
   wire                     aw_seg_ready;
-  wire                     aw_seg_in_ready;
   wire [AW_SEG_W-1:0]      aw_seg_out;
   wire                     realign_seg_valid;
   wire                     realign_seg_ready;
-  wire                     realign_seg_in_ready;
   wire [REALIGN_SEG_W-1:0] realign_seg_out;
 
-  csh_fifo #(
-    .WIDTH (AR_SEG_W),
-    .DEPTH (CSH_DMA_WR_SEG_DEPTH)
-  ) u_ar_seg_fifo (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .in_valid   (seg_push && ar_seg_in_ready),
-    .in_ready   (ar_seg_in_ready),
-    .in_data    (ar_seg_in),
-    .out_valid  (ar_seg_valid),
-    .out_ready  (ar_seg_ready),
-    .out_data   (ar_seg_out),
-    .fifo_count (ar_seg_count)
-  );
-
-  csh_fifo #(
-    .WIDTH (AW_SEG_W),
-    .DEPTH (CSH_DMA_WR_SEG_DEPTH)
-  ) u_aw_seg_fifo (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .in_valid   (seg_push && aw_seg_in_ready),
-    .in_ready   (aw_seg_in_ready),
-    .in_data    (aw_seg_in),
-    .out_valid  (aw_seg_valid),
-    .out_ready  (aw_seg_ready),
-    .out_data   (aw_seg_out),
-    .fifo_count (aw_seg_count)
-  );
-
-  csh_fifo #(
-    .WIDTH (REALIGN_SEG_W),
-    .DEPTH (CSH_DMA_WR_SEG_DEPTH)
-  ) u_realign_seg_fifo (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .in_valid   (seg_push && realign_seg_in_ready),
-    .in_ready   (realign_seg_in_ready),
-    .in_data    (realign_seg_in),
-    .out_valid  (realign_seg_valid),
-    .out_ready  (realign_seg_ready),
-    .out_data   (realign_seg_out),
-    .fifo_count (realign_seg_count)
+  csh_dma_wr_seg u_seg (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .intake_take            (intake_take),
+    .intake_entry           (chunk_free_entry),
+    .dma_wr_chunk_buf_addr  (dma_wr_chunk_buf_addr),
+    .dma_wr_chunk_nbytes    (dma_wr_chunk_nbytes),
+    .dma_wr_chunk_seg0_addr (dma_wr_chunk_seg0_addr),
+    .dma_wr_chunk_seg0_len  (dma_wr_chunk_seg0_len),
+    .dma_wr_chunk_seg1_addr (dma_wr_chunk_seg1_addr),
+    .intake_valid           (intake_valid),
+    .ar_seg_valid           (ar_seg_valid),
+    .ar_seg_ready           (ar_seg_ready),
+    .ar_seg_out             (ar_seg_out),
+    .aw_seg_valid           (aw_seg_valid),
+    .aw_seg_ready           (aw_seg_ready),
+    .aw_seg_out             (aw_seg_out),
+    .realign_seg_valid      (realign_seg_valid),
+    .realign_seg_ready      (realign_seg_ready),
+    .realign_seg_out        (realign_seg_out)
   );
 
   // ----------------------------------------------------------------------------
@@ -795,111 +659,39 @@ module csh_dma_wr (
   // ----------------------------------------------------------------------------
   // Error events
   // ----------------------------------------------------------------------------
-  // Host and buffer errors queue apart, so both can be taken in one cycle.
-  // A full queue holds off BREADY or the realigner step, and no event is lost.
-  wire [ERR_CW-1:0]     host_err_count;
-  wire [ERR_CW-1:0]     rd_err_count;
-  wire                  host_err_push = wresp_valid && wresp_err;
-  wire                  host_err_in_ready;
-  wire                  rd_err_in_ready;
-  wire [CSH_ERRK_W-1:0] host_err_kind;
-  wire [CSH_CTX_W-1:0]  host_err_ctx;
-  wire [ERR_W-1:0]      host_err_in;
-  wire [ERR_W-1:0]      rd_err_in;
+  wire                 err_idle;
+  wire [CSH_CTX_W-1:0] wresp_ctx  = wresp_data ? chunk_ctx_q[wresp_entry] : {CSH_CTX_W{1'b0}};
+  wire [CSH_CTX_W-1:0] rd_err_ctx = chunk_ctx_q[rd_err_entry];
 
-  assign host_err_kind = (wresp_kind == CSH_DMA_WR_KIND_CQE)  ? CSH_ERRK_CQ_WRITE :
-                         (wresp_kind == CSH_DMA_WR_KIND_MSIX) ? CSH_ERRK_MSIX_WRITE :
-                         CSH_ERRK_DATA_WRITE;
-  assign host_err_ctx  = wresp_data ? chunk_ctx_q[wresp_entry] : {CSH_CTX_W{1'b0}};
-  assign host_err_in   = {host_err_kind, wresp_addr, host_err_ctx, wresp_resp};
-  assign rd_err_in     = {CSH_ERRK_BUF_READ,
-                          {(CSH_HADDR_W - CSH_BUF_AW) {1'b0}},
-                          rd_err_addr,
-                          chunk_ctx_q[rd_err_entry],
-                          rd_err_resp};
-
-  assign wresp_room  = (host_err_count != ERR_FULL);
-  assign rd_err_room = (rd_err_count != ERR_FULL);
-
-  wire             host_err_valid;
-  wire             host_err_pop;
-  wire [ERR_W-1:0] host_err_head;
-  wire             rd_err_q_valid;
-  wire             rd_err_pop;
-  wire [ERR_W-1:0] rd_err_head;
-
-  csh_fifo #(
-    .WIDTH (ERR_W),
-    .DEPTH (CSH_DMA_WR_ERR_DEPTH)
-  ) u_host_err_fifo (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .in_valid   (host_err_push && host_err_in_ready),
-    .in_ready   (host_err_in_ready),
-    .in_data    (host_err_in),
-    .out_valid  (host_err_valid),
-    .out_ready  (host_err_pop),
-    .out_data   (host_err_head),
-    .fifo_count (host_err_count)
+  csh_dma_wr_err u_err (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .wresp_valid      (wresp_valid),
+    .wresp_err        (wresp_err),
+    .wresp_kind       (wresp_kind),
+    .wresp_addr       (wresp_addr),
+    .wresp_resp       (wresp_resp),
+    .host_err_ctx     (wresp_ctx),
+    .wresp_room       (wresp_room),
+    .rd_err_valid     (rd_err_valid),
+    .rd_err_addr      (rd_err_addr),
+    .rd_err_ctx       (rd_err_ctx),
+    .rd_err_resp      (rd_err_resp),
+    .rd_err_room      (rd_err_room),
+    .dma_wr_err_valid (dma_wr_err_valid),
+    .dma_wr_err_ready (dma_wr_err_ready),
+    .dma_wr_err_kind  (dma_wr_err_kind),
+    .dma_wr_err_addr  (dma_wr_err_addr),
+    .dma_wr_err_ctx   (dma_wr_err_ctx),
+    .dma_wr_err_resp  (dma_wr_err_resp),
+    .err_idle         (err_idle)
   );
-
-  csh_fifo #(
-    .WIDTH (ERR_W),
-    .DEPTH (CSH_DMA_WR_ERR_DEPTH)
-  ) u_rd_err_fifo (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .in_valid   (rd_err_valid && rd_err_in_ready),
-    .in_ready   (rd_err_in_ready),
-    .in_data    (rd_err_in),
-    .out_valid  (rd_err_q_valid),
-    .out_ready  (rd_err_pop),
-    .out_data   (rd_err_head),
-    .fifo_count (rd_err_count)
-  );
-
-  reg             err_valid_q;
-  reg [ERR_W-1:0] err_data_q;
-  reg             err_prefer_buf_q;
-
-  wire err_free     = !err_valid_q || dma_wr_err_ready;
-  wire err_take_buf = rd_err_q_valid && (!host_err_valid || err_prefer_buf_q);
-
-  assign host_err_pop = err_free && host_err_valid && !err_take_buf;
-  assign rd_err_pop   = err_free && err_take_buf;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      err_valid_q      <= 1'b0;
-      err_prefer_buf_q <= 1'b0;
-    end else begin
-      if (err_free) begin
-        err_valid_q <= host_err_valid || rd_err_q_valid;
-      end
-      if (host_err_pop) begin
-        err_prefer_buf_q <= 1'b1;
-      end else if (rd_err_pop) begin
-        err_prefer_buf_q <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (host_err_pop) begin
-      err_data_q <= host_err_head;
-    end else if (rd_err_pop) begin
-      err_data_q <= rd_err_head;
-    end
-  end
-
-  assign dma_wr_err_valid = err_valid_q;
-  assign {dma_wr_err_kind, dma_wr_err_addr, dma_wr_err_ctx, dma_wr_err_resp} = err_data_q;
 
   // ----------------------------------------------------------------------------
   // Idle
   // ----------------------------------------------------------------------------
-  assign dma_wr_idle = !(|chunk_busy_q) && !intake_valid_q && !skip_valid_q && !ret_valid_q &&
+  assign dma_wr_idle = !(|chunk_busy_q) && !intake_valid && !skip_valid_q && !ret_valid_q &&
                        queue_idle && align_idle && !ar_valid_q &&
-                       !host_err_valid && !rd_err_q_valid && !err_valid_q;
+                       err_idle;
 
 endmodule

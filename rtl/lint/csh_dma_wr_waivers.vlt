@@ -16,6 +16,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/csh_dma_wr.v" -match "*'ar_cand_tag'
 
 // Each end-of-segment sum is a full add of the start offset and the length,
 // and only its beat field is used
-lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/csh_dma_wr.v" -match "*'seg_buf_last'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/csh_dma_wr.v" -match "*'seg_host_block_last'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/csh_dma_wr.v" -match "*'seg_buf_block_last'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/csh_dma_wr_seg.v" -match "*'seg_buf_last'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/csh_dma_wr_seg.v" -match "*'seg_host_block_last'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/csh_dma_wr_seg.v" -match "*'seg_buf_block_last'*"

@@ -8,6 +8,8 @@
 rtl/dma/csh_dma_wr_burst.v
 rtl/dma/csh_dma_wr_align.v
 rtl/dma/csh_dma_wr_hwq.v
+rtl/dma/csh_dma_wr_seg.v
+rtl/dma/csh_dma_wr_err.v
 rtl/dma/csh_dma_wr.v
 dv/chk/csh_vr_chk.sv
 dv/chk/csh_axi_chk.sv
