@@ -101,7 +101,8 @@ MSI-X address and data  csh_irq    33 x 96         flops
 SQ tail                 csh_regs   33 x 12         fakeregfile_64x64
 SQ rows                 csh_fetch  33 x 32         fakeregfile_64x64
 CQ and SQ rows          csh_cpl    33 x 64         fakeregfile_64x64
-Aggregation rows        csh_irq    33 x 24         fakeregfile_64x64
+Aggregation counts      csh_irq    33 x 8          fakeregfile_64x64
+Aggregation deadlines   csh_irq    33 x 10         fakeregfile_64x64
 ======================  =========  ==============  ==========================
 
 3.1 Per-queue state
@@ -133,7 +134,7 @@ csh_fetch   Fetch pointer, in-flight count,     Picks and issues, drops, frees f
 csh_cpl     CQ: tail, phase, head doorbell      CQ head doorbell from ``regs_cq_db_*``,
             value. SQ: CQ ID, SQ size, head     posts, links of ``cmd_cpl_*`` records,
             copy, pending-list head and tail    Create SQ and Create CQ events
-csh_irq     Unsignalled count, deadline         CQ entries from ``cpl_irq_*``, sweeps
+csh_irq     Unsignalled count, deadline         CQ entries from ``cpl_irq_*``
 ==========  ==================================  ==========================================
 
 SQ tail doorbells are checked by ``csh_regs`` against the queue's valid bit
@@ -168,9 +169,16 @@ it without waiting on any other unit. The loop from ``csh_fetch`` through
 the staging ring, the parser and ``csh_cpl`` back to ``csh_fetch`` therefore
 has one link that never waits, and cannot close into a wait cycle.
 
-The aggregation time condition is kept as a deadline in the row and a
-per-CQ armed bit in flops. The rows of armed CQs are swept one per cycle,
-which visits each CQ at least once every 33 cycles, well inside one tick.
+The aggregation count and the deadline of a CQ are kept in two RAMs of
+``csh_irq``, so the entry pipeline reads counts and the deadline sweep reads
+deadlines, each on its own read port. A per-CQ armed bit in flops marks the
+CQs whose rows are live, so a clear of a CQ touches flops only. The entry that
+arms a CQ writes its deadline as the tick count plus TIME. A sweep pointer
+steps over the 33 CQs, one per cycle, and reads the deadline of each armed CQ
+it passes, so every armed CQ is checked at least once in 33 cycles. A count
+read in the cycle after its write is forwarded from the write stage. A
+deadline is never read in the cycle it is written, because its CQ is armed
+only from the next cycle.
 
 4 Command flow
 ==============

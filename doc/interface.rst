@@ -1809,11 +1809,14 @@ CD come from QOP_AGG at creation or from SET_AGG.
 When an entry of the CQ is queued for writing, c is incremented. A message is
 requested and c is cleared when CD is 1, when c is above THR (THR is 0-based,
 so THR + 1 entries), or when TIME is 0. When c becomes 1 the timer restarts. It
-counts the aggregation ticks (one every AGG_TICK cycles), and when it reaches
-TIME while c is above 0, a message is requested and c is cleared. A timed
-message is therefore requested between (TIME - 1) x AGG_TICK and TIME x AGG_TICK
-cycles after the first unsignalled entry. A requested message is queued behind
-the CQ entries it signals.
+counts the aggregation ticks (one every AGG_TICK cycles). Once it has reached
+TIME while c is above 0, a message is requested and c is cleared within 33
+cycles, the period of the deadline check. A timed message is therefore
+requested between (TIME - 1) x AGG_TICK and TIME x AGG_TICK + 33 cycles after
+the first unsignalled entry. An entry queued after the timer has reached TIME
+but before the message is requested is counted as usual, and is signalled by
+the timed message or by a threshold message if c passes THR first. A requested
+message is queued behind the CQ entries it signals.
 
 A timed message that has been requested but not yet queued also signals the
 entries of its CQ written in the meantime. Those entries request no message of
