@@ -172,8 +172,7 @@ m19    dma     read_many               ``csh_dma.v`` has no unit testbench, and 
                                        top-level build takes about 5 minutes
 m23    cpl     cpl_random              The completion engine testbench does not build
 m24    cpl     cpl_random              As m23
-m25    irq     irq_random              The interrupt unit testbench does not build
-m26    irq     irq_random              As m25
+m26    irq     irq_random              The interrupt unit testbench does not build
 m27    fw      fw_events               The firmware unit has not landed
 m28    fw      fw_events               As m27
 m29    fw      fw_mbox                 As m27
