@@ -176,9 +176,10 @@ CQs whose rows are live, so a clear of a CQ touches flops only. The entry that
 arms a CQ writes its deadline as the tick count plus TIME. A sweep pointer
 steps over the 33 CQs, one per cycle, and reads the deadline of each armed CQ
 it passes, so every armed CQ is checked at least once in 33 cycles. A count
-read in the cycle after its write is forwarded from the write stage. A
-deadline is never read in the cycle it is written, because its CQ is armed
-only from the next cycle.
+read in the cycle of its own write returns the old value, so the entry
+pipeline takes the new count from a forward register. A deadline is never
+read in the cycle it is written, because its CQ is armed only from the next
+cycle.
 
 4 Command flow
 ==============
