@@ -308,6 +308,8 @@ module csh_nvme #(
   wire fetch_qrd_ready;
   wire [CSH_QID_W-1:0] fetch_qrd_qid;
   wire qctx_fetch_rd_valid;
+  wire fetch_sqt_rd_valid;
+  wire [CSH_QID_W-1:0] fetch_sqt_rd_qid;
   wire cpl_qrd_valid;
   wire cpl_qrd_ready;
   wire [CSH_QID_W-1:0] cpl_qrd_qid;
@@ -381,7 +383,7 @@ module csh_nvme #(
   wire [CSH_SQE_W-1:0] fetch_cmd_sqe;
   wire [CSH_QID_W-1:0] fetch_cmd_sqid;
   wire [CSH_SEQ_W-1:0] fetch_cmd_seq;
-  wire [NUM_QUEUES*CSH_QPTR_W-1:0] fetch_sq_head_flat;
+  wire [CSH_QPTR_W-1:0] fetch_cmd_slot;
   wire [CSH_SEQ_W-1:0] fetch_seq_next;
   wire [CSH_NUM_NS-1:0] fw_ns_active;
   wire [CSH_NUM_NS-1:0] fw_ns_lba4k;
@@ -694,6 +696,8 @@ module csh_nvme #(
     .rst_n               (rst_n),
     .fetch_qrd_valid     (fetch_qrd_valid),
     .fetch_qrd_qid       (fetch_qrd_qid),
+    .fetch_sqt_rd_valid  (fetch_sqt_rd_valid),
+    .fetch_sqt_rd_qid    (fetch_sqt_rd_qid),
     .fetch_sq_idle       (fetch_sq_idle),
     .fetch_idle          (fetch_idle),
     .fetch_fatal         (fetch_fatal),
@@ -705,7 +709,7 @@ module csh_nvme #(
     .fetch_cmd_sqe       (fetch_cmd_sqe),
     .fetch_cmd_sqid      (fetch_cmd_sqid),
     .fetch_cmd_seq       (fetch_cmd_seq),
-    .fetch_sq_head_flat  (fetch_sq_head_flat),
+    .fetch_cmd_slot      (fetch_cmd_slot),
     .fetch_seq_next      (fetch_seq_next),
     .fetch_qrd_ready     (fetch_qrd_ready),
     .qctx_fetch_rd_valid (qctx_fetch_rd_valid),
@@ -715,7 +719,7 @@ module csh_nvme #(
     .qctx_evt_valid      (qctx_evt_valid),
     .qctx_evt_op         (qctx_evt_op),
     .qctx_evt_qid        (qctx_evt_qid),
-    .regs_sq_tail_flat   (regs_sq_tail_flat),
+    .regs_sqt_rd_data    (regs_sqt_rd_data),
     .regs_sq_db_valid    (regs_sq_db_valid),
     .regs_sq_db_qid      (regs_sq_db_qid),
     .regs_fetch_enable   (regs_fetch_enable),

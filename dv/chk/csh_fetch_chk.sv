@@ -34,7 +34,27 @@ module csh_fetch_chk #(
     input logic [NUM_QUEUES-1:0]       busy,
     input logic                        pick,
     input logic [QID_W-1:0]            pick_qid,
-    input logic [NUM_QUEUES*CNT_W-1:0] inflight
+    input logic                        init,
+    input logic                        create,
+    input logic [QID_W-1:0]            create_qid,
+    input logic [QID_W-1:0]            c2_qid,
+    input logic [QPTR_W-1:0]           c2_ptr,
+    input logic [QPTR_W-1:0]           c2_ptr_new,
+    input logic [QPTR_W-1:0]           c2_size,
+    input logic                        c1_pick,
+    input logic [QPTR_W-1:0]           sqt_rd_data,
+    input logic                        free_valid,
+    input logic [QID_W-1:0]            free_sqid,
+    input logic                        drop_valid,
+    input logic [QID_W-1:0]            drop_sqid,
+    input logic                        r1_valid,
+    input logic [QID_W-1:0]            r1_qid,
+    input logic [CNT_W-1:0]            r1_issued,
+    input logic [CNT_W-1:0]            r1_retired_new,
+    input logic [NUM_QUEUES-1:0]       sq_idle,
+    input logic                        ring_leave,
+    input logic [QID_W-1:0]            ring_head_sqid,
+    input logic [QPTR_W-1:0]           fetch_cmd_slot
 );
 
   // ----------------------------------------------------------------------------
@@ -105,20 +125,142 @@ module csh_fetch_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) pick |-> !busy[pick_qid])
   else $error("csh_fetch_chk: SQ %0d picked while busy", pick_qid);
 
+  // ----------------------------------------------------------------------------
+  // In-flight counts
+  // ----------------------------------------------------------------------------
+  // Counted here from issues, frees and drops as they happen, and compared
+  // with the issued and retired rows when a retirement reads them
+  logic [CNT_W-1:0] count_q[NUM_QUEUES];
+  logic [31:0]      count_sum;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int q = 0; q < NUM_QUEUES; q++) count_q[q] <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        count_q[q] <= count_q[q] + ((c2_issue && (c2_qid == QID_W'(q))) ? CNT_W'(c2_n) : '0) -
+                      CNT_W'(free_valid && (free_sqid == QID_W'(q))) -
+                      CNT_W'(drop_valid && (drop_sqid == QID_W'(q)));
+      end
+    end
+  end
+
+  always_comb begin
+    count_sum = 32'(credits);
+    for (int q = 0; q < NUM_QUEUES; q++) count_sum += 32'(count_q[q]);
+  end
+
+  a_credit_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) count_sum == NUM_CTX)
+  else $error("csh_fetch_chk: credits and in-flight counts add up to %0d", count_sum);
+
+  a_free_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> (count_q[free_sqid] != '0))
+  else $error("csh_fetch_chk: free for SQ %0d with nothing in flight", free_sqid);
+
+  a_drop_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_valid |-> (count_q[drop_sqid] != '0))
+  else $error("csh_fetch_chk: drop for SQ %0d with nothing in flight", drop_sqid);
+
+  a_drop_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_valid |-> !free_valid)
+  else $error("csh_fetch_chk: drop and free in one cycle");
+
+  a_retire_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r1_valid |-> (CNT_W'(r1_issued - r1_retired_new) == count_q[r1_qid]))
+  else $error("csh_fetch_chk: SQ %0d rows give %0d in flight, counted %0d", r1_qid,
+              CNT_W'(r1_issued - r1_retired_new), count_q[r1_qid]);
+
+  a_no_retire_in_init :
+  assert property (@(posedge clk) disable iff (!rst_n) init |-> !free_valid && !drop_valid && !c2_issue)
+  else $error("csh_fetch_chk: free, drop or issue while the rows are cleared");
+
   genvar queue_index;
   generate
     for (queue_index = 0; queue_index < NUM_QUEUES; queue_index++) begin : g_queue
       a_inflight_bound :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          32'(inflight[queue_index*CNT_W +: CNT_W]) <= NUM_CTX)
+      assert property (@(posedge clk) disable iff (!rst_n) 32'(count_q[queue_index]) <= NUM_CTX)
       else $error("csh_fetch_chk: SQ %0d in-flight count out of range", queue_index);
+
+      a_idle_exact :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          sq_idle[queue_index] |-> (count_q[queue_index] == '0))
+      else $error("csh_fetch_chk: SQ %0d idle with %0d in flight", queue_index, count_q[queue_index]);
     end
   endgenerate
+
+  // ----------------------------------------------------------------------------
+  // Fetch pointer order and slot indices
+  // ----------------------------------------------------------------------------
+  // Each issue starts where the last one of its SQ ended, and the entries leave
+  // the ring with the slots they were read from, in reservation order
+  logic [QPTR_W-1:0]     next_ptr_q[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] next_known_q;
+  logic [QPTR_W-1:0]     tail_read_q;
+  logic [QID_W+QPTR_W-1:0] slot_fifo[$];
+  logic                  slot_check_q;
+  logic [QID_W+QPTR_W-1:0] slot_expect_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_known_q <= '0;
+      slot_check_q <= 1'b0;
+      slot_fifo.delete();
+    end else begin
+      if (c2_issue) begin
+        next_ptr_q[c2_qid]   <= c2_ptr_new;
+        next_known_q[c2_qid] <= 1'b1;
+        for (int k = 0; k < 32'(c2_n); k++) slot_fifo.push_back({c2_qid, c2_ptr + QPTR_W'(k)});
+      end
+      if (create) next_known_q[create_qid] <= 1'b0;
+      slot_check_q <= 1'b0;
+      if (ring_leave || drop_valid) begin
+        if (slot_fifo.size() == 0) begin
+          $error("csh_fetch_chk: entry leaves the ring with no issue behind it");
+        end else begin
+          slot_expect_q <= slot_fifo.pop_front();
+          slot_check_q  <= ring_leave;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (c1_pick) tail_read_q <= sqt_rd_data;
+  end
+
+  a_ptr_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c2_issue && next_known_q[c2_qid] |-> (c2_ptr == next_ptr_q[c2_qid]))
+  else $error("csh_fetch_chk: SQ %0d issue at slot %0d, last issue ended at %0d", c2_qid, c2_ptr,
+              next_ptr_q[c2_qid]);
+
+  a_ptr_in_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) c2_issue |-> (c2_ptr <= c2_size) && (c2_ptr_new <= c2_size))
+  else $error("csh_fetch_chk: SQ %0d pointer outside its queue", c2_qid);
+
+  // Entries from the pointer to the tail as read, in a queue of c2_size + 1
+  logic [QPTR_W:0] tail_span;
+  assign tail_span = (tail_read_q >= c2_ptr) ? ({1'b0, tail_read_q} - {1'b0, c2_ptr}) :
+                     ({1'b0, tail_read_q} + {1'b0, c2_size} + 1'b1 - {1'b0, c2_ptr});
+
+  a_read_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) c2_issue |-> ((QPTR_W + 1)'(c2_n) <= tail_span))
+  else $error("csh_fetch_chk: SQ %0d read of %0d entries past the tail", c2_qid, c2_n);
+
+  a_slot_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_check_q |-> ({fetch_cmd_sqid, fetch_cmd_slot} == slot_expect_q))
+  else $error("csh_fetch_chk: entry of SQ %0d at slot %0d, expected SQ %0d slot %0d", fetch_cmd_sqid,
+              fetch_cmd_slot, slot_expect_q[QPTR_W+:QID_W], slot_expect_q[QPTR_W-1:0]);
 
   // ----------------------------------------------------------------------------
   // Coverage
   // ----------------------------------------------------------------------------
   c_full_burst : cover property (@(posedge clk) c2_issue && (c2_n == 8));
   c_io_limit   : cover property (@(posedge clk) 32'(io_count) == IO_LIMIT);
+  c_issue_meets_retire : cover property (@(posedge clk) c2_issue && r1_valid && (r1_qid == c2_qid));
+  c_retire_pair        : cover property (@(posedge clk) r1_valid && free_valid && (free_sqid == r1_qid));
 
 endmodule

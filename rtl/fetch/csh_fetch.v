@@ -11,6 +11,8 @@ module csh_fetch #(
   rst_n,
   fetch_qrd_valid,
   fetch_qrd_qid,
+  fetch_sqt_rd_valid,
+  fetch_sqt_rd_qid,
   fetch_sq_idle,
   fetch_idle,
   fetch_fatal,
@@ -22,7 +24,7 @@ module csh_fetch #(
   fetch_cmd_sqe,
   fetch_cmd_sqid,
   fetch_cmd_seq,
-  fetch_sq_head_flat,
+  fetch_cmd_slot,
   fetch_seq_next,
   fetch_qrd_ready,
   qctx_fetch_rd_valid,
@@ -32,7 +34,7 @@ module csh_fetch #(
   qctx_evt_valid,
   qctx_evt_op,
   qctx_evt_qid,
-  regs_sq_tail_flat,
+  regs_sqt_rd_data,
   regs_sq_db_valid,
   regs_sq_db_qid,
   regs_fetch_enable,
@@ -58,12 +60,16 @@ module csh_fetch #(
 `include "csh_nvme_defs.vh"
 `include "csh_msg.vh"
 `include "csh_fetch_defs.vh"
+`include "csh_ram_shapes.vh"
+`include "csh_clog2.vh"
 
   input  wire clk;
   input  wire rst_n;
 
   output wire                             fetch_qrd_valid;
   output wire [CSH_QID_W-1:0]             fetch_qrd_qid;
+  output wire                             fetch_sqt_rd_valid;
+  output wire [CSH_QID_W-1:0]             fetch_sqt_rd_qid;
   output wire [NUM_QUEUES-1:0]            fetch_sq_idle;
   output wire                             fetch_idle;
   output wire                             fetch_fatal;
@@ -75,7 +81,7 @@ module csh_fetch #(
   output wire [CSH_SQE_W-1:0]             fetch_cmd_sqe;
   output wire [CSH_QID_W-1:0]             fetch_cmd_sqid;
   output wire [CSH_SEQ_W-1:0]             fetch_cmd_seq;
-  output wire [NUM_QUEUES*CSH_QPTR_W-1:0] fetch_sq_head_flat;
+  output wire [CSH_QPTR_W-1:0]            fetch_cmd_slot;
   output wire [CSH_SEQ_W-1:0]             fetch_seq_next;
 
   input  wire                             fetch_qrd_ready;
@@ -86,7 +92,7 @@ module csh_fetch #(
   input  wire                             qctx_evt_valid;
   input  wire [CSH_QOP_W-1:0]             qctx_evt_op;
   input  wire [CSH_QID_W-1:0]             qctx_evt_qid;
-  input  wire [NUM_QUEUES*CSH_QPTR_W-1:0] regs_sq_tail_flat;
+  input  wire [CSH_QPTR_W-1:0]            regs_sqt_rd_data;
   input  wire                             regs_sq_db_valid;
   input  wire [CSH_QID_W-1:0]             regs_sq_db_qid;
   input  wire                             regs_fetch_enable;
@@ -111,35 +117,62 @@ module csh_fetch #(
   localparam CSH_FETCH_RESERVE  = (NUM_CTX > 4 * CSH_ADMIN_RESERVE) ? CSH_ADMIN_RESERVE : (NUM_CTX / 4);
   localparam CSH_FETCH_IO_LIMIT = NUM_CTX - CSH_FETCH_RESERVE;
   localparam [CSH_FETCH_N_W-1:0] CSH_FETCH_N_MAX = CSH_FETCH_MAX;
+  localparam ROW_AW   = csh_clog2(NUM_QUEUES);
+  localparam LAST_ROW = NUM_QUEUES - 1;
 
   // ----------------------------------------------------------------------------
-  // Per-SQ state
+  // Per-SQ flags
   // ----------------------------------------------------------------------------
-  reg [NUM_QUEUES-1:0]             fetch_pending_q;
-  reg [NUM_QUEUES-1:0]             fetch_busy_q;
-  reg [NUM_QUEUES-1:0]             fetch_recheck_q;
-  reg [NUM_QUEUES*CSH_QPTR_W-1:0]  fetch_ptr_q;
-  reg [NUM_QUEUES*CSH_QPTR_W-1:0]  fetch_head_q;
-  reg [NUM_QUEUES*CSH_FETCH_CNT_W-1:0] fetch_inflight_q;
-  reg [NUM_QUEUES*CSH_PRIO_W-1:0]  fetch_prio_q;
-  reg [CSH_FETCH_CNT_W-1:0]            fetch_credits_q;
-  reg [CSH_FETCH_CNT_W-1:0]            fetch_io_q;
+  reg [NUM_QUEUES-1:0]      fetch_pending_q;
+  reg [NUM_QUEUES-1:0]      fetch_busy_q;
+  reg [NUM_QUEUES-1:0]      fetch_recheck_q;
+  reg [NUM_QUEUES-1:0]      fetch_create_want_q;
+  reg [NUM_QUEUES-1:0]      fetch_owed_q;
+  reg [NUM_QUEUES-1:0]      fetch_urgent_q;
+  reg [NUM_QUEUES-1:0]      fetch_high_q;
+  reg [NUM_QUEUES-1:0]      fetch_medium_q;
+  reg [NUM_QUEUES-1:0]      fetch_low_q;
+  reg [CSH_FETCH_CNT_W-1:0] fetch_credits_q;
+  reg [CSH_FETCH_CNT_W-1:0] fetch_io_q;
 
-  assign fetch_sq_head_flat = fetch_head_q;
+  wire [NUM_QUEUES-1:0] fetch_classed = fetch_urgent_q | fetch_high_q | fetch_medium_q | fetch_low_q;
+
+  // ----------------------------------------------------------------------------
+  // Row clear after reset
+  // ----------------------------------------------------------------------------
+  // The row RAMs have no reset, so every row is written with a zero pointer
+  // and zero counts before the first pick or Create SQ may use them.
+  reg                  fetch_init_q;
+  reg [CSH_QID_W-1:0]  fetch_init_row_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_init_q     <= 1'b1;
+      fetch_init_row_q <= {CSH_QID_W{1'b0}};
+    end else if (fetch_init_q) begin
+      fetch_init_row_q <= fetch_init_row_q + 1'b1;
+      if (fetch_init_row_q == LAST_ROW[CSH_QID_W-1:0]) begin
+        fetch_init_q <= 1'b0;
+      end
+    end
+  end
 
   // ----------------------------------------------------------------------------
   // Arbitration
   // ----------------------------------------------------------------------------
   wire [CSH_FETCH_RING_PTR_W-1:0] fetch_ring_free;
-  wire                        fetch_ring_empty;
-  reg                         fetch_qrd_valid_q;
-  reg                         fetch_c1_valid_q;
-  reg  [CSH_QID_W-1:0]        fetch_qrd_qid_q;
-  wire [2:0]                  fetch_pickq_count;
-  wire                        fetch_pickq_in_ready;
-  wire                        fetch_io_room = (fetch_io_q < CSH_FETCH_IO_LIMIT[CSH_FETCH_CNT_W-1:0]);
-  wire                        fetch_ctx_room = (fetch_credits_q != {CSH_FETCH_CNT_W{1'b0}});
-  wire                        fetch_ring_room = (fetch_ring_free != {CSH_FETCH_RING_PTR_W{1'b0}});
+  wire                            fetch_ring_empty;
+  reg                             fetch_qrd_valid_q;
+  reg  [CSH_QID_W-1:0]            fetch_qrd_qid_q;
+  reg                             fetch_c1_pick_q;
+  reg                             fetch_c1_create_q;
+  reg                             fetch_c2_pick_q;
+  reg                             fetch_c2_create_q;
+  wire [2:0]                      fetch_pickq_count;
+  wire                            fetch_pickq_in_ready;
+  wire fetch_io_room   = (fetch_io_q < CSH_FETCH_IO_LIMIT[CSH_FETCH_CNT_W-1:0]);
+  wire fetch_ctx_room  = (fetch_credits_q != {CSH_FETCH_CNT_W{1'b0}});
+  wire fetch_ring_room = (fetch_ring_free != {CSH_FETCH_RING_PTR_W{1'b0}});
 
   reg  [NUM_QUEUES-1:0] fetch_cand;
   integer               cand_index;
@@ -148,22 +181,23 @@ module csh_fetch #(
     for (cand_index = 0; cand_index < NUM_QUEUES; cand_index = cand_index + 1) begin
       fetch_cand[cand_index] = fetch_pending_q[cand_index] && !fetch_busy_q[cand_index] &&
                                qctx_sq_valid[cand_index] && !qctx_sq_deleting[cand_index] &&
-                               ((cand_index == 0) || fetch_io_room);
+                               ((cand_index == 0) || (fetch_io_room && fetch_classed[cand_index]));
     end
   end
 
   wire                 fetch_arb_valid;
   wire [CSH_QID_W-1:0] fetch_arb_qid;
-  wire                 fetch_prio_rd_req;
+  wire                 fetch_create_rd_req;
   wire                 fetch_qrd_free = !fetch_qrd_valid_q || fetch_qrd_ready;
   wire [2:0]           fetch_hrdq_count;
   wire [3:0]           fetch_in_flight = {1'b0, fetch_hrdq_count} + {1'b0, fetch_pickq_count} +
-                                         {3'd0, fetch_qrd_valid_q} + {3'd0, fetch_c1_valid_q};
+                                         {3'd0, fetch_qrd_valid_q} + {3'd0, fetch_c1_pick_q} +
+                                         {3'd0, fetch_c2_pick_q};
   wire                 fetch_hrdq_room = (fetch_in_flight < CSH_FETCH_HRDQ_DEPTH[3:0]);
-  wire                 fetch_can_pick = regs_fetch_enable && fetch_ctx_room && fetch_ring_room &&
-                                        fetch_qrd_free && fetch_pickq_in_ready && !fetch_prio_rd_req &&
-                                        fetch_hrdq_room;
-  wire                 fetch_pick = fetch_can_pick && fetch_arb_valid;
+  wire                 fetch_can_pick  = !fetch_init_q && regs_fetch_enable && fetch_ctx_room &&
+                                         fetch_ring_room && fetch_qrd_free && fetch_pickq_in_ready &&
+                                         !fetch_create_rd_req && fetch_hrdq_room;
+  wire                 fetch_pick      = fetch_can_pick && fetch_arb_valid;
 
   csh_fetch_arb #(
     .NUM_QUEUES (NUM_QUEUES)
@@ -171,7 +205,10 @@ module csh_fetch #(
     .clk             (clk),
     .rst_n           (rst_n),
     .arb_cand        (fetch_cand),
-    .arb_prio_flat   (fetch_prio_q),
+    .arb_urgent      (fetch_urgent_q),
+    .arb_high        (fetch_high_q),
+    .arb_medium      (fetch_medium_q),
+    .arb_low         (fetch_low_q),
     .arb_wrr         (regs_arb_wrr),
     .arb_hpw         (fw_arb_hpw),
     .arb_mpw         (fw_arb_mpw),
@@ -182,36 +219,35 @@ module csh_fetch #(
   );
 
   // ----------------------------------------------------------------------------
-  // Priority capture at SQ creation
+  // Create SQ requests
   // ----------------------------------------------------------------------------
-  reg [NUM_QUEUES-1:0] fetch_prio_want_q;
-  wire                 fetch_create = qctx_evt_valid && (qctx_evt_op == CSH_QOP_CREATE_SQ);
-  wire [CSH_QID_W-1:0] fetch_prio_qid;
-  wire [NUM_QUEUES-1:0] fetch_prio_onehot;
-  wire                 fetch_prio_found;
+  wire                  fetch_create = qctx_evt_valid && (qctx_evt_op == CSH_QOP_CREATE_SQ);
+  wire [CSH_QID_W-1:0]  fetch_create_qid;
+  wire [NUM_QUEUES-1:0] fetch_create_onehot;
+  wire                  fetch_create_found;
 
   csh_ffs #(
     .WIDTH (NUM_QUEUES)
-  ) u_prio_ffs (
-    .ffs_in     (fetch_prio_want_q),
-    .ffs_found  (fetch_prio_found),
-    .ffs_onehot (fetch_prio_onehot),
-    .ffs_index  (fetch_prio_qid)
+  ) u_create_ffs (
+    .ffs_in     (fetch_create_want_q),
+    .ffs_found  (fetch_create_found),
+    .ffs_onehot (fetch_create_onehot),
+    .ffs_index  (fetch_create_qid)
   );
 
-  assign fetch_prio_rd_req = fetch_prio_found && fetch_qrd_free && fetch_pickq_in_ready;
+  assign fetch_create_rd_req = !fetch_init_q && fetch_create_found && fetch_qrd_free && fetch_pickq_in_ready;
 
   // ----------------------------------------------------------------------------
-  // Row read request
+  // Queue row read request
   // ----------------------------------------------------------------------------
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_qrd_valid_q <= 1'b0;
       fetch_qrd_qid_q   <= {CSH_QID_W{1'b0}};
     end else if (fetch_qrd_free) begin
-      fetch_qrd_valid_q <= fetch_pick || fetch_prio_rd_req;
-      if (fetch_prio_rd_req) begin
-        fetch_qrd_qid_q <= fetch_prio_qid;
+      fetch_qrd_valid_q <= fetch_pick || fetch_create_rd_req;
+      if (fetch_create_rd_req) begin
+        fetch_qrd_qid_q <= fetch_create_qid;
       end else if (fetch_pick) begin
         fetch_qrd_qid_q <= fetch_arb_qid;
       end
@@ -233,9 +269,10 @@ module csh_fetch #(
   ) u_pickq (
     .clk        (clk),
     .rst_n      (rst_n),
-    .in_valid   (fetch_pick || fetch_prio_rd_req),
+    .in_valid   (fetch_pick || fetch_create_rd_req),
     .in_ready   (fetch_pickq_in_ready),
-    .in_data    (fetch_prio_rd_req ? {CSH_FETCH_RD_PRIO, fetch_prio_qid} : {CSH_FETCH_RD_PICK, fetch_arb_qid}),
+    .in_data    (fetch_create_rd_req ? {CSH_FETCH_RD_CREATE, fetch_create_qid} :
+                                       {CSH_FETCH_RD_PICK, fetch_arb_qid}),
     .out_valid  (fetch_pickq_out_valid),
     .out_ready  (qctx_fetch_rd_valid),
     .out_data   (fetch_pickq_out_data),
@@ -243,27 +280,121 @@ module csh_fetch #(
   );
 
   // ----------------------------------------------------------------------------
-  // Stage C1: row fields and pointer differences
+  // Class lookup
   // ----------------------------------------------------------------------------
-  reg  [CSH_QID_W-1:0]         fetch_c1_qid_q;
-  reg  [CSH_QPTR_W-1:0]        fetch_c1_ptr_q;
-  reg  [CSH_QPTR_W-1:0]        fetch_c1_size_q;
-  reg  [CSH_QPTR_W:0]          fetch_c1_diff_q;
-  reg  [CSH_QPTR_W:0]          fetch_c1_diff_wrap_q;
-  reg  [CSH_QPTR_W:0]          fetch_c1_to_wrap_q;
-  reg  [CSH_FETCH_N_W-1:0]         fetch_c1_burst_q;
-  reg  [CSH_FETCH_N_W-1:0]         fetch_c1_to_page_q;
-  reg  [CSH_QROW_SQ_BASE_W-1:0] fetch_c1_base_q;
+  // A queue that turns pending reads its class from its row before the
+  // arbiter may see it. The lookup takes the row read port only in cycles
+  // without a pick row.
+  reg                   fetch_lookup_valid_q;
+  reg  [CSH_QID_W-1:0]  fetch_lookup_qid_q;
+  reg  [NUM_QUEUES-1:0] fetch_lookup_want;
+  integer               lookup_index;
 
-  wire [CSH_QPTR_W-1:0] fetch_row_size = qctx_rd_row[CSH_QROW_SQ_SIZE_LSB +: CSH_QPTR_W];
-  wire [CSH_QPTR_W-1:0] fetch_row_tail = regs_sq_tail_flat[fetch_row_qid*CSH_QPTR_W +: CSH_QPTR_W];
-  wire [CSH_QPTR_W-1:0] fetch_row_ptr  = fetch_ptr_q[fetch_row_qid*CSH_QPTR_W +: CSH_QPTR_W];
-  wire [CSH_QPTR_W:0]   fetch_row_diff = {1'b0, fetch_row_tail} - {1'b0, fetch_row_ptr};
-  wire [CSH_QPTR_W:0]   fetch_row_to_wrap = {1'b0, fetch_row_size} + 1'b1 - {1'b0, fetch_row_ptr};
-  wire [CSH_FETCH_ENTRY_SHIFT:0] fetch_row_to_page = CSH_FETCH_PAGE_ENTRIES[CSH_FETCH_ENTRY_SHIFT:0] -
-                                                 {1'b0, fetch_row_ptr[CSH_FETCH_ENTRY_SHIFT-1:0]};
-  wire fetch_row_pick = qctx_fetch_rd_valid && (fetch_row_kind == CSH_FETCH_RD_PICK);
-  wire fetch_row_prio = qctx_fetch_rd_valid && (fetch_row_kind == CSH_FETCH_RD_PRIO);
+  always @(*) begin
+    for (lookup_index = 0; lookup_index < NUM_QUEUES; lookup_index = lookup_index + 1) begin
+      fetch_lookup_want[lookup_index] = (lookup_index != 0) && fetch_pending_q[lookup_index] &&
+          !fetch_classed[lookup_index] && !fetch_busy_q[lookup_index] &&
+          !fetch_create_want_q[lookup_index] && qctx_sq_valid[lookup_index] &&
+          !qctx_sq_deleting[lookup_index] &&
+          !(fetch_lookup_valid_q && (fetch_lookup_qid_q == lookup_index[CSH_QID_W-1:0]));
+    end
+  end
+
+  wire                  fetch_lookup_found;
+  wire [NUM_QUEUES-1:0] fetch_lookup_onehot;
+  wire [CSH_QID_W-1:0]  fetch_lookup_qid;
+
+  csh_ffs #(
+    .WIDTH (NUM_QUEUES)
+  ) u_lookup_ffs (
+    .ffs_in     (fetch_lookup_want),
+    .ffs_found  (fetch_lookup_found),
+    .ffs_onehot (fetch_lookup_onehot),
+    .ffs_index  (fetch_lookup_qid)
+  );
+
+  wire fetch_row_pick   = qctx_fetch_rd_valid && (fetch_row_kind == CSH_FETCH_RD_PICK);
+  wire fetch_row_create = qctx_fetch_rd_valid && (fetch_row_kind == CSH_FETCH_RD_CREATE);
+  wire fetch_lookup_go  = !fetch_init_q && fetch_lookup_found && !fetch_row_pick;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_lookup_valid_q <= 1'b0;
+      fetch_lookup_qid_q   <= {CSH_QID_W{1'b0}};
+    end else begin
+      fetch_lookup_valid_q <= fetch_lookup_go;
+      if (fetch_lookup_go) begin
+        fetch_lookup_qid_q <= fetch_lookup_qid;
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Pick row RAM
+  // ----------------------------------------------------------------------------
+  wire                        fetch_row_wen;
+  wire [ROW_AW-1:0]           fetch_row_waddr;
+  wire [CSH_FETCH_ROW_W-1:0]  fetch_row_wdata;
+  wire [CSH_FETCH_ROW_W-1:0]  fetch_row_wmask;
+  wire [CSH_FETCH_ROW_W-1:0]  fetch_row_rdata;
+  wire [CSH_QID_W-1:0]        fetch_row_raddr = fetch_row_pick ? fetch_row_qid : fetch_lookup_qid;
+
+  csh_ram_1r1w #(
+    .DEPTH (NUM_QUEUES),
+    .WIDTH (CSH_FETCH_ROW_W),
+    .SHAPE (CSH_SHAPE_RF_64X64)
+  ) u_row_ram (
+    .clk       (clk),
+    .ram_ren   (fetch_row_pick || fetch_lookup_go),
+    .ram_raddr (fetch_row_raddr[ROW_AW-1:0]),
+    .ram_rdata (fetch_row_rdata),
+    .ram_wen   (fetch_row_wen),
+    .ram_waddr (fetch_row_waddr),
+    .ram_wdata (fetch_row_wdata),
+    .ram_wmask (fetch_row_wmask)
+  );
+
+  assign fetch_sqt_rd_valid = fetch_row_pick;
+  assign fetch_sqt_rd_qid   = fetch_row_qid;
+
+  // ----------------------------------------------------------------------------
+  // Stage C1: queue row fields, RAM reads in flight
+  // ----------------------------------------------------------------------------
+  reg [CSH_QID_W-1:0]          fetch_c1_qid_q;
+  reg [CSH_QPTR_W-1:0]         fetch_c1_size_q;
+  reg [CSH_QROW_SQ_BASE_W-1:0] fetch_c1_base_q;
+  reg [CSH_PRIO_W-1:0]         fetch_c1_cls_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_c1_pick_q   <= 1'b0;
+      fetch_c1_create_q <= 1'b0;
+      fetch_c1_qid_q    <= {CSH_QID_W{1'b0}};
+    end else begin
+      fetch_c1_pick_q   <= fetch_row_pick;
+      fetch_c1_create_q <= fetch_row_create;
+      fetch_c1_qid_q    <= fetch_row_qid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (qctx_fetch_rd_valid) begin
+      fetch_c1_size_q <= qctx_rd_row[CSH_QROW_SQ_SIZE_LSB +: CSH_QPTR_W];
+      fetch_c1_base_q <= qctx_rd_row[CSH_QROW_SQ_BASE_LSB +: CSH_QROW_SQ_BASE_W];
+      fetch_c1_cls_q  <= qctx_rd_row[CSH_QROW_SQ_PRIO_LSB +: CSH_PRIO_W];
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Stage C1: pointer differences
+  // ----------------------------------------------------------------------------
+  wire [CSH_QPTR_W-1:0]      fetch_c1_ptr    = fetch_row_rdata[CSH_FETCH_ROW_PTR_LSB +: CSH_QPTR_W];
+  wire [CSH_FETCH_CNT_W-1:0] fetch_c1_issued = fetch_row_rdata[CSH_FETCH_ROW_ISSUED_LSB +: CSH_FETCH_CNT_W];
+  wire [CSH_QPTR_W-1:0]      fetch_c1_tail   = regs_sqt_rd_data;
+  wire [CSH_QPTR_W:0]        fetch_c1_diff   = {1'b0, fetch_c1_tail} - {1'b0, fetch_c1_ptr};
+  wire [CSH_QPTR_W:0]        fetch_c1_to_wrap = {1'b0, fetch_c1_size_q} + 1'b1 - {1'b0, fetch_c1_ptr};
+  wire [CSH_FETCH_ENTRY_SHIFT:0] fetch_c1_to_page = CSH_FETCH_PAGE_ENTRIES[CSH_FETCH_ENTRY_SHIFT:0] -
+                                                    {1'b0, fetch_c1_ptr[CSH_FETCH_ENTRY_SHIFT-1:0]};
 
   reg [CSH_FETCH_N_W-1:0] fetch_burst_limit;
 
@@ -276,32 +407,50 @@ module csh_fetch #(
     endcase
   end
 
+  reg [CSH_QID_W-1:0]          fetch_c2_qid_q;
+  reg [CSH_QPTR_W-1:0]         fetch_c2_ptr_q;
+  reg [CSH_QPTR_W-1:0]         fetch_c2_size_q;
+  reg [CSH_QPTR_W:0]           fetch_c2_diff_q;
+  reg [CSH_QPTR_W:0]           fetch_c2_diff_wrap_q;
+  reg [CSH_QPTR_W:0]           fetch_c2_to_wrap_q;
+  reg [CSH_FETCH_N_W-1:0]      fetch_c2_burst_q;
+  reg [CSH_FETCH_N_W-1:0]      fetch_c2_to_page_q;
+  reg [CSH_QROW_SQ_BASE_W-1:0] fetch_c2_base_q;
+  reg [CSH_FETCH_CNT_W-1:0]    fetch_c2_issued_q;
+  reg [CSH_PRIO_W-1:0]         fetch_c2_cls_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fetch_c1_valid_q <= 1'b0;
-      fetch_c1_qid_q   <= {CSH_QID_W{1'b0}};
+      fetch_c2_pick_q   <= 1'b0;
+      fetch_c2_create_q <= 1'b0;
+      fetch_c2_qid_q    <= {CSH_QID_W{1'b0}};
     end else begin
-      fetch_c1_valid_q <= fetch_row_pick;
-      fetch_c1_qid_q   <= fetch_row_qid;
+      fetch_c2_pick_q   <= fetch_c1_pick_q;
+      fetch_c2_create_q <= fetch_c1_create_q;
+      fetch_c2_qid_q    <= fetch_c1_qid_q;
     end
   end
 
   always @(posedge clk) begin
-    if (fetch_row_pick) begin
-      fetch_c1_ptr_q       <= fetch_row_ptr;
-      fetch_c1_size_q      <= fetch_row_size;
-      fetch_c1_diff_q      <= fetch_row_diff;
-      fetch_c1_diff_wrap_q <= fetch_row_diff + {1'b0, fetch_row_size} + 1'b1;
-      fetch_c1_to_wrap_q   <= fetch_row_to_wrap;
-      fetch_c1_burst_q     <= fetch_burst_limit;
-      fetch_c1_to_page_q   <= (fetch_row_to_page > {3'd0, CSH_FETCH_N_MAX}) ? CSH_FETCH_N_MAX :
-                              fetch_row_to_page[CSH_FETCH_N_W-1:0];
-      fetch_c1_base_q      <= qctx_rd_row[CSH_QROW_SQ_BASE_LSB +: CSH_QROW_SQ_BASE_W];
+    if (fetch_c1_pick_q) begin
+      fetch_c2_ptr_q       <= fetch_c1_ptr;
+      fetch_c2_size_q      <= fetch_c1_size_q;
+      fetch_c2_diff_q      <= fetch_c1_diff;
+      fetch_c2_diff_wrap_q <= fetch_c1_diff + {1'b0, fetch_c1_size_q} + 1'b1;
+      fetch_c2_to_wrap_q   <= fetch_c1_to_wrap;
+      fetch_c2_burst_q     <= fetch_burst_limit;
+      fetch_c2_to_page_q   <= (fetch_c1_to_page > {3'd0, CSH_FETCH_N_MAX}) ? CSH_FETCH_N_MAX :
+                              fetch_c1_to_page[CSH_FETCH_N_W-1:0];
+      fetch_c2_base_q      <= fetch_c1_base_q;
+      fetch_c2_issued_q    <= fetch_c1_issued;
+    end
+    if (fetch_c1_create_q) begin
+      fetch_c2_cls_q <= fetch_c1_cls_q;
     end
   end
 
   // ----------------------------------------------------------------------------
-  // Stage C2: entry count, reservation and pointer update
+  // Stage C2: entry count, reservation and row write
   // ----------------------------------------------------------------------------
   function [CSH_FETCH_N_W-1:0] sat_n;
     input [CSH_QPTR_W:0] value;
@@ -319,35 +468,53 @@ module csh_fetch #(
     end
   endfunction
 
-  wire [CSH_QPTR_W:0] fetch_c2_avail = fetch_c1_diff_q[CSH_QPTR_W] ? fetch_c1_diff_wrap_q : fetch_c1_diff_q;
-  wire [CSH_FETCH_CNT_W-1:0] fetch_io_left = CSH_FETCH_IO_LIMIT[CSH_FETCH_CNT_W-1:0] - fetch_io_q;
-  wire [CSH_FETCH_N_W-1:0] fetch_c2_ctx_lim = (fetch_c1_qid_q == {CSH_QID_W{1'b0}}) ?
-                                          sat_n({{(CSH_QPTR_W+1-CSH_FETCH_CNT_W){1'b0}}, fetch_credits_q}) :
-                                          min_n(sat_n({{(CSH_QPTR_W+1-CSH_FETCH_CNT_W){1'b0}}, fetch_credits_q}),
-                                                sat_n({{(CSH_QPTR_W+1-CSH_FETCH_CNT_W){1'b0}}, fetch_io_left}));
-  wire [CSH_FETCH_N_W-1:0] fetch_c2_ring_lim = sat_n({{(CSH_QPTR_W+1-CSH_FETCH_RING_PTR_W){1'b0}}, fetch_ring_free});
-  wire [CSH_FETCH_N_W-1:0] fetch_c2_queue_n = min_n(min_n(sat_n(fetch_c2_avail), sat_n(fetch_c1_to_wrap_q)),
-                                                min_n(fetch_c1_burst_q, fetch_c1_to_page_q));
-  wire [CSH_FETCH_N_W-1:0] fetch_c2_res_n = min_n(fetch_c2_ctx_lim, fetch_c2_ring_lim);
-  wire                 fetch_c2_allowed = regs_fetch_enable && qctx_sq_valid[fetch_c1_qid_q] &&
-                                          !qctx_sq_deleting[fetch_c1_qid_q];
+  wire [CSH_QPTR_W:0]        fetch_c2_avail    = fetch_c2_diff_q[CSH_QPTR_W] ? fetch_c2_diff_wrap_q :
+                                                                             fetch_c2_diff_q;
+  wire [CSH_FETCH_CNT_W-1:0] fetch_io_left     = CSH_FETCH_IO_LIMIT[CSH_FETCH_CNT_W-1:0] - fetch_io_q;
+  wire [CSH_FETCH_N_W-1:0]   fetch_c2_ctx_lim  = (fetch_c2_qid_q == {CSH_QID_W{1'b0}}) ?
+      sat_n({{(CSH_QPTR_W+1-CSH_FETCH_CNT_W){1'b0}}, fetch_credits_q}) :
+      min_n(sat_n({{(CSH_QPTR_W+1-CSH_FETCH_CNT_W){1'b0}}, fetch_credits_q}),
+            sat_n({{(CSH_QPTR_W+1-CSH_FETCH_CNT_W){1'b0}}, fetch_io_left}));
+  wire [CSH_FETCH_N_W-1:0]   fetch_c2_ring_lim = sat_n({{(CSH_QPTR_W+1-CSH_FETCH_RING_PTR_W){1'b0}}, fetch_ring_free});
+  wire [CSH_FETCH_N_W-1:0]   fetch_c2_queue_n  = min_n(min_n(sat_n(fetch_c2_avail), sat_n(fetch_c2_to_wrap_q)),
+                                                       min_n(fetch_c2_burst_q, fetch_c2_to_page_q));
+  wire [CSH_FETCH_N_W-1:0]   fetch_c2_res_n    = min_n(fetch_c2_ctx_lim, fetch_c2_ring_lim);
+  wire                       fetch_c2_allowed  = regs_fetch_enable && qctx_sq_valid[fetch_c2_qid_q] &&
+                                                 !qctx_sq_deleting[fetch_c2_qid_q];
 
-  wire                  fetch_hrdq_in_ready;
-  wire                  fetch_c2_go    = fetch_c1_valid_q;
-  wire [CSH_FETCH_N_W-1:0]  fetch_c2_n     = fetch_c2_allowed ? min_n(fetch_c2_queue_n, fetch_c2_res_n) :
-                                         {CSH_FETCH_N_W{1'b0}};
-  wire                  fetch_c2_issue = fetch_c2_go && (fetch_c2_n != {CSH_FETCH_N_W{1'b0}});
-  wire                  fetch_c2_empty = fetch_c2_go && (fetch_c2_avail == {(CSH_QPTR_W+1){1'b0}});
-  wire [CSH_QPTR_W:0]   fetch_c2_next  = {1'b0, fetch_c1_ptr_q} + {{(CSH_QPTR_W+1-CSH_FETCH_N_W){1'b0}}, fetch_c2_n};
-  wire                  fetch_c2_wrap  = (fetch_c2_next == {1'b0, fetch_c1_size_q} + 1'b1);
-  wire [CSH_QPTR_W-1:0] fetch_c2_ptr_new = fetch_c2_wrap ? {CSH_QPTR_W{1'b0}} : fetch_c2_next[CSH_QPTR_W-1:0];
-  wire [CSH_SQE_SLOT_W-1:0] fetch_c2_slot;
+  wire                       fetch_hrdq_in_ready;
+  wire [CSH_FETCH_N_W-1:0]   fetch_c2_n       = fetch_c2_allowed ? min_n(fetch_c2_queue_n, fetch_c2_res_n) :
+                                                                   {CSH_FETCH_N_W{1'b0}};
+  wire                       fetch_c2_issue   = fetch_c2_pick_q && (fetch_c2_n != {CSH_FETCH_N_W{1'b0}});
+  wire                       fetch_c2_empty   = fetch_c2_pick_q && (fetch_c2_avail == {(CSH_QPTR_W+1){1'b0}});
+  wire [CSH_QPTR_W:0]        fetch_c2_next    = {1'b0, fetch_c2_ptr_q} +
+                                                {{(CSH_QPTR_W+1-CSH_FETCH_N_W){1'b0}}, fetch_c2_n};
+  wire                       fetch_c2_wrap    = (fetch_c2_next == {1'b0, fetch_c2_size_q} + 1'b1);
+  wire [CSH_QPTR_W-1:0]      fetch_c2_ptr_new = fetch_c2_wrap ? {CSH_QPTR_W{1'b0}} : fetch_c2_next[CSH_QPTR_W-1:0];
+  wire [CSH_FETCH_CNT_W-1:0] fetch_c2_issued_new = fetch_c2_issued_q +
+                                                   {{(CSH_FETCH_CNT_W-CSH_FETCH_N_W){1'b0}}, fetch_c2_n};
+  wire [CSH_SQE_SLOT_W-1:0]  fetch_c2_slot;
+
+  // Row writes: the clear after reset, issues, and Create SQ, which sets the
+  // pointer and class and keeps the issued count
+  localparam [CSH_FETCH_ROW_W-1:0] ROW_CREATE_MASK =
+      {{(CSH_FETCH_ROW_W-CSH_FETCH_ROW_ISSUED_LSB){1'b0}}, {CSH_FETCH_ROW_ISSUED_LSB{1'b1}}};
+
+  assign fetch_row_wen   = fetch_init_q || fetch_c2_issue || fetch_c2_create_q;
+  assign fetch_row_waddr = fetch_init_q ? fetch_init_row_q[ROW_AW-1:0] : fetch_c2_qid_q[ROW_AW-1:0];
+  assign fetch_row_wdata = fetch_init_q ? {CSH_FETCH_ROW_W{1'b0}} :
+                           fetch_c2_create_q ? {{CSH_FETCH_CNT_W{1'b0}}, fetch_c2_cls_q, {CSH_QPTR_W{1'b0}}} :
+                           {fetch_c2_issued_new, {CSH_PRIO_W{1'b0}}, fetch_c2_ptr_new};
+  assign fetch_row_wmask = fetch_init_q ? {CSH_FETCH_ROW_W{1'b1}} :
+                           fetch_c2_create_q ? ROW_CREATE_MASK :
+                           ~({{(CSH_FETCH_ROW_W-CSH_FETCH_ROW_ISSUED_LSB){1'b0}}, {CSH_PRIO_W{1'b1}},
+                              {CSH_QPTR_W{1'b0}}});
 
   // C2 never stalls, because a pick is taken only while the issue FIFO has room
   // for every pick already in flight
-  wire [CSH_HADDR_W-1:0] fetch_c2_addr = {fetch_c1_base_q, {CSH_PAGE_OFS_W{1'b0}}} +
+  wire [CSH_HADDR_W-1:0] fetch_c2_addr = {fetch_c2_base_q, {CSH_PAGE_OFS_W{1'b0}}} +
                                          {{(CSH_HADDR_W-CSH_QPTR_W-CSH_FETCH_ENTRY_SHIFT){1'b0}},
-                                          fetch_c1_ptr_q, {CSH_FETCH_ENTRY_SHIFT{1'b0}}};
+                                          fetch_c2_ptr_q, {CSH_FETCH_ENTRY_SHIFT{1'b0}}};
 
   wire fetch_hrdq_out_valid;
   wire [CSH_HADDR_W+CSH_RD_BEATS_W+CSH_COOKIE_W-1:0] fetch_hrdq_out_data;
@@ -375,9 +542,6 @@ module csh_fetch #(
   // ----------------------------------------------------------------------------
   // Staging ring
   // ----------------------------------------------------------------------------
-  wire                 fetch_adv_valid;
-  wire [CSH_QID_W-1:0] fetch_adv_sqid;
-  wire                 fetch_adv_wrap;
   wire                 fetch_drop_valid;
   wire [CSH_QID_W-1:0] fetch_drop_sqid;
 
@@ -386,8 +550,8 @@ module csh_fetch #(
     .rst_n               (rst_n),
     .ring_rsv_valid      (fetch_c2_issue),
     .ring_rsv_n          (fetch_c2_n),
-    .ring_rsv_sqid       (fetch_c1_qid_q),
-    .ring_rsv_wrap_last  (fetch_c2_wrap),
+    .ring_rsv_sqid       (fetch_c2_qid_q),
+    .ring_rsv_ptr        (fetch_c2_ptr_q),
     .ring_rsv_slot       (fetch_c2_slot),
     .ring_free           (fetch_ring_free),
     .ring_empty          (fetch_ring_empty),
@@ -401,10 +565,9 @@ module csh_fetch #(
     .fetch_cmd_sqe       (fetch_cmd_sqe),
     .fetch_cmd_sqid      (fetch_cmd_sqid),
     .fetch_cmd_seq       (fetch_cmd_seq),
+    .fetch_cmd_slot      (fetch_cmd_slot),
     .fetch_seq_next      (fetch_seq_next),
-    .ring_adv_valid      (fetch_adv_valid),
-    .ring_adv_sqid       (fetch_adv_sqid),
-    .ring_adv_wrap       (fetch_adv_wrap),
+    .ring_drop_ready     (!cpl_free_valid),
     .ring_drop_valid     (fetch_drop_valid),
     .ring_drop_sqid      (fetch_drop_sqid)
   );
@@ -412,32 +575,158 @@ module csh_fetch #(
   assign fetch_fatal = fetch_drop_valid;
 
   // ----------------------------------------------------------------------------
-  // Per-SQ bit updates
+  // Count pipeline
   // ----------------------------------------------------------------------------
-  wire fetch_invalidate = qctx_evt_valid && (qctx_evt_op == CSH_QOP_INVALIDATE);
-  integer queue_index;
+  // The in-flight count of an SQ is its issued count, kept in the pick row,
+  // less its retired count, kept in a row of its own. Retirements (frees and
+  // drops) read the retired count and a copy of the issued count in stage R0
+  // and write the retired count in stage R1, one per cycle.
+  wire                 fetch_r0_valid = cpl_free_valid || fetch_drop_valid;
+  wire [CSH_QID_W-1:0] fetch_r0_qid   = cpl_free_valid ? cpl_free_sqid : fetch_drop_sqid;
+
+  reg                        fetch_r1_valid_q;
+  reg  [CSH_QID_W-1:0]       fetch_r1_qid_q;
+  wire [CSH_FETCH_CNT_W-1:0] fetch_retired_rdata;
+  wire [CSH_FETCH_CNT_W-1:0] fetch_issued_rdata;
+  wire [CSH_FETCH_CNT_W-1:0] fetch_r1_retired_new;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fetch_pending_q   <= {NUM_QUEUES{1'b0}};
-      fetch_busy_q      <= {NUM_QUEUES{1'b0}};
-      fetch_recheck_q   <= {NUM_QUEUES{1'b0}};
-      fetch_prio_want_q <= {NUM_QUEUES{1'b0}};
+      fetch_r1_valid_q <= 1'b0;
+      fetch_r1_qid_q   <= {CSH_QID_W{1'b0}};
+    end else begin
+      fetch_r1_valid_q <= fetch_r0_valid;
+      fetch_r1_qid_q   <= fetch_r0_qid;
+    end
+  end
+
+  csh_ram_1r1w #(
+    .DEPTH (NUM_QUEUES),
+    .WIDTH (CSH_FETCH_CNT_W),
+    .SHAPE (CSH_SHAPE_RF_64X64)
+  ) u_retired_ram (
+    .clk       (clk),
+    .ram_ren   (fetch_r0_valid),
+    .ram_raddr (fetch_r0_qid[ROW_AW-1:0]),
+    .ram_rdata (fetch_retired_rdata),
+    .ram_wen   (fetch_init_q || fetch_r1_valid_q),
+    .ram_waddr (fetch_init_q ? fetch_init_row_q[ROW_AW-1:0] : fetch_r1_qid_q[ROW_AW-1:0]),
+    .ram_wdata (fetch_init_q ? {CSH_FETCH_CNT_W{1'b0}} : fetch_r1_retired_new),
+    .ram_wmask ({CSH_FETCH_CNT_W{1'b1}})
+  );
+
+  // Copy of the issued count for the retire read port, written with the pick row
+  csh_ram_1r1w #(
+    .DEPTH (NUM_QUEUES),
+    .WIDTH (CSH_FETCH_CNT_W),
+    .SHAPE (CSH_SHAPE_RF_64X64)
+  ) u_issued_ram (
+    .clk       (clk),
+    .ram_ren   (fetch_r0_valid),
+    .ram_raddr (fetch_r0_qid[ROW_AW-1:0]),
+    .ram_rdata (fetch_issued_rdata),
+    .ram_wen   (fetch_init_q || fetch_c2_issue),
+    .ram_waddr (fetch_row_waddr),
+    .ram_wdata (fetch_init_q ? {CSH_FETCH_CNT_W{1'b0}} : fetch_c2_issued_new),
+    .ram_wmask ({CSH_FETCH_CNT_W{1'b1}})
+  );
+
+  // Forwarding: a read in the cycle of a write to its row returns the old
+  // value, so the write of that cycle is kept for R1
+  reg                       fetch_rw_valid_q;
+  reg [CSH_QID_W-1:0]       fetch_rw_qid_q;
+  reg [CSH_FETCH_CNT_W-1:0] fetch_rw_retired_q;
+  reg                       fetch_iw_valid_q;
+  reg [CSH_QID_W-1:0]       fetch_iw_qid_q;
+  reg [CSH_FETCH_CNT_W-1:0] fetch_iw_issued_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_rw_valid_q <= 1'b0;
+      fetch_iw_valid_q <= 1'b0;
+    end else begin
+      fetch_rw_valid_q <= fetch_r1_valid_q;
+      fetch_iw_valid_q <= fetch_c2_issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fetch_r1_valid_q) begin
+      fetch_rw_qid_q     <= fetch_r1_qid_q;
+      fetch_rw_retired_q <= fetch_r1_retired_new;
+    end
+    if (fetch_c2_issue) begin
+      fetch_iw_qid_q    <= fetch_c2_qid_q;
+      fetch_iw_issued_q <= fetch_c2_issued_new;
+    end
+  end
+
+  wire [CSH_FETCH_CNT_W-1:0] fetch_r1_retired = (fetch_rw_valid_q && (fetch_rw_qid_q == fetch_r1_qid_q)) ?
+                                                fetch_rw_retired_q : fetch_retired_rdata;
+  wire [CSH_FETCH_CNT_W-1:0] fetch_r1_issued  = (fetch_iw_valid_q && (fetch_iw_qid_q == fetch_r1_qid_q)) ?
+                                                fetch_iw_issued_q : fetch_issued_rdata;
+
+  assign fetch_r1_retired_new = fetch_r1_retired + 1'b1;
+
+  // The last retirement of an SQ clears its owed bit, unless an issue to the
+  // same SQ sets it again in that cycle
+  wire fetch_r1_zero = fetch_r1_valid_q && (fetch_r1_retired_new == fetch_r1_issued);
+
+  // ----------------------------------------------------------------------------
+  // Per-SQ flag updates
+  // ----------------------------------------------------------------------------
+  wire                  fetch_invalidate = qctx_evt_valid && (qctx_evt_op == CSH_QOP_INVALIDATE);
+  wire [CSH_PRIO_W-1:0] fetch_lookup_cls = fetch_row_rdata[CSH_FETCH_ROW_CLS_LSB +: CSH_PRIO_W];
+  integer               queue_index;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_pending_q     <= {NUM_QUEUES{1'b0}};
+      fetch_busy_q        <= {NUM_QUEUES{1'b0}};
+      fetch_recheck_q     <= {NUM_QUEUES{1'b0}};
+      fetch_create_want_q <= {NUM_QUEUES{1'b0}};
+      fetch_owed_q        <= {NUM_QUEUES{1'b0}};
+      fetch_urgent_q      <= {NUM_QUEUES{1'b0}};
+      fetch_high_q        <= {NUM_QUEUES{1'b0}};
+      fetch_medium_q      <= {NUM_QUEUES{1'b0}};
+      fetch_low_q         <= {NUM_QUEUES{1'b0}};
     end else begin
       for (queue_index = 0; queue_index < NUM_QUEUES; queue_index = queue_index + 1) begin
+        // Class found
+        if (fetch_lookup_valid_q && (fetch_lookup_qid_q == queue_index[CSH_QID_W-1:0]) &&
+            fetch_pending_q[queue_index]) begin
+          fetch_urgent_q[queue_index] <= (fetch_lookup_cls == CSH_PRIO_URGENT);
+          fetch_high_q[queue_index]   <= (fetch_lookup_cls == CSH_PRIO_HIGH);
+          fetch_medium_q[queue_index] <= (fetch_lookup_cls == CSH_PRIO_MEDIUM);
+          fetch_low_q[queue_index]    <= (fetch_lookup_cls == CSH_PRIO_LOW);
+        end
+
         // Release at C2; a doorbell since the pick keeps the queue pending
-        if (fetch_c2_go && (fetch_c1_qid_q == queue_index[CSH_QID_W-1:0])) begin
+        if (fetch_c2_pick_q && (fetch_c2_qid_q == queue_index[CSH_QID_W-1:0])) begin
           fetch_busy_q[queue_index]    <= 1'b0;
           fetch_recheck_q[queue_index] <= 1'b0;
           if (fetch_c2_empty && !fetch_recheck_q[queue_index] &&
               !(regs_sq_db_valid && (regs_sq_db_qid == queue_index[CSH_QID_W-1:0]))) begin
             fetch_pending_q[queue_index] <= 1'b0;
+            fetch_urgent_q[queue_index]  <= 1'b0;
+            fetch_high_q[queue_index]    <= 1'b0;
+            fetch_medium_q[queue_index]  <= 1'b0;
+            fetch_low_q[queue_index]     <= 1'b0;
           end
+        end
+
+        if (fetch_c2_create_q && (fetch_c2_qid_q == queue_index[CSH_QID_W-1:0])) begin
+          fetch_busy_q[queue_index] <= 1'b0;
         end
 
         if (fetch_pick && (fetch_arb_qid == queue_index[CSH_QID_W-1:0])) begin
           fetch_busy_q[queue_index]    <= 1'b1;
           fetch_recheck_q[queue_index] <= 1'b0;
+        end
+
+        if (fetch_create_rd_req && (fetch_create_qid == queue_index[CSH_QID_W-1:0])) begin
+          fetch_busy_q[queue_index]        <= 1'b1;
+          fetch_create_want_q[queue_index] <= 1'b0;
         end
 
         if (regs_sq_db_valid && (regs_sq_db_qid == queue_index[CSH_QID_W-1:0])) begin
@@ -448,56 +737,28 @@ module csh_fetch #(
         end
 
         if (fetch_create && (qctx_evt_qid == queue_index[CSH_QID_W-1:0])) begin
-          fetch_pending_q[queue_index]   <= 1'b0;
-          fetch_recheck_q[queue_index]   <= 1'b0;
-          fetch_prio_want_q[queue_index] <= 1'b1;
-        end else if (fetch_prio_rd_req && (fetch_prio_qid == queue_index[CSH_QID_W-1:0])) begin
-          fetch_prio_want_q[queue_index] <= 1'b0;
+          fetch_pending_q[queue_index]     <= 1'b0;
+          fetch_recheck_q[queue_index]     <= 1'b0;
+          fetch_create_want_q[queue_index] <= 1'b1;
+        end
+
+        if (fetch_invalidate || (fetch_create && (qctx_evt_qid == queue_index[CSH_QID_W-1:0]))) begin
+          fetch_urgent_q[queue_index] <= 1'b0;
+          fetch_high_q[queue_index]   <= 1'b0;
+          fetch_medium_q[queue_index] <= 1'b0;
+          fetch_low_q[queue_index]    <= 1'b0;
         end
 
         if (fetch_invalidate) begin
           fetch_pending_q[queue_index] <= 1'b0;
           fetch_recheck_q[queue_index] <= 1'b0;
         end
-      end
-    end
-  end
 
-  // ----------------------------------------------------------------------------
-  // Per-SQ pointers, counts and priorities
-  // ----------------------------------------------------------------------------
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fetch_ptr_q      <= {(NUM_QUEUES*CSH_QPTR_W){1'b0}};
-      fetch_head_q     <= {(NUM_QUEUES*CSH_QPTR_W){1'b0}};
-      fetch_inflight_q <= {(NUM_QUEUES*CSH_FETCH_CNT_W){1'b0}};
-      fetch_prio_q     <= {(NUM_QUEUES*CSH_PRIO_W){1'b0}};
-    end else begin
-      for (queue_index = 0; queue_index < NUM_QUEUES; queue_index = queue_index + 1) begin
-        if (fetch_create && (qctx_evt_qid == queue_index[CSH_QID_W-1:0])) begin
-          fetch_ptr_q[queue_index*CSH_QPTR_W +: CSH_QPTR_W]  <= {CSH_QPTR_W{1'b0}};
-          fetch_head_q[queue_index*CSH_QPTR_W +: CSH_QPTR_W] <= {CSH_QPTR_W{1'b0}};
-        end else begin
-          if (fetch_c2_issue && (fetch_c1_qid_q == queue_index[CSH_QID_W-1:0])) begin
-            fetch_ptr_q[queue_index*CSH_QPTR_W +: CSH_QPTR_W] <= fetch_c2_ptr_new;
-          end
-          if (fetch_adv_valid && (fetch_adv_sqid == queue_index[CSH_QID_W-1:0])) begin
-            fetch_head_q[queue_index*CSH_QPTR_W +: CSH_QPTR_W] <=
-                fetch_adv_wrap ? {CSH_QPTR_W{1'b0}} :
-                fetch_head_q[queue_index*CSH_QPTR_W +: CSH_QPTR_W] + 1'b1;
-          end
-        end
-
-        fetch_inflight_q[queue_index*CSH_FETCH_CNT_W +: CSH_FETCH_CNT_W] <=
-            fetch_inflight_q[queue_index*CSH_FETCH_CNT_W +: CSH_FETCH_CNT_W] +
-            ((fetch_c2_issue && (fetch_c1_qid_q == queue_index[CSH_QID_W-1:0])) ?
-             {{(CSH_FETCH_CNT_W-CSH_FETCH_N_W){1'b0}}, fetch_c2_n} : {CSH_FETCH_CNT_W{1'b0}}) -
-            {{(CSH_FETCH_CNT_W-1){1'b0}}, (cpl_free_valid && (cpl_free_sqid == queue_index[CSH_QID_W-1:0]))} -
-            {{(CSH_FETCH_CNT_W-1){1'b0}}, (fetch_drop_valid && (fetch_drop_sqid == queue_index[CSH_QID_W-1:0]))};
-
-        if (fetch_row_prio && (fetch_row_qid == queue_index[CSH_QID_W-1:0])) begin
-          fetch_prio_q[queue_index*CSH_PRIO_W +: CSH_PRIO_W] <=
-              qctx_rd_row[CSH_QROW_SQ_PRIO_LSB +: CSH_PRIO_W];
+        // Owed: the SQ has entries in flight
+        if (fetch_c2_issue && (fetch_c2_qid_q == queue_index[CSH_QID_W-1:0])) begin
+          fetch_owed_q[queue_index] <= 1'b1;
+        end else if (fetch_r1_zero && (fetch_r1_qid_q == queue_index[CSH_QID_W-1:0])) begin
+          fetch_owed_q[queue_index] <= 1'b0;
         end
       end
     end
@@ -508,7 +769,7 @@ module csh_fetch #(
   // ----------------------------------------------------------------------------
   wire fetch_free_io = cpl_free_valid && (cpl_free_sqid != {CSH_QID_W{1'b0}});
   wire fetch_drop_io = fetch_drop_valid && (fetch_drop_sqid != {CSH_QID_W{1'b0}});
-  wire fetch_c2_io   = fetch_c2_issue && (fetch_c1_qid_q != {CSH_QID_W{1'b0}});
+  wire fetch_c2_io   = fetch_c2_issue && (fetch_c2_qid_q != {CSH_QID_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -529,17 +790,10 @@ module csh_fetch #(
   // ----------------------------------------------------------------------------
   // Idle
   // ----------------------------------------------------------------------------
-  genvar idle_index;
+  assign fetch_sq_idle = ~fetch_busy_q & ~fetch_owed_q;
 
-  generate
-    for (idle_index = 0; idle_index < NUM_QUEUES; idle_index = idle_index + 1) begin : g_idle
-      assign fetch_sq_idle[idle_index] = !fetch_busy_q[idle_index] &&
-          (fetch_inflight_q[idle_index*CSH_FETCH_CNT_W +: CSH_FETCH_CNT_W] == {CSH_FETCH_CNT_W{1'b0}});
-    end
-  endgenerate
-
-  assign fetch_idle = fetch_ring_empty && !fetch_hrdq_out_valid && !fetch_c1_valid_q &&
-                      !fetch_pickq_out_valid && !fetch_qrd_valid_q && !fetch_cmd_valid &&
-                      (fetch_busy_q == {NUM_QUEUES{1'b0}});
+  assign fetch_idle = fetch_ring_empty && !fetch_hrdq_out_valid && !fetch_c1_pick_q && !fetch_c2_pick_q &&
+                      !fetch_c1_create_q && !fetch_c2_create_q && !fetch_pickq_out_valid &&
+                      !fetch_qrd_valid_q && !fetch_cmd_valid && (fetch_busy_q == {NUM_QUEUES{1'b0}});
 
 endmodule

@@ -9,7 +9,10 @@ module csh_fetch_arb #(
   clk,
   rst_n,
   arb_cand,
-  arb_prio_flat,
+  arb_urgent,
+  arb_high,
+  arb_medium,
+  arb_low,
   arb_wrr,
   arb_hpw,
   arb_mpw,
@@ -26,7 +29,10 @@ module csh_fetch_arb #(
   input  wire                             clk;
   input  wire                             rst_n;
   input  wire [NUM_QUEUES-1:0]            arb_cand;
-  input  wire [NUM_QUEUES*CSH_PRIO_W-1:0] arb_prio_flat;
+  input  wire [NUM_QUEUES-1:0]            arb_urgent;
+  input  wire [NUM_QUEUES-1:0]            arb_high;
+  input  wire [NUM_QUEUES-1:0]            arb_medium;
+  input  wire [NUM_QUEUES-1:0]            arb_low;
   input  wire                             arb_wrr;
   input  wire [CSH_WEIGHT_W-1:0]          arb_hpw;
   input  wire [CSH_WEIGHT_W-1:0]          arb_mpw;
@@ -36,31 +42,15 @@ module csh_fetch_arb #(
   input  wire                             arb_pick_accept;
 
   // ----------------------------------------------------------------------------
-  // Class masks
+  // Class requests
   // ----------------------------------------------------------------------------
-  reg [NUM_QUEUES-1:0] arb_urgent_mask;
-  reg [NUM_QUEUES-1:0] arb_high_mask;
-  reg [NUM_QUEUES-1:0] arb_medium_mask;
-  reg [NUM_QUEUES-1:0] arb_low_mask;
-  integer              mask_index;
+  // The admin SQ is served ahead of every class and never counts in one
+  wire [NUM_QUEUES-1:0] arb_io_mask = {{(NUM_QUEUES-1){1'b1}}, 1'b0};
 
-  always @(*) begin
-    for (mask_index = 0; mask_index < NUM_QUEUES; mask_index = mask_index + 1) begin
-      arb_urgent_mask[mask_index] = (mask_index != 0) &&
-          (arb_prio_flat[mask_index*CSH_PRIO_W +: CSH_PRIO_W] == CSH_PRIO_URGENT);
-      arb_high_mask[mask_index]   = (mask_index != 0) &&
-          (arb_prio_flat[mask_index*CSH_PRIO_W +: CSH_PRIO_W] == CSH_PRIO_HIGH);
-      arb_medium_mask[mask_index] = (mask_index != 0) &&
-          (arb_prio_flat[mask_index*CSH_PRIO_W +: CSH_PRIO_W] == CSH_PRIO_MEDIUM);
-      arb_low_mask[mask_index]    = (mask_index != 0) &&
-          (arb_prio_flat[mask_index*CSH_PRIO_W +: CSH_PRIO_W] == CSH_PRIO_LOW);
-    end
-  end
-
-  wire [NUM_QUEUES-1:0] arb_urgent_req = arb_cand & arb_urgent_mask;
-  wire [NUM_QUEUES-1:0] arb_high_req   = arb_cand & arb_high_mask;
-  wire [NUM_QUEUES-1:0] arb_medium_req = arb_cand & arb_medium_mask;
-  wire [NUM_QUEUES-1:0] arb_low_req    = arb_cand & arb_low_mask;
+  wire [NUM_QUEUES-1:0] arb_urgent_req = arb_cand & arb_urgent & arb_io_mask;
+  wire [NUM_QUEUES-1:0] arb_high_req   = arb_cand & arb_high & arb_io_mask;
+  wire [NUM_QUEUES-1:0] arb_medium_req = arb_cand & arb_medium & arb_io_mask;
+  wire [NUM_QUEUES-1:0] arb_low_req    = arb_cand & arb_low & arb_io_mask;
 
   wire arb_admin_any  = arb_cand[0];
   wire arb_urgent_any = |arb_urgent_req;

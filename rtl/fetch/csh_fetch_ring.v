@@ -9,7 +9,7 @@ module csh_fetch_ring (
   ring_rsv_valid,
   ring_rsv_n,
   ring_rsv_sqid,
-  ring_rsv_wrap_last,
+  ring_rsv_ptr,
   ring_rsv_slot,
   ring_free,
   ring_empty,
@@ -23,10 +23,9 @@ module csh_fetch_ring (
   fetch_cmd_sqe,
   fetch_cmd_sqid,
   fetch_cmd_seq,
+  fetch_cmd_slot,
   fetch_seq_next,
-  ring_adv_valid,
-  ring_adv_sqid,
-  ring_adv_wrap,
+  ring_drop_ready,
   ring_drop_valid,
   ring_drop_sqid
 );
@@ -41,7 +40,7 @@ module csh_fetch_ring (
   input  wire                        ring_rsv_valid;
   input  wire [CSH_FETCH_N_W-1:0]        ring_rsv_n;
   input  wire [CSH_QID_W-1:0]        ring_rsv_sqid;
-  input  wire                        ring_rsv_wrap_last;
+  input  wire [CSH_QPTR_W-1:0]       ring_rsv_ptr;
   output wire [CSH_SQE_SLOT_W-1:0]   ring_rsv_slot;
   output wire [CSH_FETCH_RING_PTR_W-1:0] ring_free;
   output wire                        ring_empty;
@@ -55,10 +54,9 @@ module csh_fetch_ring (
   output wire [CSH_SQE_W-1:0]        fetch_cmd_sqe;
   output wire [CSH_QID_W-1:0]        fetch_cmd_sqid;
   output wire [CSH_SEQ_W-1:0]        fetch_cmd_seq;
+  output wire [CSH_QPTR_W-1:0]       fetch_cmd_slot;
   output wire [CSH_SEQ_W-1:0]        fetch_seq_next;
-  output wire                        ring_adv_valid;
-  output wire [CSH_QID_W-1:0]        ring_adv_sqid;
-  output wire                        ring_adv_wrap;
+  input  wire                        ring_drop_ready;
   output wire                        ring_drop_valid;
   output wire [CSH_QID_W-1:0]        ring_drop_sqid;
 
@@ -74,8 +72,8 @@ module csh_fetch_ring (
   reg [CSH_SQE_SLOTS-1:0]           ring_low_q;
   reg [CSH_SQE_SLOTS-1:0]           ring_high_q;
   reg [CSH_SQE_SLOTS-1:0]           ring_err_q;
-  reg [CSH_SQE_SLOTS-1:0]           ring_wrap_q;
   reg [CSH_SQE_SLOTS*CSH_QID_W-1:0] ring_sqid_q;
+  reg [CSH_SQE_SLOTS*CSH_FETCH_DIST_W-1:0] ring_dist_q;
   reg [CSH_FETCH_RING_PTR_W-1:0]        ring_head_q;
   reg [CSH_FETCH_RING_PTR_W-1:0]        ring_tail_q;
 
@@ -101,6 +99,7 @@ module csh_fetch_ring (
   reg                   ring_out_valid_q;
   reg [CSH_SQE_W-1:0]   ring_out_sqe_q;
   reg [CSH_QID_W-1:0]   ring_out_sqid_q;
+  reg [CSH_QPTR_W-1:0]  ring_out_slot_q;
   reg [CSH_SEQ_W-1:0]   ring_out_seq_q;
   reg [CSH_SEQ_W-1:0]   ring_seq_q;
 
@@ -108,8 +107,10 @@ module csh_fetch_ring (
   wire ring_head_ready = ring_rsv_q[ring_head_slot] && ring_low_q[ring_head_slot] &&
                          ring_high_q[ring_head_slot];
   wire ring_head_err   = ring_err_q[ring_head_slot];
+  wire [CSH_FETCH_DIST_W-1:0] ring_head_dist = ring_dist_q[ring_head_slot*CSH_FETCH_DIST_W +: CSH_FETCH_DIST_W];
 
-  wire ring_drop  = (ring_state_q == RING_IDLE) && ring_head_ready && ring_head_err;
+  // A drop shares the count pipeline with frees and waits for a cycle without one
+  wire ring_drop  = (ring_state_q == RING_IDLE) && ring_head_ready && ring_head_err && ring_drop_ready;
   wire ring_start = (ring_state_q == RING_IDLE) && ring_head_ready && !ring_head_err &&
                     !ring_out_valid_q && !dma_fetch_rsp_valid;
   wire ring_high_rd = ((ring_state_q == RING_LOW_WAIT) || (ring_state_q == RING_HIGH_ISSUE)) &&
@@ -172,18 +173,50 @@ module csh_fetch_ring (
   end
 
   // ----------------------------------------------------------------------------
+  // SQ slot table
+  // ----------------------------------------------------------------------------
+  // One row per read, kept at the ring slot of its last entry, holds the SQ
+  // slot of that entry. Each entry keeps its distance to the last one. The row
+  // is written again only once the ring has passed that slot, so every entry of
+  // the read still finds it.
+  wire [CSH_SQE_SLOT_W-1:0] ring_last_slot = ring_rsv_slot +
+                                             {{(CSH_SQE_SLOT_W-CSH_FETCH_N_W){1'b0}}, ring_rsv_n} - 1'b1;
+  wire [CSH_QPTR_W-1:0]     ring_last_ptr  = ring_rsv_ptr +
+                                             {{(CSH_QPTR_W-CSH_FETCH_N_W){1'b0}}, ring_rsv_n} - 1'b1;
+  wire [CSH_SQE_SLOT_W-1:0] ring_table_raddr = ring_head_slot +
+                                               {{(CSH_SQE_SLOT_W-CSH_FETCH_DIST_W){1'b0}}, ring_head_dist};
+  wire [CSH_QPTR_W-1:0]     ring_table_rdata;
+
+  csh_ram_1r1w #(
+    .DEPTH (CSH_SQE_SLOTS),
+    .WIDTH (CSH_QPTR_W),
+    .SHAPE (CSH_SHAPE_RF_32X46)
+  ) u_slot_table (
+    .clk       (clk),
+    .ram_ren   (ring_start),
+    .ram_raddr (ring_table_raddr),
+    .ram_rdata (ring_table_rdata),
+    .ram_wen   (ring_rsv_valid),
+    .ram_waddr (ring_last_slot),
+    .ram_wdata (ring_last_ptr),
+    .ram_wmask ({CSH_QPTR_W{1'b1}})
+  );
+
+  // ----------------------------------------------------------------------------
   // Output register
   // ----------------------------------------------------------------------------
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ring_out_valid_q <= 1'b0;
       ring_out_sqid_q  <= {CSH_QID_W{1'b0}};
+      ring_out_slot_q  <= {CSH_QPTR_W{1'b0}};
       ring_out_seq_q   <= {CSH_SEQ_W{1'b0}};
       ring_seq_q       <= {CSH_SEQ_W{1'b0}};
     end else begin
       if (ring_leave) begin
         ring_out_valid_q <= 1'b1;
         ring_out_sqid_q  <= ring_head_sqid;
+        ring_out_slot_q  <= ring_table_rdata - {{(CSH_QPTR_W-CSH_FETCH_DIST_W){1'b0}}, ring_head_dist};
         ring_out_seq_q   <= ring_seq_q;
         ring_seq_q       <= ring_seq_q + 1'b1;
       end else if (fetch_cmd_ready) begin
@@ -202,11 +235,9 @@ module csh_fetch_ring (
   assign fetch_cmd_sqe   = ring_out_sqe_q;
   assign fetch_cmd_sqid  = ring_out_sqid_q;
   assign fetch_cmd_seq   = ring_out_seq_q;
+  assign fetch_cmd_slot  = ring_out_slot_q;
   assign fetch_seq_next  = ring_seq_q;
 
-  assign ring_adv_valid  = ring_leave;
-  assign ring_adv_sqid   = ring_head_sqid;
-  assign ring_adv_wrap   = ring_wrap_q[ring_head_slot];
   assign ring_drop_valid = ring_drop;
   assign ring_drop_sqid  = ring_head_sqid;
 
@@ -231,8 +262,8 @@ module csh_fetch_ring (
       ring_low_q  <= {CSH_SQE_SLOTS{1'b0}};
       ring_high_q <= {CSH_SQE_SLOTS{1'b0}};
       ring_err_q  <= {CSH_SQE_SLOTS{1'b0}};
-      ring_wrap_q <= {CSH_SQE_SLOTS{1'b0}};
       ring_sqid_q <= {(CSH_SQE_SLOTS*CSH_QID_W){1'b0}};
+      ring_dist_q <= {(CSH_SQE_SLOTS*CSH_FETCH_DIST_W){1'b0}};
       ring_head_q <= {CSH_FETCH_RING_PTR_W{1'b0}};
       ring_tail_q <= {CSH_FETCH_RING_PTR_W{1'b0}};
     end else begin
@@ -259,8 +290,9 @@ module csh_fetch_ring (
         for (slot_index = 0; slot_index < CSH_FETCH_MAX; slot_index = slot_index + 1) begin
           if (slot_index[CSH_FETCH_N_W-1:0] < ring_rsv_n) begin
             ring_rsv_q[ring_fill_slots[slot_index*CSH_SQE_SLOT_W +: CSH_SQE_SLOT_W]]  <= 1'b1;
-            ring_wrap_q[ring_fill_slots[slot_index*CSH_SQE_SLOT_W +: CSH_SQE_SLOT_W]] <=
-                ring_rsv_wrap_last && (slot_index[CSH_FETCH_N_W-1:0] == ring_rsv_n - 1'b1);
+            ring_dist_q[ring_fill_slots[slot_index*CSH_SQE_SLOT_W +: CSH_SQE_SLOT_W]*CSH_FETCH_DIST_W +:
+                        CSH_FETCH_DIST_W] <= ring_rsv_n[CSH_FETCH_DIST_W-1:0] - 1'b1 -
+                                             slot_index[CSH_FETCH_DIST_W-1:0];
             ring_sqid_q[ring_fill_slots[slot_index*CSH_SQE_SLOT_W +: CSH_SQE_SLOT_W]*CSH_QID_W +: CSH_QID_W] <=
                 ring_rsv_sqid;
           end

@@ -13,7 +13,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/fetch/csh_fetch.v" -match "*'dma_rsp_las
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fetch/csh_fetch.v" -match "*'cpl_free_ctx'*"
 // Picks are throttled by the issue FIFO's count, so its ready is only checked by the checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fetch/csh_fetch.v" -match "*'fetch_hrdq_in_ready'*"
-// The one-hot output of the priority search is not needed beside its index
-lint_off -rule UNUSEDSIGNAL -file "*rtl/fetch/csh_fetch.v" -match "*'fetch_prio_onehot'*"
+// The one-hot outputs of the create and class lookup searches are not needed beside their index
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fetch/csh_fetch.v" -match "*'fetch_create_onehot'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fetch/csh_fetch.v" -match "*'fetch_lookup_onehot'*"
 // Staging cookies are slot numbers, narrower than the shared cookie field
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fetch/csh_fetch_ring.v" -match "*'dma_rsp_cookie'*"

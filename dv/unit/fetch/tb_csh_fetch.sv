@@ -32,7 +32,7 @@ module tb_csh_fetch;
   // many cycles later, through the row read and the read FIFO
   localparam int          STOP_WINDOW = 8;
 
-  // Cycles the head and sequence outputs may trail the model
+  // Cycles the sequence output may trail the model
   localparam int          OUT_LAG     = 4;
   localparam int          OUT_AHEAD   = 2;
 
@@ -57,7 +57,9 @@ module tb_csh_fetch;
   logic [CSH_SQE_W-1:0]             fetch_cmd_sqe;
   logic [CSH_QID_W-1:0]             fetch_cmd_sqid;
   logic [CSH_SEQ_W-1:0]             fetch_cmd_seq;
-  logic [NUM_QUEUES*CSH_QPTR_W-1:0] fetch_sq_head_flat;
+  logic [CSH_QPTR_W-1:0]            fetch_cmd_slot;
+  logic                             fetch_sqt_rd_valid;
+  logic [CSH_QID_W-1:0]             fetch_sqt_rd_qid;
   logic [CSH_SEQ_W-1:0]             fetch_seq_next;
 
   logic                             fetch_qrd_ready;
@@ -68,7 +70,7 @@ module tb_csh_fetch;
   logic                             qctx_evt_valid;
   logic [CSH_QOP_W-1:0]             qctx_evt_op;
   logic [CSH_QID_W-1:0]             qctx_evt_qid;
-  logic [NUM_QUEUES*CSH_QPTR_W-1:0] regs_sq_tail_flat;
+  logic [CSH_QPTR_W-1:0]            regs_sqt_rd_data;
   logic                             regs_sq_db_valid;
   logic [CSH_QID_W-1:0]             regs_sq_db_qid;
   logic                             regs_fetch_enable;
@@ -97,6 +99,8 @@ module tb_csh_fetch;
       .rst_n              (rst_n),
       .fetch_qrd_valid    (fetch_qrd_valid),
       .fetch_qrd_qid      (fetch_qrd_qid),
+      .fetch_sqt_rd_valid (fetch_sqt_rd_valid),
+      .fetch_sqt_rd_qid   (fetch_sqt_rd_qid),
       .fetch_sq_idle      (fetch_sq_idle),
       .fetch_idle         (fetch_idle),
       .fetch_fatal        (fetch_fatal),
@@ -108,7 +112,7 @@ module tb_csh_fetch;
       .fetch_cmd_sqe      (fetch_cmd_sqe),
       .fetch_cmd_sqid     (fetch_cmd_sqid),
       .fetch_cmd_seq      (fetch_cmd_seq),
-      .fetch_sq_head_flat (fetch_sq_head_flat),
+      .fetch_cmd_slot     (fetch_cmd_slot),
       .fetch_seq_next     (fetch_seq_next),
       .fetch_qrd_ready    (fetch_qrd_ready),
       .qctx_fetch_rd_valid(qctx_fetch_rd_valid),
@@ -118,7 +122,7 @@ module tb_csh_fetch;
       .qctx_evt_valid     (qctx_evt_valid),
       .qctx_evt_op        (qctx_evt_op),
       .qctx_evt_qid       (qctx_evt_qid),
-      .regs_sq_tail_flat  (regs_sq_tail_flat),
+      .regs_sqt_rd_data   (regs_sqt_rd_data),
       .regs_sq_db_valid   (regs_sq_db_valid),
       .regs_sq_db_qid     (regs_sq_db_qid),
       .regs_fetch_enable  (regs_fetch_enable),
@@ -253,12 +257,10 @@ module tb_csh_fetch;
   int           consumed[NUM_QUEUES];
   int           q_reads[NUM_QUEUES] = '{default: 0};
   int           q_issued[NUM_QUEUES] = '{default: 0};
-  bit           head_off[NUM_QUEUES];
   bit           poison_seen[NUM_QUEUES];
   int           stop_cycle[NUM_QUEUES];
   int           del_tail[NUM_QUEUES];
 
-  int           hist_head[OUT_LAG][NUM_QUEUES];
   int           hist_seq[OUT_LAG];
 
   int           cycle = 0;
@@ -291,6 +293,12 @@ module tb_csh_fetch;
   int           count_page_end = 0;
   int           count_full = 0;
   int           count_ooo = 0;
+  int           count_slot_wrap = 0;
+  int           count_tail_meet = 0;
+  int           count_row_meet = 0;
+  int           db_at_cycle = -1;
+  int           db_at_q;
+  int           db_at_k;
   int           last_free_cycle[NUM_QUEUES];
   int           max_n = 0;
 
@@ -368,12 +376,10 @@ module tb_csh_fetch;
       head[q]            = 0;
       outstanding[q]     = 0;
       consumed[q]        = 0;
-      head_off[q]        = 1'b0;
       poison_seen[q]     = 1'b0;
       stop_cycle[q]      = -1;
       del_tail[q]        = 0;
       last_free_cycle[q] = 0;
-      for (int h = 0; h < OUT_LAG; h++) hist_head[h][q] = 0;
     end
     for (int h = 0; h < OUT_LAG; h++) hist_seq[h] = 0;
     evt_rd           = evt_wr;
@@ -544,7 +550,9 @@ module tb_csh_fetch;
                      entry.q, entry.idx, fetch_cmd_sqe[31:0], fetch_cmd_sqe[511:480], entry.sqe[31:0],
                      entry.sqe[511:480]));
     seq_model = (seq_model + 1) % 65536;
-    if (poison_seen[entry.q]) head_off[entry.q] = 1'b1;
+    if (int'(fetch_cmd_slot) != entry.idx)
+      fail($sformatf("SQ %0d entry %0d offered with slot index %0d", entry.q, entry.idx, fetch_cmd_slot));
+    if (entry.idx == q_size[entry.q] - 1 && q_size[entry.q] > 1) count_slot_wrap++;
     head[entry.q] = (head[entry.q] + 1) % q_size[entry.q];
     consumed[entry.q]++;
     entries_consumed++;
@@ -564,10 +572,7 @@ module tb_csh_fetch;
   // Output checks against the model
   // ----------------------------------------------------------------------------
   function automatic void check_outputs();
-    int dut_head;
-    int step_head;
     int ahead;
-    int ahead_q[OUT_AHEAD];
     bit match;
 
     // Fatal pulses only follow an error response
@@ -589,28 +594,14 @@ module tb_csh_fetch;
       else drop_poisoned();
     end
 
-    // Consumed heads and the next sequence number. They may trail the model by
-    // a few cycles, and may already count up to OUT_AHEAD entries that were
-    // numbered on leaving the ring but are still offered on fetch_cmd
+    // The next sequence number may trail the model by a few cycles, and may
+    // already count up to OUT_AHEAD entries that were numbered on leaving the
+    // ring but are still offered on fetch_cmd
     ahead = 0;
     foreach (exp_q[i]) begin
       if (ahead == OUT_AHEAD || fetch_cmd_valid !== 1'b1) break;
       if (exp_q[i].poisoned) continue;
-      ahead_q[ahead] = exp_q[i].q;
       ahead++;
-    end
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (!q_valid[q] || head_off[q]) continue;
-      dut_head = int'(fetch_sq_head_flat[q*CSH_QPTR_W+:CSH_QPTR_W]);
-      match    = 1'b0;
-      for (int h = 0; h < OUT_LAG; h++) if (dut_head == hist_head[h][q]) match = 1'b1;
-      step_head = head[q];
-      for (int k = 0; k < ahead; k++) begin
-        if (ahead_q[k] == q) step_head = (step_head + 1) % q_size[q];
-        if (dut_head == step_head) match = 1'b1;
-      end
-      if (!match)
-        fail($sformatf("SQ %0d head %0d, model %0d", q, dut_head, hist_head[0][q]));
     end
     match = 1'b0;
     for (int h = 0; h < OUT_LAG; h++) if (int'(fetch_seq_next) == hist_seq[h]) match = 1'b1;
@@ -625,7 +616,10 @@ module tb_csh_fetch;
   // ----------------------------------------------------------------------------
   // Environment drivers
   // ----------------------------------------------------------------------------
+  // The tail RAM of csh_regs is written at this edge, so a read of the row in
+  // the cycle that just ended has returned the old tail
   function automatic void write_entries(int q, int k);
+    if (fetch_sqt_rd_valid === 1'b1 && int'(fetch_sqt_rd_qid) == q) count_tail_meet++;
     for (int i = 0; i < k; i++) begin
       sq_mem[key_of(q, tail[q])] = make_sqe(q, tail[q], written[q]);
       written[q]++;
@@ -720,7 +714,6 @@ module tb_csh_fetch;
           fp[req.q]          = 0;
           head[req.q]        = 0;
           consumed[req.q]    = 0;
-          head_off[req.q]    = 1'b0;
           poison_seen[req.q] = 1'b0;
           stop_cycle[req.q]  = -1;
         end
@@ -761,6 +754,19 @@ module tb_csh_fetch;
     int q;
     int k;
     if (!busy) regs_sq_db_valid <= 1'b0;
+    if (db_at_cycle >= 0 && cycle >= db_at_cycle && !busy) begin
+      if (db_delayed_q >= 0) begin
+        regs_sq_db_valid <= 1'b1;
+        regs_sq_db_qid   <= CSH_QID_W'(db_delayed_q);
+        db_delayed_q = -1;
+        return;
+      end
+      if (space_of(db_at_q) >= db_at_k) write_entries(db_at_q, db_at_k);
+      regs_sq_db_valid <= 1'b1;
+      regs_sq_db_qid   <= CSH_QID_W'(db_at_q);
+      db_at_cycle = -1;
+      return;
+    end
     if (db_delayed_q >= 0) begin
       regs_sq_db_valid <= 1'b1;
       regs_sq_db_qid   <= CSH_QID_W'(db_delayed_q);
@@ -807,15 +813,12 @@ module tb_csh_fetch;
   endfunction
 
   function automatic void drive_flat();
-    logic [NUM_QUEUES*CSH_QPTR_W-1:0] tails;
-    logic [NUM_QUEUES-1:0]            valid;
-    logic [NUM_QUEUES-1:0]            deleting;
+    logic [NUM_QUEUES-1:0] valid;
+    logic [NUM_QUEUES-1:0] deleting;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      tails[q*CSH_QPTR_W+:CSH_QPTR_W] = CSH_QPTR_W'(tail[q]);
-      valid[q]                        = q_valid[q];
-      deleting[q]                     = q_deleting[q];
+      valid[q]    = q_valid[q];
+      deleting[q] = q_deleting[q];
     end
-    regs_sq_tail_flat <= tails;
     qctx_sq_valid     <= valid;
     qctx_sq_deleting  <= deleting;
   endfunction
@@ -862,6 +865,7 @@ module tb_csh_fetch;
       cpl_free_ctx        <= '0;
       cpl_free_sqid       <= '0;
       fetch_cmd_ready     <= 1'b0;
+      regs_sqt_rd_data    <= '0;
 
       // Stimulus for the first cycle after reset: it is held while rst_n is
       // low and taken at the first clock edge after release
@@ -897,13 +901,19 @@ module tb_csh_fetch;
       end
       if (fetch_hrd_valid && fetch_hrd_ready) issue_read();
       if (fetch_cmd_valid && fetch_cmd_ready) consume();
+      if (u_dut.fetch_c2_issue && cpl_free_valid && cpl_free_sqid == u_dut.fetch_c2_qid_q) count_row_meet++;
+
+      // SQ tail RAM read port of csh_regs, answered one cycle after the read
+      regs_sqt_rd_data <= CSH_QPTR_W'($urandom);
+      if (fetch_sqt_rd_valid) begin
+        if (int'(fetch_sqt_rd_qid) >= NUM_QUEUES) fail($sformatf("SQ tail read of queue %0d", fetch_sqt_rd_qid));
+        else regs_sqt_rd_data <= CSH_QPTR_W'(tail[fetch_sqt_rd_qid]);
+      end
 
       for (int h = OUT_LAG - 1; h > 0; h--) begin
         hist_seq[h] = hist_seq[h-1];
-        for (int q = 0; q < NUM_QUEUES; q++) hist_head[h][q] = hist_head[h-1][q];
       end
       hist_seq[0] = seq_model;
-      for (int q = 0; q < NUM_QUEUES; q++) hist_head[0][q] = head[q];
 
       // Inputs for the next cycle
       drive_qrd();
@@ -949,7 +959,7 @@ module tb_csh_fetch;
 
   // Every written entry is taken and freed
   function automatic bit drained(bit stopped);
-    if (db_rd != db_wr || db_delayed_q >= 0 || rd_list.size() != 0 || has_live_entries()) return 1'b0;
+    if (db_rd != db_wr || db_delayed_q >= 0 || db_at_cycle >= 0 || rd_list.size() != 0 || has_live_entries()) return 1'b0;
     if (!hold_ctx && free_pool.size() != 0) return 1'b0;
     if (stopped) return 1'b1;
     for (int q = 0; q < NUM_QUEUES; q++)
@@ -988,10 +998,6 @@ module tb_csh_fetch;
     end
     if (fetch_idle !== 1'b1) fail($sformatf("%s: fetch_idle low after the drain", what));
     if ((&fetch_sq_idle) !== 1'b1) fail($sformatf("%s: fetch_sq_idle %b after the drain", what, fetch_sq_idle));
-    for (int q = 0; q < NUM_QUEUES; q++)
-      if (q_valid[q] && !head_off[q] && int'(fetch_sq_head_flat[q*CSH_QPTR_W+:CSH_QPTR_W]) != head[q])
-        fail($sformatf("%s: SQ %0d head %0d, expected %0d", what, q,
-                       fetch_sq_head_flat[q*CSH_QPTR_W+:CSH_QPTR_W], head[q]));
     if (int'(fetch_seq_next) != seq_model)
       fail($sformatf("%s: fetch_seq_next %0d, expected %0d", what, fetch_seq_next, seq_model));
   endtask
@@ -1109,6 +1115,7 @@ module tb_csh_fetch;
       fail($sformatf("two-entry queues took only %0d, %0d and %0d entries", consumed[0], consumed[1],
                      consumed[2]));
     if (count_wrap_end < 50) fail($sformatf("only %0d reads ended at a queue wrap", count_wrap_end));
+    if (count_slot_wrap < 50) fail($sformatf("only %0d entries at the last slot of a queue", count_slot_wrap));
     if (count_page_end < 1) fail("no read ended at a 4 KiB boundary inside a queue");
   endtask
 
@@ -1439,8 +1446,8 @@ module tb_csh_fetch;
     @(posedge clk);
     first_armed = 1'b0;
     keep_valid[1] = 1'b0;
-    if (fetch_idle !== 1'b1 || (&fetch_sq_idle) !== 1'b1 || fetch_seq_next !== '0 || fetch_sq_head_flat !== '0
-        || fetch_fatal !== 1'b0)
+    if (fetch_idle !== 1'b1 || (&fetch_sq_idle) !== 1'b1 || fetch_seq_next !== '0 ||
+        fetch_fatal !== 1'b0)
       fail("outputs not at their reset values after reset");
     doorbell(3, 4);
     drain("first doorbells after reset");
@@ -1482,6 +1489,101 @@ module tb_csh_fetch;
     run_entries("after second reset", 500);
     drain("after second reset");
     idle_check("after second reset");
+  endtask
+
+  task automatic test_free_burst();
+    int run;
+    int longest;
+    int reads_before;
+    int reads_during;
+    create_sq(0, 64, 0);
+    for (int q = 1; q <= 8; q++) create_sq(q, 256, $urandom_range(3));
+    pct_cmd_ready = 100;
+    pct_db        = 100;
+    db_max        = 32;
+    free_min      = 0;
+    free_max      = 3;
+
+    // Hold every I/O context, then let them all fall due while the host goes on
+    hold_ctx = 1'b1;
+    for (int q = 1; q <= 8; q++) q_active[q] = 1'b1;
+    wait_for("I/O entries in flight", 20000, WATCH_IO, IO_LIMIT);
+    step(100);
+    q_active[0]  = 1'b1;
+    reads_before = reads_issued;
+    hold_ctx     = 1'b0;
+    run          = 0;
+    longest      = 0;
+    repeat (3000) begin
+      @(posedge clk);
+      if (cpl_free_valid === 1'b1) run++;
+      else run = 0;
+      if (run > longest) longest = run;
+    end
+    reads_during = reads_issued - reads_before;
+    $display("free burst: longest run of frees %0d cycles, %0d reads meanwhile", longest, reads_during);
+    if (longest < 1000) fail($sformatf("longest run of frees was %0d cycles, expected 1000", longest));
+    if (reads_during < 100) fail($sformatf("only %0d reads issued during the free burst", reads_during));
+    drain("free burst");
+    idle_check("free burst");
+  endtask
+
+  task automatic test_db_race();
+    int start;
+    create_sq(1, 16, PRIO_HIGH);
+    create_sq(2, 5, PRIO_LOW);
+    pct_cmd_ready = 100;
+    pct_hrd_ready = 100;
+    pct_qrd_ready = 100;
+    lat_min       = 2;
+    lat_max       = 6;
+    free_min      = 1;
+    free_max      = 4;
+
+    // A second doorbell at every offset from the pick, before, at and after the tail read
+    for (int offset = 0; offset <= 10; offset++) begin
+      for (int q = 1; q <= 2; q++) begin
+        doorbell(q, 1);
+        start = cycle;
+        while (!(fetch_qrd_valid === 1'b1 && fetch_qrd_ready === 1'b1 && int'(fetch_qrd_qid) == q)) begin
+          @(posedge clk);
+          if (cycle - start > 2000) begin
+            fail($sformatf("SQ %0d never picked", q));
+            break;
+          end
+        end
+        db_at_q     = q;
+        db_at_k     = 1 + offset % 3;
+        db_at_cycle = cycle + offset;
+        drain("doorbell during a pick");
+      end
+    end
+    idle_check("doorbell during a pick");
+    if (consumed[1] != written[1] || consumed[2] != written[2])
+      fail($sformatf("SQ 1 took %0d of %0d and SQ 2 %0d of %0d entries", consumed[1], written[1], consumed[2],
+                     written[2]));
+    if (count_tail_meet == 0) fail("no tail read met a tail write");
+  endtask
+
+  task automatic test_row_meet();
+    create_sq(1, 64, PRIO_HIGH);
+    create_sq(2, 3, PRIO_LOW);
+    pct_db        = 100;
+    db_max        = 63;
+    pct_cmd_ready = 100;
+    pct_hrd_ready = 100;
+    lat_min       = 1;
+    lat_max       = 4;
+    free_min      = 0;
+    free_max      = 3;
+    arb_burst     = 0;
+    q_active[1]   = 1'b1;
+    q_active[2]   = 1'b1;
+    run_entries("frees and issues on one row", 20000);
+    drain("frees and issues on one row");
+    idle_check("frees and issues on one row");
+    if (count_row_meet < 200)
+      fail($sformatf("only %0d issues met a free of their own SQ", count_row_meet));
   endtask
 
   // ----------------------------------------------------------------------------
@@ -1532,6 +1634,9 @@ module tb_csh_fetch;
       "fetch_delete":  test_delete();
       "fetch_wrr":     test_wrr();
       "fetch_reset":   test_reset();
+      "fetch_free_burst": test_free_burst();
+      "fetch_db_race":    test_db_race();
+      "fetch_row_meet":   test_row_meet();
       default: begin
         $display("FAIL %s: unknown test name", test_name);
         $finish;
@@ -1546,6 +1651,8 @@ module tb_csh_fetch;
              test_name, count_full, count_wrap_end, count_page_end, max_n);
     $display("%s: peak %0d in flight (%0d I/O), %0d responses out of order", test_name, max_total, max_io,
              count_ooo);
+    $display("%s: %0d tail reads met a tail write, %0d issues met a free of their SQ", test_name,
+             count_tail_meet, count_row_meet);
     if (errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %0d errors", test_name, errors);
     $finish;

@@ -44,3 +44,18 @@ UNIT_TESTS += fetch_reset
 fetch_reset_TOP   := tb_csh_fetch
 fetch_reset_FLIST := $(FETCH_TB_F)
 fetch_reset_SEED  := 308
+
+UNIT_TESTS += fetch_free_burst
+fetch_free_burst_TOP   := tb_csh_fetch
+fetch_free_burst_FLIST := $(FETCH_TB_F)
+fetch_free_burst_SEED  := 309
+
+UNIT_TESTS += fetch_db_race
+fetch_db_race_TOP   := tb_csh_fetch
+fetch_db_race_FLIST := $(FETCH_TB_F)
+fetch_db_race_SEED  := 310
+
+UNIT_TESTS += fetch_row_meet
+fetch_row_meet_TOP   := tb_csh_fetch
+fetch_row_meet_FLIST := $(FETCH_TB_F)
+fetch_row_meet_SEED  := 311
