@@ -41,8 +41,12 @@ module csh_fetch_chk #(
     input logic [QPTR_W-1:0]           c2_ptr,
     input logic [QPTR_W-1:0]           c2_ptr_new,
     input logic [QPTR_W-1:0]           c2_size,
-    input logic                        c1_pick,
+    input logic                        c2_pick,
+    input logic                        sqt_rd_valid,
     input logic [QPTR_W-1:0]           sqt_rd_data,
+    input logic                        row_pick,
+    input logic                        pickd_in_ready,
+    input logic                        pickd_out_valid,
     input logic                        free_valid,
     input logic [QID_W-1:0]            free_sqid,
     input logic                        drop_valid,
@@ -197,7 +201,9 @@ module csh_fetch_chk #(
   // the ring with the slots they were read from, in reservation order
   logic [QPTR_W-1:0]     next_ptr_q[NUM_QUEUES];
   logic [NUM_QUEUES-1:0] next_known_q;
-  logic [QPTR_W-1:0]     tail_read_q;
+  logic [QPTR_W-1:0]     tail_fifo[$];
+  logic                  tail_wait_q;
+  logic [QPTR_W-1:0]     tail_read;
   logic [QID_W+QPTR_W-1:0] slot_fifo[$];
   logic                  slot_check_q;
   logic [QID_W+QPTR_W-1:0] slot_expect_q;
@@ -226,9 +232,31 @@ module csh_fetch_chk #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (c1_pick) tail_read_q <= sqt_rd_data;
+  // Tails as read on the regs port, one per pick, in pick order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_wait_q <= 1'b0;
+      tail_fifo.delete();
+    end else begin
+      tail_wait_q <= sqt_rd_valid;
+      if (c2_pick) void'(tail_fifo.pop_front());
+      if (tail_wait_q) tail_fifo.push_back(sqt_rd_data);
+    end
   end
+
+  assign tail_read = (tail_fifo.size() != 0) ? tail_fifo[0] : '0;
+
+  a_tail_known :
+  assert property (@(posedge clk) disable iff (!rst_n) c2_pick |-> (tail_fifo.size() != 0))
+  else $error("csh_fetch_chk: pick reaches C2 without a tail read");
+
+  a_pickd_room :
+  assert property (@(posedge clk) disable iff (!rst_n) tail_wait_q |-> pickd_in_ready)
+  else $error("csh_fetch_chk: pick data FIFO full");
+
+  a_pickd_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) row_pick |-> pickd_out_valid)
+  else $error("csh_fetch_chk: pick row returned before its RAM data");
 
   a_ptr_order :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -242,8 +270,8 @@ module csh_fetch_chk #(
 
   // Entries from the pointer to the tail as read, in a queue of c2_size + 1
   logic [QPTR_W:0] tail_span;
-  assign tail_span = (tail_read_q >= c2_ptr) ? ({1'b0, tail_read_q} - {1'b0, c2_ptr}) :
-                     ({1'b0, tail_read_q} + {1'b0, c2_size} + 1'b1 - {1'b0, c2_ptr});
+  assign tail_span = (tail_read >= c2_ptr) ? ({1'b0, tail_read} - {1'b0, c2_ptr}) :
+                     ({1'b0, tail_read} + {1'b0, c2_size} + 1'b1 - {1'b0, c2_ptr});
 
   a_read_tail :
   assert property (@(posedge clk) disable iff (!rst_n) c2_issue |-> ((QPTR_W + 1)'(c2_n) <= tail_span))

@@ -166,8 +166,6 @@ module csh_fetch #(
   reg  [CSH_QID_W-1:0]            fetch_qrd_qid_q;
   reg                             fetch_c1_pick_q;
   reg                             fetch_c1_create_q;
-  reg                             fetch_c2_pick_q;
-  reg                             fetch_c2_create_q;
   wire [2:0]                      fetch_pickq_count;
   wire                            fetch_pickq_in_ready;
   wire fetch_io_room   = (fetch_io_q < CSH_FETCH_IO_LIMIT[CSH_FETCH_CNT_W-1:0]);
@@ -191,8 +189,7 @@ module csh_fetch #(
   wire                 fetch_qrd_free = !fetch_qrd_valid_q || fetch_qrd_ready;
   wire [2:0]           fetch_hrdq_count;
   wire [3:0]           fetch_in_flight = {1'b0, fetch_hrdq_count} + {1'b0, fetch_pickq_count} +
-                                         {3'd0, fetch_qrd_valid_q} + {3'd0, fetch_c1_pick_q} +
-                                         {3'd0, fetch_c2_pick_q};
+                                         {3'd0, fetch_qrd_valid_q} + {3'd0, fetch_c1_pick_q};
   wire                 fetch_hrdq_room = (fetch_in_flight < CSH_FETCH_HRDQ_DEPTH[3:0]);
   wire                 fetch_can_pick  = !fetch_init_q && regs_fetch_enable && fetch_ctx_room &&
                                          fetch_ring_room && fetch_qrd_free && fetch_pickq_in_ready &&
@@ -284,7 +281,7 @@ module csh_fetch #(
   // ----------------------------------------------------------------------------
   // A queue that turns pending reads its class from its row before the
   // arbiter may see it. The lookup takes the row read port only in cycles
-  // without a pick row.
+  // without a pick.
   reg                   fetch_lookup_valid_q;
   reg  [CSH_QID_W-1:0]  fetch_lookup_qid_q;
   reg  [NUM_QUEUES-1:0] fetch_lookup_want;
@@ -315,7 +312,7 @@ module csh_fetch #(
 
   wire fetch_row_pick   = qctx_fetch_rd_valid && (fetch_row_kind == CSH_FETCH_RD_PICK);
   wire fetch_row_create = qctx_fetch_rd_valid && (fetch_row_kind == CSH_FETCH_RD_CREATE);
-  wire fetch_lookup_go  = !fetch_init_q && fetch_lookup_found && !fetch_row_pick;
+  wire fetch_lookup_go  = !fetch_init_q && fetch_lookup_found && !fetch_pick;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -330,14 +327,17 @@ module csh_fetch #(
   end
 
   // ----------------------------------------------------------------------------
-  // Pick row RAM
+  // Pick row RAM and SQ tail read
   // ----------------------------------------------------------------------------
+  // A pick reads its row and its SQ tail in the pick cycle. The data waits in
+  // a FIFO beside the request FIFO until the queue row comes back, which is at
+  // least two cycles after the pick.
   wire                        fetch_row_wen;
   wire [ROW_AW-1:0]           fetch_row_waddr;
   wire [CSH_FETCH_ROW_W-1:0]  fetch_row_wdata;
   wire [CSH_FETCH_ROW_W-1:0]  fetch_row_wmask;
   wire [CSH_FETCH_ROW_W-1:0]  fetch_row_rdata;
-  wire [CSH_QID_W-1:0]        fetch_row_raddr = fetch_row_pick ? fetch_row_qid : fetch_lookup_qid;
+  wire [CSH_QID_W-1:0]        fetch_row_raddr = fetch_pick ? fetch_arb_qid : fetch_lookup_qid;
 
   csh_ram_1r1w #(
     .DEPTH (NUM_QUEUES),
@@ -345,7 +345,7 @@ module csh_fetch #(
     .SHAPE (CSH_SHAPE_RF_64X64)
   ) u_row_ram (
     .clk       (clk),
-    .ram_ren   (fetch_row_pick || fetch_lookup_go),
+    .ram_ren   (fetch_pick || fetch_lookup_go),
     .ram_raddr (fetch_row_raddr[ROW_AW-1:0]),
     .ram_rdata (fetch_row_rdata),
     .ram_wen   (fetch_row_wen),
@@ -354,16 +354,77 @@ module csh_fetch #(
     .ram_wmask (fetch_row_wmask)
   );
 
-  assign fetch_sqt_rd_valid = fetch_row_pick;
-  assign fetch_sqt_rd_qid   = fetch_row_qid;
+  assign fetch_sqt_rd_valid = fetch_pick;
+  assign fetch_sqt_rd_qid   = fetch_arb_qid;
+
+  reg fetch_pick_rd_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_pick_rd_q <= 1'b0;
+    end else begin
+      fetch_pick_rd_q <= fetch_pick;
+    end
+  end
+
+  localparam PICKD_W = 2 * CSH_QPTR_W + CSH_FETCH_CNT_W;
+
+  wire               fetch_pickd_in_ready;
+  wire               fetch_pickd_out_valid;
+  wire [PICKD_W-1:0] fetch_pickd_out_data;
+  wire [2:0]         fetch_pickd_count;
+
+  csh_fifo #(
+    .WIDTH (PICKD_W),
+    .DEPTH (CSH_FETCH_PICKQ_DEPTH)
+  ) u_pickd (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid   (fetch_pick_rd_q),
+    .in_ready   (fetch_pickd_in_ready),
+    .in_data    ({regs_sqt_rd_data,
+                  fetch_row_rdata[CSH_FETCH_ROW_PTR_LSB +: CSH_QPTR_W],
+                  fetch_row_rdata[CSH_FETCH_ROW_ISSUED_LSB +: CSH_FETCH_CNT_W]}),
+    .out_valid  (fetch_pickd_out_valid),
+    .out_ready  (fetch_row_pick),
+    .out_data   (fetch_pickd_out_data),
+    .fifo_count (fetch_pickd_count)
+  );
 
   // ----------------------------------------------------------------------------
-  // Stage C1: queue row fields, RAM reads in flight
+  // Stage C1: row fields and pointer differences
   // ----------------------------------------------------------------------------
-  reg [CSH_QID_W-1:0]          fetch_c1_qid_q;
-  reg [CSH_QPTR_W-1:0]         fetch_c1_size_q;
-  reg [CSH_QROW_SQ_BASE_W-1:0] fetch_c1_base_q;
-  reg [CSH_PRIO_W-1:0]         fetch_c1_cls_q;
+  reg  [CSH_QID_W-1:0]          fetch_c1_qid_q;
+  reg  [CSH_QPTR_W-1:0]         fetch_c1_ptr_q;
+  reg  [CSH_QPTR_W-1:0]         fetch_c1_size_q;
+  reg  [CSH_QPTR_W:0]           fetch_c1_diff_q;
+  reg  [CSH_QPTR_W:0]           fetch_c1_diff_wrap_q;
+  reg  [CSH_QPTR_W:0]           fetch_c1_to_wrap_q;
+  reg  [CSH_FETCH_N_W-1:0]      fetch_c1_burst_q;
+  reg  [CSH_FETCH_N_W-1:0]      fetch_c1_to_page_q;
+  reg  [CSH_QROW_SQ_BASE_W-1:0] fetch_c1_base_q;
+  reg  [CSH_FETCH_CNT_W-1:0]    fetch_c1_issued_q;
+  reg  [CSH_PRIO_W-1:0]         fetch_c1_cls_q;
+
+  wire [CSH_QPTR_W-1:0]      fetch_row_size   = qctx_rd_row[CSH_QROW_SQ_SIZE_LSB +: CSH_QPTR_W];
+  wire [CSH_QPTR_W-1:0]      fetch_row_tail   = fetch_pickd_out_data[CSH_QPTR_W+CSH_FETCH_CNT_W +: CSH_QPTR_W];
+  wire [CSH_QPTR_W-1:0]      fetch_row_ptr    = fetch_pickd_out_data[CSH_FETCH_CNT_W +: CSH_QPTR_W];
+  wire [CSH_FETCH_CNT_W-1:0] fetch_row_issued = fetch_pickd_out_data[CSH_FETCH_CNT_W-1:0];
+  wire [CSH_QPTR_W:0]        fetch_row_diff   = {1'b0, fetch_row_tail} - {1'b0, fetch_row_ptr};
+  wire [CSH_QPTR_W:0]        fetch_row_to_wrap = {1'b0, fetch_row_size} + 1'b1 - {1'b0, fetch_row_ptr};
+  wire [CSH_FETCH_ENTRY_SHIFT:0] fetch_row_to_page = CSH_FETCH_PAGE_ENTRIES[CSH_FETCH_ENTRY_SHIFT:0] -
+                                                     {1'b0, fetch_row_ptr[CSH_FETCH_ENTRY_SHIFT-1:0]};
+
+  reg [CSH_FETCH_N_W-1:0] fetch_burst_limit;
+
+  always @(*) begin
+    case (fw_arb_burst)
+      3'd0:    fetch_burst_limit = 4'd1;
+      3'd1:    fetch_burst_limit = 4'd2;
+      3'd2:    fetch_burst_limit = 4'd4;
+      default: fetch_burst_limit = CSH_FETCH_N_MAX;
+    endcase
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -378,74 +439,20 @@ module csh_fetch #(
   end
 
   always @(posedge clk) begin
-    if (qctx_fetch_rd_valid) begin
-      fetch_c1_size_q <= qctx_rd_row[CSH_QROW_SQ_SIZE_LSB +: CSH_QPTR_W];
-      fetch_c1_base_q <= qctx_rd_row[CSH_QROW_SQ_BASE_LSB +: CSH_QROW_SQ_BASE_W];
-      fetch_c1_cls_q  <= qctx_rd_row[CSH_QROW_SQ_PRIO_LSB +: CSH_PRIO_W];
+    if (fetch_row_pick) begin
+      fetch_c1_ptr_q       <= fetch_row_ptr;
+      fetch_c1_size_q      <= fetch_row_size;
+      fetch_c1_diff_q      <= fetch_row_diff;
+      fetch_c1_diff_wrap_q <= fetch_row_diff + {1'b0, fetch_row_size} + 1'b1;
+      fetch_c1_to_wrap_q   <= fetch_row_to_wrap;
+      fetch_c1_burst_q     <= fetch_burst_limit;
+      fetch_c1_to_page_q   <= (fetch_row_to_page > {3'd0, CSH_FETCH_N_MAX}) ? CSH_FETCH_N_MAX :
+                              fetch_row_to_page[CSH_FETCH_N_W-1:0];
+      fetch_c1_base_q      <= qctx_rd_row[CSH_QROW_SQ_BASE_LSB +: CSH_QROW_SQ_BASE_W];
+      fetch_c1_issued_q    <= fetch_row_issued;
     end
-  end
-
-  // ----------------------------------------------------------------------------
-  // Stage C1: pointer differences
-  // ----------------------------------------------------------------------------
-  wire [CSH_QPTR_W-1:0]      fetch_c1_ptr    = fetch_row_rdata[CSH_FETCH_ROW_PTR_LSB +: CSH_QPTR_W];
-  wire [CSH_FETCH_CNT_W-1:0] fetch_c1_issued = fetch_row_rdata[CSH_FETCH_ROW_ISSUED_LSB +: CSH_FETCH_CNT_W];
-  wire [CSH_QPTR_W-1:0]      fetch_c1_tail   = regs_sqt_rd_data;
-  wire [CSH_QPTR_W:0]        fetch_c1_diff   = {1'b0, fetch_c1_tail} - {1'b0, fetch_c1_ptr};
-  wire [CSH_QPTR_W:0]        fetch_c1_to_wrap = {1'b0, fetch_c1_size_q} + 1'b1 - {1'b0, fetch_c1_ptr};
-  wire [CSH_FETCH_ENTRY_SHIFT:0] fetch_c1_to_page = CSH_FETCH_PAGE_ENTRIES[CSH_FETCH_ENTRY_SHIFT:0] -
-                                                    {1'b0, fetch_c1_ptr[CSH_FETCH_ENTRY_SHIFT-1:0]};
-
-  reg [CSH_FETCH_N_W-1:0] fetch_burst_limit;
-
-  always @(*) begin
-    case (fw_arb_burst)
-      3'd0:    fetch_burst_limit = 4'd1;
-      3'd1:    fetch_burst_limit = 4'd2;
-      3'd2:    fetch_burst_limit = 4'd4;
-      default: fetch_burst_limit = CSH_FETCH_N_MAX;
-    endcase
-  end
-
-  reg [CSH_QID_W-1:0]          fetch_c2_qid_q;
-  reg [CSH_QPTR_W-1:0]         fetch_c2_ptr_q;
-  reg [CSH_QPTR_W-1:0]         fetch_c2_size_q;
-  reg [CSH_QPTR_W:0]           fetch_c2_diff_q;
-  reg [CSH_QPTR_W:0]           fetch_c2_diff_wrap_q;
-  reg [CSH_QPTR_W:0]           fetch_c2_to_wrap_q;
-  reg [CSH_FETCH_N_W-1:0]      fetch_c2_burst_q;
-  reg [CSH_FETCH_N_W-1:0]      fetch_c2_to_page_q;
-  reg [CSH_QROW_SQ_BASE_W-1:0] fetch_c2_base_q;
-  reg [CSH_FETCH_CNT_W-1:0]    fetch_c2_issued_q;
-  reg [CSH_PRIO_W-1:0]         fetch_c2_cls_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fetch_c2_pick_q   <= 1'b0;
-      fetch_c2_create_q <= 1'b0;
-      fetch_c2_qid_q    <= {CSH_QID_W{1'b0}};
-    end else begin
-      fetch_c2_pick_q   <= fetch_c1_pick_q;
-      fetch_c2_create_q <= fetch_c1_create_q;
-      fetch_c2_qid_q    <= fetch_c1_qid_q;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (fetch_c1_pick_q) begin
-      fetch_c2_ptr_q       <= fetch_c1_ptr;
-      fetch_c2_size_q      <= fetch_c1_size_q;
-      fetch_c2_diff_q      <= fetch_c1_diff;
-      fetch_c2_diff_wrap_q <= fetch_c1_diff + {1'b0, fetch_c1_size_q} + 1'b1;
-      fetch_c2_to_wrap_q   <= fetch_c1_to_wrap;
-      fetch_c2_burst_q     <= fetch_burst_limit;
-      fetch_c2_to_page_q   <= (fetch_c1_to_page > {3'd0, CSH_FETCH_N_MAX}) ? CSH_FETCH_N_MAX :
-                              fetch_c1_to_page[CSH_FETCH_N_W-1:0];
-      fetch_c2_base_q      <= fetch_c1_base_q;
-      fetch_c2_issued_q    <= fetch_c1_issued;
-    end
-    if (fetch_c1_create_q) begin
-      fetch_c2_cls_q <= fetch_c1_cls_q;
+    if (fetch_row_create) begin
+      fetch_c1_cls_q <= qctx_rd_row[CSH_QROW_SQ_PRIO_LSB +: CSH_PRIO_W];
     end
   end
 
@@ -468,30 +475,30 @@ module csh_fetch #(
     end
   endfunction
 
-  wire [CSH_QPTR_W:0]        fetch_c2_avail    = fetch_c2_diff_q[CSH_QPTR_W] ? fetch_c2_diff_wrap_q :
-                                                                             fetch_c2_diff_q;
+  wire [CSH_QPTR_W:0]        fetch_c2_avail    = fetch_c1_diff_q[CSH_QPTR_W] ? fetch_c1_diff_wrap_q :
+                                                                             fetch_c1_diff_q;
   wire [CSH_FETCH_CNT_W-1:0] fetch_io_left     = CSH_FETCH_IO_LIMIT[CSH_FETCH_CNT_W-1:0] - fetch_io_q;
-  wire [CSH_FETCH_N_W-1:0]   fetch_c2_ctx_lim  = (fetch_c2_qid_q == {CSH_QID_W{1'b0}}) ?
+  wire [CSH_FETCH_N_W-1:0]   fetch_c2_ctx_lim  = (fetch_c1_qid_q == {CSH_QID_W{1'b0}}) ?
       sat_n({{(CSH_QPTR_W+1-CSH_FETCH_CNT_W){1'b0}}, fetch_credits_q}) :
       min_n(sat_n({{(CSH_QPTR_W+1-CSH_FETCH_CNT_W){1'b0}}, fetch_credits_q}),
             sat_n({{(CSH_QPTR_W+1-CSH_FETCH_CNT_W){1'b0}}, fetch_io_left}));
   wire [CSH_FETCH_N_W-1:0]   fetch_c2_ring_lim = sat_n({{(CSH_QPTR_W+1-CSH_FETCH_RING_PTR_W){1'b0}}, fetch_ring_free});
-  wire [CSH_FETCH_N_W-1:0]   fetch_c2_queue_n  = min_n(min_n(sat_n(fetch_c2_avail), sat_n(fetch_c2_to_wrap_q)),
-                                                       min_n(fetch_c2_burst_q, fetch_c2_to_page_q));
+  wire [CSH_FETCH_N_W-1:0]   fetch_c2_queue_n  = min_n(min_n(sat_n(fetch_c2_avail), sat_n(fetch_c1_to_wrap_q)),
+                                                       min_n(fetch_c1_burst_q, fetch_c1_to_page_q));
   wire [CSH_FETCH_N_W-1:0]   fetch_c2_res_n    = min_n(fetch_c2_ctx_lim, fetch_c2_ring_lim);
-  wire                       fetch_c2_allowed  = regs_fetch_enable && qctx_sq_valid[fetch_c2_qid_q] &&
-                                                 !qctx_sq_deleting[fetch_c2_qid_q];
+  wire                       fetch_c2_allowed  = regs_fetch_enable && qctx_sq_valid[fetch_c1_qid_q] &&
+                                                 !qctx_sq_deleting[fetch_c1_qid_q];
 
   wire                       fetch_hrdq_in_ready;
   wire [CSH_FETCH_N_W-1:0]   fetch_c2_n       = fetch_c2_allowed ? min_n(fetch_c2_queue_n, fetch_c2_res_n) :
                                                                    {CSH_FETCH_N_W{1'b0}};
-  wire                       fetch_c2_issue   = fetch_c2_pick_q && (fetch_c2_n != {CSH_FETCH_N_W{1'b0}});
-  wire                       fetch_c2_empty   = fetch_c2_pick_q && (fetch_c2_avail == {(CSH_QPTR_W+1){1'b0}});
-  wire [CSH_QPTR_W:0]        fetch_c2_next    = {1'b0, fetch_c2_ptr_q} +
+  wire                       fetch_c2_issue   = fetch_c1_pick_q && (fetch_c2_n != {CSH_FETCH_N_W{1'b0}});
+  wire                       fetch_c2_empty   = fetch_c1_pick_q && (fetch_c2_avail == {(CSH_QPTR_W+1){1'b0}});
+  wire [CSH_QPTR_W:0]        fetch_c2_next    = {1'b0, fetch_c1_ptr_q} +
                                                 {{(CSH_QPTR_W+1-CSH_FETCH_N_W){1'b0}}, fetch_c2_n};
-  wire                       fetch_c2_wrap    = (fetch_c2_next == {1'b0, fetch_c2_size_q} + 1'b1);
+  wire                       fetch_c2_wrap    = (fetch_c2_next == {1'b0, fetch_c1_size_q} + 1'b1);
   wire [CSH_QPTR_W-1:0]      fetch_c2_ptr_new = fetch_c2_wrap ? {CSH_QPTR_W{1'b0}} : fetch_c2_next[CSH_QPTR_W-1:0];
-  wire [CSH_FETCH_CNT_W-1:0] fetch_c2_issued_new = fetch_c2_issued_q +
+  wire [CSH_FETCH_CNT_W-1:0] fetch_c2_issued_new = fetch_c1_issued_q +
                                                    {{(CSH_FETCH_CNT_W-CSH_FETCH_N_W){1'b0}}, fetch_c2_n};
   wire [CSH_SQE_SLOT_W-1:0]  fetch_c2_slot;
 
@@ -500,21 +507,21 @@ module csh_fetch #(
   localparam [CSH_FETCH_ROW_W-1:0] ROW_CREATE_MASK =
       {{(CSH_FETCH_ROW_W-CSH_FETCH_ROW_ISSUED_LSB){1'b0}}, {CSH_FETCH_ROW_ISSUED_LSB{1'b1}}};
 
-  assign fetch_row_wen   = fetch_init_q || fetch_c2_issue || fetch_c2_create_q;
-  assign fetch_row_waddr = fetch_init_q ? fetch_init_row_q[ROW_AW-1:0] : fetch_c2_qid_q[ROW_AW-1:0];
+  assign fetch_row_wen   = fetch_init_q || fetch_c2_issue || fetch_c1_create_q;
+  assign fetch_row_waddr = fetch_init_q ? fetch_init_row_q[ROW_AW-1:0] : fetch_c1_qid_q[ROW_AW-1:0];
   assign fetch_row_wdata = fetch_init_q ? {CSH_FETCH_ROW_W{1'b0}} :
-                           fetch_c2_create_q ? {{CSH_FETCH_CNT_W{1'b0}}, fetch_c2_cls_q, {CSH_QPTR_W{1'b0}}} :
+                           fetch_c1_create_q ? {{CSH_FETCH_CNT_W{1'b0}}, fetch_c1_cls_q, {CSH_QPTR_W{1'b0}}} :
                            {fetch_c2_issued_new, {CSH_PRIO_W{1'b0}}, fetch_c2_ptr_new};
   assign fetch_row_wmask = fetch_init_q ? {CSH_FETCH_ROW_W{1'b1}} :
-                           fetch_c2_create_q ? ROW_CREATE_MASK :
+                           fetch_c1_create_q ? ROW_CREATE_MASK :
                            ~({{(CSH_FETCH_ROW_W-CSH_FETCH_ROW_ISSUED_LSB){1'b0}}, {CSH_PRIO_W{1'b1}},
                               {CSH_QPTR_W{1'b0}}});
 
   // C2 never stalls, because a pick is taken only while the issue FIFO has room
   // for every pick already in flight
-  wire [CSH_HADDR_W-1:0] fetch_c2_addr = {fetch_c2_base_q, {CSH_PAGE_OFS_W{1'b0}}} +
+  wire [CSH_HADDR_W-1:0] fetch_c2_addr = {fetch_c1_base_q, {CSH_PAGE_OFS_W{1'b0}}} +
                                          {{(CSH_HADDR_W-CSH_QPTR_W-CSH_FETCH_ENTRY_SHIFT){1'b0}},
-                                          fetch_c2_ptr_q, {CSH_FETCH_ENTRY_SHIFT{1'b0}}};
+                                          fetch_c1_ptr_q, {CSH_FETCH_ENTRY_SHIFT{1'b0}}};
 
   wire fetch_hrdq_out_valid;
   wire [CSH_HADDR_W+CSH_RD_BEATS_W+CSH_COOKIE_W-1:0] fetch_hrdq_out_data;
@@ -550,8 +557,8 @@ module csh_fetch #(
     .rst_n               (rst_n),
     .ring_rsv_valid      (fetch_c2_issue),
     .ring_rsv_n          (fetch_c2_n),
-    .ring_rsv_sqid       (fetch_c2_qid_q),
-    .ring_rsv_ptr        (fetch_c2_ptr_q),
+    .ring_rsv_sqid       (fetch_c1_qid_q),
+    .ring_rsv_ptr        (fetch_c1_ptr_q),
     .ring_rsv_slot       (fetch_c2_slot),
     .ring_free           (fetch_ring_free),
     .ring_empty          (fetch_ring_empty),
@@ -656,7 +663,7 @@ module csh_fetch #(
       fetch_rw_retired_q <= fetch_r1_retired_new;
     end
     if (fetch_c2_issue) begin
-      fetch_iw_qid_q    <= fetch_c2_qid_q;
+      fetch_iw_qid_q    <= fetch_c1_qid_q;
       fetch_iw_issued_q <= fetch_c2_issued_new;
     end
   end
@@ -702,7 +709,7 @@ module csh_fetch #(
         end
 
         // Release at C2; a doorbell since the pick keeps the queue pending
-        if (fetch_c2_pick_q && (fetch_c2_qid_q == queue_index[CSH_QID_W-1:0])) begin
+        if (fetch_c1_pick_q && (fetch_c1_qid_q == queue_index[CSH_QID_W-1:0])) begin
           fetch_busy_q[queue_index]    <= 1'b0;
           fetch_recheck_q[queue_index] <= 1'b0;
           if (fetch_c2_empty && !fetch_recheck_q[queue_index] &&
@@ -715,7 +722,7 @@ module csh_fetch #(
           end
         end
 
-        if (fetch_c2_create_q && (fetch_c2_qid_q == queue_index[CSH_QID_W-1:0])) begin
+        if (fetch_c1_create_q && (fetch_c1_qid_q == queue_index[CSH_QID_W-1:0])) begin
           fetch_busy_q[queue_index] <= 1'b0;
         end
 
@@ -755,7 +762,7 @@ module csh_fetch #(
         end
 
         // Owed: the SQ has entries in flight
-        if (fetch_c2_issue && (fetch_c2_qid_q == queue_index[CSH_QID_W-1:0])) begin
+        if (fetch_c2_issue && (fetch_c1_qid_q == queue_index[CSH_QID_W-1:0])) begin
           fetch_owed_q[queue_index] <= 1'b1;
         end else if (fetch_r1_zero && (fetch_r1_qid_q == queue_index[CSH_QID_W-1:0])) begin
           fetch_owed_q[queue_index] <= 1'b0;
@@ -769,7 +776,7 @@ module csh_fetch #(
   // ----------------------------------------------------------------------------
   wire fetch_free_io = cpl_free_valid && (cpl_free_sqid != {CSH_QID_W{1'b0}});
   wire fetch_drop_io = fetch_drop_valid && (fetch_drop_sqid != {CSH_QID_W{1'b0}});
-  wire fetch_c2_io   = fetch_c2_issue && (fetch_c2_qid_q != {CSH_QID_W{1'b0}});
+  wire fetch_c2_io   = fetch_c2_issue && (fetch_c1_qid_q != {CSH_QID_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -792,8 +799,8 @@ module csh_fetch #(
   // ----------------------------------------------------------------------------
   assign fetch_sq_idle = ~fetch_busy_q & ~fetch_owed_q;
 
-  assign fetch_idle = fetch_ring_empty && !fetch_hrdq_out_valid && !fetch_c1_pick_q && !fetch_c2_pick_q &&
-                      !fetch_c1_create_q && !fetch_c2_create_q && !fetch_pickq_out_valid &&
+  assign fetch_idle = fetch_ring_empty && !fetch_hrdq_out_valid && !fetch_c1_pick_q && !fetch_c1_create_q &&
+                      !fetch_pickq_out_valid &&
                       !fetch_qrd_valid_q && !fetch_cmd_valid && (fetch_busy_q == {NUM_QUEUES{1'b0}});
 
 endmodule

@@ -16,5 +16,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/fetch/csh_fetch.v" -match "*'fetch_hrdq_
 // The one-hot outputs of the create and class lookup searches are not needed beside their index
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fetch/csh_fetch.v" -match "*'fetch_create_onehot'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fetch/csh_fetch.v" -match "*'fetch_lookup_onehot'*"
+// The pick data FIFO is as deep as the request FIFO and read only with a row, so its
+// handshake outputs and count are only checked by the checker
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fetch/csh_fetch.v" -match "*'fetch_pickd_in_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fetch/csh_fetch.v" -match "*'fetch_pickd_out_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fetch/csh_fetch.v" -match "*'fetch_pickd_count'*"
 // Staging cookies are slot numbers, narrower than the shared cookie field
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fetch/csh_fetch_ring.v" -match "*'dma_rsp_cookie'*"

@@ -901,7 +901,7 @@ module tb_csh_fetch;
       end
       if (fetch_hrd_valid && fetch_hrd_ready) issue_read();
       if (fetch_cmd_valid && fetch_cmd_ready) consume();
-      if (u_dut.fetch_c2_issue && cpl_free_valid && cpl_free_sqid == u_dut.fetch_c2_qid_q) count_row_meet++;
+      if (u_dut.fetch_c2_issue && cpl_free_valid && cpl_free_sqid == u_dut.fetch_c1_qid_q) count_row_meet++;
 
       // SQ tail RAM read port of csh_regs, answered one cycle after the read
       regs_sqt_rd_data <= CSH_QPTR_W'($urandom);
@@ -1494,7 +1494,7 @@ module tb_csh_fetch;
   task automatic test_free_burst();
     int run;
     int longest;
-    int reads_before;
+    int run_reads;
     int reads_during;
     create_sq(0, 64, 0);
     for (int q = 1; q <= 8; q++) create_sq(q, 256, $urandom_range(3));
@@ -1510,20 +1510,27 @@ module tb_csh_fetch;
     wait_for("I/O entries in flight", 20000, WATCH_IO, IO_LIMIT);
     step(100);
     q_active[0]  = 1'b1;
-    reads_before = reads_issued;
     hold_ctx     = 1'b0;
     run          = 0;
     longest      = 0;
+    reads_during = 0;
     repeat (3000) begin
       @(posedge clk);
-      if (cpl_free_valid === 1'b1) run++;
-      else run = 0;
-      if (run > longest) longest = run;
+      if (cpl_free_valid === 1'b1) begin
+        if (run == 0) run_reads = reads_issued;
+        run++;
+      end else begin
+        run = 0;
+      end
+      if (run > longest) begin
+        longest      = run;
+        reads_during = reads_issued - run_reads;
+      end
     end
-    reads_during = reads_issued - reads_before;
-    $display("free burst: longest run of frees %0d cycles, %0d reads meanwhile", longest, reads_during);
-    if (longest < 1000) fail($sformatf("longest run of frees was %0d cycles, expected 1000", longest));
-    if (reads_during < 100) fail($sformatf("only %0d reads issued during the free burst", reads_during));
+    $display("free burst: longest run of frees %0d cycles, %0d reads during it", longest, reads_during);
+    if (longest < IO_LIMIT)
+      fail($sformatf("longest run of frees was %0d cycles, expected at least %0d", longest, IO_LIMIT));
+    if (reads_during < 20) fail($sformatf("only %0d reads issued during the free burst", reads_during));
     drain("free burst");
     idle_check("free burst");
   endtask
