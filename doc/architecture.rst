@@ -28,9 +28,9 @@ csh_regs   BAR0 registers, SQ tail RAM     CAP, VS, CC, CSTS, AQA, ASQ, ACQ; ena
                                            disable and shutdown sequencing; doorbell checks
 csh_qctx   Queue attribute RAM, valid      Queue primitives, admin pair creation, shared
            and deleting bits               row read port
-csh_fetch  SQ row RAM (fetch pointer,     RR and WRR arbitration, SQ reads of up to eight
-           in-flight count, priority),     entries, context credits, per-SQ in-flight
-           staging ring, credits           counts, fetch sequence numbers
+csh_fetch  SQ row RAMs (fetch pointer,    RR and WRR arbitration, SQ reads of up to eight
+           class, issued and retired       entries, context credits, per-SQ in-flight
+           counts), staging ring, credits  counts, fetch sequence numbers
 csh_cmd    Context table RAM, free list    Field checks, context allocation, dispatch,
                                            command tracker
 csh_prp    PRP RAM                         PRP row write before release, chunk resolution,
@@ -128,8 +128,9 @@ The rows and the channels that feed them are listed in the following table.
 Owner       Row fields                          Written from
 ==========  ==================================  ==========================================
 csh_regs    SQ tail                             SQ tail doorbell, cleared on Create SQ
-csh_fetch   Fetch pointer, in-flight count,     Picks and issues, drops, frees from
-            priority class                      ``cpl_free_*``, Create SQ event
+csh_fetch   Pick row: fetch pointer, class,     Issues, Create SQ event. Retire row:
+            issued count. Retire row: retired   frees from ``cpl_free_*``, drops
+            count
 csh_cpl     CQ: tail, phase, head doorbell      CQ head doorbell from ``regs_cq_db_*``,
             value. SQ: CQ ID, SQ size, head     posts, links of ``cmd_cpl_*`` records,
             copy, pending-list head and tail    Create SQ and Create CQ events
@@ -160,6 +161,31 @@ once the SQ has wrapped, and the sequence number decides. A CQ entry reports the
 always lies past its own entry and never moves backwards on one SQ. No head
 message passes from ``csh_fetch`` to ``csh_cpl``, because such a message could
 arrive after the record it must cover.
+
+``csh_fetch`` keeps a pick row and a retire row per SQ. The pick row holds
+the fetch pointer, the class and the issued count. It is read in the pick
+cycle, together with the SQ tail, and written at issue, and the busy bit
+keeps a second pick of the SQ out until then. Create SQ sets the pointer to 0
+and the class from the queue row, and holds the busy bit until that write.
+The retire row holds the count of frees and drops. A retirement reads it and
+a copy of the issued count, which is written with the pick row, in one cycle
+and writes the retired count in the next. It forwards its own previous write
+and an issue written in its read cycle, so one free is applied every cycle
+whatever the pick pipeline does. A drop uses the retire pipeline only in a
+cycle without a free. The in-flight count is the issued count less the
+retired count, modulo 512. A per-SQ owed bit is set at issue and cleared by
+the retirement that makes both counts equal, unless an issue of the same SQ
+sets it in that cycle, and ``fetch_sq_idle`` is 1 while both owed and busy
+are clear. After reset, all rows are written to 0 in 33 cycles before a pick
+or Create SQ may use them.
+
+The WRR arbiter needs the class of every pending SQ at once. When an I/O SQ
+turns pending, its class is read from the pick row in a cycle without a pick,
+and one of four per-class pending bits is set. These bits are cleared with
+the pending bit, and the arbiter sees an I/O SQ only once its class bit is
+set. The SQ slot of each entry is kept per read in a 32-row table of the
+staging ring, at the ring slot of the read's last entry, and each ring slot
+keeps its distance to that entry.
 
 An operation enters a row pipeline only when the message it will send has a
 reserved place downstream, so nothing waits inside a pipeline. ``csh_fetch``

@@ -31,7 +31,11 @@ the logic under proof (the SQE staging ring in ``csh_fetch`` and the
 completion record RAM in the ``cpl_cq`` proof). The exact model keeps the
 contents in flops with the read timing of the wrapper, and returns a free
 value on the read port in a write cycle. It is used by the ``csh_cmd`` and
-``cpl_records`` proofs. ``csh_ram_1r1w`` is used unchanged.
+``cpl_records`` proofs. The fetch proofs replace ``csh_ram_1r1w`` by a model
+that keeps its rows in one flat vector of flops, with the read timing of the
+wrapper and the old row on a read of the row being written. The rows start
+from free values, and the wrapper's lemmas name the fields of every row. The
+other proofs use ``csh_ram_1r1w`` unchanged.
 
 2 Proofs
 ========
@@ -50,17 +54,19 @@ table. The engine and depth are those run by ``make formal``.
      - Depth
    * - fetch_head_tail
      - csh_fetch
-     - Consumed head and fetch pointer of every SQ stay inside the queue,
-       and the fetch pointer never passes the tail, nor the head the fetch
-       pointer (``a_ptr_range``, ``a_head_ptr_tail``)
+     - Consumed head and fetch pointer (from the pick row) of every SQ stay
+       inside the queue, the fetch pointer never passes the tail, nor the
+       head the fetch pointer, and each entry leaves the staging ring with
+       the slot index at the consumed head of its SQ (``a_ptr_range``,
+       ``a_head_ptr_tail``, ``a_slot_head``)
      - smtbmc bmc
      - 10
    * - fetch_inflight
      - csh_fetch
      - ``fetch_sq_idle`` is never 1 while an entry of that SQ is reserved
        in the staging ring or offered on ``fetch_cmd`` (``a_idle_ring``,
-       ``a_idle_cmd``), with the exact count and the ring occupancy as
-       lemmas
+       ``a_idle_cmd``), with the in-flight count from the issued and
+       retired rows, the owed bit and the ring occupancy as lemmas
      - smtbmc bmc
      - 10
    * - dma_rd_tags
@@ -138,7 +144,11 @@ The further channel rules of each proof are listed in the following table.
        otherwise moves forward from the old tail without reaching the
        consumed head, inside the queue, in any cycle. Queue rows come back
        in request order, one per accepted request, with the size of the
-       queue they were read for. A read beat lands only on a half slot of an
+       queue they were read for. The SQ tail read port answers one cycle
+       after a read with the tail held before that cycle's change, and with
+       a free value in any other cycle. The consumed head is kept by the
+       wrapper and moves as an entry leaves or is dropped from the staging
+       ring. A read beat lands only on a half slot of an
        accepted SQ read that has not landed yet. ``cpl_free`` names an SQ
        only while an entry of that SQ has left on ``fetch_cmd`` and is not
        yet freed. Doorbell events, valid and deleting bits, arbitration
@@ -225,10 +235,12 @@ the following table. The others are to move into the checker named.
    * - ``a_cq_known``, ``a_cq_phase``, ``a_cq_slot``
      - csh_cpl_chk
      - none, from ``csh_cpl_props``
-   * - ``a_ptr_range``, ``a_head_ptr_tail``, ``a_idle_ring``,
-       ``a_idle_cmd``
+   * - ``a_ptr_range``, ``a_head_ptr_tail``, ``a_slot_head``
      - csh_fetch_chk
-     - none, from ``csh_fetch_props``
+     - ``a_ptr_in_queue``, ``a_ptr_order``, ``a_read_tail``, ``a_slot_order``
+   * - ``a_idle_ring``, ``a_idle_cmd``
+     - csh_fetch_chk
+     - ``a_idle_exact``, with the count kept by the checker
    * - ``a_pop_free``, ``a_record_once``, ``a_fwcpl_owner``,
        ``a_fwcpl_after_disp``, ``a_disp_owner``
      - csh_cmd_chk

@@ -40,6 +40,8 @@ module csh_fetch_formal (
   localparam int NCTX   = 8;
   localparam int QPTR_W = 12;
   localparam int SLOTS  = 32;
+  localparam int ROW_W  = 23;
+  localparam int CNT_W  = 9;
 
   // ----------------------------------------------------------------------------
   // Reset
@@ -53,6 +55,9 @@ module csh_fetch_formal (
   // ----------------------------------------------------------------------------
   wire                  fetch_qrd_valid;
   wire [5:0]            fetch_qrd_qid;
+  wire                  fetch_sqt_rd_valid;
+  wire [5:0]            fetch_sqt_rd_qid;
+  wire [QPTR_W-1:0]     regs_sqt_rd_data;
   wire [NQ-1:0]         fetch_sq_idle;
   wire                  fetch_idle;
   wire                  fetch_fatal;
@@ -64,10 +69,10 @@ module csh_fetch_formal (
   wire [511:0]          fetch_cmd_sqe;
   wire [5:0]            fetch_cmd_sqid;
   wire [15:0]           fetch_cmd_seq;
-  wire [NQ*QPTR_W-1:0]  fetch_sq_head_flat;
+  wire [QPTR_W-1:0]     fetch_cmd_slot;
   wire [15:0]           fetch_seq_next;
   logic [NQ*QPTR_W-1:0] tail_q;
-  logic [NQ*QPTR_W-1:0] row_fixed;
+  logic [NQ*QPTR_W-1:0] head_q;
 
   csh_fetch #(
       .NUM_QUEUES(NQ),
@@ -77,6 +82,8 @@ module csh_fetch_formal (
       .rst_n              (rst_n),
       .fetch_qrd_valid    (fetch_qrd_valid),
       .fetch_qrd_qid      (fetch_qrd_qid),
+      .fetch_sqt_rd_valid (fetch_sqt_rd_valid),
+      .fetch_sqt_rd_qid   (fetch_sqt_rd_qid),
       .fetch_sq_idle      (fetch_sq_idle),
       .fetch_idle         (fetch_idle),
       .fetch_fatal        (fetch_fatal),
@@ -88,7 +95,7 @@ module csh_fetch_formal (
       .fetch_cmd_sqe      (fetch_cmd_sqe),
       .fetch_cmd_sqid     (fetch_cmd_sqid),
       .fetch_cmd_seq      (fetch_cmd_seq),
-      .fetch_sq_head_flat (fetch_sq_head_flat),
+      .fetch_cmd_slot     (fetch_cmd_slot),
       .fetch_seq_next     (fetch_seq_next),
       .fetch_qrd_ready    (fetch_qrd_ready),
       .qctx_fetch_rd_valid(qctx_fetch_rd_valid),
@@ -98,7 +105,7 @@ module csh_fetch_formal (
       .qctx_evt_valid     (qctx_evt_valid),
       .qctx_evt_op        (qctx_evt_op),
       .qctx_evt_qid       (qctx_evt_qid),
-      .regs_sq_tail_flat  (tail_q),
+      .regs_sqt_rd_data   (regs_sqt_rd_data),
       .regs_sq_db_valid   (regs_sq_db_valid),
       .regs_sq_db_qid     (regs_sq_db_qid),
       .regs_fetch_enable  (regs_fetch_enable),
@@ -181,6 +188,28 @@ module csh_fetch_formal (
   end
 
   // ----------------------------------------------------------------------------
+  // Consumed head
+  // ----------------------------------------------------------------------------
+  // An entry is consumed when it leaves the staging ring, or is dropped there
+  wire       ring_pop  = u_fetch.u_ring.ring_pop;
+  wire [5:0] ring_sqid = u_fetch.u_ring.ring_head_sqid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q <= '0;
+    end else begin
+      for (int q = 0; q < NQ; q++) begin
+        if (create && (qctx_evt_qid == 6'(q))) begin
+          head_q[q*QPTR_W+:QPTR_W] <= '0;
+        end else if (ring_pop && (ring_sqid == 6'(q))) begin
+          head_q[q*QPTR_W+:QPTR_W] <= (head_q[q*QPTR_W+:QPTR_W] == size_q[q*QPTR_W+:QPTR_W]) ? '0 :
+                                      head_q[q*QPTR_W+:QPTR_W] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
   // SQ tail written by the host
   // ----------------------------------------------------------------------------
   // A new tail lies inside the queue and moves forward from the old tail
@@ -210,7 +239,7 @@ module csh_fetch_formal (
       wire [QPTR_W-1:0] size      = size_q[gq*QPTR_W+:QPTR_W];
       wire [QPTR_W-1:0] tail      = tail_q[gq*QPTR_W+:QPTR_W];
       wire [QPTR_W-1:0] tail_next = tail_next_flat[gq*QPTR_W+:QPTR_W];
-      wire [QPTR_W-1:0] head      = fetch_sq_head_flat[gq*QPTR_W+:QPTR_W];
+      wire [QPTR_W-1:0] head      = head_q[gq*QPTR_W+:QPTR_W];
 
       always_comb begin
         assume (tail_next <= size);
@@ -218,6 +247,37 @@ module csh_fetch_formal (
       end
     end
   endgenerate
+
+  // ----------------------------------------------------------------------------
+  // SQ tail RAM read port
+  // ----------------------------------------------------------------------------
+  // Data comes one cycle after the read, from the tail before any write in the
+  // read cycle. In any other cycle it is a free value.
+  logic              sqt_valid_q;
+  logic [QPTR_W-1:0] sqt_data_q;
+  (* anyseq *) logic [QPTR_W-1:0] sqt_free;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sqt_valid_q <= 1'b0;
+    end else begin
+      sqt_valid_q <= fetch_sqt_rd_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_sqt_rd_valid) begin
+      sqt_data_q <= tail_q[fetch_sqt_rd_qid[1:0]*QPTR_W+:QPTR_W];
+    end
+  end
+
+  assign regs_sqt_rd_data = sqt_valid_q ? sqt_data_q : sqt_free;
+
+  always_comb begin
+    if (rst_n && fetch_sqt_rd_valid) begin
+      assume (fetch_sqt_rd_qid < NQ);
+    end
+  end
 
   // ----------------------------------------------------------------------------
   // SQ read data
@@ -280,10 +340,41 @@ module csh_fetch_formal (
   end
 
   // ----------------------------------------------------------------------------
+  // Row contents
+  // ----------------------------------------------------------------------------
+  wire                 init     = u_fetch.fetch_init_q;
+  wire                 r1_valid = u_fetch.fetch_r1_valid_q;
+  wire [5:0]           r1_qid   = u_fetch.fetch_r1_qid_q;
+  logic [NQ*QPTR_W-1:0] ptr_flat;
+  logic [NQ*CNT_W-1:0]  inflight_flat;
+
+  generate
+    for (gq = 0; gq < NQ; gq++) begin : g_row
+      wire [ROW_W-1:0] row     = u_fetch.u_row_ram.mem_q[gq*ROW_W+:ROW_W];
+      wire [CNT_W-1:0] issued  = row[14+:CNT_W];
+      wire [CNT_W-1:0] copy    = u_fetch.u_issued_ram.mem_q[gq*CNT_W+:CNT_W];
+      wire [CNT_W-1:0] retired = u_fetch.u_retired_ram.mem_q[gq*CNT_W+:CNT_W];
+
+      assign ptr_flat[gq*QPTR_W+:QPTR_W]     = row[0+:QPTR_W];
+      assign inflight_flat[gq*CNT_W+:CNT_W] = issued - retired - CNT_W'(r1_valid && (r1_qid == 6'(gq)));
+
+      // The issued copy follows the pick row
+      a_issued_copy :
+      assert property (@(posedge clk) !rst_n || init || (copy == issued));
+
+      // An SQ whose owed bit is clear has retired every entry it issued
+      a_owed_zero :
+      assert property (@(posedge clk) !rst_n || init || u_fetch.fetch_owed_q[gq] ||
+          ((issued == retired) && !(r1_valid && (r1_qid == 6'(gq)))));
+    end
+  endgenerate
+
+  // ----------------------------------------------------------------------------
   // Accounting lemmas
   // ----------------------------------------------------------------------------
-  // The in-flight count of an SQ equals its ring entries, its entry on
-  // fetch_cmd and its entries downstream. Stated here to make the proof close.
+  // The in-flight count of an SQ (issued less retired, less a retirement in
+  // stage R1) equals its ring entries, its entry on fetch_cmd and its entries
+  // downstream. Stated here to make the proof close.
   generate
     for (gq = 0; gq < NQ; gq++) begin : g_count
       logic [5:0] ring_count;
@@ -296,8 +387,8 @@ module csh_fetch_formal (
       end
 
       a_inflight_exact :
-      assert property (@(posedge clk) !rst_n ||
-          (u_fetch.fetch_inflight_q[gq*9+:9] ==
+      assert property (@(posedge clk) !rst_n || init ||
+          (inflight_flat[gq*CNT_W+:CNT_W] ==
            9'(ring_count) + 9'(fetch_cmd_valid && (fetch_cmd_sqid == 6'(gq))) + 9'(held_q[gq*4+:4])));
     end
   endgenerate
@@ -316,9 +407,9 @@ module csh_fetch_formal (
   endgenerate
 
   a_credit_sum :
-  assert property (@(posedge clk) !rst_n ||
-      (32'(u_fetch.fetch_credits_q) + 32'(u_fetch.fetch_inflight_q[0+:9]) + 32'(u_fetch.fetch_inflight_q[9+:9]) +
-       32'(u_fetch.fetch_inflight_q[18+:9]) + 32'(u_fetch.fetch_inflight_q[27+:9]) == NCTX));
+  assert property (@(posedge clk) !rst_n || init ||
+      (32'(u_fetch.fetch_credits_q) + 32'(inflight_flat[0+:9]) + 32'(inflight_flat[9+:9]) +
+       32'(inflight_flat[18+:9]) + 32'(inflight_flat[27+:9]) == NCTX));
 
   a_ring_used :
   assert property (@(posedge clk) !rst_n || (ring_used <= 6'd32));
@@ -328,12 +419,43 @@ module csh_fetch_formal (
       (u_fetch.u_ring.ring_head_ready && !u_fetch.u_ring.ring_head_err && !fetch_cmd_valid));
 
   // ----------------------------------------------------------------------------
+  // Properties
+  // ----------------------------------------------------------------------------
+  csh_fetch_props #(
+      .NUM_QUEUES(NQ),
+      .QID_W     (6),
+      .QPTR_W    (QPTR_W),
+      .SLOTS     (SLOTS)
+  ) u_props (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .init          (init),
+      .create        (create),
+      .create_qid    (qctx_evt_qid),
+      .row_pick      (u_fetch.fetch_row_pick),
+      .row_qid       (u_fetch.fetch_row_qid),
+      .row_size      (u_fetch.fetch_row_size),
+      .tail_flat     (tail_q),
+      .ptr_flat      (ptr_flat),
+      .head_flat     (head_q),
+      .sq_idle       (fetch_sq_idle),
+      .ring_rsv      (u_fetch.u_ring.ring_rsv_q),
+      .ring_sqid_flat(u_fetch.u_ring.ring_sqid_q),
+      .cmd_valid     (fetch_cmd_valid),
+      .cmd_sqid      (fetch_cmd_sqid),
+      .leave         (u_fetch.u_ring.ring_leave),
+      .leave_sqid    (ring_sqid),
+      .leave_slot    (u_fetch.u_ring.ring_table_rdata - 12'(u_fetch.u_ring.ring_head_dist))
+  );
+
+  // ----------------------------------------------------------------------------
   // Reachability
   // ----------------------------------------------------------------------------
-  c_head_wrap :
-  cover property (@(posedge clk) rst_n && u_fetch.fetch_adv_valid && u_fetch.fetch_adv_wrap);
+  c_slot_wrap :
+  cover property (@(posedge clk) rst_n && u_fetch.u_ring.ring_leave && (size_q[QPTR_W-1:0] != '0) &&
+      (ring_sqid == 6'd0) && (head_q[QPTR_W-1:0] == size_q[QPTR_W-1:0]));
 
   c_free :
-  cover property (@(posedge clk) rst_n && cpl_free_valid && (u_fetch.fetch_inflight_q[8:0] == 9'd1));
+  cover property (@(posedge clk) rst_n && !init && cpl_free_valid && (inflight_flat[8:0] == 9'd1));
 
 endmodule

@@ -7,11 +7,11 @@ module csh_fetch_props #(
     parameter int NUM_QUEUES = 33,
     parameter int QID_W      = 6,
     parameter int QPTR_W     = 12,
-    parameter int CNT_W      = 9,
     parameter int SLOTS      = 32
 ) (
     input logic                         clk,
     input logic                         rst_n,
+    input logic                         init,
     input logic                         create,
     input logic [QID_W-1:0]             create_qid,
     input logic                         row_pick,
@@ -24,7 +24,10 @@ module csh_fetch_props #(
     input logic [SLOTS-1:0]             ring_rsv,
     input logic [SLOTS*QID_W-1:0]       ring_sqid_flat,
     input logic                         cmd_valid,
-    input logic [QID_W-1:0]             cmd_sqid
+    input logic [QID_W-1:0]             cmd_sqid,
+    input logic                         leave,
+    input logic [QID_W-1:0]             leave_sqid,
+    input logic [QPTR_W-1:0]            leave_slot
 );
 
   // ----------------------------------------------------------------------------
@@ -64,7 +67,7 @@ module csh_fetch_props #(
       wire [QPTR_W-1:0] tail = tail_flat[q*QPTR_W+:QPTR_W];
       wire [QPTR_W-1:0] ptr  = ptr_flat[q*QPTR_W+:QPTR_W];
       wire [QPTR_W-1:0] head = head_flat[q*QPTR_W+:QPTR_W];
-      wire              known = size_known_q[q] && (tail <= size);
+      wire              known = !init && size_known_q[q] && (tail <= size);
 
       // ------------------------------------------------------------------------
       // Head, fetch pointer and tail order
@@ -75,8 +78,13 @@ module csh_fetch_props #(
       a_head_ptr_tail :
       assert property (@(posedge clk) !rst_n || !known || (span(ptr, head, size) <= span(tail, head, size)));
 
+      // Entries leave the ring with the slot at the consumed head of their SQ
+      a_slot_head :
+      assert property (@(posedge clk) !rst_n || !known || !leave || (leave_sqid != QID_W'(q)) ||
+          (leave_slot == head));
+
       // ------------------------------------------------------------------------
-      // In-flight count covers the pipeline
+      // Idle only with nothing in flight
       // ------------------------------------------------------------------------
       logic in_ring;
       always_comb begin

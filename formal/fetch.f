@@ -9,6 +9,6 @@ csh_fetch_arb.v
 csh_fetch_ring.v
 csh_fetch.v
 csh_formal_ram_sp.v
+csh_formal_ram_1r1w.v
 csh_fetch_props.sv
-csh_fetch_props_bind.sv
 csh_fetch_formal.sv

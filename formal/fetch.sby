@@ -37,7 +37,7 @@ techmap
 opt -fast
 setundef -anyseq
 head_tail: chformal -remove c:*a_idle_*
-inflight:  chformal -remove c:*a_head_ptr_tail c:*a_ptr_range
+inflight:  chformal -remove c:*a_head_ptr_tail c:*a_ptr_range c:*a_slot_head
 
 [files]
 include rtl/include
@@ -49,6 +49,6 @@ rtl/fetch/csh_fetch_arb.v
 rtl/fetch/csh_fetch_ring.v
 rtl/fetch/csh_fetch.v
 formal/csh_formal_ram_sp.v
+formal/csh_formal_ram_1r1w.v
 formal/csh_fetch_props.sv
-formal/csh_fetch_props_bind.sv
 formal/csh_fetch_formal.sv
