@@ -177,15 +177,16 @@ The further channel rules of each proof are listed in the following table.
 
 Cover statements in the wrappers check that the assumptions leave the
 interesting cases reachable. The first step at which each was reached by
-smtbmc in cover mode is listed in the following table. ``c_head_wrap`` was
-not reached within 16 steps, so the bounded fetch proofs do not see a
-consumed head wrap. These runs are not part of ``make formal``.
+smtbmc in cover mode is listed in the following table. The fetch covers
+(``c_slot_wrap``, ``c_free``) have not been run since the fetch rows moved
+into RAM, so no step is given for them. These runs are not part of ``make
+formal``.
 
 =====================  ==================================================  =====
 Cover                  Case                                                Step
 =====================  ==================================================  =====
-``c_head_wrap``        Consumed head of an SQ wraps to 0                   none
-``c_free``             Last entry of SQ 0 in flight is freed               14
+``c_slot_wrap``        Entry at the last slot of SQ 0 leaves the ring      not run
+``c_free``             Last entry of SQ 0 in flight is freed               not run
 ``c_second_lap``       CQ entry written with phase 0 after a wrap          16
 ``c_full``             CQ found full and parked                            10
 ``c_fw_completion``    Record of a firmware context taken                  24

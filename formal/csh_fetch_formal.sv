@@ -343,6 +343,7 @@ module csh_fetch_formal (
   // Row contents
   // ----------------------------------------------------------------------------
   wire                 init     = u_fetch.fetch_init_q;
+  wire [NQ-1:0]        ready    = u_fetch.fetch_row_ready;
   wire                 r1_valid = u_fetch.fetch_r1_valid_q;
   wire [5:0]           r1_qid   = u_fetch.fetch_r1_qid_q;
   logic [NQ*QPTR_W-1:0] ptr_flat;
@@ -360,11 +361,11 @@ module csh_fetch_formal (
 
       // The issued copy follows the pick row
       a_issued_copy :
-      assert property (@(posedge clk) !rst_n || init || (copy == issued));
+      assert property (@(posedge clk) !rst_n || !ready[gq] || (copy == issued));
 
       // An SQ whose owed bit is clear has retired every entry it issued
       a_owed_zero :
-      assert property (@(posedge clk) !rst_n || init || u_fetch.fetch_owed_q[gq] ||
+      assert property (@(posedge clk) !rst_n || !ready[gq] || u_fetch.fetch_owed_q[gq] ||
           ((issued == retired) && !(r1_valid && (r1_qid == 6'(gq)))));
     end
   endgenerate
@@ -387,7 +388,7 @@ module csh_fetch_formal (
       end
 
       a_inflight_exact :
-      assert property (@(posedge clk) !rst_n || init ||
+      assert property (@(posedge clk) !rst_n || !ready[gq] ||
           (inflight_flat[gq*CNT_W+:CNT_W] ==
            9'(ring_count) + 9'(fetch_cmd_valid && (fetch_cmd_sqid == 6'(gq))) + 9'(held_q[gq*4+:4])));
     end
@@ -429,7 +430,7 @@ module csh_fetch_formal (
   ) u_props (
       .clk           (clk),
       .rst_n         (rst_n),
-      .init          (init),
+      .row_ready     (ready),
       .create        (create),
       .create_qid    (qctx_evt_qid),
       .row_pick      (u_fetch.fetch_row_pick),

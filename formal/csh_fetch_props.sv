@@ -11,7 +11,7 @@ module csh_fetch_props #(
 ) (
     input logic                         clk,
     input logic                         rst_n,
-    input logic                         init,
+    input logic [NUM_QUEUES-1:0]        row_ready,
     input logic                         create,
     input logic [QID_W-1:0]             create_qid,
     input logic                         row_pick,
@@ -67,7 +67,7 @@ module csh_fetch_props #(
       wire [QPTR_W-1:0] tail = tail_flat[q*QPTR_W+:QPTR_W];
       wire [QPTR_W-1:0] ptr  = ptr_flat[q*QPTR_W+:QPTR_W];
       wire [QPTR_W-1:0] head = head_flat[q*QPTR_W+:QPTR_W];
-      wire              known = !init && size_known_q[q] && (tail <= size);
+      wire              known = row_ready[q] && size_known_q[q] && (tail <= size);
 
       // ------------------------------------------------------------------------
       // Head, fetch pointer and tail order

@@ -34,7 +34,7 @@ bind csh_fetch csh_fetch_chk #(
     .busy            (fetch_busy_q),
     .pick            (fetch_pick),
     .pick_qid        (fetch_arb_qid),
-    .init            (fetch_init_q),
+    .row_ready       (fetch_row_ready),
     .create          (fetch_create),
     .create_qid      (qctx_evt_qid),
     .c2_qid          (fetch_c1_qid_q),

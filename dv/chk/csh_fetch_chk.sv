@@ -34,7 +34,7 @@ module csh_fetch_chk #(
     input logic [NUM_QUEUES-1:0]       busy,
     input logic                        pick,
     input logic [QID_W-1:0]            pick_qid,
-    input logic                        init,
+    input logic [NUM_QUEUES-1:0]       row_ready,
     input logic                        create,
     input logic [QID_W-1:0]            create_qid,
     input logic [QID_W-1:0]            c2_qid,
@@ -176,9 +176,13 @@ module csh_fetch_chk #(
   else $error("csh_fetch_chk: SQ %0d rows give %0d in flight, counted %0d", r1_qid,
               CNT_W'(r1_issued - r1_retired_new), count_q[r1_qid]);
 
-  a_no_retire_in_init :
-  assert property (@(posedge clk) disable iff (!rst_n) init |-> !free_valid && !drop_valid && !c2_issue)
-  else $error("csh_fetch_chk: free, drop or issue while the rows are cleared");
+  a_issue_row_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) c2_issue |-> row_ready[c2_qid])
+  else $error("csh_fetch_chk: issue to SQ %0d before its rows are cleared", c2_qid);
+
+  a_free_row_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> row_ready[free_sqid])
+  else $error("csh_fetch_chk: free for SQ %0d before its rows are cleared", free_sqid);
 
   genvar queue_index;
   generate

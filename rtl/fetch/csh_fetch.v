@@ -140,20 +140,31 @@ module csh_fetch #(
   // ----------------------------------------------------------------------------
   // Row clear after reset
   // ----------------------------------------------------------------------------
-  // The row RAMs have no reset, so every row is written with a zero pointer
-  // and zero counts before the first pick or Create SQ may use them.
-  reg                  fetch_init_q;
-  reg [CSH_QID_W-1:0]  fetch_init_row_q;
+  // The row RAMs have no reset, so each row is written with a zero pointer and
+  // zero counts before a pick, lookup or Create SQ may use it. The clear takes
+  // the write ports only in cycles that no operation needs them.
+  reg                   fetch_init_q;
+  reg  [CSH_QID_W-1:0]  fetch_init_row_q;
+  reg  [NUM_QUEUES-1:0] fetch_row_ready;
+  wire                  fetch_init_go;
+  reg                   fetch_r1_valid_q;
+  integer               ready_index;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_init_q     <= 1'b1;
       fetch_init_row_q <= {CSH_QID_W{1'b0}};
-    end else if (fetch_init_q) begin
+    end else if (fetch_init_go) begin
       fetch_init_row_q <= fetch_init_row_q + 1'b1;
       if (fetch_init_row_q == LAST_ROW[CSH_QID_W-1:0]) begin
         fetch_init_q <= 1'b0;
       end
+    end
+  end
+
+  always @(*) begin
+    for (ready_index = 0; ready_index < NUM_QUEUES; ready_index = ready_index + 1) begin
+      fetch_row_ready[ready_index] = !fetch_init_q || (ready_index[CSH_QID_W-1:0] < fetch_init_row_q);
     end
   end
 
@@ -177,7 +188,7 @@ module csh_fetch #(
 
   always @(*) begin
     for (cand_index = 0; cand_index < NUM_QUEUES; cand_index = cand_index + 1) begin
-      fetch_cand[cand_index] = fetch_pending_q[cand_index] && !fetch_busy_q[cand_index] &&
+      fetch_cand[cand_index] = fetch_row_ready[cand_index] && fetch_pending_q[cand_index] && !fetch_busy_q[cand_index] &&
                                qctx_sq_valid[cand_index] && !qctx_sq_deleting[cand_index] &&
                                ((cand_index == 0) || (fetch_io_room && fetch_classed[cand_index]));
     end
@@ -191,7 +202,7 @@ module csh_fetch #(
   wire [3:0]           fetch_in_flight = {1'b0, fetch_hrdq_count} + {1'b0, fetch_pickq_count} +
                                          {3'd0, fetch_qrd_valid_q} + {3'd0, fetch_c1_pick_q};
   wire                 fetch_hrdq_room = (fetch_in_flight < CSH_FETCH_HRDQ_DEPTH[3:0]);
-  wire                 fetch_can_pick  = !fetch_init_q && regs_fetch_enable && fetch_ctx_room &&
+  wire                 fetch_can_pick  = regs_fetch_enable && fetch_ctx_room &&
                                          fetch_ring_room && fetch_qrd_free && fetch_pickq_in_ready &&
                                          !fetch_create_rd_req && fetch_hrdq_room;
   wire                 fetch_pick      = fetch_can_pick && fetch_arb_valid;
@@ -232,7 +243,8 @@ module csh_fetch #(
     .ffs_index  (fetch_create_qid)
   );
 
-  assign fetch_create_rd_req = !fetch_init_q && fetch_create_found && fetch_qrd_free && fetch_pickq_in_ready;
+  assign fetch_create_rd_req = fetch_create_found && fetch_row_ready[fetch_create_qid] && fetch_qrd_free &&
+                               fetch_pickq_in_ready;
 
   // ----------------------------------------------------------------------------
   // Queue row read request
@@ -289,7 +301,8 @@ module csh_fetch #(
 
   always @(*) begin
     for (lookup_index = 0; lookup_index < NUM_QUEUES; lookup_index = lookup_index + 1) begin
-      fetch_lookup_want[lookup_index] = (lookup_index != 0) && fetch_pending_q[lookup_index] &&
+      fetch_lookup_want[lookup_index] = (lookup_index != 0) && fetch_row_ready[lookup_index] &&
+          fetch_pending_q[lookup_index] &&
           !fetch_classed[lookup_index] && !fetch_busy_q[lookup_index] &&
           !fetch_create_want_q[lookup_index] && qctx_sq_valid[lookup_index] &&
           !qctx_sq_deleting[lookup_index] &&
@@ -312,7 +325,7 @@ module csh_fetch #(
 
   wire fetch_row_pick   = qctx_fetch_rd_valid && (fetch_row_kind == CSH_FETCH_RD_PICK);
   wire fetch_row_create = qctx_fetch_rd_valid && (fetch_row_kind == CSH_FETCH_RD_CREATE);
-  wire fetch_lookup_go  = !fetch_init_q && fetch_lookup_found && !fetch_pick;
+  wire fetch_lookup_go  = fetch_lookup_found && !fetch_pick;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -507,12 +520,13 @@ module csh_fetch #(
   localparam [CSH_FETCH_ROW_W-1:0] ROW_CREATE_MASK =
       {{(CSH_FETCH_ROW_W-CSH_FETCH_ROW_ISSUED_LSB){1'b0}}, {CSH_FETCH_ROW_ISSUED_LSB{1'b1}}};
 
-  assign fetch_row_wen   = fetch_init_q || fetch_c2_issue || fetch_c1_create_q;
-  assign fetch_row_waddr = fetch_init_q ? fetch_init_row_q[ROW_AW-1:0] : fetch_c1_qid_q[ROW_AW-1:0];
-  assign fetch_row_wdata = fetch_init_q ? {CSH_FETCH_ROW_W{1'b0}} :
+  assign fetch_init_go   = fetch_init_q && !fetch_c2_issue && !fetch_c1_create_q && !fetch_r1_valid_q;
+  assign fetch_row_wen   = fetch_init_go || fetch_c2_issue || fetch_c1_create_q;
+  assign fetch_row_waddr = fetch_init_go ? fetch_init_row_q[ROW_AW-1:0] : fetch_c1_qid_q[ROW_AW-1:0];
+  assign fetch_row_wdata = fetch_init_go ? {CSH_FETCH_ROW_W{1'b0}} :
                            fetch_c1_create_q ? {{CSH_FETCH_CNT_W{1'b0}}, fetch_c1_cls_q, {CSH_QPTR_W{1'b0}}} :
                            {fetch_c2_issued_new, {CSH_PRIO_W{1'b0}}, fetch_c2_ptr_new};
-  assign fetch_row_wmask = fetch_init_q ? {CSH_FETCH_ROW_W{1'b1}} :
+  assign fetch_row_wmask = fetch_init_go ? {CSH_FETCH_ROW_W{1'b1}} :
                            fetch_c1_create_q ? ROW_CREATE_MASK :
                            ~({{(CSH_FETCH_ROW_W-CSH_FETCH_ROW_ISSUED_LSB){1'b0}}, {CSH_PRIO_W{1'b1}},
                               {CSH_QPTR_W{1'b0}}});
@@ -591,7 +605,6 @@ module csh_fetch #(
   wire                 fetch_r0_valid = cpl_free_valid || fetch_drop_valid;
   wire [CSH_QID_W-1:0] fetch_r0_qid   = cpl_free_valid ? cpl_free_sqid : fetch_drop_sqid;
 
-  reg                        fetch_r1_valid_q;
   reg  [CSH_QID_W-1:0]       fetch_r1_qid_q;
   wire [CSH_FETCH_CNT_W-1:0] fetch_retired_rdata;
   wire [CSH_FETCH_CNT_W-1:0] fetch_issued_rdata;
@@ -616,9 +629,9 @@ module csh_fetch #(
     .ram_ren   (fetch_r0_valid),
     .ram_raddr (fetch_r0_qid[ROW_AW-1:0]),
     .ram_rdata (fetch_retired_rdata),
-    .ram_wen   (fetch_init_q || fetch_r1_valid_q),
-    .ram_waddr (fetch_init_q ? fetch_init_row_q[ROW_AW-1:0] : fetch_r1_qid_q[ROW_AW-1:0]),
-    .ram_wdata (fetch_init_q ? {CSH_FETCH_CNT_W{1'b0}} : fetch_r1_retired_new),
+    .ram_wen   (fetch_init_go || fetch_r1_valid_q),
+    .ram_waddr (fetch_init_go ? fetch_init_row_q[ROW_AW-1:0] : fetch_r1_qid_q[ROW_AW-1:0]),
+    .ram_wdata (fetch_init_go ? {CSH_FETCH_CNT_W{1'b0}} : fetch_r1_retired_new),
     .ram_wmask ({CSH_FETCH_CNT_W{1'b1}})
   );
 
@@ -632,9 +645,9 @@ module csh_fetch #(
     .ram_ren   (fetch_r0_valid),
     .ram_raddr (fetch_r0_qid[ROW_AW-1:0]),
     .ram_rdata (fetch_issued_rdata),
-    .ram_wen   (fetch_init_q || fetch_c2_issue),
+    .ram_wen   (fetch_init_go || fetch_c2_issue),
     .ram_waddr (fetch_row_waddr),
-    .ram_wdata (fetch_init_q ? {CSH_FETCH_CNT_W{1'b0}} : fetch_c2_issued_new),
+    .ram_wdata (fetch_init_go ? {CSH_FETCH_CNT_W{1'b0}} : fetch_c2_issued_new),
     .ram_wmask ({CSH_FETCH_CNT_W{1'b1}})
   );
 
