@@ -121,6 +121,16 @@ inductive, proved by k-induction. Induction on ``fetch_inflight`` failed
 from unreachable states of the staging pipeline, so that proof is bounded
 too.
 
+``csh_fetch`` clears its row RAMs after reset, one row per cycle, and serves
+a queue only once its rows are clear. An I/O SQ also waits two cycles for
+the lookup of its class after it turns pending. The first pick of SQ 0 can
+come in cycle 2 after reset and the first pick of SQ 3 in cycle 7, so the
+fetch proofs at depth 10 reach fewer picks of the I/O queues than the depth
+suggests. Depth 12 was
+tried on both fetch proofs. ``fetch_inflight`` passed in 297 seconds with two
+proofs in parallel and ``fetch_head_tail`` reached the 420-second limit, so
+both stay at depth 10 in ``make formal``.
+
 3 Assumptions
 =============
 

@@ -16,7 +16,7 @@ cover: mode cover
 cover: depth 30
 pdr: mode prove
 bmc: mode bmc
-bmc: depth 12
+bmc: depth 10
 ind: mode prove
 ind: depth 6
 timeout 420
