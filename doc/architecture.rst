@@ -99,7 +99,10 @@ Mailbox                 csh_fw     32 x 256        fakeram7_64x256
 Per-tag residue         csh_dma    32 x 224        fakeregfile_32x46, tiled
 MSI-X address and data  csh_irq    33 x 96         flops
 SQ tail                 csh_regs   33 x 12         fakeregfile_64x64
-SQ rows                 csh_fetch  33 x 32         fakeregfile_64x64
+SQ pick rows            csh_fetch  33 x 23         fakeregfile_64x64
+SQ retire rows          csh_fetch  33 x 9          fakeregfile_64x64
+SQ issued count copy    csh_fetch  33 x 9          fakeregfile_64x64
+SQ slot table           csh_fetch  32 x 12         fakeregfile_32x46
 CQ and SQ rows          csh_cpl    33 x 64         fakeregfile_64x64
 Aggregation rows        csh_irq    33 x 24         fakeregfile_64x64
 ======================  =========  ==============  ==========================
@@ -176,8 +179,9 @@ cycle without a free. The in-flight count is the issued count less the
 retired count, modulo 512. A per-SQ owed bit is set at issue and cleared by
 the retirement that makes both counts equal, unless an issue of the same SQ
 sets it in that cycle, and ``fetch_sq_idle`` is 1 while both owed and busy
-are clear. After reset, all rows are written to 0 in 33 cycles before a pick
-or Create SQ may use them.
+are clear. After reset, the rows are written to 0 in SQ order, one in each
+cycle in which no operation writes, and an SQ is picked, looked up or
+created only once its rows are clear.
 
 The WRR arbiter needs the class of every pending SQ at once. When an I/O SQ
 turns pending, its class is read from the pick row in a cycle without a pick,

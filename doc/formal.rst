@@ -271,8 +271,8 @@ with margin.
 ===============  ==================  =========  ======  ==========
 Proof            Engine              Depth      Result  Time (s)
 ===============  ==================  =========  ======  ==========
-fetch_head_tail  smtbmc bmc          10         PASS    73
-fetch_inflight   smtbmc bmc          10         PASS    52
+fetch_head_tail  smtbmc bmc          10         PASS    202
+fetch_inflight   smtbmc bmc          10         PASS    178
 dma_rd_tags      smtbmc k-induction  unbounded  PASS    8
 cmd_owner        smtbmc bmc          28         PASS    98
 cpl_cq           smtbmc bmc          18         PASS    78
@@ -280,7 +280,10 @@ cpl_records      smtbmc bmc          14         PASS    111
 prp_segments     smtbmc k-induction  unbounded  PASS    1
 ===============  ==================  =========  ======  ==========
 
-Two proofs are unbounded and five are bounded. No counterexample to a
+The two fetch rows come from a later run of those two proofs alone, two in
+parallel, through the same rules of ``mk/formal.mk``, after the fetch rows
+moved into RAM. About 100 seconds of each are spent by Yosys building the
+model. Two proofs are unbounded and five are bounded. No counterexample to a
 property was found. The k-induction attempts on ``fetch_inflight`` failed
 only in unreachable starting states, not in runs from reset.
 
