@@ -515,8 +515,7 @@ module csh_fetch #(
                                                    {{(CSH_FETCH_CNT_W-CSH_FETCH_N_W){1'b0}}, fetch_c2_n};
   wire [CSH_SQE_SLOT_W-1:0]  fetch_c2_slot;
 
-  // Row writes: the clear after reset, issues, and Create SQ, which sets the
-  // pointer and class and keeps the issued count
+  // Create SQ sets the pointer and class and keeps the issued count
   localparam [CSH_FETCH_ROW_W-1:0] ROW_CREATE_MASK =
       {{(CSH_FETCH_ROW_W-CSH_FETCH_ROW_ISSUED_LSB){1'b0}}, {CSH_FETCH_ROW_ISSUED_LSB{1'b1}}};
 
@@ -651,8 +650,8 @@ module csh_fetch #(
     .ram_wmask ({CSH_FETCH_CNT_W{1'b1}})
   );
 
-  // Forwarding: a read in the cycle of a write to its row returns the old
-  // value, so the write of that cycle is kept for R1
+  // A read in the cycle of a write to its row returns the old value, so the
+  // writes of that cycle are kept for R1
   reg                       fetch_rw_valid_q;
   reg [CSH_QID_W-1:0]       fetch_rw_qid_q;
   reg [CSH_FETCH_CNT_W-1:0] fetch_rw_retired_q;
@@ -774,7 +773,7 @@ module csh_fetch #(
           fetch_recheck_q[queue_index] <= 1'b0;
         end
 
-        // Owed: the SQ has entries in flight
+        // Entries in flight
         if (fetch_c2_issue && (fetch_c1_qid_q == queue_index[CSH_QID_W-1:0])) begin
           fetch_owed_q[queue_index] <= 1'b1;
         end else if (fetch_r1_zero && (fetch_r1_qid_q == queue_index[CSH_QID_W-1:0])) begin
