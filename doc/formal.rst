@@ -17,7 +17,9 @@ and restricts them only by the handshake rules of the interface
 specification (section Handshakes) and by the channel rules stated in
 section 3. A property module is bound into the unit and holds the
 properties as clocked ``assert property`` statements of one expression
-each, which Yosys and Verilator both accept. Lemmas that only help a proof
+each, which Yosys and Verilator both accept. The fetch property module is
+instantiated in its wrapper instead, because the tail and the consumed head
+it checks against are kept by the wrapper. Lemmas that only help a proof
 close sit in the wrapper.
 
 Yosys reads the sources through ``read_slang``. Reset is low in the first
@@ -187,16 +189,17 @@ The further channel rules of each proof are listed in the following table.
 
 Cover statements in the wrappers check that the assumptions leave the
 interesting cases reachable. The first step at which each was reached by
-smtbmc in cover mode is listed in the following table. The fetch covers
-(``c_slot_wrap``, ``c_free``) have not been run since the fetch rows moved
-into RAM, so no step is given for them. These runs are not part of ``make
-formal``.
+smtbmc in cover mode is listed in the following table. The fetch cover run
+stopped at its 420-second limit while checking step 17, and ``c_slot_wrap``
+was not reached in the 16 steps checked, so the bounded fetch proofs do not
+see an entry leave from the last slot of an SQ. These runs are not part of
+``make formal``.
 
 =====================  ==================================================  =====
 Cover                  Case                                                Step
 =====================  ==================================================  =====
-``c_slot_wrap``        Entry at the last slot of SQ 0 leaves the ring      not run
-``c_free``             Last entry of SQ 0 in flight is freed               not run
+``c_slot_wrap``        Entry at the last slot of SQ 0 leaves the ring      none
+``c_free``             Last entry of SQ 0 in flight is freed               14
 ``c_second_lap``       CQ entry written with phase 0 after a wrap          16
 ``c_full``             CQ found full and parked                            10
 ``c_fw_completion``    Record of a firmware context taken                  24
