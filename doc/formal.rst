@@ -17,7 +17,9 @@ and restricts them only by the handshake rules of the interface
 specification (section Handshakes) and by the channel rules stated in
 section 3. A property module is bound into the unit and holds the
 properties as clocked ``assert property`` statements of one expression
-each, which Yosys and Verilator both accept. Lemmas that only help a proof
+each, which Yosys and Verilator both accept. The fetch property module is
+instantiated in its wrapper instead, because the tail and the consumed head
+it checks against are kept by the wrapper. Lemmas that only help a proof
 close sit in the wrapper.
 
 Yosys reads the sources through ``read_slang``. Reset is low in the first
@@ -31,7 +33,11 @@ the logic under proof (the SQE staging ring in ``csh_fetch`` and the
 completion record RAM in the ``cpl_cq`` proof). The exact model keeps the
 contents in flops with the read timing of the wrapper, and returns a free
 value on the read port in a write cycle. It is used by the ``csh_cmd`` and
-``cpl_records`` proofs. ``csh_ram_1r1w`` is used unchanged.
+``cpl_records`` proofs. The fetch proofs replace ``csh_ram_1r1w`` by a model
+that keeps its rows in one flat vector of flops, with the read timing of the
+wrapper and the old row on a read of the row being written. The rows start
+from free values, and the wrapper's lemmas name the fields of every row. The
+other proofs use ``csh_ram_1r1w`` unchanged.
 
 2 Proofs
 ========
@@ -50,17 +56,19 @@ table. The engine and depth are those run by ``make formal``.
      - Depth
    * - fetch_head_tail
      - csh_fetch
-     - Consumed head and fetch pointer of every SQ stay inside the queue,
-       and the fetch pointer never passes the tail, nor the head the fetch
-       pointer (``a_ptr_range``, ``a_head_ptr_tail``)
+     - Consumed head and fetch pointer (from the pick row) of every SQ stay
+       inside the queue, the fetch pointer never passes the tail, nor the
+       head the fetch pointer, and each entry leaves the staging ring with
+       the slot index at the consumed head of its SQ (``a_ptr_range``,
+       ``a_head_ptr_tail``, ``a_slot_head``)
      - smtbmc bmc
      - 10
    * - fetch_inflight
      - csh_fetch
      - ``fetch_sq_idle`` is never 1 while an entry of that SQ is reserved
        in the staging ring or offered on ``fetch_cmd`` (``a_idle_ring``,
-       ``a_idle_cmd``), with the exact count and the ring occupancy as
-       lemmas
+       ``a_idle_cmd``), with the in-flight count from the issued and
+       retired rows, the owed bit and the ring occupancy as lemmas
      - smtbmc bmc
      - 10
    * - dma_rd_tags
@@ -115,6 +123,16 @@ inductive, proved by k-induction. Induction on ``fetch_inflight`` failed
 from unreachable states of the staging pipeline, so that proof is bounded
 too.
 
+``csh_fetch`` clears its row RAMs after reset, one row per cycle, and serves
+a queue only once its rows are clear. An I/O SQ also waits two cycles for
+the lookup of its class after it turns pending. The first pick of SQ 0 can
+come in cycle 2 after reset and the first pick of SQ 3 in cycle 7, so the
+fetch proofs at depth 10 reach fewer picks of the I/O queues than the depth
+suggests. Depth 12 was
+tried on both fetch proofs. ``fetch_inflight`` passed in 297 seconds with two
+proofs in parallel and ``fetch_head_tail`` reached the 420-second limit, so
+both stay at depth 10 in ``make formal``.
+
 3 Assumptions
 =============
 
@@ -138,7 +156,11 @@ The further channel rules of each proof are listed in the following table.
        otherwise moves forward from the old tail without reaching the
        consumed head, inside the queue, in any cycle. Queue rows come back
        in request order, one per accepted request, with the size of the
-       queue they were read for. A read beat lands only on a half slot of an
+       queue they were read for. The SQ tail read port answers one cycle
+       after a read with the tail held before that cycle's change, and with
+       a free value in any other cycle. The consumed head is kept by the
+       wrapper and moves as an entry leaves or is dropped from the staging
+       ring. A read beat lands only on a half slot of an
        accepted SQ read that has not landed yet. ``cpl_free`` names an SQ
        only while an entry of that SQ has left on ``fetch_cmd`` and is not
        yet freed. Doorbell events, valid and deleting bits, arbitration
@@ -167,14 +189,16 @@ The further channel rules of each proof are listed in the following table.
 
 Cover statements in the wrappers check that the assumptions leave the
 interesting cases reachable. The first step at which each was reached by
-smtbmc in cover mode is listed in the following table. ``c_head_wrap`` was
-not reached within 16 steps, so the bounded fetch proofs do not see a
-consumed head wrap. These runs are not part of ``make formal``.
+smtbmc in cover mode is listed in the following table. The fetch cover run
+stopped at its 420-second limit while checking step 17, and ``c_slot_wrap``
+was not reached in the 16 steps checked, so the bounded fetch proofs do not
+see an entry leave from the last slot of an SQ. These runs are not part of
+``make formal``.
 
 =====================  ==================================================  =====
 Cover                  Case                                                Step
 =====================  ==================================================  =====
-``c_head_wrap``        Consumed head of an SQ wraps to 0                   none
+``c_slot_wrap``        Entry at the last slot of SQ 0 leaves the ring      none
 ``c_free``             Last entry of SQ 0 in flight is freed               14
 ``c_second_lap``       CQ entry written with phase 0 after a wrap          16
 ``c_full``             CQ found full and parked                            10
@@ -225,10 +249,12 @@ the following table. The others are to move into the checker named.
    * - ``a_cq_known``, ``a_cq_phase``, ``a_cq_slot``
      - csh_cpl_chk
      - none, from ``csh_cpl_props``
-   * - ``a_ptr_range``, ``a_head_ptr_tail``, ``a_idle_ring``,
-       ``a_idle_cmd``
+   * - ``a_ptr_range``, ``a_head_ptr_tail``, ``a_slot_head``
      - csh_fetch_chk
-     - none, from ``csh_fetch_props``
+     - ``a_ptr_in_queue``, ``a_ptr_order``, ``a_read_tail``, ``a_slot_order``
+   * - ``a_idle_ring``, ``a_idle_cmd``
+     - csh_fetch_chk
+     - ``a_idle_exact``, with the count kept by the checker
    * - ``a_pop_free``, ``a_record_once``, ``a_fwcpl_owner``,
        ``a_fwcpl_after_disp``, ``a_disp_owner``
      - csh_cmd_chk
@@ -248,8 +274,8 @@ with margin.
 ===============  ==================  =========  ======  ==========
 Proof            Engine              Depth      Result  Time (s)
 ===============  ==================  =========  ======  ==========
-fetch_head_tail  smtbmc bmc          10         PASS    73
-fetch_inflight   smtbmc bmc          10         PASS    52
+fetch_head_tail  smtbmc bmc          10         PASS    202
+fetch_inflight   smtbmc bmc          10         PASS    178
 dma_rd_tags      smtbmc k-induction  unbounded  PASS    8
 cmd_owner        smtbmc bmc          28         PASS    98
 cpl_cq           smtbmc bmc          18         PASS    78
@@ -257,7 +283,10 @@ cpl_records      smtbmc bmc          14         PASS    111
 prp_segments     smtbmc k-induction  unbounded  PASS    1
 ===============  ==================  =========  ======  ==========
 
-Two proofs are unbounded and five are bounded. No counterexample to a
+The two fetch rows come from a later run of those two proofs alone, two in
+parallel, through the same rules of ``mk/formal.mk``, after the fetch rows
+moved into RAM. About 100 seconds of each are spent by Yosys building the
+model. Two proofs are unbounded and five are bounded. No counterexample to a
 property was found. The k-induction attempts on ``fetch_inflight`` failed
 only in unreachable starting states, not in runs from reset.
 
