@@ -325,12 +325,12 @@ module csh_nvme #(
   wire [CSH_QID_W-1:0] qctx_evt_qid;
   wire [CSH_QID_W-1:0] qctx_evt_cqid;
   wire [NUM_QUEUES-1:0] fetch_sq_idle;
-  wire [NUM_QUEUES*CSH_QPTR_W-1:0] regs_sq_tail_flat;
-  wire [NUM_QUEUES*CSH_QPTR_W-1:0] regs_cq_head_flat;
+  wire [CSH_QPTR_W-1:0] regs_sqt_rd_data;
   wire regs_sq_db_valid;
   wire [CSH_QID_W-1:0] regs_sq_db_qid;
   wire regs_cq_db_valid;
   wire [CSH_QID_W-1:0] regs_cq_db_qid;
+  wire [CSH_QPTR_W-1:0] regs_cq_db_value;
   wire [NUM_QUEUES*CSH_QPTR_W-1:0] cpl_cq_tail_flat;
   wire regs_fetch_enable;
   wire regs_arb_wrr;
@@ -572,12 +572,12 @@ module csh_nvme #(
     .regs_qctx_cd          (regs_qctx_cd),
     .regs_qrd_valid        (regs_qrd_valid),
     .regs_qrd_qid          (regs_qrd_qid),
-    .regs_sq_tail_flat     (regs_sq_tail_flat),
-    .regs_cq_head_flat     (regs_cq_head_flat),
+    .regs_sqt_rd_data      (regs_sqt_rd_data),
     .regs_sq_db_valid      (regs_sq_db_valid),
     .regs_sq_db_qid        (regs_sq_db_qid),
     .regs_cq_db_valid      (regs_cq_db_valid),
     .regs_cq_db_qid        (regs_cq_db_qid),
+    .regs_cq_db_value      (regs_cq_db_value),
     .regs_fetch_enable     (regs_fetch_enable),
     .regs_arb_wrr          (regs_arb_wrr),
     .regs_ctrl_stop        (regs_ctrl_stop),
@@ -605,7 +605,11 @@ module csh_nvme #(
     .qctx_evt_valid        (qctx_evt_valid),
     .qctx_evt_op           (qctx_evt_op),
     .qctx_evt_qid          (qctx_evt_qid),
-    .cpl_cq_tail_flat      (cpl_cq_tail_flat),
+    .fetch_sqt_rd_valid    (fetch_sqt_rd_valid),
+    .fetch_sqt_rd_qid      (fetch_sqt_rd_qid),
+    .regs_cq_db_ready      (regs_cq_db_ready),
+    .cpl_cq_db_done_valid  (cpl_cq_db_done_valid),
+    .cpl_cq_db_done_ok     (cpl_cq_db_done_ok),
     .fw_shutdown_ack       (fw_shutdown_ack),
     .fetch_idle            (fetch_idle),
     .cmd_idle              (cmd_idle),

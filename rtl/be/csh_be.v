@@ -183,6 +183,22 @@ module csh_be #(
   localparam DONE_W  = CSH_CTX_W + CSH_STATUS_W + CSH_SLOTCNT_W;
 
   // ----------------------------------------------------------------------------
+  // Port run flag
+  // ----------------------------------------------------------------------------
+  // Every input ready is gated by this flop rather than by rst_n, so no output
+  // depends on rst_n through logic and no transfer is taken in reset or in the
+  // first cycle after it.
+  reg be_run_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      be_run_q <= 1'b0;
+    end else begin
+      be_run_q <= 1'b1;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
   // Descriptor queue
   // ----------------------------------------------------------------------------
   // Descriptors are wide, so they queue in a register file macro. The macro's
@@ -205,7 +221,7 @@ module csh_be #(
     end
   endgenerate
 
-  assign prp_bedesc_ready = rst_n && (be_desc_count_q != DESC_FULL);
+  assign prp_bedesc_ready = be_run_q && (be_desc_count_q != DESC_FULL);
   assign be_cmd_valid     = be_desc_out_valid_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -276,7 +292,7 @@ module csh_be #(
   // Abort queue
   // ----------------------------------------------------------------------------
   wire [ABORT_CNT_W-1:0] be_abort_count;
-  wire                   be_abort_room = rst_n && (be_abort_count != ABORT_FULL);
+  wire                   be_abort_room = be_run_q && (be_abort_count != ABORT_FULL);
   wire                   be_abort_in_ready;
   wire [ABORT_W-1:0]     be_abort_out_data;
 
@@ -308,7 +324,8 @@ module csh_be #(
   // ----------------------------------------------------------------------------
   // Slot, done and chunk skids
   // ----------------------------------------------------------------------------
-  // Every ready is held low in reset, so no transfer is taken then
+  // A skid pushes on its input valid alone, so the valid is gated with the
+  // run flag as well as the ready
   wire [SLOT_W-1:0] be_tslot_data;
   wire [DONE_W-1:0] be_tdone_data;
   wire [SLOT_W-1:0] be_chunk_data;
@@ -316,16 +333,16 @@ module csh_be #(
   wire              be_done_skid_ready;
   wire              be_chunk_skid_ready;
 
-  assign be_slot_ready     = rst_n && be_slot_skid_ready;
-  assign be_done_ready     = rst_n && be_done_skid_ready;
-  assign cmd_bechunk_ready = rst_n && be_chunk_skid_ready;
+  assign be_slot_ready     = be_run_q && be_slot_skid_ready;
+  assign be_done_ready     = be_run_q && be_done_skid_ready;
+  assign cmd_bechunk_ready = be_run_q && be_chunk_skid_ready;
 
   csh_skid #(
       .WIDTH(SLOT_W)
   ) u_slot_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (be_slot_valid),
+      .in_valid (be_slot_valid && be_run_q),
       .in_ready (be_slot_skid_ready),
       .in_data  ({be_slot_ctx,
                   be_slot_chunk,
@@ -346,7 +363,7 @@ module csh_be #(
   ) u_done_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (be_done_valid),
+      .in_valid (be_done_valid && be_run_q),
       .in_ready (be_done_skid_ready),
       .in_data  ({be_done_ctx,
                   be_done_status,
@@ -365,7 +382,7 @@ module csh_be #(
   ) u_chunk_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (cmd_bechunk_valid),
+      .in_valid (cmd_bechunk_valid && be_run_q),
       .in_ready (be_chunk_skid_ready),
       .in_data  ({cmd_bechunk_ctx,
                   cmd_bechunk_chunk,

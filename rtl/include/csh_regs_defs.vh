@@ -49,6 +49,8 @@ localparam CSH_REGS_DB_READ       = 3'd1;
 localparam CSH_REGS_DB_WAIT       = 3'd2;
 localparam CSH_REGS_DB_CHECK      = 3'd3;
 localparam CSH_REGS_DB_APPLY      = 3'd4;
+localparam CSH_REGS_DB_SEND       = 3'd5;
+localparam CSH_REGS_DB_VERDICT    = 3'd6;
 
 // ----------------------------------------------------------------------------
 // Drain and events
@@ -60,8 +62,9 @@ localparam CSH_REGS_IDLE_HOLD_W   = 3;
 localparam CSH_REGS_EVT_CODES     = 7;
 
 // ----------------------------------------------------------------------------
-// Doorbell value and admin queue attributes
+// BAR0 words, doorbell value and admin queue attributes
 // ----------------------------------------------------------------------------
+localparam CSH_REGS_WORD_LSB      = 2;
 localparam CSH_REGS_DB_VALUE_W    = 16;
 localparam CSH_REGS_ADMIN_QID     = 6'd0;
 localparam CSH_REGS_ADMIN_IV      = 6'd0;

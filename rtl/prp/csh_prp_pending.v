@@ -162,10 +162,22 @@ module csh_prp_pending (
   // ----------------------------------------------------------------------------
   // Allocation
   // ----------------------------------------------------------------------------
+  // The chunk ready is gated by a flop that sets after reset rather than by
+  // rst_n, so the port has no logic path from rst_n
+  reg prp_pend_run_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prp_pend_run_q <= 1'b0;
+    end else begin
+      prp_pend_run_q <= 1'b1;
+    end
+  end
+
   wire          prp_alloc       = cmd_chunk_valid && cmd_chunk_ready;
   wire [IW-1:0] prp_alloc_index = first_index(prp_pend_free);
 
-  assign cmd_chunk_ready = rst_n && (|prp_pend_free);
+  assign cmd_chunk_ready = prp_pend_run_q && (|prp_pend_free);
 
   // ----------------------------------------------------------------------------
   // Lookup selection

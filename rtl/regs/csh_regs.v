@@ -45,12 +45,12 @@ module csh_regs #(
     regs_qctx_cd,
     regs_qrd_valid,
     regs_qrd_qid,
-    regs_sq_tail_flat,
-    regs_cq_head_flat,
+    regs_sqt_rd_data,
     regs_sq_db_valid,
     regs_sq_db_qid,
     regs_cq_db_valid,
     regs_cq_db_qid,
+    regs_cq_db_value,
     regs_fetch_enable,
     regs_arb_wrr,
     regs_ctrl_stop,
@@ -78,7 +78,11 @@ module csh_regs #(
     qctx_evt_valid,
     qctx_evt_op,
     qctx_evt_qid,
-    cpl_cq_tail_flat,
+    fetch_sqt_rd_valid,
+    fetch_sqt_rd_qid,
+    regs_cq_db_ready,
+    cpl_cq_db_done_valid,
+    cpl_cq_db_done_ok,
     fw_shutdown_ack,
     fetch_idle,
     cmd_idle,
@@ -136,12 +140,12 @@ module csh_regs #(
   output wire regs_qctx_cd;
   output wire regs_qrd_valid;
   output wire [CSH_QID_W-1:0] regs_qrd_qid;
-  output wire [NUM_QUEUES*CSH_QPTR_W-1:0] regs_sq_tail_flat;
-  output wire [NUM_QUEUES*CSH_QPTR_W-1:0] regs_cq_head_flat;
+  output wire [CSH_QPTR_W-1:0] regs_sqt_rd_data;
   output wire regs_sq_db_valid;
   output wire [CSH_QID_W-1:0] regs_sq_db_qid;
   output wire regs_cq_db_valid;
   output wire [CSH_QID_W-1:0] regs_cq_db_qid;
+  output wire [CSH_QPTR_W-1:0] regs_cq_db_value;
   output wire regs_fetch_enable;
   output wire regs_arb_wrr;
   output wire regs_ctrl_stop;
@@ -170,7 +174,11 @@ module csh_regs #(
   input wire qctx_evt_valid;
   input wire [CSH_QOP_W-1:0] qctx_evt_op;
   input wire [CSH_QID_W-1:0] qctx_evt_qid;
-  input wire [NUM_QUEUES*CSH_QPTR_W-1:0] cpl_cq_tail_flat;
+  input wire fetch_sqt_rd_valid;
+  input wire [CSH_QID_W-1:0] fetch_sqt_rd_qid;
+  input wire regs_cq_db_ready;
+  input wire cpl_cq_db_done_valid;
+  input wire cpl_cq_db_done_ok;
   input wire fw_shutdown_ack;
   input wire fetch_idle;
   input wire cmd_idle;
@@ -182,27 +190,11 @@ module csh_regs #(
   input wire dma_fatal;
 
 
-  localparam WORD_LSB = 2;
-  localparam WORD_W = CSH_BAR0_AW - WORD_LSB;
+  localparam WORD_W = CSH_BAR0_AW - CSH_REGS_WORD_LSB;
   localparam STRB_W = CSH_REG_W / 8;
-  localparam AQ_LO_W = CSH_REG_W - CSH_BAR0_AQ_BASE_LSB;
-  localparam AQ_HI_W = CSH_BAR0_AQ_BASE_W - AQ_LO_W;
 
   localparam [STRB_W-1:0] STRB_FULL = {STRB_W{1'b1}};
   localparam [CSH_RESP_W-1:0] RESP_OKAY = 2'b00;
-
-  localparam [WORD_W-1:0] W_CAP = CSH_BAR0_CAP[CSH_BAR0_AW-1:WORD_LSB];
-  localparam [WORD_W-1:0] W_CAP_HI = CSH_BAR0_CAP_HI[CSH_BAR0_AW-1:WORD_LSB];
-  localparam [WORD_W-1:0] W_VS = CSH_BAR0_VS[CSH_BAR0_AW-1:WORD_LSB];
-  localparam [WORD_W-1:0] W_INTMS = CSH_BAR0_INTMS[CSH_BAR0_AW-1:WORD_LSB];
-  localparam [WORD_W-1:0] W_INTMC = CSH_BAR0_INTMC[CSH_BAR0_AW-1:WORD_LSB];
-  localparam [WORD_W-1:0] W_CC = CSH_BAR0_CC[CSH_BAR0_AW-1:WORD_LSB];
-  localparam [WORD_W-1:0] W_CSTS = CSH_BAR0_CSTS[CSH_BAR0_AW-1:WORD_LSB];
-  localparam [WORD_W-1:0] W_AQA = CSH_BAR0_AQA[CSH_BAR0_AW-1:WORD_LSB];
-  localparam [WORD_W-1:0] W_ASQ = CSH_BAR0_ASQ[CSH_BAR0_AW-1:WORD_LSB];
-  localparam [WORD_W-1:0] W_ASQ_HI = CSH_BAR0_ASQ_HI[CSH_BAR0_AW-1:WORD_LSB];
-  localparam [WORD_W-1:0] W_ACQ = CSH_BAR0_ACQ[CSH_BAR0_AW-1:WORD_LSB];
-  localparam [WORD_W-1:0] W_ACQ_HI = CSH_BAR0_ACQ_HI[CSH_BAR0_AW-1:WORD_LSB];
 
   // ----------------------------------------------------------------------------
   // Address regions
@@ -227,25 +219,38 @@ module csh_regs #(
   endfunction
 
   // ----------------------------------------------------------------------------
-  // Register state
+  // Controller register fields
   // ----------------------------------------------------------------------------
-  reg regs_cc_en_q;
-  reg [CSH_BAR0_CC_CSS_W-1:0] regs_cc_css_q;
-  reg [CSH_BAR0_CC_MPS_W-1:0] regs_cc_mps_q;
-  reg [CSH_BAR0_CC_AMS_W-1:0] regs_cc_ams_q;
-  reg [CSH_BAR0_CC_SHN_W-1:0] regs_cc_shn_q;
-  reg [CSH_BAR0_CC_IOSQES_W-1:0] regs_cc_iosqes_q;
-  reg [CSH_BAR0_CC_IOCQES_W-1:0] regs_cc_iocqes_q;
-  reg [CSH_BAR0_AQA_ASQS_W-1:0] regs_aqa_asqs_q;
-  reg [CSH_BAR0_AQA_ACQS_W-1:0] regs_aqa_acqs_q;
-  reg [CSH_BAR0_AQ_BASE_W-1:0] regs_asq_base_q;
-  reg [CSH_BAR0_AQ_BASE_W-1:0] regs_acq_base_q;
-  reg [CSH_REG_W-1:0] regs_intm_q;
+  wire regs_cc_en;
+  wire [CSH_BAR0_CC_CSS_W-1:0] regs_cc_css;
+  wire [CSH_BAR0_CC_MPS_W-1:0] regs_cc_mps;
+  wire [CSH_BAR0_CC_AMS_W-1:0] regs_cc_ams;
+  wire [CSH_BAR0_CC_SHN_W-1:0] regs_cc_shn;
+  wire [CSH_BAR0_AQA_ASQS_W-1:0] regs_aqa_asqs;
+  wire [CSH_BAR0_AQA_ACQS_W-1:0] regs_aqa_acqs;
+  wire [CSH_BAR0_AQ_BASE_W-1:0] regs_asq_base;
+  wire [CSH_BAR0_AQ_BASE_W-1:0] regs_acq_base;
 
   wire regs_csts_rdy;
   wire regs_csts_cfs;
   wire [CSH_BAR0_CSTS_SHST_W-1:0] regs_csts_shst;
   wire regs_sq_db_ok;
+
+  // ----------------------------------------------------------------------------
+  // Port run flag
+  // ----------------------------------------------------------------------------
+  // Every ready of the BAR0 port is gated by this flop rather than by rst_n,
+  // so no output depends on rst_n through logic. An access in the first cycle
+  // after reset is taken one cycle later.
+  reg regs_run_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_run_q <= 1'b0;
+    end else begin
+      regs_run_q <= 1'b1;
+    end
+  end
 
   // ----------------------------------------------------------------------------
   // Write address and data holding
@@ -262,10 +267,8 @@ module csh_regs #(
   wire regs_aw_take = s_axil_awvalid && s_axil_awready;
   wire regs_w_take = s_axil_wvalid && s_axil_wready;
 
-  // Ready follows rst_n so that no transfer is taken in reset and one can be
-  // taken in the first cycle after it
-  assign s_axil_awready = rst_n && !regs_aw_full_q;
-  assign s_axil_wready  = rst_n && !regs_w_full_q;
+  assign s_axil_awready = regs_run_q && !regs_aw_full_q;
+  assign s_axil_wready  = regs_run_q && !regs_w_full_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -299,120 +302,15 @@ module csh_regs #(
   // ----------------------------------------------------------------------------
   // Write decode
   // ----------------------------------------------------------------------------
-  wire [WORD_W-1:0] regs_wr_word = regs_aw_addr_q[CSH_BAR0_AW-1:WORD_LSB];
+  wire [WORD_W-1:0] regs_wr_word = regs_aw_addr_q[CSH_BAR0_AW-1:CSH_REGS_WORD_LSB];
   wire              regs_wr_full = (regs_w_strb_q == STRB_FULL);
   wire              regs_wr_msix = is_msix(regs_aw_addr_q);
   wire              regs_wr_db = is_doorbell(regs_aw_addr_q);
   wire              regs_wr_reg = regs_wr_start && regs_wr_full && !regs_wr_msix && !regs_wr_db;
   wire              regs_db_start = regs_wr_start && regs_wr_full && regs_wr_db;
 
-  // ----------------------------------------------------------------------------
-  // Controller registers
-  // ----------------------------------------------------------------------------
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      regs_cc_en_q     <= 1'b0;
-      regs_cc_css_q    <= {CSH_BAR0_CC_CSS_W{1'b0}};
-      regs_cc_mps_q    <= {CSH_BAR0_CC_MPS_W{1'b0}};
-      regs_cc_ams_q    <= {CSH_BAR0_CC_AMS_W{1'b0}};
-      regs_cc_shn_q    <= {CSH_BAR0_CC_SHN_W{1'b0}};
-      regs_cc_iosqes_q <= {CSH_BAR0_CC_IOSQES_W{1'b0}};
-      regs_cc_iocqes_q <= {CSH_BAR0_CC_IOCQES_W{1'b0}};
-      regs_aqa_asqs_q  <= {CSH_BAR0_AQA_ASQS_W{1'b0}};
-      regs_aqa_acqs_q  <= {CSH_BAR0_AQA_ACQS_W{1'b0}};
-      regs_asq_base_q  <= {CSH_BAR0_AQ_BASE_W{1'b0}};
-      regs_acq_base_q  <= {CSH_BAR0_AQ_BASE_W{1'b0}};
-      regs_intm_q      <= {CSH_REG_W{1'b0}};
-    end else if (regs_wr_reg) begin
-      case (regs_wr_word)
-        W_CC: begin
-          regs_cc_en_q     <= regs_w_data_q[CSH_BAR0_CC_EN_LSB];
-          regs_cc_shn_q    <= regs_w_data_q[CSH_BAR0_CC_SHN_LSB+:CSH_BAR0_CC_SHN_W];
-          regs_cc_iosqes_q <= regs_w_data_q[CSH_BAR0_CC_IOSQES_LSB+:CSH_BAR0_CC_IOSQES_W];
-          regs_cc_iocqes_q <= regs_w_data_q[CSH_BAR0_CC_IOCQES_LSB+:CSH_BAR0_CC_IOCQES_W];
-          // CSS, MPS and AMS only change while the controller is disabled
-          if (!regs_cc_en_q) begin
-            regs_cc_css_q <= regs_w_data_q[CSH_BAR0_CC_CSS_LSB+:CSH_BAR0_CC_CSS_W];
-            regs_cc_mps_q <= regs_w_data_q[CSH_BAR0_CC_MPS_LSB+:CSH_BAR0_CC_MPS_W];
-            regs_cc_ams_q <= regs_w_data_q[CSH_BAR0_CC_AMS_LSB+:CSH_BAR0_CC_AMS_W];
-          end
-        end
-        W_AQA: begin
-          regs_aqa_asqs_q <= regs_w_data_q[CSH_BAR0_AQA_ASQS_LSB+:CSH_BAR0_AQA_ASQS_W];
-          regs_aqa_acqs_q <= regs_w_data_q[CSH_BAR0_AQA_ACQS_LSB+:CSH_BAR0_AQA_ACQS_W];
-        end
-        W_ASQ: begin
-          regs_asq_base_q[AQ_LO_W-1:0] <= regs_w_data_q[CSH_REG_W-1:CSH_BAR0_AQ_BASE_LSB];
-        end
-        W_ASQ_HI: begin
-          regs_asq_base_q[CSH_BAR0_AQ_BASE_W-1:AQ_LO_W] <= regs_w_data_q[AQ_HI_W-1:0];
-        end
-        W_ACQ: begin
-          regs_acq_base_q[AQ_LO_W-1:0] <= regs_w_data_q[CSH_REG_W-1:CSH_BAR0_AQ_BASE_LSB];
-        end
-        W_ACQ_HI: begin
-          regs_acq_base_q[CSH_BAR0_AQ_BASE_W-1:AQ_LO_W] <= regs_w_data_q[AQ_HI_W-1:0];
-        end
-        W_INTMS: begin
-          regs_intm_q <= regs_intm_q | regs_w_data_q;
-        end
-        W_INTMC: begin
-          regs_intm_q <= regs_intm_q & ~regs_w_data_q;
-        end
-        default: begin
-          regs_intm_q <= regs_intm_q;
-        end
-      endcase
-    end
-  end
-
-  // ----------------------------------------------------------------------------
-  // Register read data
-  // ----------------------------------------------------------------------------
-  wire [CSH_REG_W-1:0] regs_cc_value =
-      ({{(CSH_REG_W - 1) {1'b0}}, regs_cc_en_q} << CSH_BAR0_CC_EN_LSB) |
-      ({{(CSH_REG_W - CSH_BAR0_CC_CSS_W) {1'b0}}, regs_cc_css_q} << CSH_BAR0_CC_CSS_LSB) |
-      ({{(CSH_REG_W - CSH_BAR0_CC_MPS_W) {1'b0}}, regs_cc_mps_q} << CSH_BAR0_CC_MPS_LSB) |
-      ({{(CSH_REG_W - CSH_BAR0_CC_AMS_W) {1'b0}}, regs_cc_ams_q} << CSH_BAR0_CC_AMS_LSB) |
-      ({{(CSH_REG_W - CSH_BAR0_CC_SHN_W) {1'b0}}, regs_cc_shn_q} << CSH_BAR0_CC_SHN_LSB) |
-      ({{(CSH_REG_W - CSH_BAR0_CC_IOSQES_W) {1'b0}}, regs_cc_iosqes_q} << CSH_BAR0_CC_IOSQES_LSB) |
-      ({{(CSH_REG_W - CSH_BAR0_CC_IOCQES_W) {1'b0}}, regs_cc_iocqes_q} << CSH_BAR0_CC_IOCQES_LSB);
-
-  wire [CSH_REG_W-1:0] regs_csts_value =
-      ({{(CSH_REG_W - 1) {1'b0}}, regs_csts_rdy} << CSH_BAR0_CSTS_RDY_LSB) |
-      ({{(CSH_REG_W - 1) {1'b0}}, regs_csts_cfs} << CSH_BAR0_CSTS_CFS_LSB) |
-      ({{(CSH_REG_W - CSH_BAR0_CSTS_SHST_W) {1'b0}}, regs_csts_shst} << CSH_BAR0_CSTS_SHST_LSB);
-
-  wire [CSH_REG_W-1:0] regs_aqa_value =
-      ({{(CSH_REG_W - CSH_BAR0_AQA_ASQS_W) {1'b0}}, regs_aqa_asqs_q} << CSH_BAR0_AQA_ASQS_LSB) |
-      ({{(CSH_REG_W - CSH_BAR0_AQA_ACQS_W) {1'b0}}, regs_aqa_acqs_q} << CSH_BAR0_AQA_ACQS_LSB);
-
   reg [CSH_BAR0_AW-1:0] regs_rd_addr_q;
-  reg [CSH_REG_W-1:0] regs_rd_value;
-
-  always @(*) begin
-    case (regs_rd_addr_q[CSH_BAR0_AW-1:WORD_LSB])
-      W_CAP: regs_rd_value = CSH_BAR0_CAP_RESET[CSH_REG_W-1:0];
-      W_CAP_HI: regs_rd_value = CSH_BAR0_CAP_RESET[2*CSH_REG_W-1:CSH_REG_W];
-      W_VS: regs_rd_value = CSH_BAR0_VS_RESET;
-      W_INTMS: regs_rd_value = regs_intm_q;
-      W_INTMC: regs_rd_value = regs_intm_q;
-      W_CC: regs_rd_value = regs_cc_value;
-      W_CSTS: regs_rd_value = regs_csts_value;
-      W_AQA: regs_rd_value = regs_aqa_value;
-      W_ASQ: regs_rd_value = {regs_asq_base_q[AQ_LO_W-1:0], {CSH_BAR0_AQ_BASE_LSB{1'b0}}};
-      W_ASQ_HI:
-      regs_rd_value = {
-        {(CSH_REG_W - AQ_HI_W) {1'b0}}, regs_asq_base_q[CSH_BAR0_AQ_BASE_W-1:AQ_LO_W]
-      };
-      W_ACQ: regs_rd_value = {regs_acq_base_q[AQ_LO_W-1:0], {CSH_BAR0_AQ_BASE_LSB{1'b0}}};
-      W_ACQ_HI:
-      regs_rd_value = {
-        {(CSH_REG_W - AQ_HI_W) {1'b0}}, regs_acq_base_q[CSH_BAR0_AQ_BASE_W-1:AQ_LO_W]
-      };
-      default: regs_rd_value = {CSH_REG_W{1'b0}};
-    endcase
-  end
+  wire [CSH_REG_W-1:0] regs_rd_value;
 
   // ----------------------------------------------------------------------------
   // MSI-X forward
@@ -555,7 +453,7 @@ module csh_regs #(
   wire                      regs_ar_take = s_axil_arvalid && s_axil_arready;
   wire                      regs_ar_msix = is_msix(s_axil_araddr);
 
-  assign s_axil_arready = rst_n && (regs_rd_state_q == CSH_REGS_RD_IDLE);
+  assign s_axil_arready = regs_run_q && (regs_rd_state_q == CSH_REGS_RD_IDLE);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -635,20 +533,47 @@ module csh_regs #(
   assign s_axil_rresp  = RESP_OKAY;
 
   // ----------------------------------------------------------------------------
+  // Controller registers
+  // ----------------------------------------------------------------------------
+  csh_regs_cfg u_cfg (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .regs_wr_reg   (regs_wr_reg),
+      .regs_wr_word  (regs_wr_word),
+      .regs_wr_data  (regs_w_data_q),
+      .regs_rd_word  (regs_rd_addr_q[CSH_BAR0_AW-1:CSH_REGS_WORD_LSB]),
+      .regs_rd_value (regs_rd_value),
+      .regs_csts_rdy (regs_csts_rdy),
+      .regs_csts_cfs (regs_csts_cfs),
+      .regs_csts_shst(regs_csts_shst),
+      .regs_cc_en    (regs_cc_en),
+      .regs_cc_css   (regs_cc_css),
+      .regs_cc_mps   (regs_cc_mps),
+      .regs_cc_ams   (regs_cc_ams),
+      .regs_cc_shn   (regs_cc_shn),
+      .regs_aqa_asqs (regs_aqa_asqs),
+      .regs_aqa_acqs (regs_aqa_acqs),
+      .regs_asq_base (regs_asq_base),
+      .regs_acq_base (regs_acq_base),
+      .regs_cc       (regs_cc),
+      .regs_arb_wrr  (regs_arb_wrr)
+  );
+
+  // ----------------------------------------------------------------------------
   // Controller sequence
   // ----------------------------------------------------------------------------
   csh_regs_ctrl u_ctrl (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .regs_cc_en           (regs_cc_en_q),
-      .regs_cc_css          (regs_cc_css_q),
-      .regs_cc_mps          (regs_cc_mps_q),
-      .regs_cc_ams          (regs_cc_ams_q),
-      .regs_cc_shn          (regs_cc_shn_q),
-      .regs_aqa_asqs        (regs_aqa_asqs_q),
-      .regs_aqa_acqs        (regs_aqa_acqs_q),
-      .regs_asq_base        (regs_asq_base_q),
-      .regs_acq_base        (regs_acq_base_q),
+      .regs_cc_en           (regs_cc_en),
+      .regs_cc_css          (regs_cc_css),
+      .regs_cc_mps          (regs_cc_mps),
+      .regs_cc_ams          (regs_cc_ams),
+      .regs_cc_shn          (regs_cc_shn),
+      .regs_aqa_asqs        (regs_aqa_asqs),
+      .regs_aqa_acqs        (regs_aqa_acqs),
+      .regs_asq_base        (regs_asq_base),
+      .regs_acq_base        (regs_acq_base),
       .regs_csts_rdy        (regs_csts_rdy),
       .regs_csts_cfs        (regs_csts_cfs),
       .regs_csts_shst       (regs_csts_shst),
@@ -683,9 +608,6 @@ module csh_regs #(
       .dma_fatal            (dma_fatal)
   );
 
-  assign regs_arb_wrr = (regs_cc_ams_q == CSH_BAR0_CC_AMS_WRR);
-  assign regs_cc      = regs_cc_value;
-
   // ----------------------------------------------------------------------------
   // Doorbells
   // ----------------------------------------------------------------------------
@@ -710,13 +632,17 @@ module csh_regs #(
       .qctx_evt_valid      (qctx_evt_valid),
       .qctx_evt_op         (qctx_evt_op),
       .qctx_evt_qid        (qctx_evt_qid),
-      .cpl_cq_tail_flat    (cpl_cq_tail_flat),
-      .regs_sq_tail_flat   (regs_sq_tail_flat),
-      .regs_cq_head_flat   (regs_cq_head_flat),
+      .fetch_sqt_rd_valid  (fetch_sqt_rd_valid),
+      .fetch_sqt_rd_qid    (fetch_sqt_rd_qid),
+      .regs_sqt_rd_data    (regs_sqt_rd_data),
       .regs_sq_db_valid    (regs_sq_db_valid),
       .regs_sq_db_qid      (regs_sq_db_qid),
       .regs_cq_db_valid    (regs_cq_db_valid),
+      .regs_cq_db_ready    (regs_cq_db_ready),
       .regs_cq_db_qid      (regs_cq_db_qid),
+      .regs_cq_db_value    (regs_cq_db_value),
+      .cpl_cq_db_done_valid(cpl_cq_db_done_valid),
+      .cpl_cq_db_done_ok   (cpl_cq_db_done_ok),
       .regs_fw_dberr_valid (regs_fw_dberr_valid),
       .regs_fw_dberr_sq    (regs_fw_dberr_sq),
       .regs_fw_dberr_qid   (regs_fw_dberr_qid),

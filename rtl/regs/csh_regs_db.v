@@ -1,6 +1,6 @@
 // ============================================================================
 // csh_regs_db.v
-// Doorbell checks and pointer flops
+// Doorbell checks and SQ tail RAM
 // ============================================================================
 
 module csh_regs_db (
@@ -22,13 +22,17 @@ module csh_regs_db (
     qctx_evt_valid,
     qctx_evt_op,
     qctx_evt_qid,
-    cpl_cq_tail_flat,
-    regs_sq_tail_flat,
-    regs_cq_head_flat,
+    fetch_sqt_rd_valid,
+    fetch_sqt_rd_qid,
+    regs_sqt_rd_data,
     regs_sq_db_valid,
     regs_sq_db_qid,
     regs_cq_db_valid,
+    regs_cq_db_ready,
     regs_cq_db_qid,
+    regs_cq_db_value,
+    cpl_cq_db_done_valid,
+    cpl_cq_db_done_ok,
     regs_fw_dberr_valid,
     regs_fw_dberr_sq,
     regs_fw_dberr_qid,
@@ -42,6 +46,8 @@ module csh_regs_db (
   `include "csh_msg.vh"
   `include "csh_bar0_map.vh"
   `include "csh_regs_defs.vh"
+  `include "csh_ram_shapes.vh"
+  `include "csh_clog2.vh"
 
   input wire clk;
   input wire rst_n;
@@ -63,14 +69,18 @@ module csh_regs_db (
   input wire qctx_evt_valid;
   input wire [CSH_QOP_W-1:0] qctx_evt_op;
   input wire [CSH_QID_W-1:0] qctx_evt_qid;
-  input wire [NUM_QUEUES*CSH_QPTR_W-1:0] cpl_cq_tail_flat;
+  input wire fetch_sqt_rd_valid;
+  input wire [CSH_QID_W-1:0] fetch_sqt_rd_qid;
 
-  output wire [NUM_QUEUES*CSH_QPTR_W-1:0] regs_sq_tail_flat;
-  output wire [NUM_QUEUES*CSH_QPTR_W-1:0] regs_cq_head_flat;
+  output wire [CSH_QPTR_W-1:0] regs_sqt_rd_data;
   output wire regs_sq_db_valid;
   output wire [CSH_QID_W-1:0] regs_sq_db_qid;
   output wire regs_cq_db_valid;
+  input wire regs_cq_db_ready;
   output wire [CSH_QID_W-1:0] regs_cq_db_qid;
+  output wire [CSH_QPTR_W-1:0] regs_cq_db_value;
+  input wire cpl_cq_db_done_valid;
+  input wire cpl_cq_db_done_ok;
   output wire regs_fw_dberr_valid;
   output wire regs_fw_dberr_sq;
   output wire [CSH_QID_W-1:0] regs_fw_dberr_qid;
@@ -78,51 +88,40 @@ module csh_regs_db (
   output wire [CSH_DBERR_W-1:0] regs_fw_dberr_reason;
 
   localparam VALUE_PAD = CSH_REGS_DB_VALUE_W - CSH_QPTR_W;
+  localparam TAIL_AW = csh_clog2(NUM_QUEUES);
 
   // ----------------------------------------------------------------------------
   // State
   // ----------------------------------------------------------------------------
-  reg     [        CSH_REGS_DB_W-1:0] regs_db_state_q;
-  reg                                 regs_db_sq_s1;
-  reg     [            CSH_QID_W-1:0] regs_db_qid_s1;
-  reg                                 regs_db_allowed_s1;
-  reg     [            CSH_REG_W-1:0] regs_db_value_s1;
-  reg     [           CSH_QPTR_W-1:0] regs_db_size_s2;
-  reg                                 regs_db_qvalid_s2;
-  reg     [           CSH_QPTR_W-1:0] regs_db_head_s2;
-  reg     [           CSH_QPTR_W-1:0] regs_db_tail_s2;
-  reg                                 regs_db_ok_s3;
-  reg     [          CSH_DBERR_W-1:0] regs_db_reason_s3;
+  reg     [ CSH_REGS_DB_W-1:0] regs_db_state_q;
+  reg                          regs_db_sq_s1;
+  reg     [     CSH_QID_W-1:0] regs_db_qid_s1;
+  reg                          regs_db_allowed_s1;
+  reg     [     CSH_REG_W-1:0] regs_db_value_s1;
+  reg     [    CSH_QPTR_W-1:0] regs_db_size_s2;
+  reg                          regs_db_qvalid_s2;
+  reg                          regs_db_ok_s3;
+  reg     [   CSH_DBERR_W-1:0] regs_db_reason_s3;
 
-  reg     [NUM_QUEUES*CSH_QPTR_W-1:0] regs_sq_tail_q;
-  reg     [NUM_QUEUES*CSH_QPTR_W-1:0] regs_cq_head_q;
-
-  reg                                 regs_sq_db_valid_q;
-  reg                                 regs_cq_db_valid_q;
-  reg     [            CSH_QID_W-1:0] regs_db_evt_qid_q;
-  reg                                 regs_dberr_valid_q;
-  reg     [          CSH_DBERR_W-1:0] regs_dberr_reason_q;
+  reg                          regs_sq_db_valid_q;
+  reg     [     CSH_QID_W-1:0] regs_db_evt_qid_q;
+  reg                          regs_dberr_valid_q;
+  reg     [   CSH_DBERR_W-1:0] regs_dberr_reason_q;
 
   // ----------------------------------------------------------------------------
-  // Pointer select
+  // Queue valid select
   // ----------------------------------------------------------------------------
-  reg     [           CSH_QPTR_W-1:0] regs_db_head_sel;
-  reg     [           CSH_QPTR_W-1:0] regs_db_tail_sel;
-  reg                                 regs_db_sqv_sel;
-  reg                                 regs_db_cqv_sel;
-  integer                             sel;
+  reg                          regs_db_sqv_sel;
+  reg                          regs_db_cqv_sel;
+  integer                      sel;
 
   always @(*) begin
-    regs_db_head_sel = {CSH_QPTR_W{1'b0}};
-    regs_db_tail_sel = {CSH_QPTR_W{1'b0}};
-    regs_db_sqv_sel  = 1'b0;
-    regs_db_cqv_sel  = 1'b0;
+    regs_db_sqv_sel = 1'b0;
+    regs_db_cqv_sel = 1'b0;
     for (sel = 0; sel < NUM_QUEUES; sel = sel + 1) begin
       if (regs_db_qid_s1 == sel[CSH_QID_W-1:0]) begin
-        regs_db_head_sel = regs_cq_head_q[sel*CSH_QPTR_W+:CSH_QPTR_W];
-        regs_db_tail_sel = cpl_cq_tail_flat[sel*CSH_QPTR_W+:CSH_QPTR_W];
-        regs_db_sqv_sel  = qctx_sq_valid[sel];
-        regs_db_cqv_sel  = qctx_cq_valid[sel];
+        regs_db_sqv_sel = qctx_sq_valid[sel];
+        regs_db_cqv_sel = qctx_cq_valid[sel];
       end
     end
   end
@@ -138,16 +137,30 @@ module csh_regs_db (
   wire [CSH_QPTR_W-1:0] regs_db_ptr = regs_db_field[CSH_QPTR_W-1:0];
   wire regs_db_size_ok = (regs_db_field <= {{VALUE_PAD{1'b0}}, regs_db_size_s2});
 
-  // The new head must lie in [head, tail] on the ring, tail included
-  wire regs_db_wrapped = (regs_db_tail_s2 < regs_db_head_s2);
-  wire regs_db_above_hd = (regs_db_ptr >= regs_db_head_s2);
-  wire regs_db_below_tl = (regs_db_ptr <= regs_db_tail_s2);
-  wire regs_db_posted   = regs_db_wrapped ? (regs_db_above_hd || regs_db_below_tl) :
-                                            (regs_db_above_hd && regs_db_below_tl);
+  // ----------------------------------------------------------------------------
+  // Tail write port
+  // ----------------------------------------------------------------------------
+  wire regs_tail_clear = qctx_evt_valid && (qctx_evt_op == CSH_QOP_CREATE_SQ);
+  wire regs_db_apply = (regs_db_state_q == CSH_REGS_DB_APPLY) && regs_db_ok_s3 && regs_db_sq_s1;
+  wire regs_db_same_row = (qctx_evt_qid == regs_db_qid_s1);
+
+  // A clear owns the write port. A doorbell of another SQ waits one cycle in
+  // APPLY. A doorbell of the same SQ was checked against the queue before it
+  // was created again, so it is ordered before the clear and its write is
+  // dropped.
+  wire regs_db_stall = regs_db_apply && regs_tail_clear && !regs_db_same_row;
+  wire regs_db_write = regs_db_apply && !regs_tail_clear;
+  wire regs_db_finish = (regs_db_state_q == CSH_REGS_DB_APPLY) && !regs_db_stall;
+
+  wire regs_tail_wen = regs_tail_clear || regs_db_write;
+  wire [CSH_QID_W-1:0] regs_tail_waddr = regs_tail_clear ? qctx_evt_qid : regs_db_qid_s1;
+  wire [CSH_QPTR_W-1:0] regs_tail_wdata = regs_tail_clear ? {CSH_QPTR_W{1'b0}} : regs_db_ptr;
 
   // ----------------------------------------------------------------------------
   // Doorbell sequence
   // ----------------------------------------------------------------------------
+  wire regs_db_sent = (regs_db_state_q == CSH_REGS_DB_SEND) && regs_cq_db_ready;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       regs_db_state_q    <= CSH_REGS_DB_IDLE;
@@ -188,15 +201,39 @@ module csh_regs_db (
             regs_db_reason_s3 <= CSH_DBERR_NOT_READY;
           end else if (!regs_db_size_ok) begin
             regs_db_reason_s3 <= CSH_DBERR_SIZE;
-          end else if (!regs_db_sq_s1 && !regs_db_posted) begin
-            regs_db_reason_s3 <= CSH_DBERR_BEYOND;
+          end else if (!regs_db_sq_s1) begin
+            regs_db_state_q <= CSH_REGS_DB_SEND;
           end else begin
             regs_db_ok_s3 <= 1'b1;
           end
         end
 
+        // The completion engine checks a CQ head against its posted entries
+        // and answers in the cycle of the transfer or later
+        CSH_REGS_DB_SEND: begin
+          if (regs_db_sent) begin
+            if (cpl_cq_db_done_valid) begin
+              regs_db_ok_s3     <= cpl_cq_db_done_ok;
+              regs_db_reason_s3 <= CSH_DBERR_BEYOND;
+              regs_db_state_q   <= CSH_REGS_DB_APPLY;
+            end else begin
+              regs_db_state_q <= CSH_REGS_DB_VERDICT;
+            end
+          end
+        end
+
+        CSH_REGS_DB_VERDICT: begin
+          if (cpl_cq_db_done_valid) begin
+            regs_db_ok_s3     <= cpl_cq_db_done_ok;
+            regs_db_reason_s3 <= CSH_DBERR_BEYOND;
+            regs_db_state_q   <= CSH_REGS_DB_APPLY;
+          end
+        end
+
         CSH_REGS_DB_APPLY: begin
-          regs_db_state_q <= CSH_REGS_DB_IDLE;
+          if (!regs_db_stall) begin
+            regs_db_state_q <= CSH_REGS_DB_IDLE;
+          end
         end
 
         default: begin
@@ -226,60 +263,40 @@ module csh_regs_db (
   always @(posedge clk) begin
     if ((regs_db_state_q == CSH_REGS_DB_WAIT) && qctx_regs_rd_valid) begin
       regs_db_size_s2 <= regs_db_row_size;
-      regs_db_head_s2 <= regs_db_head_sel;
-      regs_db_tail_s2 <= regs_db_tail_sel;
     end
   end
 
   // ----------------------------------------------------------------------------
-  // Pointer flops
+  // SQ tail RAM
   // ----------------------------------------------------------------------------
-  wire regs_db_apply = (regs_db_state_q == CSH_REGS_DB_APPLY) && regs_db_ok_s3;
-  wire regs_evt_sq = qctx_evt_valid && (qctx_evt_op == CSH_QOP_CREATE_SQ);
-  wire regs_evt_cq = qctx_evt_valid && (qctx_evt_op == CSH_QOP_CREATE_CQ);
-
-  genvar queue;
-  generate
-    for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin : g_ptr
-      localparam [CSH_QID_W-1:0] QID = queue;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          regs_sq_tail_q[queue*CSH_QPTR_W+:CSH_QPTR_W] <= {CSH_QPTR_W{1'b0}};
-        end else if (regs_db_apply && regs_db_sq_s1 && (regs_db_qid_s1 == QID)) begin
-          regs_sq_tail_q[queue*CSH_QPTR_W+:CSH_QPTR_W] <= regs_db_ptr;
-        end else if (regs_evt_sq && (qctx_evt_qid == QID)) begin
-          regs_sq_tail_q[queue*CSH_QPTR_W+:CSH_QPTR_W] <= {CSH_QPTR_W{1'b0}};
-        end
-      end
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          regs_cq_head_q[queue*CSH_QPTR_W+:CSH_QPTR_W] <= {CSH_QPTR_W{1'b0}};
-        end else if (regs_db_apply && !regs_db_sq_s1 && (regs_db_qid_s1 == QID)) begin
-          regs_cq_head_q[queue*CSH_QPTR_W+:CSH_QPTR_W] <= regs_db_ptr;
-        end else if (regs_evt_cq && (qctx_evt_qid == QID)) begin
-          regs_cq_head_q[queue*CSH_QPTR_W+:CSH_QPTR_W] <= {CSH_QPTR_W{1'b0}};
-        end
-      end
-    end
-  endgenerate
+  csh_ram_1r1w #(
+      .DEPTH(NUM_QUEUES),
+      .WIDTH(CSH_QPTR_W),
+      .SHAPE(CSH_SHAPE_RF_64X64)
+  ) u_tail_ram (
+      .clk      (clk),
+      .ram_ren  (fetch_sqt_rd_valid),
+      .ram_raddr(fetch_sqt_rd_qid[TAIL_AW-1:0]),
+      .ram_rdata(regs_sqt_rd_data),
+      .ram_wen  (regs_tail_wen),
+      .ram_waddr(regs_tail_waddr[TAIL_AW-1:0]),
+      .ram_wdata(regs_tail_wdata),
+      .ram_wmask({CSH_QPTR_W{1'b1}})
+  );
 
   // ----------------------------------------------------------------------------
   // Reports
   // ----------------------------------------------------------------------------
-  wire regs_db_finish = (regs_db_state_q == CSH_REGS_DB_APPLY);
-
+  // The SQ event leaves the cycle after the write, so a read issued with it
+  // returns the new tail
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       regs_sq_db_valid_q  <= 1'b0;
-      regs_cq_db_valid_q  <= 1'b0;
       regs_db_evt_qid_q   <= {CSH_QID_W{1'b0}};
       regs_dberr_valid_q  <= 1'b0;
       regs_dberr_reason_q <= CSH_DBERR_ABSENT;
     end else begin
-      regs_sq_db_valid_q <= regs_db_apply && regs_db_sq_s1;
-      regs_cq_db_valid_q <= regs_db_apply && !regs_db_sq_s1;
+      regs_sq_db_valid_q <= regs_db_finish && regs_db_ok_s3 && regs_db_sq_s1;
       regs_dberr_valid_q <= regs_db_finish && !regs_db_ok_s3;
       if (regs_db_finish) begin
         regs_db_evt_qid_q   <= regs_db_qid_s1;
@@ -294,12 +311,11 @@ module csh_regs_db (
   assign regs_db_done         = regs_db_finish;
   assign regs_qrd_valid       = (regs_db_state_q == CSH_REGS_DB_READ);
   assign regs_qrd_qid         = regs_db_qid_s1;
-  assign regs_sq_tail_flat    = regs_sq_tail_q;
-  assign regs_cq_head_flat    = regs_cq_head_q;
   assign regs_sq_db_valid     = regs_sq_db_valid_q;
   assign regs_sq_db_qid       = regs_db_evt_qid_q;
-  assign regs_cq_db_valid     = regs_cq_db_valid_q;
-  assign regs_cq_db_qid       = regs_db_evt_qid_q;
+  assign regs_cq_db_valid     = (regs_db_state_q == CSH_REGS_DB_SEND);
+  assign regs_cq_db_qid       = regs_db_qid_s1;
+  assign regs_cq_db_value     = regs_db_ptr;
   assign regs_fw_dberr_valid  = regs_dberr_valid_q;
   assign regs_fw_dberr_sq     = regs_db_sq_s1;
   assign regs_fw_dberr_qid    = regs_db_evt_qid_q;
