@@ -69,10 +69,21 @@ module csh_regs_chk #(
     input logic                        sq_db_valid,
     input logic [           QID_W-1:0] sq_db_qid,
     input logic                        cq_db_valid,
+    input logic                        cq_db_ready,
     input logic [           QID_W-1:0] cq_db_qid,
+    input logic [           PTR_W-1:0] cq_db_value,
+    input logic                        cq_done_valid,
+    input logic                        cq_done_ok,
     input logic                        dberr_valid,
-    input logic [NUM_QUEUES*PTR_W-1:0] sq_tail_flat,
-    input logic [NUM_QUEUES*PTR_W-1:0] cq_head_flat,
+    input logic [                 1:0] dberr_reason,
+    // SQ tail RAM
+    input logic                        sqt_rd_valid,
+    input logic [           QID_W-1:0] sqt_rd_qid,
+    input logic [           PTR_W-1:0] sqt_rd_data,
+    input logic                        tail_wen,
+    input logic [           QID_W-1:0] tail_waddr,
+    input logic [           PTR_W-1:0] tail_wdata,
+    input logic                        db_apply,
     input logic                        qctx_evt_valid,
     input logic [           QOP_W-1:0] qctx_evt_op,
     input logic [           QID_W-1:0] qctx_evt_qid
@@ -279,37 +290,124 @@ module csh_regs_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {sq_db_valid, cq_db_valid, dberr_valid}
   ))
-  else $error("csh_regs_chk: two doorbell results in one cycle");
+  else $error("csh_regs_chk: two doorbell outputs in one cycle");
 
   a_sq_db_qid :
   assert property (@(posedge clk) disable iff (!rst_n)
       sq_db_valid |-> (32'(sq_db_qid) < NUM_QUEUES))
   else $error("csh_regs_chk: SQ doorbell event for a QID beyond the queues");
 
+  // ----------------------------------------------------------------------------
+  // SQ tail RAM
+  // ----------------------------------------------------------------------------
+  // Rows as written through the write port, with a flag for rows never written
+  // since reset, whose contents are not known
+  logic [PTR_W-1:0] tail_shadow  [NUM_QUEUES];
+  logic             tail_known   [NUM_QUEUES];
+  logic             sqt_rd_owed;
+  logic             sqt_rd_check;
+  logic [PTR_W-1:0] sqt_rd_expect;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int row = 0; row < NUM_QUEUES; row++) tail_known[row] <= 1'b0;
+      sqt_rd_owed  <= 1'b0;
+      sqt_rd_check <= 1'b0;
+    end else begin
+      if (tail_wen && (32'(tail_waddr) < NUM_QUEUES)) begin
+        tail_shadow[tail_waddr] <= tail_wdata;
+        tail_known[tail_waddr]  <= 1'b1;
+      end
+      sqt_rd_owed  <= sqt_rd_valid;
+      sqt_rd_check <= sqt_rd_valid && (32'(sqt_rd_qid) < NUM_QUEUES) && tail_known[sqt_rd_qid];
+      if (sqt_rd_valid && (32'(sqt_rd_qid) < NUM_QUEUES)) begin
+        sqt_rd_expect <= tail_shadow[sqt_rd_qid];
+      end
+    end
+  end
+
+  a_sqt_rd_qid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sqt_rd_valid |-> !$isunknown(sqt_rd_qid) && (32'(sqt_rd_qid) < NUM_QUEUES))
+  else $error("csh_regs_chk: SQ tail read of a QID beyond the queues");
+
+  a_sqt_rd_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sqt_rd_owed && sqt_rd_check |-> (sqt_rd_data == sqt_rd_expect))
+  else $error("csh_regs_chk: SQ tail read data %0d, row held %0d when read",
+              sqt_rd_data, sqt_rd_expect);
+
+  a_tail_waddr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tail_wen |-> (32'(tail_waddr) < NUM_QUEUES))
+  else $error("csh_regs_chk: SQ tail write beyond the queues");
+
+  // The doorbell event must follow the write of its row
+  a_sq_db_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sq_db_valid |-> $past(tail_wen) && ($past(tail_waddr) == sq_db_qid))
+  else $error("csh_regs_chk: SQ %0d doorbell event without its row written the cycle before",
+              sq_db_qid);
+
+  a_tail_clear_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qctx_evt_valid && (qctx_evt_op == CSH_QOP_CREATE_SQ) |->
+      tail_wen && (tail_waddr == qctx_evt_qid) && (tail_wdata == '0))
+  else $error("csh_regs_chk: Create SQ %0d did not clear its tail", qctx_evt_qid);
+
+  // ----------------------------------------------------------------------------
+  // CQ head doorbells and verdicts
+  // ----------------------------------------------------------------------------
+  csh_vr_chk #(
+      .WIDTH(QID_W + PTR_W)
+  ) u_cq_db_vr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(cq_db_valid),
+      .ready(cq_db_ready),
+      .data ({cq_db_qid, cq_db_value})
+  );
+
+  logic cq_owed;
+  wire  cq_sent = cq_db_valid && cq_db_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cq_owed <= 1'b0;
+    end else if (cq_sent && !cq_done_valid) begin
+      cq_owed <= 1'b1;
+    end else if (cq_done_valid) begin
+      cq_owed <= 1'b0;
+    end
+  end
+
+  a_cq_db_single :
+  assert property (@(posedge clk) disable iff (!rst_n) cq_db_valid |-> !cq_owed)
+  else $error("csh_regs_chk: CQ doorbell sent while a verdict is owed");
+
+  a_cq_done_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) cq_done_valid |-> cq_owed || cq_sent)
+  else $error("csh_regs_chk: CQ doorbell verdict without a doorbell");
+
   a_cq_db_qid :
   assert property (@(posedge clk) disable iff (!rst_n)
       cq_db_valid |-> (32'(cq_db_qid) < NUM_QUEUES))
-  else $error("csh_regs_chk: CQ doorbell event for a QID beyond the queues");
+  else $error("csh_regs_chk: CQ doorbell for a QID beyond the queues");
 
-  generate
-    for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_queue
-      a_tail_moves_with_event :
-      assert property (@(posedge clk) disable iff (!rst_n) $changed(
-          sq_tail_flat[queue*PTR_W+:PTR_W]
-      ) |-> (sq_db_valid && (32'(sq_db_qid) == queue)) || $past(
-          qctx_evt_valid && (qctx_evt_op == CSH_QOP_CREATE_SQ) && (32'(qctx_evt_qid) == queue)
-      ))
-      else $error("csh_regs_chk: SQ %0d tail changed without its event", queue);
+  a_bresp_after_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> !cq_owed && !cq_db_valid)
+  else $error("csh_regs_chk: BAR0 write answered before the CQ doorbell verdict");
 
-      a_head_moves_with_event :
-      assert property (@(posedge clk) disable iff (!rst_n) $changed(
-          cq_head_flat[queue*PTR_W+:PTR_W]
-      ) |-> (cq_db_valid && (32'(cq_db_qid) == queue)) || $past(
-          qctx_evt_valid && (qctx_evt_op == CSH_QOP_CREATE_CQ) && (32'(qctx_evt_qid) == queue)
-      ))
-      else $error("csh_regs_chk: CQ %0d head changed without its event", queue);
-    end
-  endgenerate
+  // A refusal is reported two cycles later as BEYOND, and BEYOND has no other cause
+  a_refusal_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cq_done_valid && !cq_done_ok |-> ##2 dberr_valid && (dberr_reason == CSH_DBERR_BEYOND))
+  else $error("csh_regs_chk: refused CQ doorbell not reported as BEYOND");
+
+  a_beyond_from_refusal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dberr_valid && (dberr_reason == CSH_DBERR_BEYOND) |-> $past(cq_done_valid && !cq_done_ok, 2))
+  else $error("csh_regs_chk: BEYOND reported without a refusal");
 
   // ----------------------------------------------------------------------------
   // Cover points
@@ -328,6 +426,20 @@ module csh_regs_chk #(
 
   c_dberr :
   cover property (@(posedge clk) disable iff (!rst_n) dberr_valid);
+
+  c_cq_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) cq_done_valid && !cq_done_ok);
+
+  c_cq_done_with_send :
+  cover property (@(posedge clk) disable iff (!rst_n) cq_sent && cq_done_valid);
+
+  c_tail_clear_meets_doorbell :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      db_apply && qctx_evt_valid && (qctx_evt_op == CSH_QOP_CREATE_SQ));
+
+  c_sqt_read_meets_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sqt_rd_valid && tail_wen && (sqt_rd_qid == tail_waddr));
 
   c_shutdown_done :
   cover property (@(posedge clk) disable iff (!rst_n) csts_shst == 2'b10);

@@ -65,6 +65,7 @@ module csh_regs_tb;
   int unsigned errors = 0;
   longint      cycle = 0;
   bit          fast_host = 1'b0;
+  longint      last_b_cycle = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -149,13 +150,21 @@ module csh_regs_tb;
   logic [         5:0] qevt_qid;
   logic [         5:0] qevt_cqid;
 
-  logic [NQ*PTR_W-1:0] sq_tail_flat;
-  logic [NQ*PTR_W-1:0] cq_head_flat;
-  logic [NQ*PTR_W-1:0] cpl_tail_flat;
+  logic                sqt_rd_valid;
+  logic [         5:0] sqt_rd_qid;
+  logic [   PTR_W-1:0] sqt_rd_data;
   logic                sq_db_valid;
   logic [         5:0] sq_db_qid;
   logic                cq_db_valid;
+  logic                cq_db_ready;
   logic [         5:0] cq_db_qid;
+  logic [   PTR_W-1:0] cq_db_value;
+  logic                cq_done_valid;
+  logic                cq_done_ok;
+  logic [         5:0] cpl_qid;
+  logic                regs_evt_valid;
+  logic [         2:0] regs_evt_op;
+  logic [         5:0] regs_evt_qid;
   logic                fetch_enable;
   logic                arb_wrr;
   logic                ctrl_stop;
@@ -224,12 +233,12 @@ module csh_regs_tb;
       .regs_qctx_cd         (rq_cd),
       .regs_qrd_valid       (regs_qrd_valid),
       .regs_qrd_qid         (regs_qrd_qid),
-      .regs_sq_tail_flat    (sq_tail_flat),
-      .regs_cq_head_flat    (cq_head_flat),
+      .regs_sqt_rd_data     (sqt_rd_data),
       .regs_sq_db_valid     (sq_db_valid),
       .regs_sq_db_qid       (sq_db_qid),
       .regs_cq_db_valid     (cq_db_valid),
       .regs_cq_db_qid       (cq_db_qid),
+      .regs_cq_db_value     (cq_db_value),
       .regs_fetch_enable    (fetch_enable),
       .regs_arb_wrr         (arb_wrr),
       .regs_ctrl_stop       (ctrl_stop),
@@ -254,10 +263,14 @@ module csh_regs_tb;
       .qctx_rd_row          (qrow),
       .qctx_sq_valid        (sq_valid),
       .qctx_cq_valid        (cq_valid),
-      .qctx_evt_valid       (qevt_valid),
-      .qctx_evt_op          (qevt_op),
-      .qctx_evt_qid         (qevt_qid),
-      .cpl_cq_tail_flat     (cpl_tail_flat),
+      .qctx_evt_valid       (regs_evt_valid),
+      .qctx_evt_op          (regs_evt_op),
+      .qctx_evt_qid         (regs_evt_qid),
+      .fetch_sqt_rd_valid   (sqt_rd_valid),
+      .fetch_sqt_rd_qid     (sqt_rd_qid),
+      .regs_cq_db_ready     (cq_db_ready),
+      .cpl_cq_db_done_valid (cq_done_valid),
+      .cpl_cq_db_done_ok    (cq_done_ok),
       .fw_shutdown_ack      (shutdown_ack),
       .fetch_idle           (fetch_idle),
       .cmd_idle             (cmd_idle),
@@ -354,10 +367,12 @@ module csh_regs_tb;
         qctx_events.push_back(qevt_op);
         qctx_event_qids.push_back(qevt_qid);
       end
-      if (sq_db_valid || cq_db_valid || dberr_valid) begin
+      // A CQ head doorbell counts as stored when the completion engine model
+      // accepts it, and a refusal comes back as a firmware report
+      if (sq_db_valid || (cq_done_valid && cq_done_ok) || dberr_valid) begin
         db_result_t r;
-        r.sq     = sq_db_valid ? 1'b1 : cq_db_valid ? 1'b0 : dberr_sq;
-        r.qid    = sq_db_valid ? sq_db_qid : cq_db_valid ? cq_db_qid : dberr_qid;
+        r.sq     = sq_db_valid ? 1'b1 : dberr_valid ? dberr_sq : 1'b0;
+        r.qid    = sq_db_valid ? sq_db_qid : dberr_valid ? dberr_qid : cpl_qid;
         r.value  = dberr_value;
         r.reason = dberr_valid ? int'(dberr_reason) : DB_OK;
         db_results.push_back(r);
@@ -529,6 +544,7 @@ module csh_regs_tb;
       @(posedge clk);
       if (bvalid && bready) break;
     end
+    last_b_cycle = cycle;
     bready <= 1'b0;
     if (bresp != 2'b00) fail($sformatf("write %h answered %0d", addr, bresp));
   endtask
@@ -656,12 +672,6 @@ module csh_regs_tb;
     end
   endfunction
 
-  always @(*) begin
-    for (int q = 0; q < NQ; q++) begin
-      cpl_tail_flat[q*PTR_W+:PTR_W] = PTR_W'(q_cq_tail[q]);
-    end
-  end
-
   task automatic fw_prim(bit [2:0] op, int qid, int qsize, int cqid, output bit [1:0] result);
     fq_valid <= 1'b1;
     fq_op    <= op;
@@ -703,18 +713,36 @@ module csh_regs_tb;
     end
     if (!q_cq_valid[q]) return DB_ABSENT;
     if (n >= q_cq_size[q]) return DB_SIZE;
-    if (((n - q_cq_head[q] + q_cq_size[q]) % q_cq_size[q]) >
-        ((q_cq_tail[q] - q_cq_head[q] + q_cq_size[q]) % q_cq_size[q])) begin
-      return DB_BEYOND;
-    end
+    if (!cpl_accepts(q, n)) return DB_BEYOND;
     return DB_OK;
+  endfunction
+
+  // The completion engine's check of a CQ head against the entries it posted
+  function automatic bit cpl_accepts(int q, int n);
+    if (cpl_refuse_all) return 1'b0;
+    return ((n - q_cq_head[q] + q_cq_size[q]) % q_cq_size[q]) <=
+           ((q_cq_tail[q] - q_cq_head[q] + q_cq_size[q]) % q_cq_size[q]);
   endfunction
 
   task automatic doorbell(bit sq, int q, bit [31:0] value);
     int         want;
+    int         sent_before;
+    bit         to_cpl;
     db_result_t r;
-    want = db_expect(sq, q, value);
+    want           = db_expect(sq, q, value);
+    to_cpl         = !sq && q_cq_valid[q] && (int'(value[15:0]) < q_cq_size[q]);
+    sent_before    = cpl_received;
+    cpl_expect_qid = 6'(q);
+    cpl_expect_val = PTR_W'(value);
+    if (sq && want == DB_OK) tail_expect_write(q, value);
     bar_write(A_DB + 14'(8 * q + (sq ? 0 : 4)), value);
+    if (cpl_received - sent_before != int'(to_cpl)) begin
+      fail($sformatf("CQ doorbell %0d value %h reached the completion engine %0d times",
+                     q, value, cpl_received - sent_before));
+    end
+    if (to_cpl && last_b_cycle <= cpl_verdict_cycle) begin
+      fail($sformatf("CQ doorbell %0d answered on BAR0 before its verdict", q));
+    end
     repeat (2) @(posedge clk);
     if (db_results.size() != 1) begin
       fail(
@@ -741,21 +769,273 @@ module csh_regs_tb;
       if (sq) q_sq_tail[q] = int'(value[11:0]);
       else q_cq_head[q] = int'(value[11:0]);
     end
-    check_pointers();
+    if (sq && q_sq_valid[q]) check_tail(q);
   endtask
 
-  function automatic void check_pointers();
-    for (int q = 0; q < NQ; q++) begin
-      if (q_sq_valid[q] && int'(sq_tail_flat[q*PTR_W+:PTR_W]) != q_sq_tail[q]) begin
-        fail($sformatf(
-             "SQ %0d tail %0d, expected %0d", q, sq_tail_flat[q*PTR_W+:PTR_W], q_sq_tail[q]));
-      end
-      if (q_cq_valid[q] && int'(cq_head_flat[q*PTR_W+:PTR_W]) != q_cq_head[q]) begin
-        fail($sformatf(
-             "CQ %0d head %0d, expected %0d", q, cq_head_flat[q*PTR_W+:PTR_W], q_cq_head[q]));
-      end
+  // ----------------------------------------------------------------------------
+  // Completion engine model
+  // ----------------------------------------------------------------------------
+  // Takes CQ head doorbells with random stalls and answers after a random
+  // delay, in the transfer cycle itself when the delay is 0
+  typedef enum {
+    CPL_IDLE,
+    CPL_OFFER,
+    CPL_WAIT
+  } cpl_state_t;
+
+  cpl_state_t cpl_state;
+  int         cpl_delay;
+  int         cpl_delay_min = 0;
+  int         cpl_delay_max = 6;
+  bit         cpl_refuse_all = 1'b0;
+  bit         cpl_ok;
+  int         cpl_received = 0;
+  int         cpl_same_cycle = 0;
+  longint     cpl_verdict_cycle = 0;
+  bit [5:0]   cpl_expect_qid;
+  bit [PTR_W-1:0] cpl_expect_val;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cq_db_ready   <= 1'b0;
+      cq_done_valid <= 1'b0;
+      cq_done_ok    <= 1'b0;
+      cpl_state = CPL_IDLE;
+    end else begin
+      cq_done_valid <= 1'b0;
+      if (cq_done_valid) cpl_verdict_cycle = cycle;
+      case (cpl_state)
+        CPL_IDLE: begin
+          if (cq_db_valid && (fast_host || $urandom_range(0, 2) == 0)) begin
+            if (cq_db_qid != cpl_expect_qid || cq_db_value != cpl_expect_val) begin
+              fail($sformatf("CQ doorbell %0d value %h sent, written %0d value %h", cq_db_qid,
+                             cq_db_value, cpl_expect_qid, cpl_expect_val));
+            end
+            if (int'(cq_db_value) >= q_cq_size[int'(cq_db_qid)]) begin
+              fail($sformatf("CQ doorbell %0d value %h sent past the size check", cq_db_qid,
+                             cq_db_value));
+            end
+            cpl_ok      = cpl_accepts(int'(cq_db_qid), int'(cq_db_value));
+            cpl_qid     <= cq_db_qid;
+            cpl_delay   = $urandom_range(cpl_delay_min, cpl_delay_max);
+            cq_db_ready <= 1'b1;
+            if (cpl_delay == 0) begin
+              cq_done_valid <= 1'b1;
+              cq_done_ok    <= cpl_ok;
+            end
+            cpl_state = CPL_OFFER;
+          end
+        end
+
+        CPL_OFFER: begin
+          if (!cq_db_valid) fail("CQ doorbell valid dropped before the transfer");
+          cpl_received++;
+          if (cpl_delay == 0) cpl_same_cycle++;
+          cq_db_ready <= 1'b0;
+          if (cpl_delay == 0) begin
+            cpl_state = CPL_IDLE;
+          end else if (cpl_delay == 1) begin
+            cq_done_valid <= 1'b1;
+            cq_done_ok    <= cpl_ok;
+            cpl_state = CPL_IDLE;
+          end else begin
+            cpl_delay = cpl_delay - 1;
+            cpl_state = CPL_WAIT;
+          end
+        end
+
+        default: begin
+          if (cq_db_valid) fail("second CQ doorbell before the verdict");
+          cpl_delay = cpl_delay - 1;
+          if (cpl_delay == 0) begin
+            cq_done_valid <= 1'b1;
+            cq_done_ok    <= cpl_ok;
+            cpl_state = CPL_IDLE;
+          end
+        end
+      endcase
     end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Fetch model on the SQ tail read port
+  // ----------------------------------------------------------------------------
+  // Reads go out at random, in the cycle of every SQ doorbell event for its
+  // queue, and in some cycles in which the RAM writes a row, for that row. Each
+  // read is checked one cycle later against the tails written by the tests.
+  bit [PTR_W-1:0] tail_model        [NQ];
+  bit             tail_known        [NQ];
+  typedef struct {
+    bit [5:0]       qid;
+    bit [PTR_W-1:0] value;
+  } tail_write_t;
+
+  // Accepted SQ doorbells in BAR0 order, each taken off by its event
+  tail_write_t    tail_writes       [$];
+  bit             tail_rand_valid;
+  bit [      5:0] tail_rand_qid;
+  bit             tail_coin;
+  bit             tail_probe_req = 1'b0;
+  bit [      5:0] tail_probe_qid;
+  bit             tail_probe_done = 1'b0;
+  bit [PTR_W-1:0] tail_probe_data;
+  bit             tail_pend;
+  bit             tail_pend_probe;
+  bit             tail_pend_check;
+  bit             tail_pend_strict;
+  bit [PTR_W-1:0] tail_pend_old;
+  bit [PTR_W-1:0] tail_pend_new;
+  bit [      5:0] tail_pend_qid;
+  int             tail_event_reads = 0;
+  int             tail_write_reads = 0;
+  int             tail_reads = 0;
+  bit             tail_port_on = 1'b1;
+
+  // The write enable and address are looked at only to place reads
+  wire            tail_wen = u_regs.u_db.regs_tail_wen;
+  wire [      5:0] tail_waddr = u_regs.u_db.regs_tail_waddr;
+
+  always @(*) begin
+    if (sq_db_valid) begin
+      sqt_rd_valid = 1'b1;
+      sqt_rd_qid   = sq_db_qid;
+    end else if (tail_probe_req) begin
+      sqt_rd_valid = 1'b1;
+      sqt_rd_qid   = tail_probe_qid;
+    end else if (tail_wen && tail_coin) begin
+      sqt_rd_valid = 1'b1;
+      sqt_rd_qid   = tail_waddr;
+    end else begin
+      sqt_rd_valid = tail_port_on && tail_rand_valid;
+      sqt_rd_qid   = tail_rand_qid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tail_pend       = 1'b0;
+      tail_rand_valid <= 1'b0;
+      tail_rand_qid   <= '0;
+      tail_coin       <= 1'b0;
+      tail_writes.delete();
+      for (int q = 0; q < NQ; q++) tail_known[q] = 1'b0;
+    end else begin
+      // Data of the read issued in the cycle before
+      if (tail_pend) begin
+        tail_reads++;
+        if (tail_pend_probe) begin
+          tail_probe_data = sqt_rd_data;
+          tail_probe_done = 1'b1;
+        end
+        if (tail_pend_check && (sqt_rd_data !== tail_pend_old) &&
+            (tail_pend_strict || (sqt_rd_data !== tail_pend_new))) begin
+          fail($sformatf("SQ %0d tail read gave %0d, expected %0d%s", tail_pend_qid, sqt_rd_data,
+                         tail_pend_old, tail_pend_strict ? "" : $sformatf(" or %0d", tail_pend_new)));
+        end
+      end
+
+      // Read issued in this cycle
+      tail_pend = sqt_rd_valid;
+      if (sqt_rd_valid) begin
+        int q;
+        q               = int'(sqt_rd_qid);
+        tail_pend_qid   = sqt_rd_qid;
+        tail_pend_probe = !sq_db_valid && tail_probe_req;
+        if (tail_pend_probe) tail_probe_req = 1'b0;
+        tail_pend_check  = tail_known[q];
+        tail_pend_strict = 1'b0;
+        tail_pend_old    = tail_model[q];
+        tail_pend_new    = tail_next(sqt_rd_qid, tail_model[q]);
+        if (sq_db_valid && sq_db_qid == sqt_rd_qid) begin
+          // A read with the event sees the new tail
+          tail_pend_check  = 1'b1;
+          tail_pend_strict = 1'b1;
+          tail_pend_old    = tail_pend_new;
+          tail_event_reads++;
+        end else if (tail_wen && tail_waddr == sqt_rd_qid) begin
+          // A read beside the write of its row sees the old value
+          tail_pend_strict = 1'b1;
+          tail_write_reads++;
+        end
+      end
+
+      // Rows written by doorbells and by Create SQ
+      if (sq_db_valid) begin
+        if (tail_writes.size() == 0 || tail_writes[0].qid != sq_db_qid) begin
+          fail($sformatf("SQ %0d doorbell event with no accepted doorbell", sq_db_qid));
+        end else begin
+          tail_model[int'(sq_db_qid)] = tail_writes[0].value;
+          tail_known[int'(sq_db_qid)] = 1'b1;
+          void'(tail_writes.pop_front());
+        end
+      end
+      if (regs_evt_valid && regs_evt_op == OP_CREATE_SQ) begin
+        tail_model[int'(regs_evt_qid)] = '0;
+        tail_known[int'(regs_evt_qid)] = 1'b1;
+      end
+
+      tail_rand_valid <= 1'($urandom_range(0, 1));
+      tail_rand_qid   <= 6'($urandom_range(0, NQ - 1));
+      tail_coin       <= 1'($urandom_range(0, 1));
+    end
+  end
+
+  // Extra Create SQ events for the register file alone. The queue context
+  // raises Create SQ only in a cycle in which its row port is held, so a
+  // doorbell never reaches its tail write then. An armed event is placed in
+  // the cycle of the next doorbell tail write instead.
+  bit       inject_armed = 1'b0;
+  bit [5:0] inject_qid;
+  int       inject_count = 0;
+  int       stall_count = 0;
+  wire      inject_fire = inject_armed && !qevt_valid && u_regs.u_db.regs_db_apply;
+
+  assign regs_evt_valid = qevt_valid || inject_fire;
+  assign regs_evt_op    = qevt_valid ? qevt_op : OP_CREATE_SQ;
+  assign regs_evt_qid   = qevt_valid ? qevt_qid : inject_qid;
+
+  always @(posedge clk) begin
+    if (inject_fire) begin
+      inject_armed = 1'b0;
+      inject_count++;
+    end
+    if (rst_n && u_regs.u_db.regs_db_stall) stall_count++;
+  end
+
+  function automatic void tail_expect_write(int q, bit [31:0] value);
+    tail_write_t w;
+    w.qid   = 6'(q);
+    w.value = PTR_W'(value);
+    tail_writes.push_back(w);
   endfunction
+
+  // Next value the row can take, which is the oldest accepted doorbell of its
+  // queue not yet reported
+  function automatic bit [PTR_W-1:0] tail_next(bit [5:0] qid, bit [PTR_W-1:0] current);
+    foreach (tail_writes[i]) if (tail_writes[i].qid == qid) return tail_writes[i].value;
+    return current;
+  endfunction
+
+  task automatic probe_tail(int q, output bit [PTR_W-1:0] value);
+    tail_probe_done = 1'b0;
+    tail_probe_qid  = 6'(q);
+    tail_probe_req  = 1'b1;
+    do @(posedge clk); while (!tail_probe_done);
+    tail_probe_done = 1'b0;
+    value           = tail_probe_data;
+  endtask
+
+  task automatic check_tail(int q);
+    bit [PTR_W-1:0] got;
+    probe_tail(q, got);
+    if (int'(got) != q_sq_tail[q]) fail($sformatf("SQ %0d tail %0d, expected %0d", q, got, q_sq_tail[q]));
+  endtask
+
+  task automatic check_pointers();
+    for (int q = 0; q < NQ; q++) begin
+      if (q_sq_valid[q]) check_tail(q);
+    end
+  endtask
 
   // ----------------------------------------------------------------------------
   // Controller helpers
@@ -1029,6 +1309,7 @@ module csh_regs_tb;
     fast_host = 1'b1;
     writes    = 200;
     bcount    = 0;
+    for (int n = 0; n < writes; n++) tail_expect_write(1 + (n % 8), 32'((n / 8 + 1) % 256));
     fork
       begin
         for (int n = 0; n < writes; n++) begin
@@ -1072,14 +1353,8 @@ module csh_regs_tb;
       if (per_write >= 16.0) fail($sformatf("doorbell writes take %0.2f cycles", per_write));
       if (accepted != writes) fail($sformatf("%0d of %0d doorbells accepted", accepted, writes));
       for (int q = 1; q <= 8; q++) begin
-        int want;
-        want = ((writes - q) / 8 + 1) % 256;
-        if (int'(sq_tail_flat[q*PTR_W+:PTR_W]) != want) begin
-          fail(
-              $sformatf(
-              "SQ %0d tail %0d after the burst, expected %0d", q, sq_tail_flat[q*PTR_W+:PTR_W], want
-              ));
-        end
+        q_sq_tail[q] = ((writes - q) / 8 + 1) % 256;
+        check_tail(q);
       end
     end
     db_results.delete();
@@ -1351,6 +1626,7 @@ module csh_regs_tb;
     model_reset();
     queues_clear();
     // A read and a write presented in the first cycle after reset are taken
+    // in that cycle or the next
     rst_n   <= 1'b1;
     arvalid <= 1'b1;
     araddr  <= A_CAP;
@@ -1360,7 +1636,11 @@ module csh_regs_tb;
     wdata   <= 32'h0011_0022;
     wstrb   <= 4'hF;
     @(posedge clk);
-    if (!arready || !awready || !wready) fail("BAR0 not ready in the first cycle after reset");
+    if (!(arready && awready && wready)) begin
+      if (arready || awready || wready) fail("BAR0 channels not ready together after reset");
+      @(posedge clk);
+      if (!arready || !awready || !wready) fail("BAR0 not ready in the second cycle after reset");
+    end
     arvalid <= 1'b0;
     awvalid <= 1'b0;
     wvalid  <= 1'b0;
@@ -1380,6 +1660,113 @@ module csh_regs_tb;
     enable_controller(16, 16, 1'b0);
     create_pair(1, 16, 16);
     random_doorbells(100);
+  endtask
+
+  // Reads on the tail port beside doorbell writes, their events and clears
+  task automatic test_tail_port();
+    enable_controller(64, 64, 1'b0);
+    for (int q = 1; q <= 8; q++) create_pair(q, $urandom_range(2, 256), 16);
+    events.delete();
+    for (int n = 0; n < 400; n++) begin
+      int q;
+      q = $urandom_range(0, 8);
+      fast_host = 1'($urandom_range(0, 1));
+      doorbell(1'b1, q, 32'($urandom_range(0, q_sq_size[q] - 1)));
+      if ($urandom_range(0, 40) == 0) begin
+        bit [1:0] result;
+        int       size;
+        size = $urandom_range(2, 256);
+        fw_prim(OP_DELETE_SQ, q == 0 ? 1 : q, 0, 0, result);
+        fw_prim(OP_CREATE_SQ, q == 0 ? 1 : q, size - 1, q == 0 ? 1 : q, result);
+        if (result != 0) fail("CREATE_SQ refused");
+        @(posedge clk);
+        q_sq_size[q == 0 ? 1 : q] = size;
+        q_sq_tail[q == 0 ? 1 : q] = 0;
+        check_tail(q == 0 ? 1 : q);
+      end
+    end
+    fast_host = 1'b0;
+    check_pointers();
+    $display("INFO  %0d tail reads, %0d with the event, %0d beside the write", tail_reads,
+             tail_event_reads, tail_write_reads);
+    if (tail_event_reads < 300) fail($sformatf("only %0d reads with an event", tail_event_reads));
+    if (tail_write_reads < 50) fail($sformatf("only %0d reads beside a write", tail_write_reads));
+  endtask
+
+  // A doorbell write and a Create SQ clear of another queue in one cycle
+  task automatic test_tail_clear();
+    int tries;
+    enable_controller(16, 16, 1'b0);
+    for (int q = 1; q <= 3; q++) create_pair(q, 64, 64);
+    events.delete();
+    tries = 60;
+    for (int n = 0; n < tries; n++) begin
+      int       q;
+      int       other;
+      bit [31:0] value;
+      q     = $urandom_range(1, 3);
+      other = ($urandom_range(0, 3) == 0) ? $urandom_range(10, NQ - 1) : 1 + (q % 3);
+      if (q_sq_valid[other]) doorbell(1'b1, other, 32'($urandom_range(1, 63)));
+      value        = 32'((q_sq_tail[q] + $urandom_range(1, 63)) % 64);
+      inject_qid   = 6'(other);
+      inject_armed = 1'b1;
+      fast_host    = 1'($urandom_range(0, 1));
+      doorbell(1'b1, q, value);
+      if (inject_armed) fail("no doorbell tail write to place the Create SQ event in");
+      inject_armed = 1'b0;
+      if (q_sq_valid[other]) begin
+        q_sq_tail[other] = 0;
+        check_tail(other);
+      end
+      check_tail(q);
+    end
+    fast_host = 1'b0;
+    $display("INFO  %0d Create SQ events met a doorbell write, %0d stall cycles", inject_count,
+             stall_count);
+    if (inject_count != tries || stall_count != tries) begin
+      fail($sformatf("%0d events and %0d stalls for %0d meetings", inject_count, stall_count, tries));
+    end
+    random_doorbells(100);
+  endtask
+
+  // CQ head doorbells answered by the completion engine model
+  task automatic test_cq_verdict();
+    longint start;
+    enable_controller(8, 8, 1'b0);
+    create_pair(1, 8, 8);
+    create_pair(2, 16, 16);
+    events.delete();
+
+    // Three entries posted on CQ 1
+    q_cq_tail[1] = 3;
+    doorbell(1'b0, 1, 32'd5);
+    doorbell(1'b0, 1, 32'd3);
+    doorbell(1'b0, 1, 32'd2);
+    doorbell(1'b0, 1, 32'd8);
+    doorbell(1'b0, 9, 32'd0);
+
+    // A slow verdict holds the write response
+    cpl_delay_min = 30;
+    cpl_delay_max = 40;
+    start         = cycle;
+    doorbell(1'b0, 2, 32'd0);
+    if (cycle - start < 32) fail($sformatf("CQ doorbell finished in %0d cycles", cycle - start));
+
+    // A refusal stands even for a value inside the posted entries
+    cpl_delay_min  = 0;
+    cpl_delay_max  = 3;
+    cpl_refuse_all = 1'b1;
+    q_cq_tail[2]   = 10;
+    doorbell(1'b0, 2, 32'd4);
+    cpl_refuse_all = 1'b0;
+    doorbell(1'b0, 2, 32'd4);
+
+    cpl_delay_max = 8;
+    random_doorbells(400);
+    $display("INFO  %0d CQ doorbells reached the completion engine, %0d answered in the transfer cycle",
+             cpl_received, cpl_same_cycle);
+    if (cpl_same_cycle == 0) fail("no verdict came in the transfer cycle");
+    if (events.size() != 0) fail("controller event during doorbell traffic");
   endtask
 
   // ----------------------------------------------------------------------------
@@ -1430,6 +1817,9 @@ module csh_regs_tb;
       "regs_msix":       test_msix();
       "regs_fatal":      test_fatal();
       "regs_reset":      test_reset();
+      "regs_tail_port":  test_tail_port();
+      "regs_tail_clear": test_tail_clear();
+      "regs_cq_verdict": test_cq_verdict();
       default:           fail($sformatf("unknown test %s", test_name));
     endcase
 

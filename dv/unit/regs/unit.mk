@@ -4,7 +4,7 @@
 # ============================================================================
 
 REGS_TESTS := regs_enable regs_doorbell regs_throughput regs_disable regs_shutdown \
-              regs_msix regs_fatal regs_reset
+              regs_msix regs_fatal regs_reset regs_tail_port regs_tail_clear regs_cq_verdict
 
 UNIT_TESTS += $(REGS_TESTS)
 
