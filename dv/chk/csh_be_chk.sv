@@ -182,8 +182,17 @@ module csh_be_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) desc_model.size() <= DESC_HOLD)
   else $error("csh_be_chk: descriptor queue holds %0d entries", desc_model.size());
 
+  // Readies rise in the second cycle after reset
+  logic out_of_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_of_reset <= 1'b0;
+    else out_of_reset <= 1'b1;
+  end
+
   a_desc_ready_when_room :
-  assert property (@(posedge clk) disable iff (!rst_n) (desc_model.size() < 2) |-> prp_bedesc_ready)
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_of_reset && (desc_model.size() < 2) |-> prp_bedesc_ready)
   else $error("csh_be_chk: descriptor queue refuses while nearly empty");
 
   // ----------------------------------------------------------------------------
