@@ -80,10 +80,10 @@ File                                  Lines      Reason
 ``rtl/fw/csh_fw_xfer.v``              375-376    Default arm of the transfer read state machine
 ``rtl/prp/csh_prp_lookup.v``          328-329    Default arm of the lookup engine step machine
 ``rtl/qctx/csh_qctx.v``               466-467    Default arm of a full case (all 8 states named)
-``rtl/regs/csh_regs.v``               537-538    Default arm of the BAR0 write state machine
-``rtl/regs/csh_regs.v``               593-594    Default arm of the BAR0 read state machine
+``rtl/regs/csh_regs_bar.v``           318-319    Default arm of the BAR0 write state machine
+``rtl/regs/csh_regs_bar.v``           374-375    Default arm of the BAR0 read state machine
 ``rtl/regs/csh_regs_ctrl.v``          351-352    Default arm of the controller state machine
-``rtl/regs/csh_regs_db.v``            202-203    Default arm of the doorbell state machine
+``rtl/regs/csh_regs_db.v``            239-240    Default arm of the doorbell state machine
 ====================================  =========  ===============================================
 
 Every state register with an excluded default arm is reset and is only
@@ -155,7 +155,7 @@ regs      ``csh_regs_ctrl.v`` 232-234             CC.EN cleared while the contro
                                                   for the admin queues to be created
 regs      ``csh_regs_ctrl.v`` 254-260, 271-277    Admin CQ or SQ creation failing, and CC.EN
                                                   cleared during either creation
-regs      ``csh_regs.v`` 520, 576                 MSI-X table write or read not granted in
+regs      ``csh_regs_bar.v`` 301, 356             MSI-X table write or read not granted in
                                                   the cycle it is requested
 dma       ``csh_dma_rd_chunk.v`` 193-194          Read chunk whose first segment is empty
 dma       ``csh_dma_wr_align.v`` 191              Aligner beat emitted without consuming
