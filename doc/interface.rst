@@ -220,8 +220,10 @@ listed below. Section 3 gives the register map.
 The slave handles one write and one read at a time. AW and W may arrive in
 either order, and the write takes effect before its B response is sent. Writes
 take effect in the order they arrive. A read and a write that are in progress
-together may be ordered either way. Back-to-back doorbell writes are taken at
-an average of one every 7.1 cycles.
+together may be ordered either way. Back-to-back SQ tail doorbell writes are
+taken at an average of one every 7.1 cycles (``regs_throughput``). A CQ head
+doorbell write is answered only after the completion engine has checked the
+value against the entries it has posted, so its B response can take longer.
 
 2.4 Host memory master
 ----------------------
@@ -1991,12 +1993,14 @@ sequence number to 0. The MSI-X table address and data and the contents of the
 RAMs are not reset, and nothing depends on them. While ``rst_n`` is low no port
 accepts a transfer (section 2.1).
 
-An access presented to BAR0 or APB in the first cycle after ``rst_n`` is
-released is accepted and answered with the reset values, with the usual wait
-states. The block finishes its own initialisation about 261 cycles (one per
-context plus 5) after ``rst_n`` is released. CSTS.RDY cannot rise before then,
-and the time is included in the CAP.TO bound. A CC.EN written to 1 earlier is
-acted on when it has finished.
+The BAR0 readies and the readies of the back-end interface are driven from
+flops and rise in the second cycle after ``rst_n`` is released. A BAR0 access
+presented in the first cycle is therefore accepted one cycle later, and an APB
+access presented in the first cycle is accepted then. Both are answered with
+the reset values, with the usual wait states. The block finishes its own
+initialisation about 261 cycles (one per context plus 5) after ``rst_n`` is
+released. CSTS.RDY cannot rise before then, and the time is included in the
+CAP.TO bound. A CC.EN written to 1 earlier is acted on when it has finished.
 
 The host bridge, the buffer interconnect and the back end must be reset
 together with ``rst_n`` and must keep no transfer from before it. Resetting the
@@ -2074,6 +2078,9 @@ in the following table.
    * - Queue create against a host doorbell for that queue
      - The doorbell is either rejected with ABSENT or applied after the new
        queue's pointers were cleared. It is never applied and then cleared.
+   * - Create SQ against an SQ tail doorbell of another SQ
+     - Both take effect. The created SQ starts with tail 0, and the other SQ
+       holds the written value (``regs_tail_clear``).
    * - SQ tail doorbell in the same cycle as DELETE_SQ of that SQ
      - The SQ is still valid, so the value is stored. No fetch of the SQ starts
        after the deleting state is set, and entries not yet fetched are not

@@ -138,7 +138,11 @@ m21    dma     data     const_flip   dma_wr_misc             killed
 m22    be      control  land_lor     be_random               killed
 =====  ======  =======  ===========  ======================  ================
 
-Every active row built, and no row timed out. The run took about 28 minutes
+Every active row built, and no row timed out. Rows m03 and m22 have since
+left the table because their lines are gone from the RTL. The CQ head check
+of m03 moved to the completion engine, and the ready of m22 is now gated by a
+flop instead of ``rst_n``. Rows m04 and m05 followed their lines into
+``csh_regs_cfg.v`` and ``csh_regs_bar.v`` and have not been run there. The run took about 28 minutes
 on a shared eight-core machine that was also running other builds. Each
 mutant needs its own Verilator build, so that time is set by the builds.
 
