@@ -401,7 +401,7 @@ module csh_regs_chk #(
   // A refusal is reported two cycles later as BEYOND, and BEYOND has no other cause
   a_refusal_reported :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cq_done_valid && !cq_done_ok |-> ##2 dberr_valid && (dberr_reason == CSH_DBERR_BEYOND))
+      $past(cq_done_valid && !cq_done_ok, 2) |-> dberr_valid && (dberr_reason == CSH_DBERR_BEYOND))
   else $error("csh_regs_chk: refused CQ doorbell not reported as BEYOND");
 
   a_beyond_from_refusal :

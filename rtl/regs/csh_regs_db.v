@@ -144,10 +144,10 @@ module csh_regs_db (
   wire regs_db_apply = (regs_db_state_q == CSH_REGS_DB_APPLY) && regs_db_ok_s3 && regs_db_sq_s1;
   wire regs_db_same_row = (qctx_evt_qid == regs_db_qid_s1);
 
-  // A clear owns the write port. A doorbell of another SQ waits one cycle in
-  // APPLY. A doorbell of the same SQ was checked against the queue before it
-  // was created again, so it is ordered before the clear and its write is
-  // dropped.
+  // A clear owns the write port, and a doorbell of another SQ waits one cycle
+  // in APPLY. A doorbell of the same SQ can only have passed its valid check
+  // on the queue before this creation, so it is ordered before the clear and
+  // its write is dropped.
   wire regs_db_stall = regs_db_apply && regs_tail_clear && !regs_db_same_row;
   wire regs_db_write = regs_db_apply && !regs_tail_clear;
   wire regs_db_finish = (regs_db_state_q == CSH_REGS_DB_APPLY) && !regs_db_stall;
