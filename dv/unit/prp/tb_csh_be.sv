@@ -369,7 +369,30 @@ module tb_csh_be;
     @(negedge clk);
     rst_n = 1'b1;
 
-    repeat (CYCLES) @(posedge clk);
+    // A descriptor and a chunk return presented in the first cycle after
+    // reset are taken in the second
+    prp_bedesc_valid  = 1'b1;
+    prp_bedesc_ctx    = 8'(free_ctx.pop_front());
+    prp_bedesc_opcode = 8'($urandom);
+    prp_bedesc_nsid   = $urandom;
+    prp_bedesc_slba   = {$urandom, $urandom};
+    prp_bedesc_nlb    = 16'($urandom);
+    prp_bedesc_fua    = 1'($urandom);
+    prp_bedesc_chunks = 7'($urandom_range(64, 0));
+    prp_bedesc_sqid   = 6'($urandom_range(32, 0));
+    prp_bedesc_cid    = 16'($urandom);
+    prp_bedesc_seq    = 16'($urandom);
+    cmd_bechunk_valid = 1'b1;
+    cmd_bechunk_ctx   = 8'($urandom);
+    cmd_bechunk_chunk = 6'($urandom);
+    cmd_bechunk_addr  = {20'($urandom), 12'h000};
+    cmd_bechunk_err   = 1'b0;
+    repeat (2) @(posedge clk);
+    #1;
+    if (desc_q.size() + desc_count == 0) fail("descriptor from the first cycle after reset not taken");
+    if (chunk_q.size() == 0 && !be_chunk_valid) fail("chunk return from the first cycle after reset not taken");
+
+    repeat (CYCLES - 2) @(posedge clk);
     if (desc_count < 100) fail($sformatf("only %0d descriptors went through", desc_count));
     if (done_count < 100) fail($sformatf("only %0d commands finished", done_count));
     if (full_count == 0) fail("the descriptor queue never filled");
