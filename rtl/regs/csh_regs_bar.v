@@ -189,11 +189,11 @@ module csh_regs_bar (
   // ----------------------------------------------------------------------------
   // Write decode
   // ----------------------------------------------------------------------------
-  wire              regs_wr_full = (regs_w_strb_q == STRB_FULL);
-  wire              regs_wr_msix = is_msix(regs_aw_addr_q);
-  wire              regs_wr_db = is_doorbell(regs_aw_addr_q);
-  wire              regs_wr_take_reg = regs_wr_start && regs_wr_full && !regs_wr_msix && !regs_wr_db;
-  wire              regs_wr_take_db = regs_wr_start && regs_wr_full && regs_wr_db;
+  wire regs_wr_full = (regs_w_strb_q == STRB_FULL);
+  wire regs_wr_msix = is_msix(regs_aw_addr_q);
+  wire regs_wr_db = is_doorbell(regs_aw_addr_q);
+  wire regs_wr_take_reg = regs_wr_start && regs_wr_full && !regs_wr_msix && !regs_wr_db;
+  wire regs_wr_take_db = regs_wr_start && regs_wr_full && regs_wr_db;
 
   reg [CSH_BAR0_AW-1:0] regs_rd_addr_q;
 

@@ -93,27 +93,27 @@ module csh_regs_db (
   // ----------------------------------------------------------------------------
   // State
   // ----------------------------------------------------------------------------
-  reg     [ CSH_REGS_DB_W-1:0] regs_db_state_q;
-  reg                          regs_db_sq_s1;
-  reg     [     CSH_QID_W-1:0] regs_db_qid_s1;
-  reg                          regs_db_allowed_s1;
-  reg     [     CSH_REG_W-1:0] regs_db_value_s1;
-  reg     [    CSH_QPTR_W-1:0] regs_db_size_s2;
-  reg                          regs_db_qvalid_s2;
-  reg                          regs_db_ok_s3;
-  reg     [   CSH_DBERR_W-1:0] regs_db_reason_s3;
+  reg     [CSH_REGS_DB_W-1:0] regs_db_state_q;
+  reg                         regs_db_sq_s1;
+  reg     [    CSH_QID_W-1:0] regs_db_qid_s1;
+  reg                         regs_db_allowed_s1;
+  reg     [    CSH_REG_W-1:0] regs_db_value_s1;
+  reg     [   CSH_QPTR_W-1:0] regs_db_size_s2;
+  reg                         regs_db_qvalid_s2;
+  reg                         regs_db_ok_s3;
+  reg     [  CSH_DBERR_W-1:0] regs_db_reason_s3;
 
-  reg                          regs_sq_db_valid_q;
-  reg     [     CSH_QID_W-1:0] regs_db_evt_qid_q;
-  reg                          regs_dberr_valid_q;
-  reg     [   CSH_DBERR_W-1:0] regs_dberr_reason_q;
+  reg                         regs_sq_db_valid_q;
+  reg     [    CSH_QID_W-1:0] regs_db_evt_qid_q;
+  reg                         regs_dberr_valid_q;
+  reg     [  CSH_DBERR_W-1:0] regs_dberr_reason_q;
 
   // ----------------------------------------------------------------------------
   // Queue valid select
   // ----------------------------------------------------------------------------
-  reg                          regs_db_sqv_sel;
-  reg                          regs_db_cqv_sel;
-  integer                      sel;
+  reg                         regs_db_sqv_sel;
+  reg                         regs_db_cqv_sel;
+  integer                     sel;
 
   always @(*) begin
     regs_db_sqv_sel = 1'b0;
