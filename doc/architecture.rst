@@ -103,6 +103,7 @@ SQ rows                 csh_fetch  33 x 32         fakeregfile_64x64
 CQ and SQ rows          csh_cpl    33 x 64         fakeregfile_64x64
 Aggregation counts      csh_irq    33 x 8          fakeregfile_64x64
 Aggregation deadlines   csh_irq    33 x 10         fakeregfile_64x64
+Newest SQ slot          csh_cmd    33 x 12         fakeregfile_64x64
 ======================  =========  ==============  ==========================
 
 3.1 Per-queue state
@@ -129,6 +130,7 @@ The rows and the channels that feed them are listed in the following table.
 Owner       Row fields                          Written from
 ==========  ==================================  ==========================================
 csh_regs    SQ tail                             SQ tail doorbell, cleared on Create SQ
+csh_cmd     Slot of the newest accepted entry   Entries accepted on ``fetch_cmd_*``
 csh_fetch   Fetch pointer, in-flight count,     Picks and issues, drops, frees from
             priority class                      ``cpl_free_*``, Create SQ event
 csh_cpl     CQ: tail, phase, head doorbell      CQ head doorbell from ``regs_cq_db_*``,
@@ -153,14 +155,29 @@ firmware event as its own checks.
 
 Each entry carries its SQ slot index from ``csh_fetch`` (``fetch_cmd_slot``)
 through the context row to the completion record (``cmd_cpl_slot``), beside
-its fetch sequence number (``cmd_cpl_seq``). When ``csh_cpl`` links a record
-that is newer than the one that last moved the head copy of its SQ, it moves
-the copy to the slot after the record's own. Records of one SQ can link out
-of fetch order, so the slot alone cannot tell an old record from a new one
-once the SQ has wrapped, and the sequence number decides. A CQ entry reports the head copy at posting time, so it
-always lies past its own entry and never moves backwards on one SQ. No head
-message passes from ``csh_fetch`` to ``csh_cpl``, because such a message could
-arrive after the record it must cover.
+its fetch sequence number (``cmd_cpl_seq``). The SQ head that CQ entries
+report comes from a separate stamp. ``csh_cmd`` keeps the slot of the newest
+entry accepted on each SQ in a 1R1W RAM, and writes the row with
+``fetch_cmd_slot`` whenever an entry is accepted and given a context. Every
+completion record, whether from a parser failure, the back end or firmware,
+passes one output stage behind the tracker. That stage reads the row of the
+record's SQ and drives it on ``cmd_cpl_head_slot``. A write to the row in the
+cycle of the read, or while the record waits for ``cmd_cpl_ready``, is
+forwarded into the stamp, so the stamp equals the row as it stood at the end
+of the previous cycle. When ``csh_cpl`` links a record, it sets the head copy
+of the SQ to (``cmd_cpl_head_slot`` + 1) modulo the SQ size without any
+comparison, and a CQ entry reports the head copy at posting time.
+
+Entries of one SQ are accepted in SQ order and records leave ``csh_cmd`` in
+one order, so the stamps of one SQ never move backwards. A record's own entry
+was accepted before the record was formed, so its stamp covers that entry,
+and no stamp passes an entry that has not left the staging ring. The head is
+not derived from sequence numbers, because a command that firmware holds
+while 2\ :sup:`15` further entries are fetched would look newer than it is.
+The RAM is not cleared at reset or on Create SQ, since no record of an SQ can
+exist before the first entry of that SQ writes its row. No head message
+passes from ``csh_fetch`` to ``csh_cpl``, because such a message could arrive
+after the record it must cover.
 
 An operation enters a row pipeline only when the message it will send has a
 reserved place downstream, so nothing waits inside a pipeline. ``csh_fetch``
@@ -255,7 +272,7 @@ Channel                     From, to         Content
 ``dma_ret_*``               dma, cmd         Finished chunk with status
 ``cmd_bechunk_*``           cmd, be          Chunk return to the back end
 ``cmd_dmaret_*``            cmd, fw          Firmware DMA return
-``cmd_cpl_*``               cmd, cpl         Completion record with SQ slot and sequence
+``cmd_cpl_*``               cmd, cpl         Completion record, SQ slot, sequence, head stamp
 ``cpl_cqe_*``               cpl, dma         CQ entry write
 ``cpl_free_*``              cpl, cmd/fetch   Context freed
 ``cpl_irq_*``               cpl, irq         CQ entry accepted for a CQ

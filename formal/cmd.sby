@@ -37,11 +37,15 @@ formal/cmd.f
 rtl/common/csh_ffs.v
 rtl/common/csh_fifo.v
 rtl/common/csh_rr_arb.v
+rtl/common/csh_ram_1r1w.v
+rtl/common/csh_ram_1r1w_macro.v
+rtl/macros/fakeregfile_64x64.v
 rtl/cmd/csh_cmd_freelist.v
 rtl/cmd/csh_cmd_parse.v
 rtl/cmd/csh_cmd_update.v
 rtl/cmd/csh_cmd_outbuf.v
 rtl/cmd/csh_cmd_track.v
+rtl/cmd/csh_cmd_stamp.v
 rtl/cmd/csh_cmd.v
 formal/csh_formal_ram_sp_exact.v
 formal/csh_cmd_props.sv

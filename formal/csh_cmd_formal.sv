@@ -178,6 +178,7 @@ module csh_cmd_formal (
   wire [CSH_DW_W-1:0]                  cmd_cpl_dw1;
   wire [CSH_QPTR_W-1:0]                cmd_cpl_slot;
   wire [CSH_SEQ_W-1:0]                 cmd_cpl_seq;
+  wire [CSH_QPTR_W-1:0]                cmd_cpl_head_slot;
 
   csh_cmd #(
       .NUM_QUEUES(NQ),
@@ -234,6 +235,7 @@ module csh_cmd_formal (
       .cmd_cpl_dw1         (cmd_cpl_dw1),
       .cmd_cpl_slot        (cmd_cpl_slot),
       .cmd_cpl_seq         (cmd_cpl_seq),
+      .cmd_cpl_head_slot   (cmd_cpl_head_slot),
       .qctx_sq_deleting    (qctx_sq_deleting),
       .regs_ctrl_stop      (regs_ctrl_stop),
       .cpl_free_valid      (cpl_free_valid),

@@ -499,6 +499,7 @@ module csh_nvme #(
   wire [CSH_DW_W-1:0] cmd_cpl_dw1;
   wire [CSH_QPTR_W-1:0] cmd_cpl_slot;
   wire [CSH_SEQ_W-1:0] cmd_cpl_seq;
+  wire [CSH_QPTR_W-1:0] cmd_cpl_head_slot;
   wire cmd_cpl_ready;
   wire fw_beabort_valid;
   wire [CSH_ABK_W-1:0] fw_beabort_kind;
@@ -797,6 +798,7 @@ module csh_nvme #(
     .cmd_cpl_dw1         (cmd_cpl_dw1),
     .cmd_cpl_slot        (cmd_cpl_slot),
     .cmd_cpl_seq         (cmd_cpl_seq),
+    .cmd_cpl_head_slot   (cmd_cpl_head_slot),
     .qctx_sq_deleting    (qctx_sq_deleting),
     .regs_ctrl_stop      (regs_ctrl_stop),
     .cpl_free_valid      (cpl_free_valid),

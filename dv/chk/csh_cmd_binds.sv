@@ -4,7 +4,8 @@
 // ============================================================================
 
 bind csh_cmd csh_cmd_chk #(
-    .NUM_CTX(NUM_CTX)
+    .NUM_CTX   (NUM_CTX),
+    .NUM_QUEUES(NUM_QUEUES)
 ) u_csh_cmd_chk (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -91,6 +92,7 @@ bind csh_cmd csh_cmd_chk #(
     .cmd_cpl_dw1        (cmd_cpl_dw1),
     .cmd_cpl_slot       (cmd_cpl_slot),
     .cmd_cpl_seq        (cmd_cpl_seq),
+    .cmd_cpl_head_slot  (cmd_cpl_head_slot),
     .cmd_fw_stray_valid (cmd_fw_stray_valid),
     .cmd_fw_stray_ctx   (cmd_fw_stray_ctx),
     .cmd_fw_abort_valid (cmd_fw_abort_valid),
@@ -121,5 +123,9 @@ bind csh_cmd csh_cmd_chk #(
     .cmd_alloc_grant_s3 (cmd_alloc_grant_s3),
     .cmd_alloc_ctx_s3   (cmd_alloc_ctx_s3),
     .cmd_alloc_slot_s3  (cmd_alloc_slot_s3),
-    .cmd_alloc_seq_s3   (cmd_alloc_seq_s3)
+    .cmd_alloc_seq_s3   (cmd_alloc_seq_s3),
+    .cmd_alloc_status_s3(cmd_alloc_status_s3),
+    .cmd_rec_ctx        (cmd_rec_ctx),
+    .cmd_stamp_load     (u_stamp.cmd_load),
+    .cmd_stamp_load_hit (u_stamp.cmd_load_hit)
 );

@@ -89,6 +89,7 @@ module csh_cmd_chk (
     cmd_cpl_dw1,
     cmd_cpl_slot,
     cmd_cpl_seq,
+    cmd_cpl_head_slot,
     cmd_fw_stray_valid,
     cmd_fw_stray_ctx,
     cmd_fw_abort_valid,
@@ -119,10 +120,15 @@ module csh_cmd_chk (
     cmd_alloc_grant_s3,
     cmd_alloc_ctx_s3,
     cmd_alloc_slot_s3,
-    cmd_alloc_seq_s3
+    cmd_alloc_seq_s3,
+    cmd_alloc_status_s3,
+    cmd_rec_ctx,
+    cmd_stamp_load,
+    cmd_stamp_load_hit
 );
 
   parameter int NUM_CTX     = 256;
+  parameter int NUM_QUEUES  = 33;
   // Cycles be_tdone may wait while the completion output is not held up
   parameter int TDONE_BOUND = 48;
 
@@ -132,6 +138,7 @@ module csh_cmd_chk (
 
   localparam int COUNT_W  = $clog2(NUM_CTX + 1);
   localparam int CTX_SPAN = 1 << CSH_CTX_W;
+  localparam int QID_SPAN = 1 << CSH_QID_W;
 
   input logic                          clk;
   input logic                          rst_n;
@@ -218,6 +225,7 @@ module csh_cmd_chk (
   input logic [CSH_DW_W-1:0]           cmd_cpl_dw1;
   input logic [CSH_QPTR_W-1:0]         cmd_cpl_slot;
   input logic [CSH_SEQ_W-1:0]          cmd_cpl_seq;
+  input logic [CSH_QPTR_W-1:0]         cmd_cpl_head_slot;
   input logic                          cmd_fw_stray_valid;
   input logic [CSH_CTX_W-1:0]          cmd_fw_stray_ctx;
   input logic                          cmd_fw_abort_valid;
@@ -249,6 +257,10 @@ module csh_cmd_chk (
   input logic [CSH_CTX_W-1:0]          cmd_alloc_ctx_s3;
   input logic [CSH_QPTR_W-1:0]         cmd_alloc_slot_s3;
   input logic [CSH_SEQ_W-1:0]          cmd_alloc_seq_s3;
+  input logic [CSH_STATUS_W-1:0]       cmd_alloc_status_s3;
+  input logic [CSH_CTX_W-1:0]          cmd_rec_ctx;
+  input logic                          cmd_stamp_load;
+  input logic                          cmd_stamp_load_hit;
 
   // ----------------------------------------------------------------------------
   // Handshakes
@@ -593,6 +605,86 @@ module csh_cmd_chk (
                    32'(cmd_chunk_total_len))
   else $error("csh_cmd_chk: chunk %0d of %0d bytes outside a %0d byte command", cmd_chunk_chunk,
               cmd_chunk_nbytes, cmd_chunk_total_len);
+
+  // ----------------------------------------------------------------------------
+  // SQ head stamp
+  // ----------------------------------------------------------------------------
+  // Entries are counted per SQ in the order they are given contexts. The stamp
+  // must name the newest entry of its SQ as of the previous cycle.
+  logic [QID_SPAN-1:0]   newest_known_q;
+  logic [CSH_QPTR_W-1:0] newest_slot_q[QID_SPAN];
+  int unsigned           newest_order_q[QID_SPAN];
+  int unsigned           entry_order_q[CTX_SPAN];
+  logic [CTX_SPAN-1:0]   entry_failed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      newest_known_q <= '0;
+      for (int q = 0; q < QID_SPAN; q++) begin
+        newest_order_q[q] <= 0;
+      end
+    end else if (cmd_pop_s0) begin
+      newest_known_q[fetch_cmd_sqid] <= 1'b1;
+      newest_slot_q[fetch_cmd_sqid]  <= fetch_cmd_slot;
+      newest_order_q[fetch_cmd_sqid] <= newest_order_q[fetch_cmd_sqid] + 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd_pop_s0) begin
+      entry_order_q[cmd_head_ctx_s0] <= newest_order_q[fetch_cmd_sqid] + 1;
+    end
+    if (cmd_alloc_valid_s3 && cmd_alloc_grant_s3) begin
+      entry_failed_q[cmd_alloc_ctx_s3] <= (cmd_alloc_status_s3 != CSH_STS_SUCCESS);
+    end
+  end
+
+  a_stamp_newest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmd_cpl_valid |->
+                   newest_known_q[cmd_cpl_sqid] &&
+                   cmd_cpl_head_slot == newest_slot_q[cmd_cpl_sqid])
+  else $error("csh_cmd_chk: record of SQ %0d stamped with slot %0d, newest allocated slot is %0d",
+              cmd_cpl_sqid, cmd_cpl_head_slot, newest_slot_q[cmd_cpl_sqid]);
+
+  a_stamp_covers_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmd_cpl_valid |-> newest_order_q[cmd_cpl_sqid] >= entry_order_q[cmd_cpl_ctx])
+  else $error("csh_cmd_chk: record of context %0d stamped behind its own entry", cmd_cpl_ctx);
+
+  a_stamp_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmd_cpl_valid && !cmd_cpl_ready &&
+                   !(cmd_pop_s0 && fetch_cmd_sqid == cmd_cpl_sqid) |=>
+                   $stable(cmd_cpl_head_slot))
+  else $error("csh_cmd_chk: stamp of a held record changed without an allocation of its SQ");
+
+  c_stamp_load_forward :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_stamp_load && cmd_stamp_load_hit);
+
+  c_stamp_held_forward :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  cmd_cpl_valid && !cmd_cpl_ready && cmd_pop_s0 &&
+                  fetch_cmd_sqid == cmd_cpl_sqid);
+
+  c_stamp_failure_forward :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  cmd_stamp_load && cmd_stamp_load_hit && entry_failed_q[cmd_rec_ctx]);
+
+  c_stamp_failure_own :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  cmd_cpl_valid && cmd_cpl_ready && entry_failed_q[cmd_cpl_ctx] &&
+                  cmd_cpl_head_slot == cmd_cpl_slot);
+
+  c_stamp_failure_later :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  cmd_cpl_valid && cmd_cpl_ready && entry_failed_q[cmd_cpl_ctx] &&
+                  cmd_cpl_head_slot != cmd_cpl_slot);
+
+  c_stamp_fw_later :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  cmd_cpl_valid && cmd_cpl_ready && !entry_failed_q[cmd_cpl_ctx] &&
+                  cmd_cpl_head_slot != cmd_cpl_slot);
 
   // ----------------------------------------------------------------------------
   // Cover points

@@ -58,6 +58,7 @@ module csh_cmd #(
   cmd_cpl_dw1,
   cmd_cpl_slot,
   cmd_cpl_seq,
+  cmd_cpl_head_slot,
   qctx_sq_deleting,
   regs_ctrl_stop,
   cpl_free_valid,
@@ -169,6 +170,7 @@ module csh_cmd #(
   output wire [CSH_DW_W-1:0] cmd_cpl_dw1;
   output wire [CSH_QPTR_W-1:0] cmd_cpl_slot;
   output wire [CSH_SEQ_W-1:0] cmd_cpl_seq;
+  output wire [CSH_QPTR_W-1:0] cmd_cpl_head_slot;
 
   input  wire [NUM_QUEUES-1:0] qctx_sq_deleting;
   input  wire regs_ctrl_stop;
@@ -328,6 +330,16 @@ module csh_cmd #(
   // ----------------------------------------------------------------------------
   // Tracker
   // ----------------------------------------------------------------------------
+  wire                    cmd_rec_valid;
+  wire                    cmd_rec_ready;
+  wire [CSH_CTX_W-1:0]    cmd_rec_ctx;
+  wire [CSH_QID_W-1:0]    cmd_rec_sqid;
+  wire [CSH_CID_W-1:0]    cmd_rec_cid;
+  wire [CSH_STATUS_W-1:0] cmd_rec_status;
+  wire [CSH_DW_W-1:0]     cmd_rec_dw0;
+  wire [CSH_DW_W-1:0]     cmd_rec_dw1;
+  wire [CSH_QPTR_W-1:0]   cmd_rec_slot;
+  wire [CSH_SEQ_W-1:0]    cmd_rec_seq;
   wire cmd_fw_release_s2;
   wire cmd_chk_read_s0;
   wire cmd_chk_write_s2;
@@ -425,16 +437,16 @@ module csh_cmd #(
       .cmd_dmaret_ctx            (cmd_dmaret_ctx),
       .cmd_dmaret_chunk          (cmd_dmaret_chunk),
       .cmd_dmaret_status         (cmd_dmaret_status),
-      .cmd_cpl_valid             (cmd_cpl_valid),
-      .cmd_cpl_ready             (cmd_cpl_ready),
-      .cmd_cpl_ctx               (cmd_cpl_ctx),
-      .cmd_cpl_sqid              (cmd_cpl_sqid),
-      .cmd_cpl_cid               (cmd_cpl_cid),
-      .cmd_cpl_status            (cmd_cpl_status),
-      .cmd_cpl_dw0               (cmd_cpl_dw0),
-      .cmd_cpl_dw1               (cmd_cpl_dw1),
-      .cmd_cpl_slot              (cmd_cpl_slot),
-      .cmd_cpl_seq               (cmd_cpl_seq),
+      .cmd_cpl_valid             (cmd_rec_valid),
+      .cmd_cpl_ready             (cmd_rec_ready),
+      .cmd_cpl_ctx               (cmd_rec_ctx),
+      .cmd_cpl_sqid              (cmd_rec_sqid),
+      .cmd_cpl_cid               (cmd_rec_cid),
+      .cmd_cpl_status            (cmd_rec_status),
+      .cmd_cpl_dw0               (cmd_rec_dw0),
+      .cmd_cpl_dw1               (cmd_rec_dw1),
+      .cmd_cpl_slot              (cmd_rec_slot),
+      .cmd_cpl_seq               (cmd_rec_seq),
       .cmd_fw_stray_valid        (cmd_fw_stray_valid),
       .cmd_fw_stray_ctx          (cmd_fw_stray_ctx),
       .cmd_fw_abort_valid        (cmd_fw_abort_valid),
@@ -452,6 +464,48 @@ module csh_cmd #(
       .cmd_chk_overflow_s2     (cmd_chk_overflow_s2),
       .cmd_chk_short_s2        (cmd_chk_short_s2)
   );
+
+  // ----------------------------------------------------------------------------
+  // SQ head stamp
+  // ----------------------------------------------------------------------------
+  localparam REC_W = CSH_CTX_W + CSH_CID_W + CSH_STATUS_W + 2 * CSH_DW_W + CSH_QPTR_W + CSH_SEQ_W;
+
+  wire [REC_W-1:0] cmd_rec_data = {cmd_rec_ctx,
+                                   cmd_rec_cid,
+                                   cmd_rec_status,
+                                   cmd_rec_dw0,
+                                   cmd_rec_dw1,
+                                   cmd_rec_slot,
+                                   cmd_rec_seq};
+  wire [REC_W-1:0] cmd_cpl_data;
+
+  csh_cmd_stamp #(
+      .NUM_QUEUES(NUM_QUEUES),
+      .DATA_W    (REC_W)
+  ) u_stamp (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cmd_alloc_valid  (cmd_pop_s0),
+      .cmd_alloc_sqid   (fetch_cmd_sqid),
+      .cmd_alloc_slot   (fetch_cmd_slot),
+      .cmd_rec_valid    (cmd_rec_valid),
+      .cmd_rec_ready    (cmd_rec_ready),
+      .cmd_rec_sqid     (cmd_rec_sqid),
+      .cmd_rec_data     (cmd_rec_data),
+      .cmd_cpl_valid    (cmd_cpl_valid),
+      .cmd_cpl_ready    (cmd_cpl_ready),
+      .cmd_cpl_sqid     (cmd_cpl_sqid),
+      .cmd_cpl_data     (cmd_cpl_data),
+      .cmd_cpl_head_slot(cmd_cpl_head_slot)
+  );
+
+  assign {cmd_cpl_ctx,
+          cmd_cpl_cid,
+          cmd_cpl_status,
+          cmd_cpl_dw0,
+          cmd_cpl_dw1,
+          cmd_cpl_slot,
+          cmd_cpl_seq} = cmd_cpl_data;
 
   // ----------------------------------------------------------------------------
   // Context counts

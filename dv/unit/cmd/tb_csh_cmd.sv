@@ -74,6 +74,7 @@ module tb_csh_cmd;
   logic [CSH_DW_W-1:0]                  cmd_cpl_dw1;
   logic [CSH_QPTR_W-1:0]                cmd_cpl_slot;
   logic [CSH_SEQ_W-1:0]                 cmd_cpl_seq;
+  logic [CSH_QPTR_W-1:0]                cmd_cpl_head_slot;
 
   logic [NUM_QUEUES-1:0]                qctx_sq_deleting;
   logic                                 regs_ctrl_stop;
@@ -182,6 +183,7 @@ module tb_csh_cmd;
       .cmd_cpl_dw1        (cmd_cpl_dw1),
       .cmd_cpl_slot       (cmd_cpl_slot),
       .cmd_cpl_seq        (cmd_cpl_seq),
+      .cmd_cpl_head_slot  (cmd_cpl_head_slot),
       .qctx_sq_deleting   (qctx_sq_deleting),
       .regs_ctrl_stop     (regs_ctrl_stop),
       .cpl_free_valid     (cpl_free_valid),
@@ -254,6 +256,7 @@ module tb_csh_cmd;
   int          abort_phases;
   int          rate_chunks;
   int          pct_go;
+  int          num_sqs;
 
   function automatic bit chance(int pct);
     return ($urandom_range(99) < pct);
@@ -411,6 +414,24 @@ module tb_csh_cmd;
   int       count_reorder;
   int       last_ret_chunk[CTX_SPAN];
   bit       early_offer;
+  int       count_stamp;
+  int       count_stamp_fail_later;
+  int       count_stamp_fw_later;
+  int       count_stamp_fail_beside;
+
+  // Newest slot accepted on each SQ. Nonblocking, so the record checks of a
+  // cycle see the value from before that cycle, as the stamp does.
+  int       sq_newest_slot[1 << CSH_QID_W];
+  bit       sq_newest_known[1 << CSH_QID_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int q = 0; q < (1 << CSH_QID_W); q++) sq_newest_known[q] <= 1'b0;
+    end else if (fetch_cmd_valid && fetch_cmd_ready) begin
+      sq_newest_known[fetch_cmd_sqid] <= 1'b1;
+      sq_newest_slot[fetch_cmd_sqid]  <= int'(fetch_cmd_slot);
+    end
+  end
 
   // Abort configuration mirrors of the DUT inputs
   bit       ab_armed[CSH_ABORT_SLOTS];
@@ -1066,6 +1087,11 @@ module tb_csh_cmd;
         free_t  f;
         cid = int'(cmd_cpl_cid);
         ctx = int'(cmd_cpl_ctx);
+        if (!sq_newest_known[cmd_cpl_sqid] ||
+            int'(cmd_cpl_head_slot) != sq_newest_slot[cmd_cpl_sqid])
+          fail($sformatf("CID %0d record of SQ %0d stamped with slot %0d, newest accepted slot is %0d",
+                         cid, cmd_cpl_sqid, cmd_cpl_head_slot, sq_newest_slot[cmd_cpl_sqid]));
+        count_stamp++;
         if (entries.exists(cid) &&
             (int'(cmd_cpl_slot) != entries[cid].slot || int'(cmd_cpl_seq) != entries[cid].seq)) begin
           fail($sformatf("CID %0d record carries slot %0d seq %0d, expected slot %0d seq %0d", cid,
@@ -1084,6 +1110,9 @@ module tb_csh_cmd;
           entries[cid].ctx = ctx;
           count_fail++;
           count_rec_fail++;
+          if (cmd_cpl_head_slot != cmd_cpl_slot) count_stamp_fail_later++;
+          if (fetch_cmd_valid && fetch_cmd_ready && fetch_cmd_sqid == cmd_cpl_sqid)
+            count_stamp_fail_beside++;
         end else begin
           if (entries[cid].ctx != ctx || !trk[ctx].exp_cpl)
             fail($sformatf("completion of CID %0d on context %0d not expected", cid, ctx));
@@ -1096,6 +1125,7 @@ module tb_csh_cmd;
           trk[ctx].held    = 1'b0;
           if (trk[ctx].fw) count_rec_fw++;
           else count_rec_hw++;
+          if (trk[ctx].fw && cmd_cpl_head_slot != cmd_cpl_slot) count_stamp_fw_later++;
         end
         completed++;
         f.ctx  = ctx;
@@ -1178,6 +1208,7 @@ module tb_csh_cmd;
       int sqid;
       logic [511:0] sqe;
       sqe = make_entry(sqid);
+      if (num_sqs > 0 && sqid > num_sqs) sqid = 1 + sqid % num_sqs;
       fetch_cmd_valid <= 1'b1;
       fetch_cmd_sqe   <= sqe;
       fetch_cmd_sqid  <= CSH_QID_W'(sqid);
@@ -1384,6 +1415,7 @@ module tb_csh_cmd;
     rate_chunks  = 0;
     pct_go       = 60;
     early_offer  = 1'b0;
+    num_sqs      = 0;
     case (test_name)
       "cmd_parse": begin
         num_entries = 6000;
@@ -1426,6 +1458,16 @@ module tb_csh_cmd;
         pct_fw       = 20;
         pct_stray    = 5;
         early_offer  = 1'b1;
+      end
+      // Two I/O SQs and the admin SQ, with slow completion acceptance, so
+      // records wait while later entries of their own SQ are accepted
+      "cmd_stamp": begin
+        num_entries = 4000;
+        num_sqs     = 2;
+        pct_bad     = 40;
+        pct_fw      = 40;
+        pct_fetch   = 90;
+        pct_ready   = 30;
       end
       "cmd_traffic": begin
         pct_big   = 50;
@@ -1494,6 +1536,12 @@ module tb_csh_cmd;
              test_name, issued, count_disp, count_fw, count_fail, count_slot, count_ret);
     $display("%s: slot and seq checked on %0d parser, %0d hardware and %0d firmware records",
              test_name, count_rec_fail, count_rec_hw, count_rec_fw);
+    $display("%s: stamp checked on %0d records, past its own slot on %0d parser and %0d firmware records, %0d parser records beside an entry of their SQ",
+             test_name, count_stamp, count_stamp_fail_later, count_stamp_fw_later,
+             count_stamp_fail_beside);
+    if (test_name == "cmd_stamp" &&
+        (count_stamp_fail_later == 0 || count_stamp_fw_later == 0 || count_stamp_fail_beside == 0))
+      fail("stamp cases not reached");
     $display("%s: %0d aborted and %0d normal abort reports, %0d stray reports, %0d cycles", test_name,
              count_abort, count_normal, count_stray, cycle);
     $display("%s: %0d dones before their last slot, %0d returns out of chunk order", test_name,

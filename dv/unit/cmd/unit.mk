@@ -57,3 +57,11 @@ UNIT_TESTS += cmd_reset
 cmd_reset_TOP   := tb_csh_cmd
 cmd_reset_FLIST := $(CMD_TB_F)
 cmd_reset_SEED  := 208
+
+# ----------------------------------------------------------------------------
+# SQ head stamps with few SQs and slow completion acceptance
+# ----------------------------------------------------------------------------
+UNIT_TESTS += cmd_stamp
+cmd_stamp_TOP   := tb_csh_cmd
+cmd_stamp_FLIST := $(CMD_TB_F)
+cmd_stamp_SEED  := 209
