@@ -51,7 +51,7 @@ module csh_cmd_stamp #(
   reg [CSH_QPTR_W-1:0] cmd_head_q;
 
   // ----------------------------------------------------------------------------
-  // Newest allocated slot per SQ
+  // Newest accepted slot per SQ
   // ----------------------------------------------------------------------------
   // Rows are neither cleared at reset nor on Create SQ. A record of an SQ can
   // only exist after an entry of that SQ was accepted, and that acceptance has
