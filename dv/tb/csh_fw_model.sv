@@ -54,6 +54,8 @@ module csh_fw_model
   longint unsigned events_seen[CSH_APB_EVT_W];
   bit [31:0]   last_dberr_info;
   bit [31:0]   last_dberr_value;
+  bit [31:0]   dberr_info_log[$];
+  bit [31:0]   dberr_value_log[$];
   bit [31:0]   last_err_info;
   bit          shutdown_pending;
   bit          disable_pending;
@@ -422,6 +424,8 @@ module csh_fw_model
     if (events[CSH_APB_EVT_DB_ERR]) begin
       rd(CSH_APB_DBERR_INFO, last_dberr_info);
       rd(CSH_APB_DBERR_VALUE, last_dberr_value);
+      dberr_info_log.push_back(last_dberr_info);
+      dberr_value_log.push_back(last_dberr_value);
     end
     if (events[CSH_APB_EVT_XFER_ERR]) rd(CSH_APB_ERR_INFO, last_err_info);
     if (events[CSH_APB_EVT_FWCPL_DROP]) fw_completions_dropped++;
