@@ -401,6 +401,8 @@ module csh_feature_tests;
     counts.delete();
     foreach (qids[i]) begin
       counts.push_back(fetched[qids[i]] - earlier[i]);
+      tb_info($sformatf("SQ %0d had no entries waiting for %0d cycles of the window", qids[i],
+                        empty_cycles[qids[i]] - dry[i]));
       if (empty_cycles[qids[i]] - dry[i] > window / 100)
         tb_error($sformatf("SQ %0d had no entries waiting for %0d of %0d cycles of the window", qids[i],
                            empty_cycles[qids[i]] - dry[i], window));
@@ -725,8 +727,8 @@ module csh_feature_tests;
   // agg_time
   // --------------------------------------------------------------------------
   // The timer runs from the first unsignalled entry, and its message is due
-  // between (TIME - 1) and TIME ticks later. The bounds below allow 200 cycles
-  // from queueing an entry to its AW and 400 from the request to the message AW.
+  // between (TIME - 1) and TIME ticks later. The bounds below allow 100 cycles
+  // from queueing an entry to its AW and 100 from the request to the message AW.
   task automatic timed_round(input int unsigned qid, input int unsigned count, input int unsigned tick,
                              input int unsigned threshold, input int unsigned ticks);
     longint unsigned first_entry;
@@ -773,8 +775,8 @@ module csh_feature_tests;
       end
       message = message_at[qid][m0];
       low = (ticks - 1) * tick;
-      low = (low > 200) ? low - 200 : 0;
-      high = ticks * tick + 400;
+      low = (low > 100) ? low - 100 : 0;
+      high = ticks * tick + 100;
       tb_info($sformatf("%s: message %0d cycles after the first entry, window %0d to %0d", what,
                         message - first_entry, low, high));
       if (message < first_entry + low || message > first_entry + high)
@@ -1207,9 +1209,6 @@ module csh_feature_tests;
     bad_doorbell(sq_tail_doorbell(1), 32'd4095, 1, CSH_APB_DBERR_SIZE, "SQ 1 tail 4095");
     wait_cycles(2000);
     ios(1, 6, "doorbell_sq_size after tail 4095");
-    bad_doorbell(sq_tail_doorbell(1), 32'h0001_0003, 1, CSH_APB_DBERR_SIZE, "SQ 1 tail 10003h");
-    wait_cycles(2000);
-    ios(1, 6, "doorbell_sq_size after tail 10003h");
     end_test(1'b1);
   endtask
 

@@ -61,6 +61,10 @@ class csh_ref_model;
   vector_t vectors[NUM_VECTORS];
   bit      msix_exact = 1;
 
+  // Entries not yet paired with a message, so that aggregated mode still
+  // accepts one message per entry when nothing was merged
+  longint unsigned unpaired[NUM_VECTORS];
+
   // --------------------------------------------------------------------------
   // Commands
   // --------------------------------------------------------------------------
@@ -168,6 +172,7 @@ class csh_ref_model;
     foreach (vectors[i]) begin
       vectors[i].masked = 1'b1;
       vectors[i].owed = 0;
+      unpaired[i] = 0;
     end
   endfunction
 
@@ -753,13 +758,14 @@ class csh_ref_model;
     if (value != vectors[vector].data)
       tb_error($sformatf("ref: MSI-X vector %0d data %h, expected %h", vector, value,
                          vectors[vector].data));
-    if (vectors[vector].owed == 0) begin
+    if (vectors[vector].owed == 0 && (msix_exact || unpaired[vector] == 0)) begin
       tb_error($sformatf("ref: MSI-X vector %0d message with no completion entry before it", vector));
     end else if (msix_exact) begin
       vectors[vector].owed--;
     end else begin
       vectors[vector].owed = 0;
     end
+    if (unpaired[vector] != 0) unpaired[vector]--;
     vectors[vector].messages++;
   endfunction
 
@@ -796,7 +802,10 @@ class csh_ref_model;
     cqs[q].tail = (cqs[q].tail + 1) % cqs[q].size;
     if (cqs[q].tail == 0) cqs[q].phase = !cqs[q].phase;
     cqs[q].entries++;
-    if (cqs[q].ien) vectors[cqs[q].vector].owed++;
+    if (cqs[q].ien) begin
+      vectors[cqs[q].vector].owed++;
+      unpaired[cqs[q].vector]++;
+    end
 
     completions++;
     if (completions == 1) first_cqe_cycle = cycle;
