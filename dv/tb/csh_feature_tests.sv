@@ -101,6 +101,7 @@ module csh_feature_tests;
     end
     if (count == available) stops_tail++;
 
+    if (trace) $display("TRACE [%0d] fetch SQ %0d slot %0d, %0d entries", cycle, q, slot, count);
     record.at = cycle;
     record.qid = q;
     record.slot = slot;
