@@ -68,7 +68,7 @@ already in the table.
 
 The catching test is set from the file the line is in. It is a unit test
 of that unit's testbench, or the top-level test ``read_many`` for
-``csh_dma.v``, which no unit testbench covers. Four rows were moved to
+``csh_dma.v``, which no unit testbench covers. Two rows were moved to
 another test after the draw, as given in the following table.
 
 =====  ========================  ======================  ==================================================
@@ -77,8 +77,6 @@ Id     Drawn with                Now                     Reason
 m02    common_ram_1r1w_32x224    common_ram_1r1w_12x46   The line is built only for a RAM with fewer words
                                                          than one macro, so a test of that size was added
 m04    regs_doorbell             regs_enable             The doorbell test never reads CC
-m08    read_many                 fetch_wrr               The fetch unit testbench landed after the draw
-m09    read_many                 fetch_credits           As m08
 =====  ========================  ======================  ==================================================
 
 4 Running
@@ -109,8 +107,10 @@ realigns lines when a file is edited. When a line has moved,
 =========
 
 The last run was made with ``make mutants`` on every active row. It ended
-with ``20 passed, 0 failed`` and one waived survivor. The results are given
-in the following table.
+with ``20 passed, 0 failed`` and one waived survivor. Rows m08 and m09 of the
+fetch arbiter were killed in that run and have since left the table, because
+the class rotation and I/O limit lines they changed are gone from the RTL.
+The results of the remaining rows are given in the following table.
 
 =====  ======  =======  ===========  ======================  ================
 Id     Unit    Class    Operator     Test                    Result
@@ -122,8 +122,6 @@ m04    regs    data     const_flip   regs_enable             killed
 m05    regs    data     const_flip   regs_doorbell           survived, waived
 m06    qctx    control  eq_ne        qctx_prims              killed
 m07    qctx    data     and_or       qctx_prims              killed
-m08    fetch   control  cond_negate  fetch_wrr               killed
-m09    fetch   data     const_flip   fetch_credits           killed
 m10    cmd     control  land_lor     cmd_traffic             killed
 m11    cmd     control  land_lor     cmd_traffic             killed
 m12    cmd     data     const_flip   cmd_traffic             killed

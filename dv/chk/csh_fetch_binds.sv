@@ -10,7 +10,10 @@ bind csh_fetch csh_fetch_chk #(
     .QID_W     (CSH_QID_W),
     .QPTR_W    (CSH_QPTR_W),
     .CNT_W     (CSH_FETCH_CNT_W),
-    .N_W       (CSH_FETCH_N_W)
+    .N_W       (CSH_FETCH_N_W),
+    .PEND_W    (CSH_FETCH_PEND_W),
+    .CREDIT_W  (CSH_FETCH_CREDIT_W),
+    .RING_W    (CSH_FETCH_RING_PTR_W)
 ) u_csh_fetch_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -58,5 +61,19 @@ bind csh_fetch csh_fetch_chk #(
     .sq_idle         (fetch_sq_idle),
     .ring_leave      (u_ring.ring_leave),
     .ring_head_sqid  (u_ring.ring_head_sqid),
-    .fetch_cmd_slot  (fetch_cmd_slot)
+    .fetch_cmd_slot  (fetch_cmd_slot),
+    .wrr             (regs_arb_wrr),
+    .pend            (fetch_pend_q),
+    .ring_free       (fetch_ring_free),
+    .io_left         (fetch_io_left),
+    .c2_queue_n      (fetch_c2_queue_n),
+    .c2_allowed      (fetch_c2_allowed),
+    .active          (fetch_active),
+    .cls_urgent      (fetch_urgent_q),
+    .cls_high        (fetch_high_q),
+    .cls_medium      (fetch_medium_q),
+    .cls_low         (fetch_low_q),
+    .high_credit     (u_arb.arb_high_credit_q),
+    .medium_credit   (u_arb.arb_medium_credit_q),
+    .low_credit      (u_arb.arb_low_credit_q)
 );

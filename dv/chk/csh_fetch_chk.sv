@@ -10,7 +10,10 @@ module csh_fetch_chk #(
     parameter int QID_W      = 6,
     parameter int QPTR_W     = 12,
     parameter int CNT_W      = 9,
-    parameter int N_W        = 4
+    parameter int N_W        = 4,
+    parameter int PEND_W     = 4,
+    parameter int CREDIT_W   = 10,
+    parameter int RING_W     = 6
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -58,7 +61,21 @@ module csh_fetch_chk #(
     input logic [NUM_QUEUES-1:0]       sq_idle,
     input logic                        ring_leave,
     input logic [QID_W-1:0]            ring_head_sqid,
-    input logic [QPTR_W-1:0]           fetch_cmd_slot
+    input logic [QPTR_W-1:0]           fetch_cmd_slot,
+    input logic                        wrr,
+    input logic [PEND_W-1:0]           pend,
+    input logic [RING_W-1:0]           ring_free,
+    input logic [CNT_W-1:0]            io_left,
+    input logic [N_W-1:0]              c2_queue_n,
+    input logic                        c2_allowed,
+    input logic [NUM_QUEUES-1:0]       active,
+    input logic [NUM_QUEUES-1:0]       cls_urgent,
+    input logic [NUM_QUEUES-1:0]       cls_high,
+    input logic [NUM_QUEUES-1:0]       cls_medium,
+    input logic [NUM_QUEUES-1:0]       cls_low,
+    input logic [CREDIT_W-1:0]         high_credit,
+    input logic [CREDIT_W-1:0]         medium_credit,
+    input logic [CREDIT_W-1:0]         low_credit
 );
 
   // ----------------------------------------------------------------------------
@@ -288,11 +305,62 @@ module csh_fetch_chk #(
               fetch_cmd_slot, slot_expect_q[QPTR_W+:QID_W], slot_expect_q[QPTR_W-1:0]);
 
   // ----------------------------------------------------------------------------
+  // Arbitration
+  // ----------------------------------------------------------------------------
+  logic [NUM_QUEUES-1:0] io_mask;
+  logic                  urgent_waiting;
+  logic                  pick_weighted;
+
+  assign io_mask        = {{(NUM_QUEUES - 1) {1'b1}}, 1'b0};
+  assign urgent_waiting = |(active & cls_urgent & io_mask);
+  assign pick_weighted  = pick && wrr && (pick_qid != '0) && !cls_urgent[pick_qid];
+
+  a_pend_contexts :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(credits) >= 32'(pend))
+  else $error("csh_fetch_chk: %0d picks in flight hold %0d contexts", pend, credits);
+
+  a_pend_ring :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(ring_free) >= 32'(pend))
+  else $error("csh_fetch_chk: %0d picks in flight hold %0d ring slots", pend, ring_free);
+
+  // Only an admin pick, which needs no I/O credit, may leave an I/O pick empty
+  a_pick_fetches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c2_pick && c2_allowed && (c2_queue_n != '0) && ((c2_qid == '0) || (32'(io_left) >= 32'(pend) + 32'(pick)))
+      |-> (c2_n != '0))
+  else $error("csh_fetch_chk: pick of SQ %0d with entries reaches C2 and fetches none", c2_qid);
+
+  a_admin_first :
+  assert property (@(posedge clk) disable iff (!rst_n) pick && wrr && (pick_qid != '0) |-> !active[0])
+  else $error("csh_fetch_chk: SQ %0d picked while the admin SQ holds entries", pick_qid);
+
+  a_urgent_first :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_weighted |-> !urgent_waiting)
+  else $error("csh_fetch_chk: weighted SQ %0d picked while an urgent SQ holds entries", pick_qid);
+
+  a_class_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_weighted |-> (cls_high[pick_qid] && !high_credit[CREDIT_W-1] && (high_credit != '0)) ||
+                        (cls_medium[pick_qid] && !medium_credit[CREDIT_W-1] && (medium_credit != '0)) ||
+                        (cls_low[pick_qid] && !low_credit[CREDIT_W-1] && (low_credit != '0)))
+  else $error("csh_fetch_chk: SQ %0d picked with its class out of credit", pick_qid);
+
+  // Overdraw is bounded by the picks in flight, eight entries each
+  a_credit_floor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ($signed(high_credit) >= -64) && ($signed(medium_credit) >= -64) && ($signed(low_credit) >= -64))
+  else $error("csh_fetch_chk: class credit below its bound");
+
+  // ----------------------------------------------------------------------------
   // Coverage
   // ----------------------------------------------------------------------------
   c_full_burst : cover property (@(posedge clk) c2_issue && (c2_n == 8));
   c_io_limit   : cover property (@(posedge clk) 32'(io_count) == IO_LIMIT);
   c_issue_meets_retire : cover property (@(posedge clk) c2_issue && r1_valid && (r1_qid == c2_qid));
   c_retire_pair        : cover property (@(posedge clk) r1_valid && free_valid && (free_sqid == r1_qid));
+  c_urgent_held        : cover property (@(posedge clk) wrr && urgent_waiting && !pick &&
+                                                        (|(active & ~cls_urgent & io_mask)));
+  c_class_overdraw     : cover property (@(posedge clk) high_credit[CREDIT_W-1] || medium_credit[CREDIT_W-1] ||
+                                                        low_credit[CREDIT_W-1]);
 
 endmodule

@@ -179,18 +179,30 @@ module csh_fetch #(
   reg                             fetch_c1_create_q;
   wire [2:0]                      fetch_pickq_count;
   wire                            fetch_pickq_in_ready;
-  wire fetch_io_room   = (fetch_io_q < CSH_FETCH_IO_LIMIT[CSH_FETCH_CNT_W-1:0]);
-  wire fetch_ctx_room  = (fetch_credits_q != {CSH_FETCH_CNT_W{1'b0}});
-  wire fetch_ring_room = (fetch_ring_free != {CSH_FETCH_RING_PTR_W{1'b0}});
+  reg  [CSH_FETCH_PEND_W-1:0]     fetch_pend_q;
 
+  // Every pick between the arbiter and C2 holds one context, one I/O credit
+  // and one ring slot, so no pick reaches C2 with nothing left to fetch.
+  // A pick that fetched nothing would still have moved the arbiter on.
+  wire [CSH_FETCH_CNT_W-1:0] fetch_pend_cnt = {{(CSH_FETCH_CNT_W-CSH_FETCH_PEND_W){1'b0}}, fetch_pend_q};
+  wire [CSH_FETCH_CNT_W-1:0] fetch_io_left  = CSH_FETCH_IO_LIMIT[CSH_FETCH_CNT_W-1:0] - fetch_io_q;
+  wire [CSH_FETCH_CNT_W-1:0] fetch_ring_cnt = {{(CSH_FETCH_CNT_W-CSH_FETCH_RING_PTR_W){1'b0}}, fetch_ring_free};
+
+  wire fetch_io_room   = (fetch_io_left > fetch_pend_cnt);
+  wire fetch_ctx_room  = (fetch_credits_q > fetch_pend_cnt);
+  wire fetch_ring_room = (fetch_ring_cnt > fetch_pend_cnt);
+
+  reg  [NUM_QUEUES-1:0] fetch_active;
   reg  [NUM_QUEUES-1:0] fetch_cand;
   integer               cand_index;
 
   always @(*) begin
     for (cand_index = 0; cand_index < NUM_QUEUES; cand_index = cand_index + 1) begin
-      fetch_cand[cand_index] = fetch_row_ready[cand_index] && fetch_pending_q[cand_index] && !fetch_busy_q[cand_index] &&
-                               qctx_sq_valid[cand_index] && !qctx_sq_deleting[cand_index] &&
-                               ((cand_index == 0) || (fetch_io_room && fetch_classed[cand_index]));
+      fetch_active[cand_index] = fetch_row_ready[cand_index] && fetch_pending_q[cand_index] &&
+                                 qctx_sq_valid[cand_index] && !qctx_sq_deleting[cand_index] &&
+                                 ((cand_index == 0) || fetch_classed[cand_index]);
+      fetch_cand[cand_index]   = fetch_active[cand_index] && !fetch_busy_q[cand_index] &&
+                                 ((cand_index == 0) || fetch_io_room);
     end
   end
 
@@ -206,6 +218,10 @@ module csh_fetch #(
                                          fetch_ring_room && fetch_qrd_free && fetch_pickq_in_ready &&
                                          !fetch_create_rd_req && fetch_hrdq_room;
   wire                 fetch_pick      = fetch_can_pick && fetch_arb_valid;
+  wire                 fetch_unclassed;
+  wire                 fetch_c2_issue;
+  wire [CSH_FETCH_N_W-1:0] fetch_c2_n;
+  reg  [CSH_QID_W-1:0] fetch_c1_qid_q;
 
   csh_fetch_arb #(
     .NUM_QUEUES (NUM_QUEUES)
@@ -213,6 +229,8 @@ module csh_fetch #(
     .clk             (clk),
     .rst_n           (rst_n),
     .arb_cand        (fetch_cand),
+    .arb_active      (fetch_active),
+    .arb_unclassed   (fetch_unclassed),
     .arb_urgent      (fetch_urgent_q),
     .arb_high        (fetch_high_q),
     .arb_medium      (fetch_medium_q),
@@ -221,6 +239,10 @@ module csh_fetch #(
     .arb_hpw         (fw_arb_hpw),
     .arb_mpw         (fw_arb_mpw),
     .arb_lpw         (fw_arb_lpw),
+    .arb_used_n      (fetch_c2_n),
+    .arb_used_high   (fetch_c2_issue && fetch_high_q[fetch_c1_qid_q]),
+    .arb_used_medium (fetch_c2_issue && fetch_medium_q[fetch_c1_qid_q]),
+    .arb_used_low    (fetch_c2_issue && fetch_low_q[fetch_c1_qid_q]),
     .arb_pick_valid  (fetch_arb_valid),
     .arb_pick_qid    (fetch_arb_qid),
     .arb_pick_accept (fetch_pick)
@@ -323,6 +345,9 @@ module csh_fetch #(
     .ffs_index  (fetch_lookup_qid)
   );
 
+  // Weighted picks wait for a class lookup, because the SQ may be urgent
+  assign fetch_unclassed = (|fetch_lookup_want) || fetch_lookup_valid_q;
+
   wire fetch_row_pick   = qctx_fetch_rd_valid && (fetch_row_kind == CSH_FETCH_RD_PICK);
   wire fetch_row_create = qctx_fetch_rd_valid && (fetch_row_kind == CSH_FETCH_RD_CREATE);
   wire fetch_lookup_go  = fetch_lookup_found && !fetch_pick;
@@ -407,7 +432,6 @@ module csh_fetch #(
   // ----------------------------------------------------------------------------
   // Stage C1: row fields and pointer differences
   // ----------------------------------------------------------------------------
-  reg  [CSH_QID_W-1:0]          fetch_c1_qid_q;
   reg  [CSH_QPTR_W-1:0]         fetch_c1_ptr_q;
   reg  [CSH_QPTR_W-1:0]         fetch_c1_size_q;
   reg  [CSH_QPTR_W:0]           fetch_c1_diff_q;
@@ -451,6 +475,14 @@ module csh_fetch #(
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_pend_q <= {CSH_FETCH_PEND_W{1'b0}};
+    end else if (fetch_pick != fetch_c1_pick_q) begin
+      fetch_pend_q <= fetch_pick ? (fetch_pend_q + 1'b1) : (fetch_pend_q - 1'b1);
+    end
+  end
+
   always @(posedge clk) begin
     if (fetch_row_pick) begin
       fetch_c1_ptr_q       <= fetch_row_ptr;
@@ -490,22 +522,47 @@ module csh_fetch #(
 
   wire [CSH_QPTR_W:0]        fetch_c2_avail    = fetch_c1_diff_q[CSH_QPTR_W] ? fetch_c1_diff_wrap_q :
                                                                              fetch_c1_diff_q;
-  wire [CSH_FETCH_CNT_W-1:0] fetch_io_left     = CSH_FETCH_IO_LIMIT[CSH_FETCH_CNT_W-1:0] - fetch_io_q;
-  wire [CSH_FETCH_N_W-1:0]   fetch_c2_ctx_lim  = (fetch_c1_qid_q == {CSH_QID_W{1'b0}}) ?
-      sat_n({{(CSH_QPTR_W+1-CSH_FETCH_CNT_W){1'b0}}, fetch_credits_q}) :
-      min_n(sat_n({{(CSH_QPTR_W+1-CSH_FETCH_CNT_W){1'b0}}, fetch_credits_q}),
-            sat_n({{(CSH_QPTR_W+1-CSH_FETCH_CNT_W){1'b0}}, fetch_io_left}));
-  wire [CSH_FETCH_N_W-1:0]   fetch_c2_ring_lim = sat_n({{(CSH_QPTR_W+1-CSH_FETCH_RING_PTR_W){1'b0}}, fetch_ring_free});
+  // Resources left once the other picks in flight keep one of each. Both
+  // results are formed from flops, and the pick of this cycle only selects.
+  function [CSH_FETCH_CNT_W-1:0] left_after;
+    input [CSH_FETCH_CNT_W-1:0] total;
+    input [CSH_FETCH_CNT_W-1:0] held;
+    begin
+      left_after = (total > held) ? (total - held) : {CSH_FETCH_CNT_W{1'b0}};
+    end
+  endfunction
+
+  function [CSH_FETCH_N_W-1:0] res_limit;
+    input                       io;
+    input [CSH_FETCH_CNT_W-1:0] held;
+    input [CSH_FETCH_CNT_W-1:0] credits;
+    input [CSH_FETCH_CNT_W-1:0] io_left;
+    input [CSH_FETCH_CNT_W-1:0] ring_free;
+    reg   [CSH_FETCH_N_W-1:0]   ctx_n;
+    begin
+      ctx_n = sat_n({{(CSH_QPTR_W+1-CSH_FETCH_CNT_W){1'b0}}, left_after(credits, held)});
+      if (io) begin
+        ctx_n = min_n(ctx_n, sat_n({{(CSH_QPTR_W+1-CSH_FETCH_CNT_W){1'b0}}, left_after(io_left, held)}));
+      end
+      res_limit = min_n(ctx_n, sat_n({{(CSH_QPTR_W+1-CSH_FETCH_CNT_W){1'b0}}, left_after(ring_free, held)}));
+    end
+  endfunction
+
+  wire                       fetch_c1_io       = (fetch_c1_qid_q != {CSH_QID_W{1'b0}});
+  wire [CSH_FETCH_CNT_W-1:0] fetch_held_others = fetch_pend_cnt - 1'b1;
+  wire [CSH_FETCH_N_W-1:0]   fetch_c2_res_alone = res_limit(fetch_c1_io, fetch_held_others, fetch_credits_q,
+                                                            fetch_io_left, fetch_ring_cnt);
+  wire [CSH_FETCH_N_W-1:0]   fetch_c2_res_pick  = res_limit(fetch_c1_io, fetch_pend_cnt, fetch_credits_q,
+                                                            fetch_io_left, fetch_ring_cnt);
   wire [CSH_FETCH_N_W-1:0]   fetch_c2_queue_n  = min_n(min_n(sat_n(fetch_c2_avail), sat_n(fetch_c1_to_wrap_q)),
                                                        min_n(fetch_c1_burst_q, fetch_c1_to_page_q));
-  wire [CSH_FETCH_N_W-1:0]   fetch_c2_res_n    = min_n(fetch_c2_ctx_lim, fetch_c2_ring_lim);
+  wire [CSH_FETCH_N_W-1:0]   fetch_c2_res_n    = fetch_pick ? fetch_c2_res_pick : fetch_c2_res_alone;
   wire                       fetch_c2_allowed  = regs_fetch_enable && qctx_sq_valid[fetch_c1_qid_q] &&
                                                  !qctx_sq_deleting[fetch_c1_qid_q];
 
   wire                       fetch_hrdq_in_ready;
-  wire [CSH_FETCH_N_W-1:0]   fetch_c2_n       = fetch_c2_allowed ? min_n(fetch_c2_queue_n, fetch_c2_res_n) :
-                                                                   {CSH_FETCH_N_W{1'b0}};
-  wire                       fetch_c2_issue   = fetch_c1_pick_q && (fetch_c2_n != {CSH_FETCH_N_W{1'b0}});
+  assign fetch_c2_n     = fetch_c2_allowed ? min_n(fetch_c2_queue_n, fetch_c2_res_n) : {CSH_FETCH_N_W{1'b0}};
+  assign fetch_c2_issue = fetch_c1_pick_q && (fetch_c2_n != {CSH_FETCH_N_W{1'b0}});
   wire                       fetch_c2_empty   = fetch_c1_pick_q && (fetch_c2_avail == {(CSH_QPTR_W+1){1'b0}});
   wire [CSH_QPTR_W:0]        fetch_c2_next    = {1'b0, fetch_c1_ptr_q} +
                                                 {{(CSH_QPTR_W+1-CSH_FETCH_N_W){1'b0}}, fetch_c2_n};

@@ -13,6 +13,8 @@ localparam CSH_FETCH_ROW_ADDR_W   = 6;
 localparam CSH_FETCH_PAGE_ENTRIES = 64;
 localparam CSH_FETCH_ENTRY_SHIFT  = 6;
 localparam CSH_FETCH_DIST_W       = 3;
+localparam CSH_FETCH_PEND_W       = 4;
+localparam CSH_FETCH_CREDIT_W     = 10;
 
 // ----------------------------------------------------------------------------
 // Pick row (fetch pointer, class, issued count)

@@ -160,6 +160,7 @@ module tb_csh_fetch;
   int          free_min;
   int          free_max;
   bit          hold_ctx;
+  bit          free_in_order;
   int          pct_db;
   int          db_max;
   int          err_read;
@@ -297,6 +298,9 @@ module tb_csh_fetch;
   int           count_tail_meet = 0;
   int           count_row_meet = 0;
   int           db_at_cycle = -1;
+  int           run_q = -1;
+  int           run_length = 0;
+  int           max_run = 0;
   int           db_at_q;
   int           db_at_k;
   int           last_free_cycle[NUM_QUEUES];
@@ -502,6 +506,9 @@ module tb_csh_fetch;
     // Statistics and coverage
     reads_issued++;
     entries_issued += n;
+    run_length = (q == run_q) ? run_length + 1 : 1;
+    run_q      = q;
+    if (run_length > max_run) max_run = run_length;
     q_reads[q]++;
     q_issued[q] += n;
     cls_reads[class_of(q)]++;
@@ -680,7 +687,7 @@ module tb_csh_fetch;
     if (hold_ctx) return;
     foreach (free_pool[i]) if (free_pool[i].due <= cycle) cand.push_back(i);
     if (cand.size() == 0) return;
-    pick = cand[$urandom_range(cand.size() - 1)];
+    pick = free_in_order ? cand[0] : cand[$urandom_range(cand.size() - 1)];
     cpl_free_valid <= 1'b1;
     cpl_free_ctx   <= CSH_CTX_W'(free_pool[pick].ctx);
     cpl_free_sqid  <= CSH_QID_W'(free_pool[pick].q);
@@ -1043,6 +1050,7 @@ module tb_csh_fetch;
     free_min      = 2;
     free_max      = 60;
     hold_ctx      = 1'b0;
+    free_in_order = 1'b0;
     pct_db        = 30;
     db_max        = 8;
     force_ready   = 1'b0;
@@ -1413,6 +1421,145 @@ module tb_csh_fetch;
                        q_issued[q] - urgent_start[q-1]));
     drain("priority");
     idle_check("priority");
+
+    test_wrr_late();
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Per-SQ shares with contexts short
+  // ----------------------------------------------------------------------------
+  // The back end answers after about 3000 cycles, so the context credits
+  // limit the fetch rate and every pick meets a nearly empty credit pool.
+  localparam int LATE_FREE   = 3000;
+  localparam int SHARE_FIRST = 19;
+  localparam int SHARE_LAST  = 22;
+  localparam int URGENT_SQ   = 23;
+
+  task automatic late_backend();
+    pct_db        = 100;
+    db_max        = 255;
+    pct_cmd_ready = 100;
+    pct_hrd_ready = 100;
+    lat_min       = 10;
+    lat_max       = 40;
+    free_min      = LATE_FREE;
+    free_max      = LATE_FREE;
+    free_in_order = 1'b1;
+  endtask
+
+  // Weight of an SQ as the specification defines it: a class gets its weight
+  // in entries per round, shared round robin by its backlogged SQs
+  function automatic real sq_weight(int q, int first, int last);
+    int members;
+    int weight;
+    if (!arb_wrr) return 1.0;
+    members = 0;
+    for (int i = first; i <= last; i++) if (q_prio[i] == q_prio[q]) members++;
+    case (q_prio[q])
+      PRIO_HIGH:   weight = arb_hpw + 1;
+      PRIO_MEDIUM: weight = arb_mpw + 1;
+      default:     weight = arb_lpw + 1;
+    endcase
+    return real'(weight) / real'(members);
+  endfunction
+
+  task automatic run_sq_shares(string what, int burst, int first, int last, int count, real tolerance,
+                               int run_limit = 0);
+    int  start[NUM_QUEUES];
+    int  got;
+    int  total;
+    real sum;
+    real expected;
+    real share;
+    arb_burst = burst;
+    for (int q = first; q <= last; q++) q_active[q] = 1'b1;
+    run_entries(what, 600);
+    for (int q = 0; q < NUM_QUEUES; q++) start[q] = q_issued[q];
+    max_run = 0;
+    run_entries(what, count);
+    $display("%s: longest run of reads from one SQ %0d", what, max_run);
+    if (run_limit > 0 && max_run > run_limit)
+      fail($sformatf("%s: %0d reads in a row from one SQ while %0d SQs were backlogged, at most %0d allowed",
+                     what, max_run, last - first + 1, run_limit));
+    total = 0;
+    sum   = 0.0;
+    for (int q = first; q <= last; q++) begin
+      total += q_issued[q] - start[q];
+      sum += sq_weight(q, first, last);
+    end
+    for (int q = first; q <= last; q++) begin
+      got      = q_issued[q] - start[q];
+      share    = real'(got) / real'(total);
+      expected = sq_weight(q, first, last) / sum;
+      $display("%s: SQ %0d took %0d of %0d entries (%0.3f, expected %0.3f)", what, q, got, total, share,
+               expected);
+      if (share < expected * (1.0 - tolerance) || share > expected * (1.0 + tolerance))
+        fail($sformatf("%s: SQ %0d share %0.3f, expected %0.3f within %0.0f%%", what, q, share, expected,
+                       tolerance * 100.0));
+    end
+    drain(what);
+  endtask
+
+  task automatic test_rr_fair();
+    create_sq(0, 256, 0);
+    for (int q = SHARE_FIRST; q <= SHARE_LAST; q++) create_sq(q, 256, PRIO_MEDIUM);
+    late_backend();
+    run_sq_shares("round robin, AB 0", 0, SHARE_FIRST, SHARE_LAST, 2000, 0.1, 2);
+    run_sq_shares("round robin, AB 2", 2, SHARE_FIRST, SHARE_LAST, 2000, 0.1, 2);
+    run_sq_shares("round robin, AB 7", 7, SHARE_FIRST, SHARE_LAST, 2000, 0.1, 2);
+    idle_check("round robin");
+  endtask
+
+  // Entries of the weighted SQs fetched while an urgent SQ holds 60 entries
+  task automatic urgent_hold(string what, int rounds);
+    int weighted_start;
+    int weighted;
+    int urgent_start;
+    arb_burst = 0;
+    for (int q = SHARE_FIRST; q <= SHARE_LAST; q++) q_active[q] = 1'b1;
+    run_entries(what, 600);
+    for (int round = 0; round < rounds; round++) begin
+      urgent_start = q_issued[URGENT_SQ];
+      doorbell(URGENT_SQ, 60);
+      while (!(regs_sq_db_valid && int'(regs_sq_db_qid) == URGENT_SQ)) @(posedge clk);
+      weighted_start = 0;
+      for (int q = SHARE_FIRST; q <= SHARE_LAST; q++) weighted_start += q_issued[q];
+      while (q_issued[URGENT_SQ] - urgent_start < 60 && cycle - last_progress < STALL_LIMIT) @(posedge clk);
+      weighted = -weighted_start;
+      for (int q = SHARE_FIRST; q <= SHARE_LAST; q++) weighted += q_issued[q];
+      $display("%s: round %0d, %0d weighted entries fetched while urgent SQ %0d held entries", what, round,
+               weighted, URGENT_SQ);
+      if (q_issued[URGENT_SQ] - urgent_start != 60)
+        fail($sformatf("%s: urgent SQ %0d took %0d of 60 entries", what, URGENT_SQ,
+                       q_issued[URGENT_SQ] - urgent_start));
+      if (weighted > 3)
+        fail($sformatf("%s: %0d weighted entries fetched ahead of urgent entries, at most 3 allowed", what,
+                       weighted));
+      run_entries(what, 300);
+    end
+    drain(what);
+  endtask
+
+  task automatic test_wrr_late();
+    create_sq(URGENT_SQ, 256, PRIO_URGENT);
+    create_sq(SHARE_FIRST, 256, PRIO_HIGH);
+    create_sq(SHARE_FIRST + 1, 256, PRIO_HIGH);
+    create_sq(SHARE_FIRST + 2, 256, PRIO_MEDIUM);
+    create_sq(SHARE_FIRST + 3, 256, PRIO_LOW);
+    late_backend();
+    arb_hpw = 5;
+    arb_mpw = 2;
+    arb_lpw = 0;
+    run_sq_shares("SQ weights 5/2/0, AB 0", 0, SHARE_FIRST, SHARE_LAST, 2000, 0.2);
+    arb_hpw = 1;
+    arb_mpw = 3;
+    arb_lpw = 7;
+    run_sq_shares("SQ weights 1/3/7, AB 2", 2, SHARE_FIRST, SHARE_LAST, 2000, 0.2);
+    arb_hpw = 5;
+    arb_mpw = 2;
+    arb_lpw = 0;
+    urgent_hold("urgent hold", 3);
+    idle_check("late weights");
   endtask
 
   task automatic test_reset();
@@ -1644,6 +1791,7 @@ module tb_csh_fetch;
       "fetch_free_burst": test_free_burst();
       "fetch_db_race":    test_db_race();
       "fetch_row_meet":   test_row_meet();
+      "fetch_rr_fair":    test_rr_fair();
       default: begin
         $display("FAIL %s: unknown test name", test_name);
         $finish;

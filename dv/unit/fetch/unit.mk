@@ -59,3 +59,8 @@ UNIT_TESTS += fetch_row_meet
 fetch_row_meet_TOP   := tb_csh_fetch
 fetch_row_meet_FLIST := $(FETCH_TB_F)
 fetch_row_meet_SEED  := 311
+
+UNIT_TESTS += fetch_rr_fair
+fetch_rr_fair_TOP   := tb_csh_fetch
+fetch_rr_fair_FLIST := $(FETCH_TB_F)
+fetch_rr_fair_SEED  := 312
