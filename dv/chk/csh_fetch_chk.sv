@@ -319,16 +319,17 @@ module csh_fetch_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) 32'(credits) >= 32'(pend))
   else $error("csh_fetch_chk: %0d picks in flight hold %0d contexts", pend, credits);
 
-  a_pend_ring :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(ring_free) >= 32'(pend))
-  else $error("csh_fetch_chk: %0d picks in flight hold %0d ring slots", pend, ring_free);
-
-  // Only an admin pick, which needs no I/O credit, may leave an I/O pick empty
+  // Only a full ring, or an admin pick taking the last I/O credit, leaves a pick empty
   a_pick_fetches :
   assert property (@(posedge clk) disable iff (!rst_n)
-      c2_pick && c2_allowed && (c2_queue_n != '0) && ((c2_qid == '0) || (32'(io_left) >= 32'(pend) + 32'(pick)))
+      c2_pick && c2_allowed && (c2_queue_n != '0) && (ring_free != '0) &&
+      ((c2_qid == '0) || (32'(io_left) >= 32'(pend) + 32'(pick)))
       |-> (c2_n != '0))
   else $error("csh_fetch_chk: pick of SQ %0d with entries reaches C2 and fetches none", c2_qid);
+
+  a_pick_not_created :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pick && create && (pick_qid == create_qid)))
+  else $error("csh_fetch_chk: SQ %0d picked in the cycle of its Create SQ", pick_qid);
 
   a_admin_first :
   assert property (@(posedge clk) disable iff (!rst_n) pick && wrr && (pick_qid != '0) |-> !active[0])

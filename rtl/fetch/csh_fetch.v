@@ -181,16 +181,18 @@ module csh_fetch #(
   wire                            fetch_pickq_in_ready;
   reg  [CSH_FETCH_PEND_W-1:0]     fetch_pend_q;
 
-  // Every pick between the arbiter and C2 holds one context, one I/O credit
-  // and one ring slot, so no pick reaches C2 with nothing left to fetch.
-  // A pick that fetched nothing would still have moved the arbiter on.
+  // Every pick between the arbiter and C2 holds one context and one I/O
+  // credit, so no pick reaches C2 with nothing left to fetch. A pick that
+  // fetched nothing would still have moved the arbiter on. Ring slots are
+  // not held, because a nearly full ring would then be refilled one entry
+  // per read.
   wire [CSH_FETCH_CNT_W-1:0] fetch_pend_cnt = {{(CSH_FETCH_CNT_W-CSH_FETCH_PEND_W){1'b0}}, fetch_pend_q};
   wire [CSH_FETCH_CNT_W-1:0] fetch_io_left  = CSH_FETCH_IO_LIMIT[CSH_FETCH_CNT_W-1:0] - fetch_io_q;
   wire [CSH_FETCH_CNT_W-1:0] fetch_ring_cnt = {{(CSH_FETCH_CNT_W-CSH_FETCH_RING_PTR_W){1'b0}}, fetch_ring_free};
 
   wire fetch_io_room   = (fetch_io_left > fetch_pend_cnt);
   wire fetch_ctx_room  = (fetch_credits_q > fetch_pend_cnt);
-  wire fetch_ring_room = (fetch_ring_cnt > fetch_pend_cnt);
+  wire fetch_ring_room = (fetch_ring_cnt != {CSH_FETCH_CNT_W{1'b0}});
 
   reg  [NUM_QUEUES-1:0] fetch_active;
   reg  [NUM_QUEUES-1:0] fetch_cand;
@@ -475,6 +477,7 @@ module csh_fetch #(
     end
   end
 
+  // Picks between the arbiter and C2
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_pend_q <= {CSH_FETCH_PEND_W{1'b0}};
@@ -544,7 +547,7 @@ module csh_fetch #(
       if (io) begin
         ctx_n = min_n(ctx_n, sat_n({{(CSH_QPTR_W+1-CSH_FETCH_CNT_W){1'b0}}, left_after(io_left, held)}));
       end
-      res_limit = min_n(ctx_n, sat_n({{(CSH_QPTR_W+1-CSH_FETCH_CNT_W){1'b0}}, left_after(ring_free, held)}));
+      res_limit = min_n(ctx_n, sat_n({{(CSH_QPTR_W+1-CSH_FETCH_CNT_W){1'b0}}, ring_free}));
     end
   endfunction
 
@@ -752,6 +755,7 @@ module csh_fetch #(
   // Per-SQ flag updates
   // ----------------------------------------------------------------------------
   wire                  fetch_invalidate = qctx_evt_valid && (qctx_evt_op == CSH_QOP_INVALIDATE);
+  wire                  fetch_delete     = qctx_evt_valid && (qctx_evt_op == CSH_QOP_DELETE_SQ);
   wire [CSH_PRIO_W-1:0] fetch_lookup_cls = fetch_row_rdata[CSH_FETCH_ROW_CLS_LSB +: CSH_PRIO_W];
   integer               queue_index;
 
@@ -818,7 +822,15 @@ module csh_fetch #(
           fetch_create_want_q[queue_index] <= 1'b1;
         end
 
-        if (fetch_invalidate || (fetch_create && (qctx_evt_qid == queue_index[CSH_QID_W-1:0]))) begin
+        // A doorbell rung while the SQ was deleting leaves it pending, and
+        // that bit must not outlive the SQ, or the SQ would be picked in the
+        // cycle of its next Create SQ and fetch from its old row
+        if (fetch_delete && (qctx_evt_qid == queue_index[CSH_QID_W-1:0])) begin
+          fetch_pending_q[queue_index] <= 1'b0;
+          fetch_recheck_q[queue_index] <= 1'b0;
+        end
+
+        if (fetch_invalidate || ((fetch_create || fetch_delete) && (qctx_evt_qid == queue_index[CSH_QID_W-1:0]))) begin
           fetch_urgent_q[queue_index] <= 1'b0;
           fetch_high_q[queue_index]   <= 1'b0;
           fetch_medium_q[queue_index] <= 1'b0;
