@@ -3,6 +3,13 @@
 // Corner-case top-level test sequences
 // ============================================================================
 
+`timescale 1ns / 1ps
+
+module csh_corner_tests;
+  import csh_tb_pkg::*;
+
+  `include "dv/tb/csh_tb_steps.svh"
+
   // --------------------------------------------------------------------------
   // Firmware registers used directly
   // --------------------------------------------------------------------------
@@ -404,7 +411,6 @@
   // --------------------------------------------------------------------------
   bit              corner_traffic_stop;
   longint unsigned corner_write_lba;
-  bit              corner_test_found;
 
   task automatic wait_cycles(input int unsigned count);
     repeat (count) @(posedge csh_tb_top.clk);
@@ -1766,28 +1772,57 @@
   // --------------------------------------------------------------------------
   // Test selection
   // --------------------------------------------------------------------------
-  task automatic run_corner_test(input string name, output bit found);
-    found = 1'b1;
+  function automatic bit owns(input string name);
     case (name)
-      "write_basic":               fork test_write_basic(); join
-      "prp_chain_across_page":     fork test_prp_chain_across_page(); join
-      "cq_full_pending":           fork test_cq_full_pending(); join
-      "delete_sq_in_flight":       fork test_delete_sq_in_flight(); join
-      "cc_en_clear_mid_transfer":  fork test_cc_en_clear_mid_transfer(); join
-      "shutdown_normal":           fork test_shutdown(1'b0); join
-      "shutdown_abrupt":           fork test_shutdown(1'b1); join
-      "slverr_mid_write":          fork test_slverr_mid_write(); join
-      "sq_fetch_error":            fork test_sq_fetch_error(); join
-      "abort_cid_reuse":           fork test_abort_cid_reuse(); join
-      "abort_hit":                 fork test_abort_hit(); join
-      "aer_admin_reserve":         fork test_aer_admin_reserve(); join
-      "msix_mask_queued":          fork test_msix_mask_queued(); join
-      "reset_block_stale":         fork test_reset_block_stale(); join
-      "identify_fw_dma":           fork test_identify_fw_dma(); join
-      "fw_stray_completion":       fork test_fw_stray_completion(); join
-      default:                     found = 1'b0;
+      "write_basic",
+      "prp_chain_across_page",
+      "cq_full_pending",
+      "delete_sq_in_flight",
+      "cc_en_clear_mid_transfer",
+      "shutdown_normal",
+      "shutdown_abrupt",
+      "slverr_mid_write",
+      "sq_fetch_error",
+      "abort_cid_reuse",
+      "abort_hit",
+      "aer_admin_reserve",
+      "msix_mask_queued",
+      "reset_block_stale",
+      "identify_fw_dma",
+      "fw_stray_completion": return 1'b1;
+      default:               return 1'b0;
     endcase
+  endfunction
 
-    // A test ends in $finish, so the caller never reports it as unknown
-    if (found) forever @(posedge csh_tb_top.clk);
+  task automatic run_test(input string name);
+    case (name)
+      "write_basic":              fork test_write_basic(); join
+      "prp_chain_across_page":    fork test_prp_chain_across_page(); join
+      "cq_full_pending":          fork test_cq_full_pending(); join
+      "delete_sq_in_flight":      fork test_delete_sq_in_flight(); join
+      "cc_en_clear_mid_transfer": fork test_cc_en_clear_mid_transfer(); join
+      "shutdown_normal",
+      "shutdown_abrupt":          fork test_shutdown(name == "shutdown_abrupt"); join
+      "slverr_mid_write":         fork test_slverr_mid_write(); join
+      "sq_fetch_error":           fork test_sq_fetch_error(); join
+      "abort_cid_reuse":          fork test_abort_cid_reuse(); join
+      "abort_hit":                fork test_abort_hit(); join
+      "aer_admin_reserve":        fork test_aer_admin_reserve(); join
+      "msix_mask_queued":         fork test_msix_mask_queued(); join
+      "reset_block_stale":        fork test_reset_block_stale(); join
+      "identify_fw_dma":          fork test_identify_fw_dma(); join
+      "fw_stray_completion":      fork test_fw_stray_completion(); join
+      default:                    tb_error($sformatf("corner test %s has no body", name));
+    endcase
   endtask
+
+  initial begin
+    string name;
+    if ($value$plusargs("TEST=%s", name) && owns(name)) begin
+      void'($value$plusargs("SEED=%d", seed));
+      void'($urandom(seed));
+      run_test(name);
+    end
+  end
+
+endmodule

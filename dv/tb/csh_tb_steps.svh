@@ -94,6 +94,45 @@
     csh_tb_top.u_drv.enable(admin_size, 3'b000);
   endtask
 
+  // Masks and IDs read in the first cycle after a reset
+  task automatic check_masks_first_cycle(input string when);
+    int unsigned tickets[$];
+    bit [31:0] value;
+    int unsigned ticket;
+
+    // The models reset with the block, and the first access of each port
+    // goes out in the first cycle after release
+    csh_tb_top.begin_reset();
+    csh_tb_top.u_ref.reset_state();
+    ticket = csh_tb_top.u_axil.post(1'b0, BAR_MSIX + 14'hC, 32'h0);
+    tickets.push_back(ticket);
+    ticket = csh_tb_top.u_apb.post(1'b0, 12'h000, 32'h0);
+    repeat (10) @(posedge csh_tb_top.clk);
+    csh_tb_top.end_reset();
+    @(posedge csh_tb_top.clk);
+    if (!(csh_tb_top.s_axil_arvalid)) tb_error($sformatf("%s: no BAR0 read in the first cycle after reset", when));
+    if (!(csh_tb_top.apb_psel)) tb_error($sformatf("%s: no APB access in the first cycle after reset", when));
+    while (!csh_tb_top.u_axil.port.done(tickets[0])) @(posedge csh_tb_top.clk);
+    value = csh_tb_top.u_axil.port.resp_data[tickets[0]];
+    if (csh_tb_top.u_axil.port.resp_code[tickets[0]] != 2'b00)
+      tb_error($sformatf("%s: first BAR0 read after reset got response %0d", when,
+                         csh_tb_top.u_axil.port.resp_code[tickets[0]]));
+    if (value[0] !== 1'b1)
+      tb_error($sformatf("%s: vector 0 control reads %h in the first cycle after reset, expected masked",
+                         when, value));
+    while (!csh_tb_top.u_apb.port.done(ticket)) @(posedge csh_tb_top.clk);
+    if (csh_tb_top.u_apb.port.resp_code[ticket] != 2'b00 || csh_tb_top.u_apb.port.resp_data[ticket] != 32'h4353_0100)
+      tb_error($sformatf("%s: first APB read after reset returned %h (response %0d)", when,
+                         csh_tb_top.u_apb.port.resp_data[ticket], csh_tb_top.u_apb.port.resp_code[ticket]));
+    for (int v = 0; v < NUM_VECTORS; v++) begin
+      csh_tb_top.u_axil.read(BAR_MSIX + 14'(16 * v + 12), value);
+      if (value[0] !== 1'b1)
+        tb_error($sformatf("%s: vector %0d control reads %h after reset, expected masked", when, v, value));
+    end
+    csh_tb_top.u_axil.read(BAR_CSTS, value);
+    if (value[0] !== 1'b0) tb_error($sformatf("%s: CSTS.RDY reads 1 after reset", when));
+  endtask
+
   task automatic drain(input longint unsigned limit);
     longint unsigned start;
     start = cycle;

@@ -448,6 +448,8 @@ module csh_tb_top;
   csh_ref_model  u_ref       = new(host_store, flash_store);
 
   csh_top_tests     u_tests ();
+  csh_read_tests    u_read_tests ();
+  csh_corner_tests  u_corner_tests ();
   csh_feature_tests u_feature_tests ();
   csh_error_tests   u_error_tests ();
   csh_random_tests  u_random_tests ();

@@ -32,6 +32,8 @@ dv/tb/csh_ref_model.sv
 dv/tb/csh_host_driver.sv
 dv/tb/csh_fw_model.sv
 dv/tb/csh_top_tests.sv
+dv/tb/csh_read_tests.sv
+dv/tb/csh_corner_tests.sv
 dv/tb/csh_feature_tests.sv
 dv/tb/csh_error_tests.sv
 dv/tb/csh_random_tests.sv
