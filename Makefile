@@ -185,3 +185,4 @@ synth:
 # ----------------------------------------------------------------------------
 include mk/coverage.mk
 include mk/formal.mk
+include mk/regress.mk

@@ -66,7 +66,12 @@ def expected_tests(unit_manifest, top_tests):
     if unit_manifest and os.path.exists(unit_manifest):
         names += [line.split("|", 1)[0].strip() for _, line in read_lines(unit_manifest)]
     if top_tests and os.path.exists(top_tests):
-        names += [line.split()[0] for _, line in read_lines(top_tests)]
+        # A test listed with several seeds writes one data file per seed
+        rows = [line.split() for _, line in read_lines(top_tests)]
+        listed = [row[0] for row in rows]
+        for row in rows:
+            seed = row[1] if len(row) > 1 else "1"
+            names.append("%s.%s" % (row[0], seed) if listed.count(row[0]) > 1 else row[0])
     return names
 
 

@@ -30,6 +30,7 @@ FAIL_PREFIXES = ("ERROR", "%Error", "%Fatal")
 class Test:
     def __init__(self, name, kind, build_key, seed, plusargs):
         self.name = name
+        self.label = name
         self.kind = kind
         self.build_key = build_key
         self.seed = seed
@@ -106,7 +107,7 @@ def flist_top(path, default):
     return default, False
 
 
-def read_top_tests(path, tb_flist, tb_top, build_root):
+def read_top_tests(path, tb_flist, tb_top, build_root, seed_labels=False):
     key = ("top", tb_flist)
     top, named_in_flist = flist_top(tb_flist, tb_top)
     build = Build(key, top, [tb_flist], [], os.path.join(build_root, "tb"))
@@ -116,6 +117,11 @@ def read_top_tests(path, tb_flist, tb_top, build_root):
         parts = line.split()
         seed = parts[1] if len(parts) > 1 else "1"
         tests.append(Test(parts[0], "top", key, seed, parts[2:]))
+    # A test listed with several seeds is reported and logged once per seed
+    names = [test.name for test in tests]
+    for test in tests:
+        if seed_labels or names.count(test.name) > 1:
+            test.label = "%s.%s" % (test.name, test.seed)
     return tests, {key: build}
 
 
@@ -175,7 +181,7 @@ def judge(test, log_text, returncode):
 
 
 def run_test(test, build, log_dir, timeout, coverage_dir=None):
-    log_path = os.path.join(log_dir, test.name + ".log")
+    log_path = os.path.join(log_dir, test.label + ".log")
     start = time.time()
     if not build.ok:
         test.status = "FAIL"
@@ -191,7 +197,7 @@ def run_test(test, build, log_dir, timeout, coverage_dir=None):
            "+verilator+rand+reset+2"] + test.plusargs
     if coverage_dir:
         cmd.append("+verilator+coverage+file+%s"
-                   % os.path.abspath(os.path.join(coverage_dir, test.name + ".dat")))
+                   % os.path.abspath(os.path.join(coverage_dir, test.label + ".dat")))
     with open(log_path, "w", encoding="utf-8") as handle:
         handle.write(" ".join(cmd) + "\n")
         handle.flush()
@@ -220,7 +226,7 @@ def run_test(test, build, log_dir, timeout, coverage_dir=None):
 # Report
 # ----------------------------------------------------------------------------
 def report(tests):
-    width = max([len(test.name) for test in tests] + [4])
+    width = max([len(test.label) for test in tests] + [4])
     print()
     print("%-*s  %-4s  %-13s  %7s  %s" % (width, "Test", "Kind", "Result", "Seconds", "Note"))
     print("%s  %s  %s  %s  %s" % ("-" * width, "-" * 4, "-" * 13, "-" * 7, "-" * 30))
@@ -236,7 +242,7 @@ def report(tests):
                 result = "PASS (listed)"
         else:
             failed += 1
-        print("%-*s  %-4s  %-13s  %7.1f  %s" % (width, test.name, test.kind, result,
+        print("%-*s  %-4s  %-13s  %7.1f  %s" % (width, test.label, test.kind, result,
                                                test.seconds, test.note))
     print()
     if known:
@@ -259,6 +265,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--extra-flags", default="",
                         help="Verilator options added to every build")
+    parser.add_argument("--seed-labels", action="store_true",
+                        help="name every top-level test and its log <test>.<seed>")
     parser.add_argument("--coverage-dir",
                         help="write each test's coverage data here as <test>.dat")
     args = parser.parse_args()
@@ -291,7 +299,7 @@ def main():
             tests.append(missing)
         else:
             top_tests, top_builds = read_top_tests(args.top_tests, args.tb_flist,
-                                                   args.tb_top, args.build)
+                                                   args.tb_top, args.build, args.seed_labels)
             tests += top_tests
             builds.update(top_builds)
             if not top_tests and not os.path.exists(args.tb_flist):
@@ -300,13 +308,13 @@ def main():
                 missing.note = "%s missing" % args.tb_flist
                 tests.append(missing)
 
-    names = [test.name for test in tests]
-    duplicates = sorted({name for name in names if names.count(name) > 1})
+    labels = [test.label for test in tests]
+    duplicates = sorted({label for label in labels if labels.count(label) > 1})
     if duplicates:
         print("ERROR duplicate test names: %s" % " ".join(duplicates))
         return 1
     for test in tests:
-        test.known = test.name in known
+        test.known = test.label in known or test.name in known
 
     # Builds share the machine, so each gets a slice of the cores
     needed = [build for build in builds.values()

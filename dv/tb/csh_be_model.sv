@@ -62,6 +62,8 @@ module csh_be_model
   int unsigned cmd_gap_pct    = 0;
   int unsigned chunk_gap_pct  = 0;
   int unsigned slot_gap_pct   = 0;
+  int unsigned abort_gap_pct  = 0;
+  int unsigned done_gap_pct   = 0;
   int unsigned slot_limit     = BUF_SLOTS;
   int unsigned lba_shift[5]   = '{9, 9, 9, 9, 9};
 
@@ -482,7 +484,7 @@ module csh_be_model
           retire(done_ctx);
         end
         done_valid <= 1'b0;
-        if (done_queue.size() != 0) begin
+        if (done_queue.size() != 0 && !(done_gap_pct != 0 && ($urandom % 100) < done_gap_pct)) begin
           done_t d;
           d = done_queue.pop_front();
           done_valid <= 1'b1;
@@ -493,7 +495,7 @@ module csh_be_model
       end
 
       cmd_ready <= !(cmd_gap_pct != 0 && ($urandom % 100) < cmd_gap_pct);
-      abort_ready <= 1'b1;
+      abort_ready <= !(abort_gap_pct != 0 && ($urandom % 100) < abort_gap_pct);
       chunk_ready <= !(chunk_gap_pct != 0 && ($urandom % 100) < chunk_gap_pct);
     end
   end

@@ -9,19 +9,707 @@ module csh_random_tests;
   import csh_tb_pkg::*;
 
   `include "dv/tb/csh_tb_steps.svh"
+  `include "csh_apb_map.vh"
+
+  // --------------------------------------------------------------------------
+  // Settings drawn per seed
+  // --------------------------------------------------------------------------
+  typedef enum int {
+    END_PLAIN,
+    END_SHUTDOWN,
+    END_ABRUPT,
+    END_DISABLE
+  } ending_t;
+
+  // Writes go to fresh LBAs above these, Reads below them or to finished Writes
+  localparam longint unsigned NS1_WRITE_BASE = 64'h8_0000;
+  localparam longint unsigned NS2_WRITE_BASE = 64'h2_0000;
+
+  ending_t         ending;
+  int unsigned     phases;
+  int unsigned     admin_size;
+  bit [2:0]        ams;
+  int unsigned     agg_tick;
+  int unsigned     max_agg_time;
+  bit              coalescing;
+
+  int unsigned     qids[$];
+  int unsigned     sq_size[NUM_QUEUES];
+  int unsigned     cq_size[NUM_QUEUES];
+  int unsigned     cq_of[NUM_QUEUES];
+  int unsigned     prio_of[NUM_QUEUES];
+  bit              ien_of[NUM_QUEUES];
+  int unsigned     depth_of[NUM_QUEUES];
+  int unsigned     commands_of[NUM_QUEUES];
+  int unsigned     max_batch;
+  int unsigned     victim_qid;
+  int unsigned     victim_at;
+
+  int unsigned     write_pct;
+  int unsigned     flush_pct;
+  int unsigned     bad_pct;
+  int unsigned     readback_pct;
+  int unsigned     large_pct;
+  int unsigned     prp1_offset_pct;
+  int unsigned     list_offset_pct;
+  int unsigned     admin_gap;
+  int unsigned     abort_pct;
+  int unsigned     stop_after;
+
+  // --------------------------------------------------------------------------
+  // Run state
+  // --------------------------------------------------------------------------
+  typedef struct {
+    int unsigned     uid;
+    int unsigned     nsid;
+    longint unsigned slba;
+    int unsigned     nlb;
+  } extent_t;
+
+  extent_t         writes_open[$];
+  extent_t         writes_done[$];
+  longint unsigned next_write_lba[5];
+  int unsigned     io_running;
+  int unsigned     admin_running;
+  bit              phase_stop;
+  bit              admin_stop;
+  longint unsigned io_submitted;
+  longint unsigned admin_sent;
+  longint unsigned aborts_sent;
+  longint unsigned identify_checked;
+
+  function automatic int unsigned pick(input int unsigned low, input int unsigned high);
+    return low + $urandom % (high - low + 1);
+  endfunction
+
+  function automatic int unsigned pick_size();
+    int unsigned sizes[8];
+    sizes = '{2, 3, 4, 8, 16, 32, 64, 256};
+    return sizes[$urandom % 8];
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Seed settings
+  // --------------------------------------------------------------------------
+  task automatic choose_settings();
+    int unsigned queue_count;
+    int unsigned total;
+    int unsigned roll;
+
+    roll = $urandom % 100;
+    if (roll < 40) ending = END_PLAIN;
+    else if (roll < 60) ending = END_SHUTDOWN;
+    else if (roll < 80) ending = END_ABRUPT;
+    else ending = END_DISABLE;
+    phases = ($urandom % 100 < 25) ? 2 : 1;
+    admin_size = pick(2, 32);
+    ams = ($urandom % 2) ? 3'b001 : 3'b000;
+    agg_tick = pick(16, 400);
+    max_agg_time = pick(0, 6);
+    coalescing = $urandom % 100 < 50;
+
+    // Queue pairs, some SQs sharing a CQ
+    queue_count = pick(1, 6);
+    qids.delete();
+    while (qids.size() < queue_count) begin
+      int unsigned qid;
+      bit used;
+      qid = pick(1, NUM_QUEUES - 1);
+      used = 1'b0;
+      foreach (qids[i]) if (qids[i] == qid) used = 1'b1;
+      if (!used) qids.push_back(qid);
+    end
+    total = pick(80, 200);
+    foreach (qids[i]) begin
+      int unsigned qid;
+      qid = qids[i];
+      sq_size[qid] = pick_size();
+      cq_size[qid] = pick_size();
+      cq_of[qid] = (i != 0 && $urandom % 4 == 0) ? cq_of[qids[$urandom % i]] : qid;
+      prio_of[qid] = $urandom % 4;
+      ien_of[qid] = $urandom % 10 != 0;
+      depth_of[qid] = pick(1, 48);
+      commands_of[qid] = total / queue_count + 1;
+    end
+    max_batch = pick(1, 8);
+    victim_qid = ($urandom % 100 < 35) ? qids[$urandom % qids.size()] : 0;
+    victim_at = (victim_qid != 0) ? pick(4, commands_of[victim_qid] - 4) : 0;
+
+    write_pct = pick(0, 60);
+    flush_pct = pick(0, 8);
+    bad_pct = pick(0, 4);
+    readback_pct = pick(0, 30);
+    large_pct = pick(0, 15);
+    prp1_offset_pct = pick(0, 60);
+    list_offset_pct = pick(0, 70);
+    admin_gap = pick(300, 4000);
+    abort_pct = pick(0, 30);
+    stop_after = pick(10000, 80000);
+
+    // Host memory
+    csh_tb_top.u_host_mem.read_latency = pick(10, 400);
+    csh_tb_top.u_host_mem.read_jitter = ($urandom % 2) ? pick(1, 400) : 0;
+    csh_tb_top.u_host_mem.write_latency = pick(2, 120);
+    csh_tb_top.u_host_mem.reorder = $urandom % 4 != 0;
+    csh_tb_top.u_host_mem.interleave = $urandom % 3 != 0;
+    csh_tb_top.u_host_mem.ready_gap_pct = pick(0, 40);
+    csh_tb_top.u_host_mem.valid_gap_pct = pick(0, 40);
+
+    // Buffer memory
+    csh_tb_top.u_buf_mem.read_latency = pick(1, 24);
+    csh_tb_top.u_buf_mem.write_latency = pick(1, 12);
+    csh_tb_top.u_buf_mem.ready_gap_pct = pick(0, 40);
+    csh_tb_top.u_buf_mem.valid_gap_pct = pick(0, 40);
+
+    // Back end
+    csh_tb_top.u_be.latency = ($urandom % 4 == 0) ? pick(0, 20) : pick(20, 2500);
+    csh_tb_top.u_be.latency_jitter = pick(0, 1000);
+    csh_tb_top.u_be.shuffle = $urandom % 4 != 0;
+    csh_tb_top.u_be.early_done_pct = ($urandom % 2) ? pick(1, 60) : 0;
+    csh_tb_top.u_be.cmd_gap_pct = pick(0, 40);
+    csh_tb_top.u_be.chunk_gap_pct = pick(0, 40);
+    csh_tb_top.u_be.slot_gap_pct = pick(0, 40);
+    csh_tb_top.u_be.abort_gap_pct = pick(0, 40);
+    csh_tb_top.u_be.done_gap_pct = pick(0, 40);
+
+    // Host and firmware sides
+    csh_tb_top.u_axil.skew_pct = pick(0, 50);
+    csh_tb_top.u_axil.resp_gap_pct = pick(0, 50);
+    csh_tb_top.u_drv.reap_interval = pick(1, 24);
+    csh_tb_top.u_fw.use_irq = $urandom % 4 != 0;
+    csh_tb_top.u_fw.poll_interval = pick(4, 64);
+    csh_tb_top.u_ref.msix_aggregated = coalescing;
+
+    tb_info($sformatf("random_mixed: %0d phase(s), ending %s, admin size %0d, AMS %0d, AGG_TICK %0d, coalescing %0d",
+                      phases, ending.name(), admin_size, ams, agg_tick, coalescing));
+    foreach (qids[i])
+      tb_info($sformatf("random_mixed: SQ %0d size %0d prio %0d depth %0d on CQ %0d size %0d IEN %0d, %0d commands",
+                        qids[i], sq_size[qids[i]], prio_of[qids[i]], depth_of[qids[i]], cq_of[qids[i]],
+                        cq_size[cq_of[qids[i]]], ien_of[cq_of[qids[i]]], commands_of[qids[i]]));
+    tb_info($sformatf("random_mixed: write %0d%%, flush %0d%%, bad %0d%%, read-back %0d%%, large %0d%%, abort %0d%%, SQ %0d deleted after %0d",
+                      write_pct, flush_pct, bad_pct, readback_pct, large_pct, abort_pct, victim_qid, victim_at));
+    tb_info($sformatf("random_mixed: host R latency %0d+%0d, W latency %0d, gaps %0d/%0d, back end %0d+%0d, early done %0d%%",
+                      csh_tb_top.u_host_mem.read_latency, csh_tb_top.u_host_mem.read_jitter,
+                      csh_tb_top.u_host_mem.write_latency, csh_tb_top.u_host_mem.ready_gap_pct,
+                      csh_tb_top.u_host_mem.valid_gap_pct, csh_tb_top.u_be.latency,
+                      csh_tb_top.u_be.latency_jitter, csh_tb_top.u_be.early_done_pct));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Bookkeeping for commands freed without an entry
+  // --------------------------------------------------------------------------
+  function automatic void forget_open(input int sqid);
+    csh_ref_model ref_model;
+    int unsigned uids[$];
+    ref_model = csh_tb_top.u_ref;
+    foreach (ref_model.commands[uid]) begin
+      if (!ref_model.commands[uid].completed && (sqid < 0 || ref_model.commands[uid].sqid == sqid))
+        uids.push_back(uid);
+    end
+    foreach (uids[i]) begin
+      int unsigned uid;
+      int unsigned owner;
+      int unsigned key;
+      uid = uids[i];
+      owner = ref_model.commands[uid].sqid;
+      key = ref_model.key_of(owner, ref_model.commands[uid].cid);
+      ref_model.commands[uid].implicit_ok = 1'b1;
+      if (ref_model.live.exists(key) && ref_model.live[key] == uid) ref_model.live.delete(key);
+      ref_model.release_pages(uid);
+      if (csh_tb_top.u_drv.live_uid.exists(key) && csh_tb_top.u_drv.live_uid[key] == uid) begin
+        csh_tb_top.u_drv.live_uid.delete(key);
+        csh_tb_top.u_drv.live_per_sq[owner]--;
+      end
+      // The pages stay allocated, so a stray late write hits no later command
+      csh_tb_top.u_drv.cmd_pages.delete(uid);
+    end
+  endfunction
+
+  function automatic void forget_queues();
+    forget_open(-1);
+    csh_tb_top.u_drv.live_uid.delete();
+    foreach (csh_tb_top.u_drv.live_per_sq[i]) csh_tb_top.u_drv.live_per_sq[i] = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      csh_tb_top.u_ref.remove_sq(q);
+      csh_tb_top.u_ref.remove_cq(q);
+      csh_tb_top.u_drv.sqs[q].valid = 1'b0;
+      csh_tb_top.u_drv.cqs[q].valid = 1'b0;
+    end
+  endfunction
+
+  // Finished Writes become read-back targets
+  function automatic void retire_writes();
+    extent_t still[$];
+    foreach (writes_open[i]) begin
+      int unsigned uid;
+      uid = writes_open[i].uid;
+      if (!csh_tb_top.u_drv.results.exists(uid) || !csh_tb_top.u_drv.results[uid].done) still.push_back(writes_open[i]);
+      else if (csh_tb_top.u_drv.results[uid].status == ST_SUCCESS) writes_done.push_back(writes_open[i]);
+    end
+    writes_open = still;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Queue setup
+  // --------------------------------------------------------------------------
+  task automatic create_queues();
+    bit [14:0] status;
+    foreach (qids[i]) begin
+      int unsigned qid;
+      int unsigned cqid;
+      qid = qids[i];
+      cqid = cq_of[qid];
+      if (cqid == qid) begin
+        csh_tb_top.u_drv.program_vector(qid, 1'b0);
+        csh_tb_top.u_drv.create_cq(qid, cq_size[qid], qid, ien_of[qid], status);
+        if (status != ST_SUCCESS)
+          tb_error($sformatf("random_mixed: Create I/O CQ %0d failed with %s", qid, status_name(status)));
+      end
+    end
+    foreach (qids[i]) begin
+      int unsigned qid;
+      qid = qids[i];
+      create_sq(qid);
+    end
+  endtask
+
+  task automatic create_sq(input int unsigned qid);
+    bit [14:0] status;
+    csh_tb_top.u_drv.create_sq(qid, sq_size[qid], cq_of[qid], prio_of[qid], status);
+    if (status != ST_SUCCESS)
+      tb_error($sformatf("random_mixed: Create I/O SQ %0d failed with %s", qid, status_name(status)));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // SQ deletion under traffic
+  // --------------------------------------------------------------------------
+  task automatic delete_and_recreate(input int unsigned qid);
+    bit [14:0] status;
+    int unsigned cqid;
+    longint unsigned posted;
+    longint unsigned start;
+
+    cqid = cq_of[qid];
+    tb_info($sformatf("random_mixed: deleting SQ %0d with %0d commands open", qid,
+                      csh_tb_top.u_drv.live_per_sq[qid]));
+    csh_tb_top.u_drv.delete_sq(qid, status);
+    if (status != ST_SUCCESS)
+      tb_error($sformatf("random_mixed: Delete I/O SQ %0d completed with %s", qid, status_name(status)));
+
+    // Every entry of the SQ is in host memory before the deletion completes.
+    // The host reaps them before the QID is reused, because their SQ head
+    // belongs to the old queue.
+    posted = csh_tb_top.u_ref.cqs[cqid].entries;
+    start = cycle;
+    while (csh_tb_top.u_drv.cqs[cqid].reaped < posted && cycle - start < 200000) @(posedge csh_tb_top.clk);
+    if (csh_tb_top.u_drv.cqs[cqid].reaped < posted)
+      tb_error($sformatf("random_mixed: CQ %0d entries not reaped after the deletion of SQ %0d", cqid, qid));
+    forget_open(qid);
+
+    create_sq(qid);
+    csh_tb_top.u_drv.sqs[qid].next_cid = 16'h8000 | 16'(qid << 8);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // I/O traffic on one SQ
+  // --------------------------------------------------------------------------
+  function automatic int unsigned pick_nlb(input int unsigned nsid);
+    int unsigned max_nlb;
+    int unsigned roll;
+    max_nlb = (nsid == 1) ? 511 : 63;
+    roll = $urandom % 100;
+    if (roll < large_pct) return max_nlb - $urandom % ((max_nlb + 1) / 4);
+    if (roll < 45) return $urandom % ((max_nlb + 1) / 8);
+    return $urandom % ((max_nlb + 1) / 32);
+  endfunction
+
+  task automatic io_thread(input int unsigned qid, input int unsigned phase);
+    int unsigned batch;
+    batch = 0;
+    for (int unsigned n = 0; n < commands_of[qid] && !phase_stop; n++) begin
+      int unsigned uid;
+      int unsigned nsid;
+      int unsigned nlb;
+      int unsigned roll;
+      longint unsigned slba;
+      bit [7:0] opcode;
+      int prp1_offset;
+      int list_offset;
+
+      // SQ deletion with this queue's commands in flight
+      if (phase == 0 && qid == victim_qid && n == victim_at) begin
+        csh_tb_top.u_drv.ring(qid);
+        batch = 0;
+        delete_and_recreate(qid);
+      end
+
+      // Depth and room, ringing what is queued before waiting
+      if (csh_tb_top.u_drv.live_per_sq[qid] >= depth_of[qid] || csh_tb_top.u_drv.sq_free(qid) == 0 ||
+          batch >= max_batch) begin
+        csh_tb_top.u_drv.ring(qid);
+        batch = 0;
+        repeat ($urandom % 30) @(posedge csh_tb_top.clk);
+      end
+      while ((csh_tb_top.u_drv.live_per_sq[qid] >= depth_of[qid] || csh_tb_top.u_drv.sq_free(qid) == 0) &&
+             !phase_stop)
+        @(posedge csh_tb_top.clk);
+      if (phase_stop) break;
+
+      // Command shape
+      opcode = OPC_READ;
+      nsid = ($urandom % 2) ? 1 : 2;
+      nlb = pick_nlb(nsid);
+      slba = 0;
+      roll = $urandom % 100;
+      if (roll < flush_pct) begin
+        opcode = OPC_FLUSH;
+      end else if (roll < flush_pct + bad_pct) begin
+        case ($urandom % 3)
+          0: begin
+            nsid = 3;
+            nlb = $urandom % 8;
+          end
+          1: begin
+            nsid = 4;
+            nlb = $urandom % 4;
+            slba = csh_tb_top.u_ref.ns_size[4] - nlb;
+          end
+          default: begin
+            nsid = 2;
+            nlb = 64;
+          end
+        endcase
+      end else if (roll < flush_pct + bad_pct + write_pct) begin
+        opcode = OPC_WRITE;
+        slba = next_write_lba[nsid];
+        next_write_lba[nsid] += nlb + 1;
+        if (next_write_lba[nsid] + 512 > csh_tb_top.u_ref.ns_size[nsid]) begin
+          opcode = OPC_READ;
+          slba = 0;
+        end
+      end else if ($urandom % 100 < readback_pct && writes_done.size() != 0) begin
+        extent_t target;
+        target = writes_done[$urandom % writes_done.size()];
+        nsid = target.nsid;
+        slba = target.slba;
+        nlb = target.nlb;
+      end else begin
+        longint unsigned limit;
+        if ($urandom % 8 == 0) nsid = 4;
+        if (nsid == 4) nlb = $urandom % 64;
+        limit = (nsid == 1) ? NS1_WRITE_BASE : (nsid == 2) ? NS2_WRITE_BASE : csh_tb_top.u_ref.ns_size[4];
+        slba = $urandom % (limit - nlb);
+      end
+
+      // Data pointer layout: PRP1 at a dword offset, and a list placed near the
+      // end of its page in some commands so that it chains
+      prp1_offset = ($urandom % 100 < prp1_offset_pct) ? 4 * ($urandom % 1024) : 0;
+      list_offset = 0;
+      if ($urandom % 100 < list_offset_pct)
+        list_offset = ($urandom % 3 == 0) ? 12'hFF8 - 8 * ($urandom % 16) : 8 * ($urandom % 512);
+
+      if (opcode == OPC_FLUSH) begin
+        sqe_t sqe;
+        int unsigned targets[5];
+        targets = '{1, 2, 4, 32'hFFFF_FFFF, 3};
+        sqe = csh_tb_top.u_drv.io_sqe(OPC_FLUSH, csh_tb_top.u_drv.take_cid(qid),
+                                      targets[$urandom % ((bad_pct != 0) ? 5 : 4)], 0, 0, 0, 0);
+        csh_tb_top.u_drv.submit_sqe(qid, sqe, uid);
+      end else begin
+        csh_tb_top.u_drv.submit_io(qid, opcode, nsid, slba, nlb, prp1_offset, list_offset, uid);
+        if (opcode == OPC_WRITE && uid != 0) writes_open.push_back('{uid, nsid, slba, nlb});
+      end
+      io_submitted++;
+      batch++;
+      if ((io_submitted & 15) == 0) retire_writes();
+      if ($urandom % 4 == 0) repeat ($urandom % 40) @(posedge csh_tb_top.clk);
+    end
+    csh_tb_top.u_drv.ring(qid);
+    io_running--;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Admin traffic through the firmware
+  // --------------------------------------------------------------------------
+  // A live I/O command for Abort, or 0 when there is none
+  function automatic int unsigned abort_target();
+    int unsigned keys[$];
+    foreach (csh_tb_top.u_drv.live_uid[key]) if ((key >> 16) != 0) keys.push_back(key);
+    if (keys.size() == 0) return 0;
+    return csh_tb_top.u_drv.live_uid[keys[$urandom % keys.size()]];
+  endfunction
+
+  task automatic identify_command();
+    int unsigned uid;
+    int unsigned cns;
+    int unsigned nsid;
+    int unsigned offset;
+    int unsigned bad;
+    bit [63:0] prp1;
+    bit [63:0] prp2;
+    sqe_t sqe;
+    bit ok;
+
+    cns = $urandom % 2;
+    nsid = (cns == 0) ? pick(1, 4) : 0;
+    offset = ($urandom % 2) ? 4 * ($urandom % 1024) : 0;
+    csh_tb_top.u_drv.build_prps(csh_tb_top.u_ref.next_uid, PAGE_BYTES, offset, 0, prp1, prp2);
+    sqe = csh_tb_top.u_drv.admin_sqe(ADM_IDENTIFY, csh_tb_top.u_drv.take_cid(0));
+    sqe[1] = nsid;
+    sqe[6] = prp1[31:0];
+    sqe[7] = prp1[63:32];
+    sqe[8] = prp2[31:0];
+    sqe[9] = prp2[63:32];
+    sqe[10] = cns;
+    csh_tb_top.u_drv.submit_sqe(0, sqe, uid);
+    csh_tb_top.u_ref.expect_identify(uid, cns, prp1, prp2);
+    csh_tb_top.u_drv.ring(0);
+    csh_tb_top.u_drv.wait_done(uid, 200000, ok);
+    if (!ok) return;
+    expect_status(uid, ST_SUCCESS, "random_mixed Identify");
+
+    bad = 0;
+    for (int unsigned i = 0; i < PAGE_BYTES; i++) begin
+      longint unsigned addr;
+      bit [7:0] got;
+      addr = (i < PAGE_BYTES - offset) ? prp1 + i : prp2 + (i - (PAGE_BYTES - offset));
+      got = csh_tb_top.u_host_mem.read_byte(addr);
+      if (got != identify_byte(cns, nsid, i) && bad < 4) begin
+        tb_error($sformatf("random_mixed: Identify CNS %0d byte %0d at %h is %h, expected %h", cns, i, addr, got,
+                           identify_byte(cns, nsid, i)));
+        bad++;
+      end
+    end
+    identify_checked++;
+  endtask
+
+  task automatic admin_thread();
+    while (!admin_stop) begin
+      int unsigned roll;
+      int unsigned gap;
+      sqe_t sqe;
+      bit [14:0] status;
+      bit [14:0] expected;
+      bit [31:0] dw0;
+      bit send;
+
+      gap = admin_gap / 2 + $urandom % admin_gap;
+      for (int unsigned i = 0; i < gap && !admin_stop; i++) @(posedge csh_tb_top.clk);
+      if (admin_stop) break;
+
+      roll = $urandom % 100;
+      if (roll < 20) begin
+        identify_command();
+        admin_sent++;
+        continue;
+      end
+
+      send = 1'b1;
+      expected = ST_SUCCESS;
+      sqe = csh_tb_top.u_drv.admin_sqe(ADM_GET_FEATURES, 0);
+      if (roll < 20 + abort_pct) begin
+        int unsigned target;
+        target = abort_target();
+        send = target != 0;
+        if (send) begin
+          csh_tb_top.u_ref.allow_status(target, ST_ABORT_REQUESTED);
+          sqe = csh_tb_top.u_drv.admin_sqe(ADM_ABORT, 0);
+          sqe[10] = (32'(csh_tb_top.u_drv.results[target].cid) << 16) | csh_tb_top.u_drv.results[target].sqid;
+          aborts_sent++;
+        end
+      end else begin
+        case ($urandom % 5)
+          0: sqe[10] = ($urandom % 2) ? FID_NUM_QUEUES : FID_ARBITRATION;
+          1: begin
+            sqe = csh_tb_top.u_drv.admin_sqe(ADM_SET_FEATURES, 0);
+            sqe[10] = FID_ARBITRATION;
+            sqe[11] = $urandom & 32'hFFFF_FF07;
+          end
+          2: begin
+            if (coalescing) begin
+              sqe = csh_tb_top.u_drv.admin_sqe(ADM_SET_FEATURES, 0);
+              sqe[10] = FID_INT_COALESCING;
+              sqe[11] = (pick(0, max_agg_time) << 8) | pick(0, 7);
+            end else begin
+              sqe[10] = FID_INT_COALESCING;
+            end
+          end
+          3: begin
+            sqe = csh_tb_top.u_drv.admin_sqe(8'hC0 | 8'($urandom % 64), 0);
+            expected = ST_INVALID_OPCODE;
+          end
+          default: sqe[10] = FID_NUM_QUEUES;
+        endcase
+      end
+
+      if (send) begin
+        csh_tb_top.u_drv.admin(sqe, status, dw0);
+        if (status != expected)
+          tb_error($sformatf("random_mixed: admin opcode %02h completed with %s, expected %s", sqe[0][7:0],
+                             status_name(status), status_name(expected)));
+        admin_sent++;
+      end
+    end
+    admin_running--;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // One phase of mixed traffic
+  // --------------------------------------------------------------------------
+  task automatic run_phase(input int unsigned phase, input bit stop_early);
+    longint unsigned start;
+
+    phase_stop = 1'b0;
+    admin_stop = 1'b0;
+    io_running = qids.size();
+    admin_running = 1;
+    foreach (qids[i]) begin
+      fork
+        automatic int unsigned qid = qids[i];
+        io_thread(qid, phase);
+      join_none
+    end
+    fork
+      admin_thread();
+    join_none
+
+    // Traffic is cut short before a disable or shutdown, so commands are in flight
+    start = cycle;
+    while (io_running != 0) begin
+      if (stop_early && cycle - start >= stop_after) phase_stop = 1'b1;
+      @(posedge csh_tb_top.clk);
+    end
+    admin_stop = 1'b1;
+    while (admin_running != 0) @(posedge csh_tb_top.clk);
+    tb_info($sformatf("random_mixed: phase %0d traffic ends with %0d commands open, %0d I/O and %0d admin sent",
+                      phase, csh_tb_top.u_ref.outstanding(), io_submitted, admin_sent));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Mode changes
+  // --------------------------------------------------------------------------
+  task automatic clear_enable();
+    bit [31:0] cc;
+    bit [31:0] csts;
+    longint unsigned start;
+
+    csh_tb_top.u_ref.allow_implicit_all();
+    csh_tb_top.u_axil.read(BAR_CC, cc);
+    csh_tb_top.u_axil.write(BAR_CC, cc & ~32'h1);
+    start = cycle;
+    do csh_tb_top.u_axil.read(BAR_CSTS, csts);
+    while (csts[0] && cycle - start < 400000);
+    if (csts[0]) tb_error($sformatf("random_mixed: CSTS.RDY still 1 %0d cycles after CC.EN was cleared", cycle - start));
+    if (csts[1]) tb_error($sformatf("random_mixed: CSTS %h after the disable", csts));
+    tb_info($sformatf("random_mixed: disabled after %0d cycles", cycle - start));
+
+    // Let the reaper take the entries written during the disable, then drop
+    // the rest. The disable clears the aggregation counts, so entries not yet
+    // signalled never get a message.
+    repeat (200) @(posedge csh_tb_top.clk);
+    forget_queues();
+    for (int v = 0; v < NUM_VECTORS; v++) csh_tb_top.u_ref.vectors[v].owed = 0;
+  endtask
+
+  task automatic shutdown(input bit abrupt);
+    bit [31:0] cc;
+    bit [31:0] csts;
+    longint unsigned start;
+
+    // Fetching stops at the shutdown, so every rung entry is fetched first
+    start = cycle;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      while (csh_tb_top.u_ref.sqs[q].valid && csh_tb_top.u_ref.sqs[q].fetch != csh_tb_top.u_ref.sqs[q].tail &&
+             cycle - start < 100000)
+        @(posedge csh_tb_top.clk);
+    end
+    if (abrupt) csh_tb_top.u_ref.allow_implicit_all();
+    tb_info($sformatf("random_mixed: %s shutdown with %0d commands open", abrupt ? "abrupt" : "normal",
+                      csh_tb_top.u_ref.outstanding()));
+    csh_tb_top.u_axil.read(BAR_CC, cc);
+    csh_tb_top.u_axil.write(BAR_CC, cc | (abrupt ? 32'h2 << 14 : 32'h1 << 14));
+
+    // Firmware acknowledges on its own
+    start = cycle;
+    do begin
+      csh_tb_top.u_axil.read(BAR_CSTS, csts);
+      if (csts[0] !== 1'b1) tb_error($sformatf("random_mixed: CSTS.RDY reads 0 during the shutdown (CSTS %h)", csts));
+    end while (csts[3:2] != 2'b10 && csts[0] === 1'b1 && cycle - start < 400000);
+    if (csts[3:2] != 2'b10)
+      tb_error($sformatf("random_mixed: CSTS.SHST %b %0d cycles after the shutdown request", csts[3:2], cycle - start));
+    tb_info($sformatf("random_mixed: shutdown complete after %0d cycles", cycle - start));
+    if (abrupt) begin
+      repeat (200) @(posedge csh_tb_top.clk);
+      forget_open(-1);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // End of test
+  // --------------------------------------------------------------------------
+  task automatic check_idle();
+    longint unsigned start;
+
+    // Timed messages fire within TIME ticks of their first entry
+    start = cycle;
+    while (csh_tb_top.u_ref.outstanding() != 0 && cycle - start < 400000) @(posedge csh_tb_top.clk);
+    repeat ((max_agg_time + 1) * agg_tick + 1000) @(posedge csh_tb_top.clk);
+
+    if (csh_tb_top.u_host_mem.reads_outstanding != 0 || csh_tb_top.u_host_mem.aw_queue.size() != 0 ||
+        csh_tb_top.u_host_mem.b_queue.size() != 0)
+      tb_error($sformatf("random_mixed: host memory has %0d reads and %0d writes open at the end",
+                         csh_tb_top.u_host_mem.reads_outstanding, csh_tb_top.u_host_mem.aw_queue.size()));
+    if (csh_tb_top.u_buf_mem.ar_queue.size() != 0 || csh_tb_top.u_buf_mem.aw_queue.size() != 0 ||
+        csh_tb_top.u_buf_mem.b_queue.size() != 0)
+      tb_error("random_mixed: buffer memory has transfers open at the end");
+    if (csh_tb_top.u_be.commands.size() != 0 || csh_tb_top.u_be.done_queue.size() != 0)
+      tb_error($sformatf("random_mixed: back end holds %0d commands at the end", csh_tb_top.u_be.commands.size()));
+    tb_info($sformatf("random_mixed: %0d I/O commands, %0d admin commands, %0d aborts, %0d Identify pages checked",
+                      io_submitted, admin_sent, aborts_sent, identify_checked));
+  endtask
+
+  task automatic test_random_mixed();
+    choose_settings();
+    next_write_lba[1] = NS1_WRITE_BASE;
+    next_write_lba[2] = NS2_WRITE_BASE;
+
+    csh_tb_top.apply_reset(10);
+    start_threads();
+    csh_tb_top.u_fw.check_id();
+    csh_tb_top.u_fw.enable_events(32'h0000_3FFF);
+    setup_namespaces();
+    csh_tb_top.u_apb.write(CSH_APB_AGG_TICK, agg_tick);
+    csh_tb_top.u_drv.program_vector(0, 1'b0);
+    stats_begin();
+
+    for (int unsigned phase = 0; phase < phases; phase++) begin
+      bit last;
+      last = phase + 1 == phases;
+      csh_tb_top.u_drv.enable(admin_size, ams);
+      create_queues();
+      run_phase(phase, !last || ending != END_PLAIN);
+      if (!last || ending == END_DISABLE) clear_enable();
+    end
+    if (ending == END_SHUTDOWN || ending == END_ABRUPT) shutdown(ending == END_ABRUPT);
+
+    check_idle();
+    end_test(1'b1);
+  endtask
 
   // --------------------------------------------------------------------------
   // Test selection
   // --------------------------------------------------------------------------
   function automatic bit owns(input string name);
     case (name)
-      default: return 1'b0;
+      "random_mixed": return 1'b1;
+      default:        return 1'b0;
     endcase
   endfunction
 
   task automatic run_test(input string name);
     case (name)
-      default: tb_error($sformatf("random test %s has no body", name));
+      "random_mixed": fork test_random_mixed(); join
+      default:        tb_error($sformatf("random test %s has no body", name));
     endcase
   endtask
 

@@ -56,10 +56,14 @@ class csh_ref_model;
     bit              masked;
     longint unsigned owed;
     longint unsigned messages;
+    longint unsigned entries;
   } vector_t;
 
   vector_t vectors[NUM_VECTORS];
   bit      msix_exact = 1;
+  // With aggregation a message signals one or more earlier entries, and an
+  // entry may be written before the message of an earlier one goes out
+  bit      msix_aggregated = 0;
 
   // --------------------------------------------------------------------------
   // Commands
@@ -753,9 +757,9 @@ class csh_ref_model;
     if (value != vectors[vector].data)
       tb_error($sformatf("ref: MSI-X vector %0d data %h, expected %h", vector, value,
                          vectors[vector].data));
-    if (vectors[vector].owed == 0) begin
+    if (msix_aggregated ? vectors[vector].entries <= vectors[vector].messages : vectors[vector].owed == 0) begin
       tb_error($sformatf("ref: MSI-X vector %0d message with no completion entry before it", vector));
-    end else if (msix_exact) begin
+    end else if (msix_exact && !msix_aggregated) begin
       vectors[vector].owed--;
     end else begin
       vectors[vector].owed = 0;
@@ -796,7 +800,10 @@ class csh_ref_model;
     cqs[q].tail = (cqs[q].tail + 1) % cqs[q].size;
     if (cqs[q].tail == 0) cqs[q].phase = !cqs[q].phase;
     cqs[q].entries++;
-    if (cqs[q].ien) vectors[cqs[q].vector].owed++;
+    if (cqs[q].ien) begin
+      vectors[cqs[q].vector].owed++;
+      vectors[cqs[q].vector].entries++;
+    end
 
     completions++;
     if (completions == 1) first_cqe_cycle = cycle;

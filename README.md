@@ -65,8 +65,9 @@ make lint test elab mutants coverage formal
 
 which `.ci/run` calls. It needs Verilator 5, slang, Yosys with read_slang,
 SymbiYosys with Yices and Python 3 on PATH. `make model` runs the Murphi models
-(Debian package rumur) and `make synth` runs ASAP7 synthesis through the
-OpenROAD flow scripts in `$FLOW_HOME`; neither is part of CI.
+(Debian package rumur), `make regress SEEDS=N` runs the random test on further
+seeds and `make synth` runs ASAP7 synthesis through the OpenROAD flow scripts
+in `$FLOW_HOME`. None of them is part of CI.
 
 | Target     | What it does                                                         |
 |------------|----------------------------------------------------------------------|
@@ -77,6 +78,7 @@ OpenROAD flow scripts in `$FLOW_HOME`; neither is part of CI.
 | coverage   | Line, branch and cover-point coverage over all tests (doc/coverage.rst) |
 | formal     | SymbiYosys proofs at four queues and eight contexts (doc/formal.rst) |
 | model      | Murphi protocol models                                               |
+| regress    | `random_mixed` on `SEEDS` further seeds from `SEED0` (outside CI), listing each failing seed with its first error |
 | synth      | ASAP7 synthesis through the OpenROAD flow scripts (outside CI)       |
 
 ## Features
