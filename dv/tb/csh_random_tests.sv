@@ -24,6 +24,7 @@ module csh_random_tests;
   // Writes go to fresh LBAs above these, Reads below them or to finished Writes
   localparam longint unsigned NS1_WRITE_BASE = 64'h8_0000;
   localparam longint unsigned NS2_WRITE_BASE = 64'h2_0000;
+  localparam int unsigned     PHASE_CYCLES   = 80000;
 
   ending_t         ending;
   int unsigned     phases;
@@ -55,6 +56,12 @@ module csh_random_tests;
   int unsigned     admin_gap;
   int unsigned     abort_pct;
   int unsigned     stop_after;
+  int unsigned     hold_cqid;
+  int unsigned     hold_at;
+  int unsigned     hold_span;
+  int unsigned     mask_vector;
+  int unsigned     mask_at;
+  int unsigned     mask_span;
 
   // --------------------------------------------------------------------------
   // Run state
@@ -119,7 +126,7 @@ module csh_random_tests;
       foreach (qids[i]) if (qids[i] == qid) used = 1'b1;
       if (!used) qids.push_back(qid);
     end
-    total = pick(80, 200);
+    total = pick(60, 160) / phases;
     foreach (qids[i]) begin
       int unsigned qid;
       qid = qids[i];
@@ -132,8 +139,9 @@ module csh_random_tests;
       commands_of[qid] = total / queue_count + 1;
     end
     max_batch = pick(1, 8);
-    victim_qid = ($urandom % 100 < 35) ? qids[$urandom % qids.size()] : 0;
-    victim_at = (victim_qid != 0) ? pick(4, commands_of[victim_qid] - 4) : 0;
+    victim_qid = ($urandom % 100 < 50) ? qids[$urandom % qids.size()] : 0;
+    if (victim_qid != 0 && commands_of[victim_qid] < 8) victim_qid = 0;
+    victim_at = (victim_qid != 0) ? pick(3, commands_of[victim_qid] / 2) : 0;
 
     write_pct = pick(0, 60);
     flush_pct = pick(0, 8);
@@ -144,7 +152,17 @@ module csh_random_tests;
     list_offset_pct = pick(0, 70);
     admin_gap = pick(300, 4000);
     abort_pct = pick(0, 30);
-    stop_after = pick(10000, 80000);
+    stop_after = pick(8000, 50000);
+
+    // Host stalls: a CQ left unconsumed and a vector masked for a while. A
+    // masked vector sends one message for its pending entries on unmask, so
+    // it needs the aggregated message check.
+    hold_cqid = ($urandom % 100 < 30) ? cq_of[qids[$urandom % qids.size()]] : 0;
+    hold_at = pick(1000, 20000);
+    hold_span = pick(500, 20000);
+    mask_vector = (coalescing && $urandom % 100 < 40) ? cq_of[qids[$urandom % qids.size()]] : 0;
+    mask_at = pick(1000, 20000);
+    mask_span = pick(200, 10000);
 
     // Host memory
     csh_tb_top.u_host_mem.read_latency = pick(10, 400);
@@ -162,8 +180,9 @@ module csh_random_tests;
     csh_tb_top.u_buf_mem.valid_gap_pct = pick(0, 40);
 
     // Back end
-    csh_tb_top.u_be.latency = ($urandom % 4 == 0) ? pick(0, 20) : pick(20, 2500);
-    csh_tb_top.u_be.latency_jitter = pick(0, 1000);
+    roll = $urandom % 4;
+    csh_tb_top.u_be.latency = (roll == 0) ? pick(0, 20) : (roll == 3) ? pick(800, 2500) : pick(20, 800);
+    csh_tb_top.u_be.latency_jitter = pick(0, 800);
     csh_tb_top.u_be.shuffle = $urandom % 4 != 0;
     csh_tb_top.u_be.early_done_pct = ($urandom % 2) ? pick(1, 60) : 0;
     csh_tb_top.u_be.cmd_gap_pct = pick(0, 40);
@@ -188,6 +207,8 @@ module csh_random_tests;
                         cq_size[cq_of[qids[i]]], ien_of[cq_of[qids[i]]], commands_of[qids[i]]));
     tb_info($sformatf("random_mixed: write %0d%%, flush %0d%%, bad %0d%%, read-back %0d%%, large %0d%%, abort %0d%%, SQ %0d deleted after %0d",
                       write_pct, flush_pct, bad_pct, readback_pct, large_pct, abort_pct, victim_qid, victim_at));
+    tb_info($sformatf("random_mixed: CQ %0d held at %0d for %0d cycles, vector %0d masked at %0d for %0d cycles",
+                      hold_cqid, hold_at, hold_span, mask_vector, mask_at, mask_span));
     tb_info($sformatf("random_mixed: host R latency %0d+%0d, W latency %0d, gaps %0d/%0d, back end %0d+%0d, early done %0d%%",
                       csh_tb_top.u_host_mem.read_latency, csh_tb_top.u_host_mem.read_jitter,
                       csh_tb_top.u_host_mem.write_latency, csh_tb_top.u_host_mem.ready_gap_pct,
@@ -558,6 +579,11 @@ module csh_random_tests;
   // --------------------------------------------------------------------------
   task automatic run_phase(input int unsigned phase, input bit stop_early);
     longint unsigned start;
+    longint unsigned elapsed;
+    bit held;
+    bit masked;
+    bit hold_done;
+    bit mask_done;
 
     phase_stop = 1'b0;
     admin_stop = 1'b0;
@@ -573,12 +599,38 @@ module csh_random_tests;
       admin_thread();
     join_none
 
-    // Traffic is cut short before a disable or shutdown, so commands are in flight
+    // Traffic is cut short before a disable or shutdown, so commands are in
+    // flight, and otherwise after a fixed span to bound the run time
     start = cycle;
+    held = 1'b0;
+    masked = 1'b0;
+    hold_done = hold_cqid == 0;
+    mask_done = mask_vector == 0;
     while (io_running != 0) begin
-      if (stop_early && cycle - start >= stop_after) phase_stop = 1'b1;
+      elapsed = cycle - start;
+      if (elapsed >= (stop_early ? stop_after : PHASE_CYCLES)) phase_stop = 1'b1;
+      if (!hold_done && elapsed >= hold_at) begin
+        csh_tb_top.u_drv.hold_cq(hold_cqid, 1'b1);
+        held = 1'b1;
+        hold_done = 1'b1;
+      end
+      if (held && elapsed >= hold_at + hold_span) begin
+        csh_tb_top.u_drv.hold_cq(hold_cqid, 1'b0);
+        held = 1'b0;
+      end
+      if (!mask_done && elapsed >= mask_at) begin
+        csh_tb_top.u_drv.set_vector_mask(mask_vector, 1'b1);
+        masked = 1'b1;
+        mask_done = 1'b1;
+      end
+      if (masked && cycle - start >= mask_at + mask_span) begin
+        csh_tb_top.u_drv.set_vector_mask(mask_vector, 1'b0);
+        masked = 1'b0;
+      end
       @(posedge csh_tb_top.clk);
     end
+    if (held) csh_tb_top.u_drv.hold_cq(hold_cqid, 1'b0);
+    if (masked) csh_tb_top.u_drv.set_vector_mask(mask_vector, 1'b0);
     admin_stop = 1'b1;
     while (admin_running != 0) @(posedge csh_tb_top.clk);
     tb_info($sformatf("random_mixed: phase %0d traffic ends with %0d commands open, %0d I/O and %0d admin sent",
