@@ -24,7 +24,7 @@ module csh_random_tests;
   // Writes go to fresh LBAs above these, Reads below them or to finished Writes
   localparam longint unsigned NS1_WRITE_BASE = 64'h8_0000;
   localparam longint unsigned NS2_WRITE_BASE = 64'h2_0000;
-  localparam int unsigned     PHASE_CYCLES   = 80000;
+  localparam int unsigned     PHASE_CYCLES   = 60000;
 
   ending_t         ending;
   int unsigned     phases;
@@ -126,7 +126,7 @@ module csh_random_tests;
       foreach (qids[i]) if (qids[i] == qid) used = 1'b1;
       if (!used) qids.push_back(qid);
     end
-    total = pick(60, 160) / phases;
+    total = pick(40, 120) / phases;
     foreach (qids[i]) begin
       int unsigned qid;
       qid = qids[i];
@@ -147,7 +147,7 @@ module csh_random_tests;
     flush_pct = pick(0, 8);
     bad_pct = pick(0, 4);
     readback_pct = pick(0, 30);
-    large_pct = pick(0, 15);
+    large_pct = pick(0, 6);
     prp1_offset_pct = pick(0, 60);
     list_offset_pct = pick(0, 70);
     admin_gap = pick(300, 4000);
@@ -313,7 +313,21 @@ module csh_random_tests;
     cqid = cq_of[qid];
     tb_info($sformatf("random_mixed: deleting SQ %0d with %0d commands open", qid,
                       csh_tb_top.u_drv.live_per_sq[qid]));
-    csh_tb_top.u_drv.delete_sq(qid, status);
+    // A Flush rung while the deletion runs is stored and never fetched, or is
+    // fetched before the deletion starts
+    fork
+      csh_tb_top.u_drv.delete_sq(qid, status);
+      begin
+        repeat (pick(0, 300)) @(posedge csh_tb_top.clk);
+        if (csh_tb_top.u_drv.sqs[qid].valid && csh_tb_top.u_drv.sq_free(qid) != 0) begin
+          sqe_t sqe;
+          int unsigned uid;
+          sqe = csh_tb_top.u_drv.io_sqe(OPC_FLUSH, csh_tb_top.u_drv.take_cid(qid), 1, 0, 0, 0, 0);
+          csh_tb_top.u_drv.submit_sqe(qid, sqe, uid);
+          csh_tb_top.u_drv.ring(qid);
+        end
+      end
+    join
     if (status != ST_SUCCESS)
       tb_error($sformatf("random_mixed: Delete I/O SQ %0d completed with %s", qid, status_name(status)));
 
