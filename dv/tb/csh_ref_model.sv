@@ -849,8 +849,9 @@ class csh_ref_model;
         tb_error($sformatf("ref: SQ %0d CID %0d entry address at cycle %0d before its back-end done", sqid, cid, aw_cycle));
       else if (commands[uid].chunks_returned != commands[uid].done_slots ||
                (commands[uid].chunks_returned != 0 && commands[uid].chunk_cycle >= aw_cycle))
-        tb_error($sformatf("ref: SQ %0d CID %0d entry address at cycle %0d with %0d of %0d slots returned", sqid, cid,
-                           aw_cycle, commands[uid].chunks_returned, commands[uid].done_slots));
+        tb_error($sformatf("ref: SQ %0d CID %0d entry address at cycle %0d with %0d of %0d slots returned (ctx %0d, last return at %0d, done at %0d)",
+                           sqid, cid, aw_cycle, commands[uid].chunks_returned, commands[uid].done_slots,
+                           commands[uid].be_ctx, commands[uid].chunk_cycle, commands[uid].done_cycle));
       if (ctx_uid.exists(commands[uid].be_ctx) && ctx_uid[commands[uid].be_ctx] == uid)
         ctx_uid.delete(commands[uid].be_ctx);
     end
