@@ -129,7 +129,8 @@ known yet.
 ## Known issues
 
 Each entry is a missed target, a check not yet run, or a weakness found while
-building the block, with its reason. No test is known to fail.
+building the block, with its reason. One test is known to fail, listed in
+dv/tests/known_issues.txt and in the table below.
 
 | Item | Status and reason |
 |------|-------------------|
@@ -137,6 +138,7 @@ building the block, with its reason. No test is known to fail.
 | Formal depth | Of the seven proofs in `make formal`, two are unbounded (k-induction) and five are bounded at depths 10 to 28, because the abc pdr engine did not finish on any unit within 15 minutes. The fetch proofs at depth 10 never see an entry completing or the consumed head wrapping (doc/formal.rst). |
 | Formal scope | Two properties of the requirements are proved only in their single-unit pieces: every fetched entry yields exactly one completion end to end, and PRP ranges cover the transfer exactly with no overlap. End to end they are checked by the reference model in simulation only. |
 | Formal properties in simulation | The new properties of csh_fetch, csh_cmd, csh_cpl and csh_dma_rd are bound only in the formal wrappers (formal/*_props.sv), not yet in the units' checkers, so they do not run in Verilator. |
+| `random_mixed` seed 1055 | Fails. The CQ entry of a command is written one cycle before the back end accepts the return of its only slot, which breaks ordering rule O5. The back end held `be_chunk_ready` low at the time. Found by `make regress SEEDS=100 SEED0=1000`, where the other 99 seeds passed. |
 | Mutant m05 | Waived: it changes the write strobe of an MSI-X read, which no port can observe. The eqy proof of equivalence has not been run. |
 | Design-review coverage | DR-3 (firmware data from host to buffer at the top level), DR-5 (a chunk that passed the tracker before its read failed), DR-7 (deletion racing a fetch of the same SQ) and DR-16 (an injected stale response) are only partly covered; doc/design_review.rst says what is missing. |
 | PRP lookup | The list-window lookup handles one chunk at a time in six steps. It sustains one chunk per 6 cycles, far above the one per 128 cycles the targets need, but it is not a full pipeline. |
