@@ -56,10 +56,14 @@ class csh_ref_model;
     bit              masked;
     longint unsigned owed;
     longint unsigned messages;
+    longint unsigned entries;
   } vector_t;
 
   vector_t vectors[NUM_VECTORS];
   bit      msix_exact = 1;
+  // With aggregation a message signals one or more earlier entries, and an
+  // entry may be written before the message of an earlier one goes out
+  bit      msix_aggregated = 0;
 
   // Entries not yet paired with a message, so that aggregated mode still
   // accepts one message per entry when nothing was merged
@@ -758,9 +762,10 @@ class csh_ref_model;
     if (value != vectors[vector].data)
       tb_error($sformatf("ref: MSI-X vector %0d data %h, expected %h", vector, value,
                          vectors[vector].data));
-    if (vectors[vector].owed == 0 && (msix_exact || unpaired[vector] == 0)) begin
+    if (msix_aggregated ? vectors[vector].entries <= vectors[vector].messages :
+                          (vectors[vector].owed == 0 && (msix_exact || unpaired[vector] == 0))) begin
       tb_error($sformatf("ref: MSI-X vector %0d message with no completion entry before it", vector));
-    end else if (msix_exact) begin
+    end else if (msix_exact && !msix_aggregated) begin
       vectors[vector].owed--;
     end else begin
       vectors[vector].owed = 0;
@@ -805,6 +810,7 @@ class csh_ref_model;
     if (cqs[q].ien) begin
       vectors[cqs[q].vector].owed++;
       unpaired[cqs[q].vector]++;
+      vectors[cqs[q].vector].entries++;
     end
 
     completions++;
@@ -851,8 +857,9 @@ class csh_ref_model;
         tb_error($sformatf("ref: SQ %0d CID %0d entry address at cycle %0d before its back-end done", sqid, cid, aw_cycle));
       else if (commands[uid].chunks_returned != commands[uid].done_slots ||
                (commands[uid].chunks_returned != 0 && commands[uid].chunk_cycle >= aw_cycle))
-        tb_error($sformatf("ref: SQ %0d CID %0d entry address at cycle %0d with %0d of %0d slots returned", sqid, cid,
-                           aw_cycle, commands[uid].chunks_returned, commands[uid].done_slots));
+        tb_error($sformatf("ref: SQ %0d CID %0d entry address at cycle %0d with %0d of %0d slots returned (ctx %0d, last return at %0d, done at %0d)",
+                           sqid, cid, aw_cycle, commands[uid].chunks_returned, commands[uid].done_slots,
+                           commands[uid].be_ctx, commands[uid].chunk_cycle, commands[uid].done_cycle));
       if (ctx_uid.exists(commands[uid].be_ctx) && ctx_uid[commands[uid].be_ctx] == uid)
         ctx_uid.delete(commands[uid].be_ctx);
     end
