@@ -195,7 +195,7 @@ module csh_feature_tests;
   // A Flush or a Read of up to 2 KiB
   task automatic submit_small(input int unsigned qid, input int unsigned read_pct, output int unsigned uid);
     if ($urandom % 100 < read_pct)
-      csh_tb_top.u_tests.submit(qid, OPC_READ, 1, 64'($urandom % 4096), $urandom % 4, 0, 0, uid);
+      csh_tb_top.u_corner_tests.submit(qid, OPC_READ, 1, 64'($urandom % 4096), $urandom % 4, 0, 0, uid);
     else
       submit_flush(qid, uid);
   endtask
@@ -272,7 +272,7 @@ module csh_feature_tests;
 
     // The new value applies from the next decision, so either limit may be seen until then
     if (cap > fetch_cap) fetch_cap = cap;
-    csh_tb_top.u_tests.admin(sqe, status, dw0);
+    csh_tb_top.u_corner_tests.admin(sqe, status, dw0);
     if (status != ST_SUCCESS) tb_error($sformatf("Set Features Arbitration failed with %s", status_name(status)));
     fetch_cap = cap;
     tb_info($sformatf("arbitration burst %0d, weights high %0d, medium %0d, low %0d", burst, hpw + 1, mpw + 1,
@@ -339,7 +339,7 @@ module csh_feature_tests;
     bit [31:0] dw0;
     sqe = csh_tb_top.u_drv.admin_sqe(ADM_GET_FEATURES, 0);
     sqe[10] = FID_NUM_QUEUES;
-    csh_tb_top.u_tests.admin(sqe, status, dw0);
+    csh_tb_top.u_corner_tests.admin(sqe, status, dw0);
     if (status != ST_SUCCESS) tb_error($sformatf("Get Features failed with %s", status_name(status)));
   endtask
 
@@ -348,11 +348,11 @@ module csh_feature_tests;
                              input int unsigned prio);
     bit [14:0] status;
     if (cqid == qid) begin
-      csh_tb_top.u_tests.create_cq(qid, cq_size, vector, ien, status);
+      csh_tb_top.u_corner_tests.create_cq(qid, cq_size, vector, ien, status);
       if (status != ST_SUCCESS)
         tb_error($sformatf("Create I/O CQ %0d failed with %s", qid, status_name(status)));
     end
-    csh_tb_top.u_tests.create_sq(qid, sq_size, cqid, prio, status);
+    csh_tb_top.u_corner_tests.create_sq(qid, sq_size, cqid, prio, status);
     if (status != ST_SUCCESS)
       tb_error($sformatf("Create I/O SQ %0d failed with %s", qid, status_name(status)));
   endtask
@@ -476,7 +476,7 @@ module csh_feature_tests;
     longint unsigned counts[$];
 
     for (int unsigned q = 1; q <= 4; q++) begin
-      csh_tb_top.u_tests.make_pair(q, 256, 0);
+      csh_tb_top.u_corner_tests.make_pair(q, 256, 0);
       qids.push_back(q);
       weights.push_back(1);
     end
@@ -519,11 +519,11 @@ module csh_feature_tests;
     if (cc[13:11] != 3'b001) tb_error($sformatf("arb_wrr: CC.AMS reads %b after enabling with 001b", cc[13:11]));
 
     // High, high, medium and low, then one urgent SQ
-    csh_tb_top.u_tests.make_pair(1, 256, CSH_APB_QPRIO_HIGH);
-    csh_tb_top.u_tests.make_pair(2, 256, CSH_APB_QPRIO_HIGH);
-    csh_tb_top.u_tests.make_pair(3, 256, CSH_APB_QPRIO_MEDIUM);
-    csh_tb_top.u_tests.make_pair(4, 256, CSH_APB_QPRIO_LOW);
-    csh_tb_top.u_tests.make_pair(5, 256, CSH_APB_QPRIO_URGENT);
+    csh_tb_top.u_corner_tests.make_pair(1, 256, CSH_APB_QPRIO_HIGH);
+    csh_tb_top.u_corner_tests.make_pair(2, 256, CSH_APB_QPRIO_HIGH);
+    csh_tb_top.u_corner_tests.make_pair(3, 256, CSH_APB_QPRIO_MEDIUM);
+    csh_tb_top.u_corner_tests.make_pair(4, 256, CSH_APB_QPRIO_LOW);
+    csh_tb_top.u_corner_tests.make_pair(5, 256, CSH_APB_QPRIO_URGENT);
     qids = '{1, 2, 3, 4};
     set_backpressure(10);
     csh_tb_top.u_be.latency = 3000;
@@ -594,7 +594,7 @@ module csh_feature_tests;
     bursts = '{AB_NO_LIMIT, 3, 2, 0};
 
     // Bases are page aligned, so a page ends every 64 entries
-    for (int unsigned q = 1; q <= 5; q++) csh_tb_top.u_tests.make_pair(q, sizes[q-1], 0);
+    for (int unsigned q = 1; q <= 5; q++) csh_tb_top.u_corner_tests.make_pair(q, sizes[q-1], 0);
     set_backpressure(10);
     csh_tb_top.u_be.latency = 60;
     csh_tb_top.u_be.latency_jitter = 120;
@@ -662,7 +662,7 @@ module csh_feature_tests;
     csh_tb_top.u_ref.msix_exact = 1'b0;
     csh_tb_top.u_apb.write(CSH_APB_AGG_TICK, 32'd0);
     for (int unsigned q = 1; q <= 5; q++) begin
-      csh_tb_top.u_tests.make_pair(q, 64, 0);
+      csh_tb_top.u_corner_tests.make_pair(q, 64, 0);
       set_agg(q, thresholds[q-1], times[q-1], disables[q-1], CSH_APB_QOP_OK);
     end
     set_backpressure(10);
@@ -819,7 +819,7 @@ module csh_feature_tests;
   task automatic test_agg_time();
     csh_tb_top.u_ref.msix_exact = 1'b0;
     csh_tb_top.u_apb.write(CSH_APB_AGG_TICK, 32'd200);
-    for (int unsigned q = 1; q <= 4; q++) csh_tb_top.u_tests.make_pair(q, 16, 0);
+    for (int unsigned q = 1; q <= 4; q++) csh_tb_top.u_corner_tests.make_pair(q, 16, 0);
     set_agg(1, 255, 1, 1'b0, CSH_APB_QOP_OK);
     set_agg(2, 255, 4, 1'b0, CSH_APB_QOP_OK);
     set_agg(3, 255, 255, 1'b0, CSH_APB_QOP_OK);
@@ -853,7 +853,7 @@ module csh_feature_tests;
 
     // Reset clears every pending bit, and only vector 0 is unmasked yet
     expect_pba(32'h0, 32'h0, "msix_mask_pba after reset");
-    for (int unsigned q = 1; q <= 3; q++) csh_tb_top.u_tests.make_pair(q, 16, 0);
+    for (int unsigned q = 1; q <= 3; q++) csh_tb_top.u_corner_tests.make_pair(q, 16, 0);
     program_vector(32, 1'b1);
     create_pair(4, 16, 16, 4, 32, 1'b1, 0);
     csh_tb_top.u_ref.msix_exact = 1'b0;
@@ -919,7 +919,7 @@ module csh_feature_tests;
   task automatic test_msix_fn_mask();
     longint unsigned earlier[NUM_VECTORS];
 
-    for (int unsigned q = 1; q <= 2; q++) csh_tb_top.u_tests.make_pair(q, 16, 0);
+    for (int unsigned q = 1; q <= 2; q++) csh_tb_top.u_corner_tests.make_pair(q, 16, 0);
     csh_tb_top.u_ref.msix_exact = 1'b0;
     set_backpressure(10);
     stats_begin();
@@ -973,7 +973,7 @@ module csh_feature_tests;
     longint unsigned total;
     longint unsigned earlier[NUM_VECTORS];
 
-    csh_tb_top.u_tests.make_pair(1, 16, 0);
+    csh_tb_top.u_corner_tests.make_pair(1, 16, 0);
     set_backpressure(10);
     stats_begin();
 
@@ -1100,7 +1100,7 @@ module csh_feature_tests;
     bit [31:0] csts;
     bit ok;
 
-    csh_tb_top.u_tests.make_pair(1, 16, 0);
+    csh_tb_top.u_corner_tests.make_pair(1, 16, 0);
     program_vector(2, 1'b0);
     create_pair(2, 8, 16, 2, 2, 1'b1, 0);
     set_backpressure(10);
@@ -1181,15 +1181,15 @@ module csh_feature_tests;
     csh_tb_top.u_axil.write(cq_head_doorbell(1), csh_tb_top.u_drv.cqs[1].head);
     expect_no_dberr(mark, "CQ 1 head after the shutdown");
     if (fetched[1] != fetched_before) tb_error("doorbell_errors: SQ 1 fetched after the shutdown request");
-    csh_tb_top.u_tests.forget_command(uid);
+    csh_tb_top.u_corner_tests.forget_command(uid);
 
     // Disabled, every queue is absent
-    csh_tb_top.u_tests.clear_enable("doorbell_errors", csts);
+    csh_tb_top.u_corner_tests.clear_enable("doorbell_errors", csts);
     bad_doorbell(sq_tail_doorbell(1), 32'd2, 1, CSH_APB_DBERR_ABSENT, "SQ 1 tail while disabled");
     bad_doorbell(sq_tail_doorbell(0), 32'd1, 0, CSH_APB_DBERR_ABSENT, "admin SQ tail while disabled");
-    csh_tb_top.u_tests.forget_queues();
-    csh_tb_top.u_tests.reenable(16);
-    csh_tb_top.u_tests.make_pair(1, 16, 0);
+    csh_tb_top.u_corner_tests.forget_queues();
+    csh_tb_top.u_corner_tests.reenable(16);
+    csh_tb_top.u_corner_tests.make_pair(1, 16, 0);
     ios(1, 8, "doorbell_errors after the enable");
     end_test(1'b1);
   endtask
@@ -1198,7 +1198,7 @@ module csh_feature_tests;
   // doorbell_sq_size
   // --------------------------------------------------------------------------
   task automatic test_doorbell_sq_size();
-    csh_tb_top.u_tests.make_pair(1, 16, 0);
+    csh_tb_top.u_corner_tests.make_pair(1, 16, 0);
     set_backpressure(10);
     stats_begin();
     ios(1, 4, "doorbell_sq_size before");
@@ -1238,10 +1238,10 @@ module csh_feature_tests;
         end
         1: begin
           slba = WRITE_LBA + 64'(qid) * 64'h1000 + 64'(n) * 8;
-          csh_tb_top.u_tests.submit(qid, OPC_WRITE, 2, slba, $urandom % 8, -1, -1, uid);
+          csh_tb_top.u_corner_tests.submit(qid, OPC_WRITE, 2, slba, $urandom % 8, -1, -1, uid);
         end
         default: begin
-          csh_tb_top.u_tests.submit(qid, OPC_READ, 2, 64'($urandom % 4096), $urandom % 8, -1, -1, uid);
+          csh_tb_top.u_corner_tests.submit(qid, OPC_READ, 2, 64'($urandom % 4096), $urandom % 8, -1, -1, uid);
         end
       endcase
       csh_tb_top.u_drv.ring(qid);
@@ -1279,7 +1279,7 @@ module csh_feature_tests;
     traffic_on(queues, 40);
 
     // Refused and bad primitives change nothing
-    csh_tb_top.u_tests.delete_sq(9, status);
+    csh_tb_top.u_corner_tests.delete_sq(9, status);
     if (status == ST_SUCCESS) tb_error("queue_primitives: Delete I/O SQ 9 of no queue succeeded");
     queue_operation(CSH_APB_QOP_DELETE_CQ, 3, 0, CSH_APB_QOP_REFUSED, "DELETE_CQ 3 with SQs 3 and 4 on it");
     queue_operation(CSH_APB_QOP_SET_AGG, 0, 0, CSH_APB_QOP_BAD_QID, "SET_AGG QID 0");
@@ -1299,7 +1299,7 @@ module csh_feature_tests;
     traffic_on(queues, 20);
 
     // CQ 3 can go only after both its SQs
-    csh_tb_top.u_tests.delete_sq(3, status);
+    csh_tb_top.u_corner_tests.delete_sq(3, status);
     if (status != ST_SUCCESS) tb_error($sformatf("queue_primitives: Delete I/O SQ 3 failed with %s", status_name(status)));
     csh_tb_top.u_drv.delete_cq(3, status);
     if (status != ST_INVALID_QDEL)
@@ -1307,7 +1307,7 @@ module csh_feature_tests;
                          ST_INVALID_QDEL));
     queues = '{1, 2, 4};
     traffic_on(queues, 20);
-    csh_tb_top.u_tests.delete_sq(4, status);
+    csh_tb_top.u_corner_tests.delete_sq(4, status);
     if (status != ST_SUCCESS) tb_error($sformatf("queue_primitives: Delete I/O SQ 4 failed with %s", status_name(status)));
     csh_tb_top.u_drv.delete_cq(3, status);
     if (status != ST_SUCCESS) tb_error($sformatf("queue_primitives: Delete I/O CQ 3 failed with %s", status_name(status)));
@@ -1322,7 +1322,7 @@ module csh_feature_tests;
     traffic_on(queues, 30);
 
     // The large pair goes and returns small
-    csh_tb_top.u_tests.delete_sq(2, status);
+    csh_tb_top.u_corner_tests.delete_sq(2, status);
     if (status != ST_SUCCESS) tb_error($sformatf("queue_primitives: Delete I/O SQ 2 failed with %s", status_name(status)));
     csh_tb_top.u_drv.delete_cq(2, status);
     if (status != ST_SUCCESS) tb_error($sformatf("queue_primitives: Delete I/O CQ 2 failed with %s", status_name(status)));

@@ -453,6 +453,7 @@ module csh_tb_top;
   csh_feature_tests u_feature_tests ();
   csh_error_tests   u_error_tests ();
   csh_random_tests  u_random_tests ();
+  csh_review_tests  u_review_tests ();
 
   // --------------------------------------------------------------------------
   // Reset behaviour at the ports
