@@ -331,7 +331,9 @@ module csh_nvme #(
   wire [CSH_QID_W-1:0] regs_sq_db_qid;
   wire regs_cq_db_valid;
   wire [CSH_QID_W-1:0] regs_cq_db_qid;
-  wire [NUM_QUEUES*CSH_QPTR_W-1:0] cpl_cq_tail_flat;
+  wire regs_cq_db_ready;
+  wire cpl_cq_db_done_valid;
+  wire cpl_cq_db_done_ok;
   wire regs_fetch_enable;
   wire regs_arb_wrr;
   wire regs_ctrl_stop;
@@ -1130,44 +1132,46 @@ module csh_nvme #(
     .NUM_QUEUES (NUM_QUEUES),
     .NUM_CTX    (NUM_CTX)
   ) u_cpl (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .cpl_qrd_valid      (cpl_qrd_valid),
-    .cpl_qrd_qid        (cpl_qrd_qid),
-    .cpl_cq_tail_flat   (cpl_cq_tail_flat),
-    .cpl_idle           (cpl_idle),
-    .cpl_free_valid     (cpl_free_valid),
-    .cpl_free_ctx       (cpl_free_ctx),
-    .cpl_free_sqid      (cpl_free_sqid),
-    .cmd_cpl_ready      (cmd_cpl_ready),
-    .cpl_cqe_valid      (cpl_cqe_valid),
-    .cpl_cqe_addr       (cpl_cqe_addr),
-    .cpl_cqe_data       (cpl_cqe_data),
-    .cpl_irq_valid      (cpl_irq_valid),
-    .cpl_irq_cqid       (cpl_irq_cqid),
-    .cpl_qrd_ready      (cpl_qrd_ready),
-    .qctx_cpl_rd_valid  (qctx_cpl_rd_valid),
-    .qctx_rd_row        (qctx_rd_row),
-    .qctx_cq_valid      (qctx_cq_valid),
-    .qctx_sq_deleting   (qctx_sq_deleting),
-    .qctx_evt_valid     (qctx_evt_valid),
-    .qctx_evt_op        (qctx_evt_op),
-    .qctx_evt_qid       (qctx_evt_qid),
-    .qctx_evt_cqid      (qctx_evt_cqid),
-    .regs_cq_head_flat  (regs_cq_head_flat),
-    .regs_cq_db_valid   (regs_cq_db_valid),
-    .regs_cq_db_qid     (regs_cq_db_qid),
-    .regs_ctrl_stop     (regs_ctrl_stop),
-    .fetch_sq_head_flat (fetch_sq_head_flat),
-    .cmd_cpl_valid      (cmd_cpl_valid),
-    .cmd_cpl_ctx        (cmd_cpl_ctx),
-    .cmd_cpl_sqid       (cmd_cpl_sqid),
-    .cmd_cpl_cid        (cmd_cpl_cid),
-    .cmd_cpl_status     (cmd_cpl_status),
-    .cmd_cpl_dw0        (cmd_cpl_dw0),
-    .cmd_cpl_dw1        (cmd_cpl_dw1),
-    .cpl_cqe_ready      (cpl_cqe_ready),
-    .cpl_irq_ready      (cpl_irq_ready)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .cpl_qrd_valid        (cpl_qrd_valid),
+    .cpl_qrd_qid          (cpl_qrd_qid),
+    .cpl_idle             (cpl_idle),
+    .cpl_free_valid       (cpl_free_valid),
+    .cpl_free_ctx         (cpl_free_ctx),
+    .cpl_free_sqid        (cpl_free_sqid),
+    .cmd_cpl_ready        (cmd_cpl_ready),
+    .cpl_cqe_valid        (cpl_cqe_valid),
+    .cpl_cqe_addr         (cpl_cqe_addr),
+    .cpl_cqe_data         (cpl_cqe_data),
+    .cpl_irq_valid        (cpl_irq_valid),
+    .cpl_irq_cqid         (cpl_irq_cqid),
+    .regs_cq_db_ready     (regs_cq_db_ready),
+    .cpl_cq_db_done_valid (cpl_cq_db_done_valid),
+    .cpl_cq_db_done_ok    (cpl_cq_db_done_ok),
+    .cpl_qrd_ready        (cpl_qrd_ready),
+    .qctx_cpl_rd_valid    (qctx_cpl_rd_valid),
+    .qctx_rd_row          (qctx_rd_row),
+    .qctx_cq_valid        (qctx_cq_valid),
+    .qctx_sq_deleting     (qctx_sq_deleting),
+    .qctx_evt_valid       (qctx_evt_valid),
+    .qctx_evt_op          (qctx_evt_op),
+    .qctx_evt_qid         (qctx_evt_qid),
+    .regs_cq_db_valid     (regs_cq_db_valid),
+    .regs_cq_db_qid       (regs_cq_db_qid),
+    .regs_cq_db_value     (regs_cq_db_value),
+    .regs_ctrl_stop       (regs_ctrl_stop),
+    .cmd_cpl_valid        (cmd_cpl_valid),
+    .cmd_cpl_ctx          (cmd_cpl_ctx),
+    .cmd_cpl_sqid         (cmd_cpl_sqid),
+    .cmd_cpl_cid          (cmd_cpl_cid),
+    .cmd_cpl_status       (cmd_cpl_status),
+    .cmd_cpl_dw0          (cmd_cpl_dw0),
+    .cmd_cpl_dw1          (cmd_cpl_dw1),
+    .cmd_cpl_slot         (cmd_cpl_slot),
+    .cmd_cpl_seq          (cmd_cpl_seq),
+    .cpl_cqe_ready        (cpl_cqe_ready),
+    .cpl_irq_ready        (cpl_irq_ready)
   );
 
   // ----------------------------------------------------------------------------

@@ -1,6 +1,6 @@
 // ============================================================================
 // csh_cpl_attr.v
-// Copy of CQ base and size
+// CQ attribute copy and SQ row set-up reads
 // ============================================================================
 module csh_cpl_attr (
   clk,
@@ -16,7 +16,13 @@ module csh_cpl_attr (
   cpl_attr_ren,
   cpl_attr_raddr,
   cpl_attr_rdata,
-  cpl_attr_ok
+  cpl_attr_ok,
+  cpl_sq_setup,
+  cpl_setup_valid,
+  cpl_setup_qid,
+  cpl_setup_cqid,
+  cpl_setup_size,
+  cpl_setup_take
 );
 
   parameter NUM_QUEUES = 33;
@@ -45,13 +51,25 @@ module csh_cpl_attr (
   input  wire [CSH_QID_W-1:0]      cpl_attr_raddr;
   output wire [CSH_CPL_ATTR_W-1:0] cpl_attr_rdata;
   output wire [NUM_QUEUES-1:0]     cpl_attr_ok;
+  output wire [NUM_QUEUES-1:0]     cpl_sq_setup;
+  output wire                      cpl_setup_valid;
+  output wire [CSH_QID_W-1:0]      cpl_setup_qid;
+  output wire [CSH_QID_W-1:0]      cpl_setup_cqid;
+  output wire [CSH_QPTR_W-1:0]     cpl_setup_size;
+  input  wire                      cpl_setup_take;
 
   reg                   cpl_run_q;
   reg  [NUM_QUEUES-1:0] cpl_attr_pend_q;
+  reg  [NUM_QUEUES-1:0] cpl_sq_pend_q;
   reg  [NUM_QUEUES-1:0] cpl_attr_ok_q;
   reg                   cpl_arq_valid_q;
   reg                   cpl_arq_wait_q;
+  reg                   cpl_arq_sq_q;
   reg  [CSH_QID_W-1:0]  cpl_arq_qid_q;
+  reg                   cpl_setup_valid_q;
+  reg  [CSH_QID_W-1:0]  cpl_setup_qid_q;
+  reg  [CSH_QID_W-1:0]  cpl_setup_cqid_q;
+  reg  [CSH_QPTR_W-1:0] cpl_setup_size_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -64,20 +82,35 @@ module csh_cpl_attr (
   // ----------------------------------------------------------------------------
   // Row requests
   // ----------------------------------------------------------------------------
-  wire                  cpl_pend_found;
-  wire [NUM_QUEUES-1:0] cpl_pend_onehot;
-  wire [CSH_QID_W-1:0]  cpl_pend_index;
+  wire                  cpl_cq_found;
+  wire [NUM_QUEUES-1:0] cpl_cq_onehot;
+  wire [CSH_QID_W-1:0]  cpl_cq_index;
+  wire                  cpl_sq_found;
+  wire [NUM_QUEUES-1:0] cpl_sq_onehot;
+  wire [CSH_QID_W-1:0]  cpl_sq_index;
 
   csh_ffs #(
     .WIDTH (NUM_QUEUES)
-  ) u_pend_ffs (
+  ) u_cq_ffs (
     .ffs_in     (cpl_attr_pend_q),
-    .ffs_found  (cpl_pend_found),
-    .ffs_onehot (cpl_pend_onehot),
-    .ffs_index  (cpl_pend_index)
+    .ffs_found  (cpl_cq_found),
+    .ffs_onehot (cpl_cq_onehot),
+    .ffs_index  (cpl_cq_index)
   );
 
-  wire cpl_arq_load = cpl_run_q && !cpl_arq_valid_q && !cpl_arq_wait_q && cpl_pend_found;
+  csh_ffs #(
+    .WIDTH (NUM_QUEUES)
+  ) u_sq_ffs (
+    .ffs_in     (cpl_sq_pend_q),
+    .ffs_found  (cpl_sq_found),
+    .ffs_onehot (cpl_sq_onehot),
+    .ffs_index  (cpl_sq_index)
+  );
+
+  // An SQ read waits until the previous set-up has entered the row pipeline
+  wire cpl_arq_free = cpl_run_q && !cpl_arq_valid_q && !cpl_arq_wait_q;
+  wire cpl_cq_load  = cpl_arq_free && cpl_cq_found;
+  wire cpl_sq_load  = cpl_arq_free && !cpl_cq_found && cpl_sq_found && !cpl_setup_valid_q;
   wire cpl_arq_fire = cpl_arq_valid_q && cpl_qrd_ready;
 
   assign cpl_qrd_valid = cpl_arq_valid_q;
@@ -87,11 +120,13 @@ module csh_cpl_attr (
     if (!rst_n) begin
       cpl_arq_valid_q <= 1'b0;
       cpl_arq_wait_q  <= 1'b0;
+      cpl_arq_sq_q    <= 1'b0;
       cpl_arq_qid_q   <= {CSH_QID_W{1'b0}};
     end else begin
-      if (cpl_arq_load) begin
+      if (cpl_cq_load || cpl_sq_load) begin
         cpl_arq_valid_q <= 1'b1;
-        cpl_arq_qid_q   <= cpl_pend_index;
+        cpl_arq_sq_q    <= cpl_sq_load;
+        cpl_arq_qid_q   <= cpl_cq_load ? cpl_cq_index : cpl_sq_index;
       end else if (cpl_arq_fire) begin
         cpl_arq_valid_q <= 1'b0;
       end
@@ -108,9 +143,11 @@ module csh_cpl_attr (
   // Pending and valid bits
   // ----------------------------------------------------------------------------
   wire cpl_evt_create = qctx_evt_valid && (qctx_evt_op == CSH_QOP_CREATE_CQ);
+  wire cpl_evt_sq     = qctx_evt_valid && (qctx_evt_op == CSH_QOP_CREATE_SQ);
   wire cpl_evt_drop   = qctx_evt_valid && ((qctx_evt_op == CSH_QOP_DELETE_CQ) ||
                                            (qctx_evt_op == CSH_QOP_INVALIDATE));
-  wire cpl_attr_land  = qctx_cpl_rd_valid && cpl_arq_wait_q;
+  wire cpl_attr_land  = qctx_cpl_rd_valid && cpl_arq_wait_q && !cpl_arq_sq_q;
+  wire cpl_sq_land    = qctx_cpl_rd_valid && cpl_arq_wait_q && cpl_arq_sq_q;
 
   genvar q;
   generate
@@ -120,12 +157,19 @@ module csh_cpl_attr (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           cpl_attr_pend_q[q] <= 1'b0;
+          cpl_sq_pend_q[q]   <= 1'b0;
           cpl_attr_ok_q[q]   <= 1'b0;
         end else begin
           if (cpl_evt_create && cpl_evt_hit) begin
             cpl_attr_pend_q[q] <= 1'b1;
-          end else if (cpl_arq_load && cpl_pend_onehot[q]) begin
+          end else if (cpl_cq_load && cpl_cq_onehot[q]) begin
             cpl_attr_pend_q[q] <= 1'b0;
+          end
+
+          if (cpl_evt_sq && cpl_evt_hit) begin
+            cpl_sq_pend_q[q] <= 1'b1;
+          end else if (cpl_sq_load && cpl_sq_onehot[q]) begin
+            cpl_sq_pend_q[q] <= 1'b0;
           end
 
           if ((cpl_evt_create || cpl_evt_drop) && (cpl_evt_hit ||
@@ -136,10 +180,43 @@ module csh_cpl_attr (
           end
         end
       end
+
+      assign cpl_sq_setup[q] = cpl_sq_pend_q[q] ||
+                               ((cpl_arq_valid_q || cpl_arq_wait_q) && cpl_arq_sq_q &&
+                                (cpl_arq_qid_q == q)) ||
+                               (cpl_setup_valid_q && (cpl_setup_qid_q == q));
     end
   endgenerate
 
   assign cpl_attr_ok = cpl_attr_ok_q;
+
+  // ----------------------------------------------------------------------------
+  // SQ set-up hand-off
+  // ----------------------------------------------------------------------------
+  // A Create SQ that arrives again while its row is read is served by the
+  // next read, so this landing is dropped.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_setup_valid_q <= 1'b0;
+      cpl_setup_qid_q   <= {CSH_QID_W{1'b0}};
+      cpl_setup_cqid_q  <= {CSH_QID_W{1'b0}};
+      cpl_setup_size_q  <= {CSH_QPTR_W{1'b0}};
+    end else begin
+      if (cpl_sq_land && !cpl_sq_pend_q[cpl_arq_qid_q]) begin
+        cpl_setup_valid_q <= 1'b1;
+        cpl_setup_qid_q   <= cpl_arq_qid_q;
+        cpl_setup_cqid_q  <= qctx_rd_row[CSH_QROW_SQ_CQID_LSB+:CSH_QID_W];
+        cpl_setup_size_q  <= qctx_rd_row[CSH_QROW_SQ_SIZE_LSB+:CSH_QPTR_W];
+      end else if (cpl_setup_take) begin
+        cpl_setup_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign cpl_setup_valid = cpl_setup_valid_q;
+  assign cpl_setup_qid   = cpl_setup_qid_q;
+  assign cpl_setup_cqid  = cpl_setup_cqid_q;
+  assign cpl_setup_size  = cpl_setup_size_q;
 
   // ----------------------------------------------------------------------------
   // Attribute copy

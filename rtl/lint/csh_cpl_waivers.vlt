@@ -5,9 +5,12 @@
 
 `verilator_config
 
-// The notification FIFO is never pushed without room, which the pick checks,
-// so its input ready is read only by the bound checker
+// The output queue and the notification FIFO are never pushed without room,
+// which post admission reserves, so their input readies are read only by the
+// bound checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cpl/csh_cpl.v" -match "*'cpl_irq_in_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpl/csh_cpl.v" -match "*'cpl_out_in_ready'*"
 
-// The attribute copy keeps only the CQ base and size of the shared row bus
+// The set-up reads keep only the CQ base and size and the SQ size and CQ ID of
+// the shared row bus
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cpl/csh_cpl_attr.v" -match "*'qctx_rd_row'*"
