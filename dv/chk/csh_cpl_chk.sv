@@ -7,80 +7,122 @@ module csh_cpl_chk #(
     parameter int NUM_QUEUES = 33,
     parameter int NUM_CTX    = 256
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
+    input logic                  clk,
+    input logic                  rst_n,
 
     // Records in
-    input logic                       cmd_cpl_valid,
-    input logic                       cmd_cpl_ready,
-    input logic [7:0]                 cmd_cpl_ctx,
-    input logic [5:0]                 cmd_cpl_sqid,
-    input logic [15:0]                cmd_cpl_cid,
-    input logic [14:0]                cmd_cpl_status,
-    input logic [31:0]                cmd_cpl_dw0,
-    input logic [31:0]                cmd_cpl_dw1,
+    input logic                  cmd_cpl_valid,
+    input logic                  cmd_cpl_ready,
+    input logic [7:0]            cmd_cpl_ctx,
+    input logic [5:0]            cmd_cpl_sqid,
+    input logic [15:0]           cmd_cpl_cid,
+    input logic [14:0]           cmd_cpl_status,
+    input logic [31:0]           cmd_cpl_dw0,
+    input logic [31:0]           cmd_cpl_dw1,
+    input logic [11:0]           cmd_cpl_slot,
+    input logic [15:0]           cmd_cpl_seq,
+
+    // Head doorbells
+    input logic                  regs_cq_db_valid,
+    input logic                  regs_cq_db_ready,
+    input logic [5:0]            regs_cq_db_qid,
+    input logic [11:0]           regs_cq_db_value,
+    input logic                  cpl_cq_db_done_valid,
+    input logic                  cpl_cq_db_done_ok,
 
     // Entries, frees and notifications out
-    input logic                       cpl_cqe_valid,
-    input logic                       cpl_cqe_ready,
-    input logic [63:0]                cpl_cqe_addr,
-    input logic [127:0]               cpl_cqe_data,
-    input logic                       cpl_irq_valid,
-    input logic                       cpl_irq_ready,
-    input logic [5:0]                 cpl_irq_cqid,
-    input logic                       cpl_qrd_valid,
-    input logic                       cpl_qrd_ready,
-    input logic [5:0]                 cpl_qrd_qid,
-    input logic                       cpl_free_valid,
-    input logic [7:0]                 cpl_free_ctx,
-    input logic [5:0]                 cpl_free_sqid,
-    input logic                       cpl_idle,
+    input logic                  cpl_cqe_valid,
+    input logic                  cpl_cqe_ready,
+    input logic [63:0]           cpl_cqe_addr,
+    input logic [127:0]          cpl_cqe_data,
+    input logic                  cpl_irq_valid,
+    input logic                  cpl_irq_ready,
+    input logic [5:0]            cpl_irq_cqid,
+    input logic                  cpl_qrd_valid,
+    input logic                  cpl_qrd_ready,
+    input logic [5:0]            cpl_qrd_qid,
+    input logic                  cpl_free_valid,
+    input logic [7:0]            cpl_free_ctx,
+    input logic [5:0]            cpl_free_sqid,
+    input logic                  cpl_idle,
 
-    // Queue state
-    input logic [NUM_QUEUES*12-1:0]   cpl_cq_tail_flat,
-    input logic [NUM_QUEUES*12-1:0]   regs_cq_head_flat,
-    input logic                       qctx_evt_valid,
-    input logic [2:0]                 qctx_evt_op,
-    input logic [5:0]                 qctx_evt_qid,
+    // Queue events and set-up rows
+    input logic [NUM_QUEUES-1:0] qctx_cq_valid,
+    input logic                  qctx_evt_valid,
+    input logic [2:0]            qctx_evt_op,
+    input logic [5:0]            qctx_evt_qid,
+    input logic                  cq_size_land,
+    input logic [5:0]            cq_size_qid,
+    input logic [11:0]           cq_size_value,
+    input logic                  sq_size_land,
+    input logic [5:0]            sq_size_qid,
+    input logic [11:0]           sq_size_value,
 
     // Internal
-    input logic [NUM_QUEUES-1:0]      cpl_cq_phase_q,
-    input logic [NUM_QUEUES-1:0]      cpl_cq_busy_q,
-    input logic [NUM_QUEUES-1:0]      cpl_cq_parked_q,
-    input logic [NUM_QUEUES-1:0]      cpl_cq_recheck_q,
-    input logic [NUM_QUEUES-1:0]      cpl_sq_busy_q,
-    input logic [NUM_QUEUES-1:0]      cpl_grant,
-    input logic                       cpl_pick_fire,
-    input logic                       cpl_pick_want,
-    input logic                       cpl_ap_take,
-    input logic                       cpl_ap_join,
-    input logic                       cpl_valid_s3,
-    input logic                       cpl_impl_s3,
-    input logic                       cpl_done_s3,
-    input logic                       cpl_post_s3,
-    input logic [5:0]                 cpl_cq_s3,
-    input logic [7:0]                 cpl_ctx_s3,
-    input logic [11:0]                cpl_next_tail_s3,
-    input logic                       cpl_wrap_s3,
-    input logic                       cpl_retry_s2,
-    input logic                       cpl_park_s2,
-    input logic                       cpl_irq_push,
-    input logic                       cpl_irq_in_ready
+    input logic [NUM_QUEUES-1:0] cpl_sq_busy_q,
+    input logic [NUM_QUEUES-1:0] cpl_cq_parked_q,
+    input logic [NUM_QUEUES-1:0] cpl_grant,
+    input logic                  cpl_setup_fire,
+    input logic                  cpl_db_fire,
+    input logic                  cpl_link_fire,
+    input logic                  cpl_pick_fire,
+    input logic                  cpl_pick_want,
+    input logic                  cpl_abort_s1,
+    input logic                  cpl_park_s2,
+    input logic                  cpl_out_push,
+    input logic                  cpl_out_in_ready,
+    input logic                  cpl_impl_s2,
+    input logic [5:0]            cpl_cq_s2,
+    input logic [5:0]            cpl_sq_s2,
+    input logic [7:0]            cpl_ctx_s2,
+    input logic [11:0]           cpl_tail_s2,
+    input logic                  cpl_phase_s2,
+    input logic [127:0]          cpl_entry_s2,
+    input logic                  cpl_out_valid,
+    input logic                  cpl_out_impl,
+    input logic                  cpl_out_pop,
+    input logic [7:0]            cpl_out_ctx,
+    input logic                  cpl_irq_push,
+    input logic                  cpl_irq_in_ready
 );
 
+  localparam logic [2:0] OP_CREATE_SQ = 3'd0;
   localparam logic [2:0] OP_CREATE_CQ = 3'd1;
+
+  // Distance from a to b going forward on a ring of n entries
+  function automatic int ring(int a, int b, int n);
+    return (n == 0) ? 0 : (b - a + n) % n;
+  endfunction
+
+  // Serial-number compare on 16 bits
+  function automatic bit newer(logic [15:0] seq, logic [15:0] last);
+    logic [15:0] age;
+    age = seq - last;
+    return (age != 16'd0) && (age < 16'h8000);
+  endfunction
 
   // ----------------------------------------------------------------------------
   // Handshakes
   // ----------------------------------------------------------------------------
   csh_vr_chk #(
-      .WIDTH(8 + 6 + 16 + 15 + 32 + 32)
+      .WIDTH(8 + 6 + 16 + 15 + 32 + 32 + 12 + 16)
   ) u_cmd_cpl_vr (
       .clk  (clk),
       .rst_n(rst_n),
       .valid(cmd_cpl_valid),
       .ready(cmd_cpl_ready),
-      .data ({cmd_cpl_ctx, cmd_cpl_sqid, cmd_cpl_cid, cmd_cpl_status, cmd_cpl_dw0, cmd_cpl_dw1})
+      .data ({cmd_cpl_ctx, cmd_cpl_sqid, cmd_cpl_cid, cmd_cpl_status, cmd_cpl_dw0, cmd_cpl_dw1,
+              cmd_cpl_slot, cmd_cpl_seq})
+  );
+
+  csh_vr_chk #(
+      .WIDTH(6 + 12)
+  ) u_cq_db_vr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(regs_cq_db_valid),
+      .ready(regs_cq_db_ready),
+      .data ({regs_cq_db_qid, regs_cq_db_value})
   );
 
   csh_vr_chk #(
@@ -114,8 +156,9 @@ module csh_cpl_chk #(
   );
 
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !cmd_cpl_ready && !cpl_free_valid)
-  else $error("csh_cpl_chk: ready or free active in reset");
+  assert property (@(posedge clk) !rst_n |-> !cmd_cpl_ready && !cpl_free_valid && !regs_cq_db_ready &&
+                                            !cpl_cq_db_done_valid)
+  else $error("csh_cpl_chk: ready, free or verdict active in reset");
 
   // ----------------------------------------------------------------------------
   // Record ownership shadow
@@ -128,6 +171,7 @@ module csh_cpl_chk #(
   logic [15:0]        shadow_cid  [NUM_CTX];
   logic [14:0]        shadow_sts  [NUM_CTX];
   logic [63:0]        shadow_dw   [NUM_CTX];
+  logic [11:0]        shadow_slot [NUM_CTX];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -140,6 +184,7 @@ module csh_cpl_chk #(
         shadow_cid[cmd_cpl_ctx]  <= cmd_cpl_cid;
         shadow_sts[cmd_cpl_ctx]  <= cmd_cpl_status;
         shadow_dw[cmd_cpl_ctx]   <= {cmd_cpl_dw1, cmd_cpl_dw0};
+        shadow_slot[cmd_cpl_ctx] <= cmd_cpl_slot;
       end
     end
   end
@@ -161,11 +206,11 @@ module csh_cpl_chk #(
 
   a_entry_matches_record :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   cqe_take |-> held_q[cpl_ctx_s3] &&
-                                cpl_cqe_data[111:96] == shadow_cid[cpl_ctx_s3] &&
-                                cpl_cqe_data[95:80] == {10'd0, shadow_sqid[cpl_ctx_s3]} &&
-                                cpl_cqe_data[127:113] == shadow_sts[cpl_ctx_s3] &&
-                                cpl_cqe_data[63:0] == shadow_dw[cpl_ctx_s3])
+                   cqe_take |-> held_q[cpl_out_ctx] &&
+                                cpl_cqe_data[111:96] == shadow_cid[cpl_out_ctx] &&
+                                cpl_cqe_data[95:80] == {10'd0, shadow_sqid[cpl_out_ctx]} &&
+                                cpl_cqe_data[127:113] == shadow_sts[cpl_out_ctx] &&
+                                cpl_cqe_data[63:0] == shadow_dw[cpl_out_ctx])
   else $error("csh_cpl_chk: CQ entry does not match its record");
 
   a_idle_empty :
@@ -173,104 +218,194 @@ module csh_cpl_chk #(
   else $error("csh_cpl_chk: idle while a record is held");
 
   // ----------------------------------------------------------------------------
-  // Claim pipeline
+  // Row pipeline
   // ----------------------------------------------------------------------------
-  a_not_full_at_claim :
+  a_one_issue :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   cqe_take |-> cpl_next_tail_s3 != regs_cq_head_flat[cpl_cq_s3*12+:12])
-  else $error("csh_cpl_chk: CQ slot claimed while the CQ is full");
+                   $onehot0({cpl_setup_fire, cpl_db_fire, cpl_link_fire, cpl_pick_fire}))
+  else $error("csh_cpl_chk: two operations issued in one cycle");
 
   a_grant_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cpl_grant))
   else $error("csh_cpl_chk: more than one SQ granted");
 
-  a_busy_parked_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) (cpl_cq_busy_q & cpl_cq_parked_q) == '0)
-  else $error("csh_cpl_chk: CQ busy and parked");
+  a_no_link_on_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_take |-> !cpl_sq_busy_q[cmd_cpl_sqid])
+  else $error("csh_cpl_chk: record linked onto a list in the row pipeline");
 
-  a_no_append_in_pipe :
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_ap_take |-> !cpl_sq_busy_q[cmd_cpl_sqid])
-  else $error("csh_cpl_chk: record linked onto a list in the claim pipeline");
-
-  a_port_shared :
-  assert property (@(posedge clk) disable iff (!rst_n) !(cpl_ap_take && cpl_pick_fire))
-  else $error("csh_cpl_chk: append and pick in one cycle");
+  a_out_room :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_out_push |-> cpl_out_in_ready)
+  else $error("csh_cpl_chk: output queue pushed without a reserved place");
 
   a_notify_room :
   assert property (@(posedge clk) disable iff (!rst_n) cpl_irq_push |-> cpl_irq_in_ready)
   else $error("csh_cpl_chk: notification pushed into a full FIFO");
 
   a_implicit_silent :
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid_s3 && cpl_impl_s3 |-> !cpl_cqe_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_out_valid && cpl_out_impl |-> !cpl_cqe_valid)
   else $error("csh_cpl_chk: implicit completion posted");
 
-  a_free_follows_done :
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_done_s3 |=> cpl_free_valid)
-  else $error("csh_cpl_chk: claim without a free");
+  a_free_follows_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_out_pop |=> cpl_free_valid)
+  else $error("csh_cpl_chk: entry left the output queue without a free");
 
   // ----------------------------------------------------------------------------
-  // Tail and phase per CQ
+  // CQ shadow: size, tail, phase and head doorbell value
   // ----------------------------------------------------------------------------
-  genvar q;
-  generate
-    for (q = 0; q < NUM_QUEUES; q++) begin : g_cq
-      wire        create = qctx_evt_valid && qctx_evt_op == OP_CREATE_CQ && qctx_evt_qid == q;
-      wire        post   = cpl_post_s3 && cpl_cq_s3 == q;
-      wire [11:0] tail   = cpl_cq_tail_flat[q*12+:12];
+  int          cq_n     [NUM_QUEUES];
+  int          cq_tail  [NUM_QUEUES];
+  bit          cq_phase [NUM_QUEUES];
+  int          cq_head  [NUM_QUEUES];
 
-      // previous-cycle copies, registered here rather than sampled with $past
-      logic        post_q;
-      logic        create_q;
-      logic        wrap_q;
-      logic [11:0] tail_q;
-      logic [11:0] next_q;
-      logic        phase_q;
+  // doorbells between handshake and verdict
+  int          db_qid   [$];
+  int          db_value [$];
+  bit          db_gone  [$];
 
-      always_ff @(posedge clk) begin
-        post_q   <= post;
-        create_q <= create;
-        wrap_q   <= cpl_wrap_s3;
-        tail_q   <= tail;
-        next_q   <= cpl_next_tail_s3;
-        phase_q  <= cpl_cq_phase_q[q];
+  wire db_take  = regs_cq_db_valid && regs_cq_db_ready;
+  wire post_cq  = cpl_out_push && !cpl_impl_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      db_qid.delete();
+      db_value.delete();
+      db_gone.delete();
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        cq_n[q]     <= 0;
+        cq_tail[q]  <= 0;
+        cq_phase[q] <= 1'b1;
+        cq_head[q]  <= 0;
       end
-
-      a_tail_moves_on_post :
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       tail != tail_q |-> post_q || create_q)
-      else $error("csh_cpl_chk: CQ %0d tail moved without a CQ entry handshake", q);
-
-      a_tail_next :
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       post_q && !create_q |-> tail == next_q)
-      else $error("csh_cpl_chk: CQ %0d tail advanced to the wrong slot", q);
-
-      a_phase_at_wrap :
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       cpl_cq_phase_q[q] != phase_q |-> (post_q && wrap_q) || create_q)
-      else $error("csh_cpl_chk: CQ %0d phase changed away from a wrap", q);
-
-      a_phase_flips :
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       post_q && wrap_q && !create_q |-> cpl_cq_phase_q[q] != phase_q)
-      else $error("csh_cpl_chk: CQ %0d phase did not flip at the wrap", q);
-
-      a_wrap_to_zero :
-      assert property (@(posedge clk) disable iff (!rst_n) post && cpl_wrap_s3 |-> cpl_next_tail_s3 == 0)
-      else $error("csh_cpl_chk: CQ %0d wrapped to a nonzero slot", q);
+    end else begin
+      if (cpl_cq_db_done_valid && db_qid.size() > 0) begin
+        if (cpl_cq_db_done_ok && !db_gone[0]) cq_head[db_qid[0]] <= db_value[0];
+        void'(db_qid.pop_front());
+        void'(db_value.pop_front());
+        void'(db_gone.pop_front());
+      end
+      if (db_take) begin
+        db_qid.push_back(int'(regs_cq_db_qid));
+        db_value.push_back(int'(regs_cq_db_value));
+        db_gone.push_back(!qctx_cq_valid[regs_cq_db_qid]);
+      end
+      if (post_cq) begin
+        if (cq_tail[cpl_cq_s2] + 1 == cq_n[cpl_cq_s2]) begin
+          cq_tail[cpl_cq_s2]  <= 0;
+          cq_phase[cpl_cq_s2] <= !cq_phase[cpl_cq_s2];
+        end else begin
+          cq_tail[cpl_cq_s2] <= cq_tail[cpl_cq_s2] + 1;
+        end
+      end
+      if (cq_size_land) cq_n[cq_size_qid] <= int'(cq_size_value) + 1;
+      if (qctx_evt_valid && qctx_evt_op == OP_CREATE_CQ) begin
+        cq_tail[qctx_evt_qid]  <= 0;
+        cq_phase[qctx_evt_qid] <= 1'b1;
+        cq_head[qctx_evt_qid]  <= 0;
+      end
     end
-  endgenerate
+  end
+
+  a_no_post_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   post_cq |-> cq_n[cpl_cq_s2] > 0 &&
+                               (cq_tail[cpl_cq_s2] + 1) % cq_n[cpl_cq_s2] != cq_head[cpl_cq_s2])
+  else $error("csh_cpl_chk: CQ %0d entry claimed while (tail + 1) mod size equals the head", cpl_cq_s2);
+
+  a_tail_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   post_cq |-> int'(cpl_tail_s2) == cq_tail[cpl_cq_s2] &&
+                               cpl_phase_s2 == cq_phase[cpl_cq_s2])
+  else $error("csh_cpl_chk: CQ %0d entry at the wrong tail or phase", cpl_cq_s2);
+
+  a_verdict_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_cq_db_done_valid |-> db_qid.size() > 0)
+  else $error("csh_cpl_chk: doorbell verdict without a doorbell");
+
+  a_verdict_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cpl_cq_db_done_valid && db_qid.size() > 0 |->
+                   cpl_cq_db_done_ok == (db_gone[0] ||
+                                         ring(cq_head[db_qid[0]], db_value[0], cq_n[db_qid[0]]) <=
+                                         ring(cq_head[db_qid[0]], cq_tail[db_qid[0]], cq_n[db_qid[0]])))
+  else $error("csh_cpl_chk: doorbell verdict disagrees with the posted entries");
+
+  a_verdicts_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) db_qid.size() <= 2)
+  else $error("csh_cpl_chk: doorbell left without a verdict");
+
+  // ----------------------------------------------------------------------------
+  // SQ head copy shadow
+  // ----------------------------------------------------------------------------
+  int          sq_n      [NUM_QUEUES];
+  int          sq_copy   [NUM_QUEUES];
+  logic [15:0] sq_last   [NUM_QUEUES];
+  bit          sq_seq_ok [NUM_QUEUES];
+  int          sq_shown  [NUM_QUEUES];
+
+  wire post_sq = cpl_out_push && !cpl_impl_s2;
+  wire [11:0] post_sqhd = cpl_entry_s2[75:64];
+  wire [11:0] post_slot = shadow_slot[cpl_ctx_s2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < NUM_QUEUES; s++) begin
+        sq_n[s]      <= 0;
+        sq_copy[s]   <= 0;
+        sq_last[s]   <= '0;
+        sq_seq_ok[s] <= 1'b0;
+        sq_shown[s]  <= 0;
+      end
+    end else begin
+      if (cmd_take && (!sq_seq_ok[cmd_cpl_sqid] || newer(cmd_cpl_seq, sq_last[cmd_cpl_sqid]))) begin
+        sq_copy[cmd_cpl_sqid]   <= (int'(cmd_cpl_slot) + 1) % sq_n[cmd_cpl_sqid];
+        sq_last[cmd_cpl_sqid]   <= cmd_cpl_seq;
+        sq_seq_ok[cmd_cpl_sqid] <= 1'b1;
+      end
+      if (post_sq) sq_shown[cpl_sq_s2] <= int'(post_sqhd);
+      if (sq_size_land) sq_n[sq_size_qid] <= int'(sq_size_value) + 1;
+      if (qctx_evt_valid && qctx_evt_op == OP_CREATE_SQ) begin
+        sq_copy[qctx_evt_qid]   <= 0;
+        sq_seq_ok[qctx_evt_qid] <= 1'b0;
+        sq_shown[qctx_evt_qid]  <= 0;
+      end
+    end
+  end
+
+  a_sqhd_is_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   post_sq |-> int'(post_sqhd) == sq_copy[cpl_sq_s2])
+  else $error("csh_cpl_chk: SQ %0d entry reports head %0d, copy is %0d", cpl_sq_s2, post_sqhd,
+              sq_copy[cpl_sq_s2]);
+
+  // Past its own slot: the head lies on the ring after the slot and not
+  // beyond the newest record linked
+  a_sqhd_past_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   post_sq |-> post_sqhd != post_slot &&
+                               ring(int'(post_slot) + 1, int'(post_sqhd), sq_n[cpl_sq_s2]) <=
+                               ring(int'(post_slot) + 1, sq_copy[cpl_sq_s2], sq_n[cpl_sq_s2]))
+  else $error("csh_cpl_chk: SQ %0d entry of slot %0d reports head %0d", cpl_sq_s2, post_slot, post_sqhd);
+
+  a_sqhd_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   post_sq |-> ring(sq_shown[cpl_sq_s2], int'(post_sqhd), sq_n[cpl_sq_s2]) <=
+                               ring(sq_shown[cpl_sq_s2], sq_copy[cpl_sq_s2], sq_n[cpl_sq_s2]))
+  else $error("csh_cpl_chk: SQ %0d head moved back from %0d to %0d", cpl_sq_s2, sq_shown[cpl_sq_s2],
+              post_sqhd);
 
   // ----------------------------------------------------------------------------
   // Coverage
   // ----------------------------------------------------------------------------
   c_park        : cover property (@(posedge clk) disable iff (!rst_n) cpl_park_s2);
-  c_retry       : cover property (@(posedge clk) disable iff (!rst_n) cpl_retry_s2);
-  c_implicit    : cover property (@(posedge clk) disable iff (!rst_n) cpl_done_s3 && cpl_impl_s3);
-  c_wrap        : cover property (@(posedge clk) disable iff (!rst_n) cpl_post_s3 && cpl_wrap_s3);
-  c_join        : cover property (@(posedge clk) disable iff (!rst_n) cpl_ap_take && cpl_ap_join);
-  c_pick_waits  : cover property (@(posedge clk) disable iff (!rst_n) cpl_pick_want && cpl_ap_take);
-  c_recheck_set : cover property (@(posedge clk) disable iff (!rst_n) (cpl_cq_recheck_q & cpl_cq_busy_q) != '0);
+  c_abort       : cover property (@(posedge clk) disable iff (!rst_n) cpl_abort_s1);
+  c_implicit    : cover property (@(posedge clk) disable iff (!rst_n) cpl_out_push && cpl_impl_s2);
+  c_wrap        : cover property (@(posedge clk) disable iff (!rst_n) post_cq && !cpl_phase_s2);
+  c_pick_waits  : cover property (@(posedge clk) disable iff (!rst_n) cpl_pick_want && cpl_link_fire);
+  c_db_waits    : cover property (@(posedge clk) disable iff (!rst_n) regs_cq_db_valid && !regs_cq_db_ready);
+  c_db_refused  : cover property (@(posedge clk) disable iff (!rst_n) cpl_cq_db_done_valid && !cpl_cq_db_done_ok);
+  c_db_parked   : cover property (@(posedge clk) disable iff (!rst_n) db_take && cpl_cq_parked_q[regs_cq_db_qid]);
+  c_old_record  : cover property (@(posedge clk) disable iff (!rst_n)
+                                  cmd_take && sq_seq_ok[cmd_cpl_sqid] && !newer(cmd_cpl_seq, sq_last[cmd_cpl_sqid]));
   c_cqe_stall   : cover property (@(posedge clk) disable iff (!rst_n) cpl_cqe_valid && !cpl_cqe_ready);
   c_irq_stall   : cover property (@(posedge clk) disable iff (!rst_n) cpl_irq_valid && !cpl_irq_ready);
 

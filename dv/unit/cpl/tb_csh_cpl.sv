@@ -29,12 +29,10 @@ module tb_csh_cpl;
   logic                 qctx_evt_valid;
   logic [2:0]           qctx_evt_op;
   logic [5:0]           qctx_evt_qid;
-  logic [5:0]           qctx_evt_cqid;
-  logic [NQ*12-1:0]     regs_cq_head_flat;
   logic                 regs_cq_db_valid;
   logic [5:0]           regs_cq_db_qid;
+  logic [11:0]          regs_cq_db_value;
   logic                 regs_ctrl_stop;
-  logic [NQ*12-1:0]     fetch_sq_head_flat;
   logic                 cmd_cpl_valid;
   logic [7:0]           cmd_cpl_ctx;
   logic [5:0]           cmd_cpl_sqid;
@@ -42,12 +40,13 @@ module tb_csh_cpl;
   logic [14:0]          cmd_cpl_status;
   logic [31:0]          cmd_cpl_dw0;
   logic [31:0]          cmd_cpl_dw1;
+  logic [11:0]          cmd_cpl_slot;
+  logic [15:0]          cmd_cpl_seq;
   logic                 cpl_cqe_ready;
   logic                 cpl_irq_ready;
 
   logic                 cpl_qrd_valid;
   logic [5:0]           cpl_qrd_qid;
-  logic [NQ*12-1:0]     cpl_cq_tail_flat;
   logic                 cpl_idle;
   logic                 cpl_free_valid;
   logic [7:0]           cpl_free_ctx;
@@ -58,51 +57,57 @@ module tb_csh_cpl;
   logic [127:0]         cpl_cqe_data;
   logic                 cpl_irq_valid;
   logic [5:0]           cpl_irq_cqid;
+  logic                 regs_cq_db_ready;
+  logic                 cpl_cq_db_done_valid;
+  logic                 cpl_cq_db_done_ok;
 
   csh_cpl #(
       .NUM_QUEUES(NQ),
       .NUM_CTX   (NCTX)
   ) u_dut (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .cpl_qrd_valid     (cpl_qrd_valid),
-      .cpl_qrd_qid       (cpl_qrd_qid),
-      .cpl_cq_tail_flat  (cpl_cq_tail_flat),
-      .cpl_idle          (cpl_idle),
-      .cpl_free_valid    (cpl_free_valid),
-      .cpl_free_ctx      (cpl_free_ctx),
-      .cpl_free_sqid     (cpl_free_sqid),
-      .cmd_cpl_ready     (cmd_cpl_ready),
-      .cpl_cqe_valid     (cpl_cqe_valid),
-      .cpl_cqe_addr      (cpl_cqe_addr),
-      .cpl_cqe_data      (cpl_cqe_data),
-      .cpl_irq_valid     (cpl_irq_valid),
-      .cpl_irq_cqid      (cpl_irq_cqid),
-      .cpl_qrd_ready     (cpl_qrd_ready),
-      .qctx_cpl_rd_valid (qctx_cpl_rd_valid),
-      .qctx_rd_row       (qctx_rd_row),
-      .qctx_cq_valid     (qctx_cq_valid),
-      .qctx_sq_deleting  (qctx_sq_deleting),
-      .qctx_evt_valid    (qctx_evt_valid),
-      .qctx_evt_op       (qctx_evt_op),
-      .qctx_evt_qid      (qctx_evt_qid),
-      .qctx_evt_cqid     (qctx_evt_cqid),
-      .regs_cq_head_flat (regs_cq_head_flat),
-      .regs_cq_db_valid  (regs_cq_db_valid),
-      .regs_cq_db_qid    (regs_cq_db_qid),
-      .regs_ctrl_stop    (regs_ctrl_stop),
-      .fetch_sq_head_flat(fetch_sq_head_flat),
-      .cmd_cpl_valid     (cmd_cpl_valid),
-      .cmd_cpl_ctx       (cmd_cpl_ctx),
-      .cmd_cpl_sqid      (cmd_cpl_sqid),
-      .cmd_cpl_cid       (cmd_cpl_cid),
-      .cmd_cpl_status    (cmd_cpl_status),
-      .cmd_cpl_dw0       (cmd_cpl_dw0),
-      .cmd_cpl_dw1       (cmd_cpl_dw1),
-      .cpl_cqe_ready     (cpl_cqe_ready),
-      .cpl_irq_ready     (cpl_irq_ready)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cpl_qrd_valid       (cpl_qrd_valid),
+      .cpl_qrd_qid         (cpl_qrd_qid),
+      .cpl_idle            (cpl_idle),
+      .cpl_free_valid      (cpl_free_valid),
+      .cpl_free_ctx        (cpl_free_ctx),
+      .cpl_free_sqid       (cpl_free_sqid),
+      .cmd_cpl_ready       (cmd_cpl_ready),
+      .cpl_cqe_valid       (cpl_cqe_valid),
+      .cpl_cqe_addr        (cpl_cqe_addr),
+      .cpl_cqe_data        (cpl_cqe_data),
+      .cpl_irq_valid       (cpl_irq_valid),
+      .cpl_irq_cqid        (cpl_irq_cqid),
+      .regs_cq_db_ready    (regs_cq_db_ready),
+      .cpl_cq_db_done_valid(cpl_cq_db_done_valid),
+      .cpl_cq_db_done_ok   (cpl_cq_db_done_ok),
+      .cpl_qrd_ready       (cpl_qrd_ready),
+      .qctx_cpl_rd_valid   (qctx_cpl_rd_valid),
+      .qctx_rd_row         (qctx_rd_row),
+      .qctx_cq_valid       (qctx_cq_valid),
+      .qctx_sq_deleting    (qctx_sq_deleting),
+      .qctx_evt_valid      (qctx_evt_valid),
+      .qctx_evt_op         (qctx_evt_op),
+      .qctx_evt_qid        (qctx_evt_qid),
+      .regs_cq_db_valid    (regs_cq_db_valid),
+      .regs_cq_db_qid      (regs_cq_db_qid),
+      .regs_cq_db_value    (regs_cq_db_value),
+      .regs_ctrl_stop      (regs_ctrl_stop),
+      .cmd_cpl_valid       (cmd_cpl_valid),
+      .cmd_cpl_ctx         (cmd_cpl_ctx),
+      .cmd_cpl_sqid        (cmd_cpl_sqid),
+      .cmd_cpl_cid         (cmd_cpl_cid),
+      .cmd_cpl_status      (cmd_cpl_status),
+      .cmd_cpl_dw0         (cmd_cpl_dw0),
+      .cmd_cpl_dw1         (cmd_cpl_dw1),
+      .cmd_cpl_slot        (cmd_cpl_slot),
+      .cmd_cpl_seq         (cmd_cpl_seq),
+      .cpl_cqe_ready       (cpl_cqe_ready),
+      .cpl_irq_ready       (cpl_irq_ready)
   );
 
+  // ----------------------------------------------------------------------------
   // ----------------------------------------------------------------------------
   // Test state
   // ----------------------------------------------------------------------------
@@ -114,7 +119,15 @@ module tb_csh_cpl;
   logic [51:0] cq_base [NQ];
   int          cq_size [NQ];
   int          sq_cq   [NQ];
-  int          sq_head [NQ];
+  int          sq_size [NQ];
+
+  // SQ head reference: the copy moves to the slot after a newer record
+  int          next_slot  [NQ];
+  int          head_copy  [NQ];
+  int          last_seq   [NQ];
+  bit          seq_ok     [NQ];
+  int          reported   [NQ];
+  int          seq_next;
 
   // host view of each CQ
   bit          slot_live  [NQ][MAXQ];
@@ -132,6 +145,9 @@ module tb_csh_cpl;
   bit          ctx_posted [NCTX];
   int          ctx_sq     [NCTX];
   int          ctx_cid    [NCTX];
+  int          ctx_slot   [NCTX];
+  int          ctx_seq    [NCTX];
+  int          ctx_copy   [NCTX];
   logic [14:0] ctx_sts    [NCTX];
   logic [63:0] ctx_dw     [NCTX];
   bit          may_drop   [NQ];
@@ -153,12 +169,20 @@ module tb_csh_cpl;
   int          qrd_q_qid [$];
   longint      qrd_q_due [$];
 
-  // doorbell waiting one cycle in late mode
-  bit          db_pend;
-  int          db_pend_q;
+  // doorbells waiting for the handshake, then for their verdict
+  int          db_q_qid   [$];
+  int          db_q_value [$];
+  bit          db_q_ok    [$];
+  bit          db_q_check [$];
+  bit          verdict_ok    [$];
+  bit          verdict_check [$];
+  int          verdicts;
+  int          refusals;
+  int          db_stalls;
+  int          post_aborts;
+  bit          db_gap;
 
   bit          rec_taken;
-  int          retry_count;
 
   function automatic void fail(string why);
     errors++;
@@ -171,11 +195,23 @@ module tb_csh_cpl;
     return lo + int'($urandom % (hi - lo + 1));
   endfunction
 
+  function automatic int ring(int from, int to, int size);
+    return (to - from + size) % size;
+  endfunction
+
+  // Serial-number compare on 16 bits
+  function automatic bit seq_newer(int seq, int last);
+    int age = (seq - last) & 32'hffff;
+    return age != 0 && age < 32'h8000;
+  endfunction
+
   function automatic logic [255:0] make_row(int q);
     logic [255:0] row;
     row = {8{$urandom}};
     row[CSH_QROW_CQ_BASE_LSB+:CSH_QROW_CQ_BASE_W] = cq_base[q];
     row[CSH_QROW_CQ_SIZE_LSB+:CSH_QPTR_W]         = 12'(cq_size[q]);
+    row[CSH_QROW_SQ_SIZE_LSB+:CSH_QPTR_W]         = 12'(sq_size[q] - 1);
+    row[CSH_QROW_SQ_CQID_LSB+:CSH_QID_W]          = 6'(sq_cq[q]);
     return row;
   endfunction
 
@@ -195,17 +231,41 @@ module tb_csh_cpl;
     if (!rst_n) begin
       qrd_q_qid.delete();
       qrd_q_due.delete();
+      db_q_qid.delete();
+      db_q_value.delete();
+      db_q_ok.delete();
+      db_q_check.delete();
+      verdict_ok.delete();
+      verdict_check.delete();
     end else begin
       cyc++;
 
       if (cmd_cpl_valid && cmd_cpl_ready) begin
         rec_taken = 1'b1;
+        link_model(int'(cmd_cpl_ctx));
       end
 
       if (cpl_qrd_valid && cpl_qrd_ready) begin
         qrd_q_qid.push_back(int'(cpl_qrd_qid));
         qrd_q_due.push_back(cyc + longint'(QLAT) - 1);
       end
+
+      if (cpl_cq_db_done_valid) check_verdict();
+
+      if (regs_cq_db_valid && regs_cq_db_ready) begin
+        verdict_ok.push_back(db_q_ok[0]);
+        verdict_check.push_back(db_q_check[0]);
+        void'(db_q_qid.pop_front());
+        void'(db_q_value.pop_front());
+        void'(db_q_ok.pop_front());
+        void'(db_q_check.pop_front());
+      end
+
+      if (regs_cq_db_valid && !regs_cq_db_ready && (u_dut.cpl_post_s1 || u_dut.cpl_post_s2)) begin
+        db_stalls++;
+      end
+
+      if (u_dut.cpl_abort_s1) post_aborts++;
 
       if (cpl_cqe_valid && cpl_cqe_ready) check_entry();
 
@@ -217,9 +277,32 @@ module tb_csh_cpl;
       end
 
       if (cpl_free_valid) check_free();
-      if (u_dut.cpl_retry_s2) retry_count++;
     end
   end
+
+  function automatic void link_model(int c);
+    int s = ctx_sq[c];
+    if (!seq_ok[s] || seq_newer(ctx_seq[c], last_seq[s])) begin
+      head_copy[s] = (ctx_slot[c] + 1) % sq_size[s];
+      last_seq[s]  = ctx_seq[c];
+      seq_ok[s]    = 1'b1;
+    end
+    ctx_copy[c] = head_copy[s];
+  endfunction
+
+  function automatic void check_verdict();
+    if (verdict_ok.size() == 0) begin
+      fail("doorbell verdict without a doorbell");
+      return;
+    end
+    verdicts++;
+    if (!cpl_cq_db_done_ok) refusals++;
+    if (verdict_check[0] && cpl_cq_db_done_ok !== verdict_ok[0]) begin
+      fail($sformatf("doorbell verdict %0d, expected %0d", cpl_cq_db_done_ok, verdict_ok[0]));
+    end
+    void'(verdict_ok.pop_front());
+    void'(verdict_check.pop_front());
+  endfunction
 
   task automatic check_entry();
     int          q;
@@ -227,11 +310,13 @@ module tb_csh_cpl;
     int          sq;
     int          cid;
     int          ctx;
+    int          sqhd;
     logic [127:0] e;
     e  = cpl_cqe_data;
     q  = find_cq(cpl_cqe_addr);
     sq = int'(e[95:80]);
     cid = int'(e[111:96]);
+    sqhd = int'(e[79:64]);
     if (q < 0) begin
       fail($sformatf("CQ entry at unknown address %016h", cpl_cqe_addr));
       return;
@@ -241,7 +326,6 @@ module tb_csh_cpl;
     if (slot_live[q][slot]) fail($sformatf("CQ %0d slot %0d overwritten before it was reaped", q, slot));
     if (e[112] !== exp_phase[q]) fail($sformatf("CQ %0d slot %0d phase wrong", q, slot));
     if (sq >= NQ || sq_cq[sq] != q) fail($sformatf("CQ %0d entry names SQ %0d", q, sq));
-    if (int'(e[79:64]) != sq_head[sq]) fail($sformatf("SQ %0d head %0d, expected %0d", sq, e[79:64], sq_head[sq]));
 
     ctx = -1;
     for (int c = 0; c < NCTX; c++) begin
@@ -253,6 +337,21 @@ module tb_csh_cpl;
       if (e[127:113] !== ctx_sts[ctx] || e[63:0] !== ctx_dw[ctx]) begin
         fail($sformatf("CQ entry fields of SQ %0d CID %0d", sq, cid));
       end
+
+      // SQHD lies between the copy left by the record's own link and the
+      // copy now, and never behind the previous entry of its SQ
+      if (sqhd >= sq_size[sq] ||
+          ring(ctx_copy[ctx], sqhd, sq_size[sq]) > ring(ctx_copy[ctx], head_copy[sq], sq_size[sq])) begin
+        fail($sformatf("SQ %0d slot %0d reports head %0d, copy %0d at link, %0d now",
+                       sq, ctx_slot[ctx], sqhd, ctx_copy[ctx], head_copy[sq]));
+      end
+      if (ring(reported[sq], sqhd, sq_size[sq]) > ring(reported[sq], head_copy[sq], sq_size[sq])) begin
+        fail($sformatf("SQ %0d head moved back from %0d to %0d", sq, reported[sq], sqhd));
+      end
+      if (sqhd == ctx_slot[ctx]) begin
+        fail($sformatf("SQ %0d entry at slot %0d reports its own slot as head", sq, ctx_slot[ctx]));
+      end
+      reported[sq] = sqhd;
       ctx_posted[ctx] = 1'b1;
     end
 
@@ -296,7 +395,7 @@ module tb_csh_cpl;
       cpl_cqe_ready     <= 1'b0;
       cpl_irq_ready     <= 1'b0;
       regs_cq_db_valid  <= 1'b0;
-      db_pend           = 1'b0;
+      db_gap            = 1'b0;
     end else begin
       cpl_qrd_ready <= (urand(1, 100) <= qrd_ready_pct);
       cpl_cqe_ready <= (urand(1, 100) <= cqe_ready_pct);
@@ -313,22 +412,39 @@ module tb_csh_cpl;
       end
 
       if (reaper_on) reap_one();
+      drive_db();
     end
   end
 
-  // The host reaps by phase tag, then writes the head doorbell. In late mode
-  // the doorbell event follows the pointer by one cycle.
+  // The doorbell at the queue head is held until it is taken. In late mode a
+  // cycle without a doorbell separates two of them.
+  task automatic drive_db();
+    if (db_q_qid.size() > 0 && !(db_late && db_gap)) begin
+      regs_cq_db_valid <= 1'b1;
+      regs_cq_db_qid   <= 6'(db_q_qid[0]);
+      regs_cq_db_value <= 12'(db_q_value[0]);
+      db_gap = 1'b1;
+    end else begin
+      regs_cq_db_valid <= 1'b0;
+      regs_cq_db_qid   <= 6'($urandom);
+      regs_cq_db_value <= 12'($urandom);
+      db_gap = 1'b0;
+    end
+  endtask
+
+  function automatic void ring_db(int q, int value, bit ok = 1'b1, bit check = 1'b1);
+    db_q_qid.push_back(q);
+    db_q_value.push_back(value);
+    db_q_ok.push_back(ok);
+    db_q_check.push_back(check);
+  endfunction
+
+  // The host reaps by phase tag, then rings the head doorbell
   task automatic reap_one();
     int q;
     bit rung;
     rung = 1'b0;
-    if (db_pend) begin
-      regs_cq_db_valid <= 1'b1;
-      regs_cq_db_qid   <= 6'(db_pend_q);
-      db_pend = 1'b0;
-      return;
-    end
-    regs_cq_db_valid <= 1'b0;
+    if (db_q_qid.size() > 0) return;
     if (urand(1, 100) > reap_pct) return;
     q = -1;
     for (int k = 0, start = urand(0, NQ - 1); k < NQ && q < 0; k++) begin
@@ -349,16 +465,7 @@ module tb_csh_cpl;
     end else if (urand(1, 100) <= noop_db_pct) begin
       rung = 1'b1;
     end
-    if (rung) begin
-      regs_cq_head_flat[q*12+:12] = 12'(host_head[q]);
-      if (db_late) begin
-        db_pend   = 1'b1;
-        db_pend_q = q;
-      end else begin
-        regs_cq_db_valid <= 1'b1;
-        regs_cq_db_qid   <= 6'(q);
-      end
-    end
+    if (rung) ring_db(q, host_head[q]);
   endtask
 
   // ----------------------------------------------------------------------------
@@ -368,12 +475,11 @@ module tb_csh_cpl;
     repeat (n) @(negedge clk);
   endtask
 
-  task automatic event_op(logic [2:0] op, int q, int cq = 0);
+  task automatic event_op(logic [2:0] op, int q);
     @(negedge clk);
     qctx_evt_valid = 1'b1;
     qctx_evt_op    = op;
     qctx_evt_qid   = 6'(q);
-    qctx_evt_cqid  = 6'(cq);
     @(negedge clk);
     qctx_evt_valid = 1'b0;
   endtask
@@ -386,16 +492,18 @@ module tb_csh_cpl;
     host_head[q]  = 0;
     host_phase[q] = 1'b1;
     for (int i = 0; i < MAXQ; i++) slot_live[q][i] = 1'b0;
-    regs_cq_head_flat[q*12+:12] = 12'h0;
     qctx_cq_valid[q] = 1'b1;
     event_op(CSH_QOP_CREATE_CQ, q);
   endtask
 
-  task automatic create_sq(int s, int cq);
-    sq_cq[s]   = cq;
-    sq_head[s] = urand(0, 4095);
-    fetch_sq_head_flat[s*12+:12] = 12'(sq_head[s]);
-    event_op(CSH_QOP_CREATE_SQ, s, cq);
+  task automatic create_sq(int s, int cq, int size = 0);
+    sq_cq[s]     = cq;
+    sq_size[s]   = (size > 0) ? size : urand(2, 64);
+    next_slot[s] = urand(0, sq_size[s] - 1);
+    head_copy[s] = 0;
+    seq_ok[s]    = 1'b0;
+    reported[s]  = 0;
+    event_op(CSH_QOP_CREATE_SQ, s);
   endtask
 
   function automatic int free_ctx();
@@ -412,8 +520,16 @@ module tb_csh_cpl;
     return c;
   endfunction
 
+  // Takes the next slot and sequence number of the SQ
+  function automatic void fetch_slot(int s, output int slot, output int seq);
+    slot         = next_slot[s];
+    seq          = seq_next;
+    next_slot[s] = (next_slot[s] + 1) % sq_size[s];
+    seq_next     = (seq_next + 1) & 32'hffff;
+  endfunction
+
   // Returns after the record is taken, or at once when no context is free
-  task automatic submit(int s, bit now = 1'b0);
+  task automatic submit_as(int s, int slot, int seq, bit now = 1'b0);
     int c;
     if (!now) @(negedge clk);
     if (!rst_n) return;
@@ -423,6 +539,8 @@ module tb_csh_cpl;
     ctx_posted[c] = 1'b0;
     ctx_sq[c]     = s;
     ctx_cid[c]    = cid_next[s];
+    ctx_slot[c]   = slot;
+    ctx_seq[c]    = seq;
     cid_next[s]   = (cid_next[s] + 1) % 65536;
     ctx_sts[c]    = 15'($urandom);
     ctx_dw[c]     = {$urandom, $urandom};
@@ -435,9 +553,20 @@ module tb_csh_cpl;
     cmd_cpl_status = ctx_sts[c];
     cmd_cpl_dw0    = ctx_dw[c][31:0];
     cmd_cpl_dw1    = ctx_dw[c][63:32];
+    cmd_cpl_slot   = 12'(slot);
+    cmd_cpl_seq    = 16'(seq);
     do @(negedge clk); while (!rec_taken && rst_n);
     cmd_cpl_valid = 1'b0;
     cmd_cpl_dw0   = $urandom;
+    cmd_cpl_slot  = 12'($urandom);
+    cmd_cpl_seq   = 16'($urandom);
+  endtask
+
+  task automatic submit(int s, bit now = 1'b0);
+    int slot;
+    int seq;
+    fetch_slot(s, slot, seq);
+    submit_as(s, slot, seq, now);
   endtask
 
   task automatic drain(int limit = 20000);
@@ -455,6 +584,7 @@ module tb_csh_cpl;
     do begin
       live = 1'b0;
       for (int q = 0; q < NQ; q++) for (int i = 0; i < MAXQ; i++) live |= slot_live[q][i];
+      live |= (db_q_qid.size() > 0) || (verdict_ok.size() > 0);
       idle(1);
       n++;
     end while (live && n < limit);
@@ -483,6 +613,11 @@ module tb_csh_cpl;
       may_drop[q]  = 1'b0;
       host_hold[q] = 1'b0;
       sq_cq[q]     = 0;
+      sq_size[q]   = 2;
+      next_slot[q] = 0;
+      head_copy[q] = 0;
+      seq_ok[q]    = 1'b0;
+      reported[q]  = 0;
       for (int i = 0; i < MAXQ; i++) slot_live[q][i] = 1'b0;
     end
     outstanding    = 0;
@@ -499,6 +634,7 @@ module tb_csh_cpl;
         fail($sformatf("CQ %0d: %0d notifications for %0d entries", q, notified[q], posted[q]));
       end
     end
+    if (verdict_ok.size() != 0) fail("doorbell without a verdict");
     if (!cpl_idle) fail("not idle at the end");
   endtask
 
@@ -507,9 +643,9 @@ module tb_csh_cpl;
   // ----------------------------------------------------------------------------
   task automatic test_wrap();
     create_cq(1, 2);
-    create_sq(1, 1);
+    create_sq(1, 1, 2);
     create_cq(2, 3);
-    create_sq(2, 2);
+    create_sq(2, 2, 3);
     for (int i = 0; i < 60; i++) begin
       submit(1);
       submit(2);
@@ -598,7 +734,7 @@ module tb_csh_cpl;
   endtask
 
   // C2: a record is appended to SQ 0 in each cycle around the pick of its
-  // only record, so the append meets S1, S2 and S3 in turn.
+  // only record, so the append meets S1 and S2 in turn.
   task automatic test_c2_append_in_pipe();
     create_cq(0, 8);
     create_sq(0, 0);
@@ -614,43 +750,44 @@ module tb_csh_cpl;
   endtask
 
   // C3 and C4: CQ 0 holds one unreaped entry (tail 1, head 0) with two slots,
-  // a record waits, and the host reaps in the S2 or the pick cycle.
+  // a record waits, and the host reaps and rings while the post is in S2 or
+  // in the pick cycle. The doorbell waits for the post, which parks, and the
+  // doorbell then wakes it.
   task automatic db_race_case(bit in_s2, string what);
     int prior;
-    int retries;
+    int meets;
     reaper_on = 1'b0;
     create_cq(0, 2);
     create_sq(1, 0);
     submit(1);
     while (posted[0] == 0) idle(1);
     idle(10);
-    prior   = posted[0];
-    retries = retry_count;
+    prior  = posted[0];
+    meets  = db_stalls + post_aborts;
     submit(1);
-
-    // C3: the host consumes and rings while S2 checks. C4: the doorbell event
-    // comes in the pick cycle and the pointer moves one cycle later, so the
-    // pick reads the old head.
-    // let the dropped record valid settle before looking at the pick
     #1;
     if (in_s2) begin
-      while (!u_dut.cpl_valid_s2) @(negedge clk);
-      regs_cq_head_flat[0*12+:12] = 12'd1;
+      while (!u_dut.cpl_post_s2) begin
+        @(negedge clk);
+        #1;
+      end
     end else begin
       while (!u_dut.cpl_pick_fire) begin
         @(negedge clk);
         #1;
       end
     end
-    slot_live[0][0]  = 1'b0;
-    host_head[0]     = 1;
+    slot_live[0][0] = 1'b0;
+    host_head[0]    = 1;
     regs_cq_db_valid = 1'b1;
     regs_cq_db_qid   = 6'd0;
-    @(negedge clk);
-    regs_cq_head_flat[0*12+:12] = 12'd1;
-    regs_cq_db_valid = 1'b0;
+    regs_cq_db_value = 12'd1;
+    db_q_qid.push_back(0);
+    db_q_value.push_back(1);
+    db_q_ok.push_back(1'b1);
+    db_q_check.push_back(1'b1);
     idle(40);
-    if (retry_count == retries) fail($sformatf("%0s: the race did not reach the full check", what));
+    if (db_stalls + post_aborts == meets) fail($sformatf("%0s: the doorbell did not meet the post", what));
     if (posted[0] != prior + 1) fail($sformatf("%0s: record waits with the CQ empty", what));
     reaper_on = 1'b1;
     final_checks();
@@ -723,6 +860,150 @@ module tb_csh_cpl;
     if (posted[2] != 1) fail("record after reset not posted");
   endtask
 
+  // DR-17: the only record of a size-2 SQ reaches the unit while another SQ
+  // streams eight-entry bursts. Its entry reports the slot after its own.
+  task automatic test_dr17_size2();
+    int slot;
+    int seq;
+    int sqhd;
+    create_cq(4, 16);
+    create_sq(4, 4, 16);
+    create_cq(7, 4);
+    create_sq(7, 7, 2);
+    for (int burst = 0; burst < 4; burst++) begin
+      for (int i = 0; i < 8; i++) begin
+        if (i == burst + 1) begin
+          fetch_slot(7, slot, seq);
+          submit_as(7, slot, seq);
+        end
+        submit(4);
+      end
+      while (posted[7] <= burst || outstanding > 0) idle(1);
+      sqhd = int'(slot_entry[7][exp_tail[7] == 0 ? cq_size[7] : exp_tail[7] - 1][79:64]);
+      if (sqhd != (slot + 1) % 2) fail($sformatf("DR-17: size-2 SQ slot %0d reports head %0d", slot, sqhd));
+    end
+    final_checks();
+  endtask
+
+  // DR-17: records of one SQ link out of fetch order across a wrap. Older
+  // records arriving late leave the head copy where a newer one put it.
+  task automatic test_dr17_order();
+    int slots [8];
+    int seqs  [8];
+    int order [8] = '{2, 0, 1, 5, 3, 4, 7, 6};
+    create_cq(3, 16);
+    create_sq(3, 3, 4);
+    host_hold[3] = 1'b1;
+    seq_next = 32'hfffc;
+    next_slot[3] = 2;
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 0; i < 8; i++) fetch_slot(3, slots[i], seqs[i]);
+      for (int k = 0; k < 8; k++) begin
+        int i = order[k];
+        // a ring of four holds three entries, so each group of three drains
+        submit_as(3, slots[i], seqs[i]);
+        if (k % 3 == 2) begin
+          host_hold[3] = 1'b0;
+          while (outstanding > 0) idle(1);
+          host_hold[3] = 1'b1;
+        end
+      end
+      host_hold[3] = 1'b0;
+      while (outstanding > 0) idle(1);
+      host_hold[3] = 1'b1;
+      if (head_copy[3] != (slots[6] + 1) % 4 && head_copy[3] != (slots[7] + 1) % 4) begin
+        fail("DR-17: reference head copy lost");
+      end
+    end
+    host_hold[3] = 1'b0;
+    final_checks();
+  endtask
+
+  // Doorbells beyond the posted entries are refused and leave the head alone
+  task automatic test_db_refuse();
+    int prior_refusals;
+    reaper_on = 1'b0;
+    create_cq(5, 8);
+    create_sq(5, 5);
+    for (int i = 0; i < 3; i++) submit(5);
+    while (posted[5] < 3) idle(1);
+    idle(10);
+
+    prior_refusals = refusals;
+    ring_db(5, 4, 1'b0);
+    ring_db(5, 7, 1'b0);
+    ring_db(5, 3, 1'b1);
+    ring_db(5, 4, 1'b0);
+    while (verdict_ok.size() > 0 || db_q_qid.size() > 0) idle(1);
+    idle(5);
+    if (refusals != prior_refusals + 3) fail($sformatf("%0d of 3 doorbells refused", refusals - prior_refusals));
+    for (int i = 0; i < 3; i++) slot_live[5][i] = 1'b0;
+    host_head[5] = 3;
+
+    // after wrapping, a value behind the head is beyond the tail
+    for (int i = 0; i < 6; i++) submit(5);
+    while (posted[5] < 9) idle(1);
+    idle(10);
+    ring_db(5, 2, 1'b0);
+    ring_db(5, 1, 1'b1);
+    ring_db(5, 0, 1'b0);
+    while (verdict_ok.size() > 0 || db_q_qid.size() > 0) idle(1);
+    for (int i = 3; i < 8; i++) slot_live[5][i] = 1'b0;
+    slot_live[5][0] = 1'b0;
+    host_head[5]  = 1;
+    host_phase[5] = 1'b0;
+    reaper_on = 1'b1;
+    final_checks();
+  endtask
+
+  // A doorbell on a CQ meets a post to it at every pipeline offset
+  task automatic test_db_in_post();
+    reaper_on = 1'b0;
+    create_cq(1, 64);
+    create_sq(1, 1);
+    create_sq(2, 1);
+    for (int offset = 0; offset < 6; offset++) begin
+      fork
+        begin
+          submit(1);
+          submit(2);
+        end
+        begin
+          idle(offset);
+          ring_db(1, host_head[1]);
+        end
+      join
+      idle(20);
+    end
+    reaper_on = 1'b1;
+    final_checks();
+    if (db_stalls == 0) fail("no doorbell waited behind a post");
+  endtask
+
+  // SQ 1 is deleted while SQ 2 posts to the same CQ
+  task automatic test_delete_sweep();
+    create_cq(2, 8);
+    create_sq(1, 2);
+    create_sq(2, 2);
+    cqe_ready_pct = 60;
+    reap_pct      = 40;
+    fork
+      for (int i = 0; i < 40; i++) begin
+        submit(1);
+        submit(2);
+      end
+      begin
+        idle(urand(20, 60));
+        may_drop[1] = 1'b1;
+        qctx_sq_deleting[1] = 1'b1;
+      end
+    join
+    final_checks();
+    qctx_sq_deleting[1] = 1'b0;
+    if (posted[2] != 40) fail("SQ 2 lost entries while SQ 1 was deleted");
+    if (implicit_frees == 0) fail("deletion swept no record");
+  endtask
+
   // ----------------------------------------------------------------------------
   // Main
   // ----------------------------------------------------------------------------
@@ -738,11 +1019,9 @@ module tb_csh_cpl;
     qctx_evt_valid     = 1'b0;
     qctx_evt_op        = '0;
     qctx_evt_qid       = '0;
-    qctx_evt_cqid      = '0;
-    regs_cq_head_flat  = '0;
     regs_cq_db_qid     = '0;
+    regs_cq_db_value   = '0;
     regs_ctrl_stop     = 1'b0;
-    fetch_sq_head_flat = '0;
     cmd_cpl_valid      = 1'b0;
     cmd_cpl_ctx        = '0;
     cmd_cpl_sqid       = '0;
@@ -750,6 +1029,8 @@ module tb_csh_cpl;
     cmd_cpl_status     = '0;
     cmd_cpl_dw0        = '0;
     cmd_cpl_dw1        = '0;
+    cmd_cpl_slot       = '0;
+    cmd_cpl_seq        = '0;
     cqe_ready_pct      = 100;
     irq_ready_pct      = 100;
     qrd_ready_pct      = 100;
@@ -757,8 +1038,12 @@ module tb_csh_cpl;
     noop_db_pct        = 0;
     db_late            = 1'b0;
     reaper_on          = 1'b1;
-    db_pend            = 1'b0;
-    retry_count        = 0;
+    db_gap             = 1'b0;
+    verdicts           = 0;
+    refusals           = 0;
+    db_stalls          = 0;
+    post_aborts        = 0;
+    seq_next           = urand(0, 65535);
     for (int q = 0; q < NQ; q++) cid_next[q] = urand(0, 65535);
     reset_model();
 
@@ -778,6 +1063,11 @@ module tb_csh_cpl;
       "cpl_random":              test_random(12, 3000);
       "cpl_random_wide":         test_random(33, 3000);
       "cpl_reset":               test_reset();
+      "cpl_dr17_size2":          test_dr17_size2();
+      "cpl_dr17_order":          test_dr17_order();
+      "cpl_db_refuse":           test_db_refuse();
+      "cpl_db_in_post":          test_db_in_post();
+      "cpl_delete_sweep":        test_delete_sweep();
       default:                   fail("unknown test");
     endcase
 
