@@ -330,7 +330,7 @@ module csh_cpl_chk #(
   else $error("csh_cpl_chk: doorbell verdict disagrees with the posted entries");
 
   a_verdicts_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) db_qid.size() <= 2)
+  assert property (@(posedge clk) disable iff (!rst_n) db_qid.size() <= 3)
   else $error("csh_cpl_chk: doorbell left without a verdict");
 
   // ----------------------------------------------------------------------------

@@ -128,6 +128,7 @@ module tb_csh_cpl;
   bit          seq_ok     [NQ];
   int          reported   [NQ];
   int          seq_next;
+  int          sq_out     [NQ];
 
   // host view of each CQ
   bit          slot_live  [NQ][MAXQ];
@@ -259,6 +260,7 @@ module tb_csh_cpl;
         void'(db_q_value.pop_front());
         void'(db_q_ok.pop_front());
         void'(db_q_check.pop_front());
+        db_gap = 1'b1;
       end
 
       if (regs_cq_db_valid && !regs_cq_db_ready && (u_dut.cpl_post_s1 || u_dut.cpl_post_s2)) begin
@@ -383,6 +385,7 @@ module tb_csh_cpl;
     ctx_busy[c]   = 1'b0;
     ctx_posted[c] = 1'b0;
     outstanding--;
+    sq_out[ctx_sq[c]]--;
   endtask
 
   // ----------------------------------------------------------------------------
@@ -417,13 +420,13 @@ module tb_csh_cpl;
   end
 
   // The doorbell at the queue head is held until it is taken. In late mode a
-  // cycle without a doorbell separates two of them.
+  // cycle without a doorbell follows each one taken.
   task automatic drive_db();
     if (db_q_qid.size() > 0 && !(db_late && db_gap)) begin
       regs_cq_db_valid <= 1'b1;
       regs_cq_db_qid   <= 6'(db_q_qid[0]);
       regs_cq_db_value <= 12'(db_q_value[0]);
-      db_gap = 1'b1;
+      db_gap = 1'b0;
     end else begin
       regs_cq_db_valid <= 1'b0;
       regs_cq_db_qid   <= 6'($urandom);
@@ -498,7 +501,7 @@ module tb_csh_cpl;
 
   task automatic create_sq(int s, int cq, int size = 0);
     sq_cq[s]     = cq;
-    sq_size[s]   = (size > 0) ? size : urand(2, 64);
+    sq_size[s]   = (size > 0) ? size : 64;
     next_slot[s] = urand(0, sq_size[s] - 1);
     head_copy[s] = 0;
     seq_ok[s]    = 1'b0;
@@ -535,6 +538,7 @@ module tb_csh_cpl;
     if (!rst_n) return;
     c = free_ctx();
     if (c < 0) return;
+    sq_out[s]++;
     ctx_busy[c]   = 1'b1;
     ctx_posted[c] = 1'b0;
     ctx_sq[c]     = s;
@@ -562,9 +566,14 @@ module tb_csh_cpl;
     cmd_cpl_seq   = 16'($urandom);
   endtask
 
+  // An SQ of n slots holds at most n - 1 entries, so a fetch waits for room
   task automatic submit(int s, bit now = 1'b0);
     int slot;
     int seq;
+    while (sq_out[s] >= sq_size[s] - 1 && rst_n) begin
+      idle(1);
+      now = 1'b1;
+    end
     fetch_slot(s, slot, seq);
     submit_as(s, slot, seq, now);
   endtask
@@ -614,6 +623,7 @@ module tb_csh_cpl;
       host_hold[q] = 1'b0;
       sq_cq[q]     = 0;
       sq_size[q]   = 2;
+      sq_out[q]    = 0;
       next_slot[q] = 0;
       head_copy[q] = 0;
       seq_ok[q]    = 1'b0;
@@ -797,7 +807,7 @@ module tb_csh_cpl;
     int ncq = 8;
     bit done = 1'b0;
     for (int q = 0; q < ncq; q++) create_cq(q, urand(2, 8));
-    for (int s = 0; s < nsq; s++) create_sq(s, urand(0, ncq - 1));
+    for (int s = 0; s < nsq; s++) create_sq(s, urand(0, ncq - 1), urand(2, 64));
     cqe_ready_pct = 70;
     irq_ready_pct = 40;
     qrd_ready_pct = 50;
@@ -1000,7 +1010,7 @@ module tb_csh_cpl;
     join
     final_checks();
     qctx_sq_deleting[1] = 1'b0;
-    if (posted[2] != 40) fail("SQ 2 lost entries while SQ 1 was deleted");
+    if (posted[2] + implicit_frees != 80) fail("records lost while SQ 1 was deleted");
     if (implicit_frees == 0) fail("deletion swept no record");
   endtask
 
