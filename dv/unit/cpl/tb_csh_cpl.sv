@@ -604,8 +604,9 @@ module tb_csh_cpl;
     @(negedge clk);
     #2;
     rst_n = 1'b0;
-    cmd_cpl_valid  = 1'b0;
-    qctx_evt_valid = 1'b0;
+    cmd_cpl_valid    = 1'b0;
+    qctx_evt_valid   = 1'b0;
+    regs_cq_db_valid = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     if (!cpl_idle) fail("not idle after reset");
@@ -636,6 +637,7 @@ module tb_csh_cpl;
   endtask
 
   task automatic final_checks();
+    noop_db_pct = 0;
     drain();
     reap_all();
     idle(30);
@@ -1029,6 +1031,7 @@ module tb_csh_cpl;
     qctx_evt_valid     = 1'b0;
     qctx_evt_op        = '0;
     qctx_evt_qid       = '0;
+    regs_cq_db_valid   = 1'b0;
     regs_cq_db_qid     = '0;
     regs_cq_db_value   = '0;
     regs_ctrl_stop     = 1'b0;
