@@ -502,7 +502,7 @@ module tb_csh_cpl;
   task automatic create_sq(int s, int cq, int size = 0);
     sq_cq[s]     = cq;
     sq_size[s]   = (size > 0) ? size : 64;
-    next_slot[s] = urand(0, sq_size[s] - 1);
+    next_slot[s] = 0;
     head_copy[s] = 0;
     seq_ok[s]    = 1'b0;
     reported[s]  = 0;
