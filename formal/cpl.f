@@ -5,8 +5,7 @@
 csh_ffs.v
 csh_fifo.v
 csh_rr_arb.v
-csh_ram_1r1w.v
-csh_ram_1r1w_macro.v
+csh_formal_ram_1r1w_cpl.v
 csh_cpl_attr.v
 csh_cpl.v
 csh_cpl_props.sv

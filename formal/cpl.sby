@@ -31,7 +31,7 @@ cover:   read_slang -I include -f cpl.f csh_formal_ram_sp_exact.v --top csh_cpl_
 prep -top csh_cpl_formal
 flatten
 cq:      chformal -remove c:*a_free_* c:*a_entry_*
-records: chformal -remove c:*a_cq_* c:*a_tail_model
+records: chformal -remove c:*a_cq_*
 pdr: memory_map -formal
 pdr: opt_clean
 pdr: techmap
@@ -44,8 +44,7 @@ formal/cpl.f
 rtl/common/csh_ffs.v
 rtl/common/csh_fifo.v
 rtl/common/csh_rr_arb.v
-rtl/common/csh_ram_1r1w.v
-rtl/common/csh_ram_1r1w_macro.v
+formal/csh_formal_ram_1r1w_cpl.v
 rtl/cpl/csh_cpl_attr.v
 rtl/cpl/csh_cpl.v
 formal/csh_formal_ram_sp.v

@@ -17,12 +17,15 @@ module csh_cpl_props #(
     input logic                         attr_land,
     input logic [QID_W-1:0]             attr_qid,
     input logic [QPTR_W-1:0]            attr_size,
-    input logic [NUM_QUEUES*QPTR_W-1:0] head_flat,
+    input logic                         db_set,
+    input logic [QID_W-1:0]             db_qid,
+    input logic [QPTR_W-1:0]            db_value,
+    input logic                         post,
+    input logic [63:0]                  post_addr,
+    input logic [127:0]                 post_data,
+    input logic [QID_W-1:0]             post_cq,
     input logic                         cqe_valid,
-    input logic                         cqe_ready,
-    input logic [63:0]                  cqe_addr,
     input logic [127:0]                 cqe_data,
-    input logic [QID_W-1:0]             cqe_cq,
     input logic [CTX_W-1:0]             cqe_ctx,
     input logic                         rec_take,
     input logic [CTX_W-1:0]             rec_ctx,
@@ -37,12 +40,13 @@ module csh_cpl_props #(
   // Reference CQ tail and phase
   // ----------------------------------------------------------------------------
   // Size is learned when the attribute row lands, tail and phase count the
-  // entries posted since creation.
+  // entries claimed since creation, and the head is the last doorbell value
+  // that was accepted.
   logic [NUM_QUEUES*QPTR_W-1:0] size_q;
   logic [NUM_QUEUES-1:0]        known_q;
   logic [NUM_QUEUES*QPTR_W-1:0] tail_q;
   logic [NUM_QUEUES-1:0]        phase_q;
-  wire                          post = cqe_valid && cqe_ready;
+  logic [NUM_QUEUES*QPTR_W-1:0] head_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -50,18 +54,23 @@ module csh_cpl_props #(
       known_q <= '0;
       tail_q  <= '0;
       phase_q <= '1;
+      head_q  <= '0;
     end else begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (cq_create && (cq_create_qid == QID_W'(q))) begin
           known_q[q]               <= 1'b0;
           tail_q[q*QPTR_W+:QPTR_W] <= '0;
           phase_q[q]               <= 1'b1;
+          head_q[q*QPTR_W+:QPTR_W] <= '0;
         end else begin
+          if (db_set && (db_qid == QID_W'(q))) begin
+            head_q[q*QPTR_W+:QPTR_W] <= db_value;
+          end
           if (attr_land && (attr_qid == QID_W'(q)) && !known_q[q]) begin
             known_q[q]               <= 1'b1;
             size_q[q*QPTR_W+:QPTR_W] <= attr_size;
           end
-          if (post && (cqe_cq == QID_W'(q))) begin
+          if (post && (post_cq == QID_W'(q))) begin
             if (tail_q[q*QPTR_W+:QPTR_W] == size_q[q*QPTR_W+:QPTR_W]) begin
               tail_q[q*QPTR_W+:QPTR_W] <= '0;
               phase_q[q]               <= !phase_q[q];
@@ -74,27 +83,27 @@ module csh_cpl_props #(
     end
   end
 
-  wire [QPTR_W-1:0] post_size = size_q[cqe_cq*QPTR_W+:QPTR_W];
-  wire [QPTR_W-1:0] post_tail = tail_q[cqe_cq*QPTR_W+:QPTR_W];
-  wire [QPTR_W-1:0] post_head = head_flat[cqe_cq*QPTR_W+:QPTR_W];
+  wire [QPTR_W-1:0] post_size = size_q[post_cq*QPTR_W+:QPTR_W];
+  wire [QPTR_W-1:0] post_tail = tail_q[post_cq*QPTR_W+:QPTR_W];
+  wire [QPTR_W-1:0] post_head = head_q[post_cq*QPTR_W+:QPTR_W];
   wire [QPTR_W-1:0] post_next = (post_tail == post_size) ? '0 : post_tail + 1'b1;
 
   // ----------------------------------------------------------------------------
   // CQ space and phase
   // ----------------------------------------------------------------------------
   a_cq_known :
-  assert property (@(posedge clk) !rst_n || !post || known_q[cqe_cq]);
+  assert property (@(posedge clk) !rst_n || !post || known_q[post_cq]);
 
   a_cq_not_full :
   assert property (@(posedge clk) !rst_n || !post || (post_next != post_head));
 
   a_cq_phase :
-  assert property (@(posedge clk) !rst_n || !post || (cqe_data[112] == phase_q[cqe_cq]));
+  assert property (@(posedge clk) !rst_n || !post || (post_data[112] == phase_q[post_cq]));
 
   // Entry offset inside the CQ page, for queues that fit in one page
   a_cq_slot :
   assert property (@(posedge clk) !rst_n || !post || (post_size > QPTR_W'(255)) ||
-      (cqe_addr[11:4] == post_tail[7:0]));
+      (post_addr[11:4] == post_tail[7:0]));
 
   // ----------------------------------------------------------------------------
   // Records: one free each, entry carries its own IDs
