@@ -1,6 +1,6 @@
 -- ============================================================================
 -- csh_cpl_pipe.m
--- Completion scheduler and claim pipeline model
+-- Completion row pipeline model
 -- ============================================================================
 
 -- ============================================================================
@@ -11,8 +11,10 @@ const
   NUM_SQ   : 3;
   NUM_CQ   : 2;
   CQ_SIZE  : 2;
-  NUM_REC  : 4;
+  SQ_SIZE  : 2;
+  NUM_REC  : 3;
   CQ_RECS  : 2;
+  SEQ_MOD  : 4;
 
   -- rule choices that mean "nothing this cycle"
   NO_CQ    : NUM_CQ;
@@ -23,30 +25,37 @@ type
   sq_t      : 0..NUM_SQ-1;
   cq_t      : 0..NUM_CQ-1;
   cq_ptr_t  : 0..CQ_SIZE-1;
+  sq_ptr_t  : 0..SQ_SIZE-1;
+  seq_t     : 0..SEQ_MOD-1;
   rec_t     : 0..NUM_REC-1;
   rec_opt_t : 0..NUM_REC;
   sq_opt_t  : 0..NUM_SQ;
   cq_opt_t  : 0..NUM_CQ;
 
   rec_st_t  : enum { REC_FREE, REC_LISTED };
+  op_t      : enum { OP_LINK, OP_POST, OP_DB };
 
-  -- S1 to S2 and S2 to S3 pipeline registers
+  -- S1 and S2 stage registers
   stage_t : record
     valid : boolean;
-    cq    : cq_t;
+    op    : op_t;
     sq    : sq_t;
+    cq    : cq_t;
     rec   : rec_t;
     next  : rec_opt_t;
     tail  : cq_ptr_t;
     phase : boolean;
     head  : cq_ptr_t;
+    sqhd  : sq_ptr_t;
+    value : cq_ptr_t;
   end;
 
   cq_slot_t : record
     live  : boolean;
     phase : boolean;
-    rec   : rec_t;
     sq    : sq_t;
+    slot  : sq_ptr_t;
+    sqhd  : sq_ptr_t;
   end;
 
 -- ============================================================================
@@ -54,31 +63,43 @@ type
 -- ============================================================================
 
 var
-  -- completion record RAM and per-SQ pending lists
+  -- record RAM, link RAM and per-SQ pending lists
   rec_state   : array [rec_t] of rec_st_t;
   rec_sq      : array [rec_t] of sq_t;
+  rec_slot    : array [rec_t] of sq_ptr_t;
   rec_next    : array [rec_t] of rec_opt_t;
   list_valid  : array [sq_t] of boolean;
   list_head   : array [sq_t] of rec_t;
   list_tail   : array [sq_t] of rec_t;
 
-  -- per-CQ tables
+  -- SQ rows and flags
+  sq_copy     : array [sq_t] of sq_ptr_t;
+  sq_last     : array [sq_t] of seq_t;
+  sq_seq_ok   : array [sq_t] of boolean;
+  sq_busy     : array [sq_t] of boolean;
+  sq_wait     : array [sq_t] of boolean;
+
+  -- CQ rows and flags
   cq_tail     : array [cq_t] of cq_ptr_t;
   cq_phase    : array [cq_t] of boolean;
+  cq_head     : array [cq_t] of cq_ptr_t;
   cq_busy     : array [cq_t] of boolean;
-  cq_recheck  : array [cq_t] of boolean;
   cq_parked   : array [cq_t] of boolean;
-  head_db     : array [cq_t] of cq_ptr_t;
 
-  -- claim pipeline
+  -- row pipeline
+  s1          : stage_t;
   s2          : stage_t;
-  s3          : stage_t;
+
+  -- fetch side
+  fetch_ptr   : array [sq_t] of sq_ptr_t;
+  seq_next    : seq_t;
 
   -- host
   cq_mem      : array [cq_t] of array [cq_ptr_t] of cq_slot_t;
   host_head   : array [cq_t] of cq_ptr_t;
   host_phase  : array [cq_t] of boolean;
   host_rung   : array [cq_t] of cq_ptr_t;
+  host_sqhd   : array [sq_t] of sq_ptr_t;
   host_frozen : array [cq_t] of boolean;
 
 -- ============================================================================
@@ -95,9 +116,33 @@ begin
   return (p + 1) % CQ_SIZE;
 end;
 
+function sq_dist(a : sq_ptr_t; b : sq_ptr_t) : 0..SQ_SIZE-1;
+begin
+  return (b + SQ_SIZE - a) % SQ_SIZE;
+end;
+
+function cq_dist(a : cq_ptr_t; b : cq_ptr_t) : 0..CQ_SIZE-1;
+begin
+  return (b + CQ_SIZE - a) % CQ_SIZE;
+end;
+
+-- serial compare on the sequence ring
+function newer(a : seq_t; b : seq_t) : boolean;
+var
+  age : 0..SEQ_MOD-1;
+begin
+  age := (a + SEQ_MOD - b) % SEQ_MOD;
+  return age != 0 & age < SEQ_MOD / 2;
+end;
+
+function post_in_s1() : boolean;
+begin
+  return s1.valid & s1.op = OP_POST;
+end;
+
 function eligible(s : sq_t) : boolean;
 begin
-  return list_valid[s] & !cq_busy[cq_of(s)] & !cq_parked[cq_of(s)];
+  return list_valid[s] & !sq_busy[s] & !sq_wait[s];
 end;
 
 function any_eligible() : boolean;
@@ -129,14 +174,14 @@ begin
   return n;
 end;
 
--- The pick reads the head record's link at S1 and the pop uses it at S3,
--- so an append to a list in the pipeline would be lost. Appends stall.
-function list_in_pipe(s : sq_t; pick : sq_opt_t) : boolean;
+-- The host submits only while its view of the SQ is not full, so a fetch
+-- finds an entry only below that bound.
+function sq_room(s : sq_t) : boolean;
 begin
-  return pick = s | (s2.valid & s2.sq = s) | (s3.valid & s3.sq = s);
+  return sq_dist(host_sqhd[s], fetch_ptr[s]) < SQ_SIZE - 1;
 end;
 
--- walk the list and compare with the records held for the SQ
+-- Walk the list and compare with the records held for the SQ
 function list_matches(s : sq_t) : boolean;
 var
   held : 0..NUM_REC;
@@ -144,10 +189,13 @@ var
   r    : rec_opt_t;
   done : boolean;
 begin
+  -- a record that arrived this cycle is linked in S1
   held := 0;
   for x : rec_t do
     if rec_state[x] = REC_LISTED then
-      if rec_sq[x] = s then held := held + 1; endif;
+      if rec_sq[x] = s & !(s1.valid & s1.op = OP_LINK & s1.rec = x) then
+        held := held + 1;
+      endif;
     endif;
   endfor;
   if !list_valid[s] then return held = 0; endif;
@@ -186,20 +234,28 @@ begin
   for r : rec_t do
     rec_state[r] := REC_FREE;
     undefine rec_sq[r];
+    undefine rec_slot[r];
     undefine rec_next[r];
   endfor;
   for s : sq_t do
     list_valid[s] := false;
     undefine list_head[s];
     undefine list_tail[s];
+    sq_copy[s]    := 0;
+    undefine sq_last[s];
+    sq_seq_ok[s]  := false;
+    sq_busy[s]    := false;
+    sq_wait[s]    := false;
+    fetch_ptr[s]  := 0;
+    host_sqhd[s]  := 0;
   endfor;
+  seq_next := 0;
   for q : cq_t do
     cq_tail[q]     := 0;
     cq_phase[q]    := true;
+    cq_head[q]     := 0;
     cq_busy[q]     := false;
-    cq_recheck[q]  := false;
     cq_parked[q]   := false;
-    head_db[q]     := 0;
     host_head[q]   := 0;
     host_phase[q]  := true;
     host_rung[q]   := 0;
@@ -210,154 +266,195 @@ begin
       cq_mem[q][i].phase := false;
     endfor;
   endfor;
+  clear_stage(s1);
   clear_stage(s2);
-  clear_stage(s3);
 end;
 
 -- ============================================================================
 -- One clock cycle
 -- ============================================================================
 
--- Each firing is one clock edge. Every next value is computed from the
--- values held at the start of the cycle, as the RTL registers would be.
+-- Each firing is one clock edge, and at most one operation issues. Every next
+-- value is computed from the values held at the start of the cycle. A waiting
+-- doorbell keeps posts from issuing, as in the RTL.
 ruleset db : cq_opt_t; pick : sq_opt_t; arrive : sq_opt_t do
   rule "clock"
-    (db = NO_CQ | (!host_frozen[db] & host_rung[db] != host_head[db]))
-    & (pick = NO_SQ ? !any_eligible() : eligible(pick))
-    & (arrive = NO_SQ | (free_rec() != NO_REC & cq_recs(cq_of(arrive)) < CQ_RECS
-                         & !list_in_pipe(arrive, pick)))
+    (db = NO_CQ | (!host_frozen[db] & host_rung[db] != host_head[db]
+                   & !cq_busy[db] & !post_in_s1()))
+    & (pick = NO_SQ | (db = NO_CQ & eligible(pick)))
+    & (arrive = NO_SQ | (db = NO_CQ & pick = NO_SQ & free_rec() != NO_REC
+                         & cq_recs(cq_of(arrive)) < CQ_RECS & sq_room(arrive)
+                         & !sq_busy[arrive] & !post_in_s1()))
+    -- the clock only idles when nothing can issue
+    & (db != NO_CQ | pick != NO_SQ | arrive != NO_SQ | !any_eligible())
   ==>
   var
-    busy_q    : array [cq_t] of boolean;
-    recheck_q : array [cq_t] of boolean;
-    parked_q  : array [cq_t] of boolean;
-    tail_q    : array [cq_t] of cq_ptr_t;
-    phase_q   : array [cq_t] of boolean;
-    db_old    : array [cq_t] of cq_ptr_t;
-    n2        : stage_t;
-    n3        : stage_t;
-    q         : cq_t;
-    full      : boolean;
-    r         : rec_t;
-    popped    : boolean;
-    pop_sq    : sq_t;
-    pop_next  : rec_opt_t;
+    n1      : stage_t;
+    n2      : stage_t;
+    q       : cq_t;
+    r       : rec_t;
+    wake    : boolean;
+    full    : boolean;
+    used    : 0..CQ_SIZE-1;
   begin
-    busy_q    := cq_busy;
-    recheck_q := cq_recheck;
-    parked_q  := cq_parked;
-    tail_q    := cq_tail;
-    phase_q   := cq_phase;
-    db_old    := head_db;
+    clear_stage(n1);
     clear_stage(n2);
-    clear_stage(n3);
-    popped := false;
+    wake := false;
 
-    -- S3 claim
-    if s3.valid then
-      q := s3.cq;
-      if cq_mem[q][s3.tail].live then
-        error "CQ slot claimed while the host still owns it";
-      endif;
-      if rec_state[s3.rec] != REC_LISTED then
-        error "record posted twice";
-      endif;
-      if rec_sq[s3.rec] != s3.sq | cq_of(s3.sq) != q then
-        error "record posted to the wrong CQ";
-      endif;
-      cq_mem[q][s3.tail].live  := true;
-      cq_mem[q][s3.tail].phase := s3.phase;
-      cq_mem[q][s3.tail].rec   := s3.rec;
-      cq_mem[q][s3.tail].sq    := s3.sq;
-      cq_tail[q] := cq_next(s3.tail);
-      if s3.tail = CQ_SIZE - 1 then
-        cq_phase[q] := !s3.phase;
-      endif;
-      cq_busy[q] := false;
-
-      popped   := true;
-      pop_sq   := s3.sq;
-      pop_next := s3.next;
-      assert list_valid[pop_sq] & list_head[pop_sq] = s3.rec
-        "claimed record is not at its list head";
-    endif;
-
-    -- S2 full check
+    -- S2 writes
     if s2.valid then
-      q    := s2.cq;
-      full := cq_next(s2.tail) = s2.head;
-      if !full then
-        n3 := s2;
-      elsif recheck_q[q] | db = q then
-        cq_busy[q] := false;
-      else
-        cq_busy[q]   := false;
-        cq_parked[q] := true;
-      endif;
-    endif;
+      switch s2.op
+      case OP_LINK:
+        sq_busy[s2.sq] := false;
 
-    -- S1 pick and reads
-    if pick != NO_SQ then
-      q := cq_of(pick);
-      r := list_head[pick];
-      n2.valid := true;
-      n2.cq    := q;
-      n2.sq    := pick;
-      n2.rec   := r;
-      n2.next  := rec_next[r];
-      n2.tail  := tail_q[q];
-      n2.phase := phase_q[q];
-      n2.head  := db_old[q];
-      cq_busy[q]    := true;
-      cq_recheck[q] := false;
-    endif;
-
-    -- head doorbell write and event
-    -- The pointer RAM returns the old value when S1 reads it in the write
-    -- cycle, so an event in the pick cycle must also set recheck.
-    if db != NO_CQ then
-      head_db[db]   := host_head[db];
-      host_rung[db] := host_head[db];
-      if busy_q[db] | (pick != NO_SQ & cq_of(pick) = db) then
-        cq_recheck[db] := true;
-      elsif parked_q[db] then
-        cq_parked[db] := false;
-      endif;
-    endif;
-
-    -- list pop and record free, then tracker append
-    if popped then
-      rec_state[s3.rec] := REC_FREE;
-      undefine rec_sq[s3.rec];
-      undefine rec_next[s3.rec];
-      if list_head[pop_sq] = list_tail[pop_sq] then
-        list_valid[pop_sq] := false;
-        undefine list_head[pop_sq];
-        undefine list_tail[pop_sq];
-      else
-        if pop_next = NO_REC then
-          error "list link lost by the claim pipeline";
+      case OP_DB:
+        q := s2.cq;
+        used := cq_dist(s2.head, s2.tail);
+        if cq_dist(s2.head, s2.value) <= used then
+          cq_head[q]   := s2.value;
+          cq_parked[q] := false;
         endif;
-        list_head[pop_sq] := pop_next;
-      endif;
+        cq_busy[q] := false;
+        wake := true;
+
+      case OP_POST:
+        q    := s2.cq;
+        full := cq_next(s2.tail) = s2.head;
+        sq_busy[s2.sq] := false;
+        cq_busy[q]     := false;
+        if full then
+          cq_parked[q]  := true;
+          sq_wait[s2.sq] := true;
+        else
+          if cq_mem[q][s2.tail].live then
+            error "CQ slot claimed while the host still owns it";
+          endif;
+          if rec_state[s2.rec] != REC_LISTED | rec_sq[s2.rec] != s2.sq then
+            error "record posted twice or to the wrong SQ";
+          endif;
+          if s2.sqhd = rec_slot[s2.rec]
+             | sq_dist((rec_slot[s2.rec] + 1) % SQ_SIZE, s2.sqhd)
+               > sq_dist((rec_slot[s2.rec] + 1) % SQ_SIZE, fetch_ptr[s2.sq]) then
+            error "CQ entry reports an SQ head that is not past its own slot";
+          endif;
+          cq_mem[q][s2.tail].live  := true;
+          cq_mem[q][s2.tail].phase := s2.phase;
+          cq_mem[q][s2.tail].sq    := s2.sq;
+          cq_mem[q][s2.tail].slot  := rec_slot[s2.rec];
+          cq_mem[q][s2.tail].sqhd  := s2.sqhd;
+          cq_tail[q] := cq_next(s2.tail);
+          if s2.tail = CQ_SIZE - 1 then
+            cq_phase[q] := !s2.phase;
+          endif;
+          wake := true;
+
+          assert list_valid[s2.sq] & list_head[s2.sq] = s2.rec
+            "claimed record is not at its list head";
+          rec_state[s2.rec] := REC_FREE;
+          undefine rec_sq[s2.rec];
+          undefine rec_slot[s2.rec];
+          undefine rec_next[s2.rec];
+          if list_tail[s2.sq] = s2.rec then
+            list_valid[s2.sq] := false;
+            undefine list_head[s2.sq];
+            undefine list_tail[s2.sq];
+          else
+            if s2.next = NO_REC then
+              error "list link lost by the row pipeline";
+            endif;
+            list_head[s2.sq] := s2.next;
+          endif;
+        endif;
+      endswitch;
+    endif;
+
+    -- S1 reads and claims
+    if s1.valid then
+      switch s1.op
+      case OP_POST:
+        q := cq_of(s1.sq);
+        if cq_busy[q] | cq_parked[q] then
+          sq_busy[s1.sq] := false;
+          sq_wait[s1.sq] := true;
+        else
+          n2 := s1;
+          n2.cq    := q;
+          n2.rec   := list_head[s1.sq];
+          n2.next  := rec_next[list_head[s1.sq]];
+          n2.tail  := cq_tail[q];
+          n2.phase := cq_phase[q];
+          n2.head  := cq_head[q];
+          n2.sqhd  := sq_copy[s1.sq];
+          cq_busy[q] := true;
+        endif;
+
+      case OP_DB:
+        n2 := s1;
+        n2.tail  := cq_tail[s1.cq];
+        n2.phase := cq_phase[s1.cq];
+        n2.head  := cq_head[s1.cq];
+
+      case OP_LINK:
+        -- the list link and the head copy are written here; the model folds
+        -- the RTL row write at S2 into this step, which the busy bit allows
+        r := s1.rec;
+        if list_valid[s1.sq] then
+          rec_next[list_tail[s1.sq]] := r;
+        else
+          list_head[s1.sq] := r;
+        endif;
+        list_tail[s1.sq]  := r;
+        list_valid[s1.sq] := true;
+        n2 := s1;
+      endswitch;
+    endif;
+
+    -- issue
+    if db != NO_CQ then
+      n1.valid := true;
+      n1.op    := OP_DB;
+      n1.cq    := db;
+      n1.value := host_rung[db];
+      cq_busy[db] := true;
+      host_rung[db] := host_head[db];
+    endif;
+
+    if pick != NO_SQ then
+      n1.valid := true;
+      n1.op    := OP_POST;
+      n1.sq    := pick;
+      sq_busy[pick] := true;
     endif;
 
     if arrive != NO_SQ then
       r := free_rec();
       rec_state[r] := REC_LISTED;
       rec_sq[r]    := arrive;
+      rec_slot[r]  := fetch_ptr[arrive];
       rec_next[r]  := NO_REC;
-      if list_valid[arrive] then
-        rec_next[list_tail[arrive]] := r;
-      else
-        list_valid[arrive] := true;
-        list_head[arrive]  := r;
+      if !sq_seq_ok[arrive] | newer(seq_next, sq_last[arrive]) then
+        sq_copy[arrive]   := (fetch_ptr[arrive] + 1) % SQ_SIZE;
+        sq_last[arrive]   := seq_next;
+        sq_seq_ok[arrive] := true;
       endif;
-      list_tail[arrive] := r;
+      fetch_ptr[arrive] := (fetch_ptr[arrive] + 1) % SQ_SIZE;
+      seq_next := (seq_next + 1) % SEQ_MOD;
+      n1.valid := true;
+      n1.op    := OP_LINK;
+      n1.sq    := arrive;
+      n1.rec   := r;
+      sq_busy[arrive] := true;
     endif;
 
+    -- a wake clears every wait bit and wins over a wait set this cycle
+    if wake then
+      for s : sq_t do
+        sq_wait[s] := false;
+      endfor;
+    endif;
+
+    s1 := n1;
     s2 := n2;
-    s3 := n3;
   end;
 end;
 
@@ -372,9 +469,11 @@ ruleset q : cq_t do
   begin
     assert cq_mem[q][host_head[q]].live "host reads a stale CQ entry as new";
     assert cq_of(cq_mem[q][host_head[q]].sq) = q "CQ entry of a foreign SQ";
+    host_sqhd[cq_mem[q][host_head[q]].sq] := cq_mem[q][host_head[q]].sqhd;
     cq_mem[q][host_head[q]].live := false;
-    undefine cq_mem[q][host_head[q]].rec;
     undefine cq_mem[q][host_head[q]].sq;
+    undefine cq_mem[q][host_head[q]].slot;
+    undefine cq_mem[q][host_head[q]].sqhd;
     if host_head[q] = CQ_SIZE - 1 then
       host_phase[q] := !host_phase[q];
     endif;
@@ -397,12 +496,12 @@ end;
 
 invariant "parked CQ is full at the head doorbell value"
   forall q : cq_t do
-    !cq_parked[q] | cq_next(cq_tail[q]) = head_db[q]
+    !cq_parked[q] | cq_next(cq_tail[q]) = cq_head[q]
   end;
 
-invariant "busy and parked are exclusive"
+invariant "CQ head never passes the tail"
   forall q : cq_t do
-    !(cq_parked[q] & cq_busy[q])
+    cq_dist(cq_head[q], host_head[q]) <= cq_dist(cq_head[q], cq_tail[q])
   end;
 
 invariant "every held record is on its own SQ list"
@@ -415,3 +514,6 @@ liveness "CQ0 records all post while the host reaps"
 
 liveness "CQ1 records all post while the host reaps"
   host_frozen[1] | (cq_recs(1) = 0 & !cq_busy[1]);
+
+liveness "SQ0 has room again while its CQ is reaped"
+  host_frozen[0] | sq_room(0);
