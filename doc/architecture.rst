@@ -92,7 +92,8 @@ RAM                     Owner      Shape           Macro
 Context table           csh_cmd    256 x 256       fakeram7_256x256
 Free list               csh_cmd    512 x 8         fakeram_512x8
 PRP rows and windows    csh_prp    256 x 640       fakeram7_256x256, tiled
-Completion records      csh_cpl    256 x 128       fakeram_256x128
+Completion records      csh_cpl    256 x 95        fakeram_256x128
+Pending-list links      csh_cpl    256 x 8         fakeram_512x8
 Queue attributes        csh_qctx   64 x 256        fakeram7_64x256
 SQE staging ring        csh_fetch  64 x 256        fakeram7_64x256
 Mailbox                 csh_fw     32 x 256        fakeram7_64x256
@@ -100,7 +101,8 @@ Per-tag residue         csh_dma    32 x 224        fakeregfile_32x46, tiled
 MSI-X address and data  csh_irq    33 x 96         flops
 SQ tail                 csh_regs   33 x 12         fakeregfile_64x64
 SQ rows                 csh_fetch  33 x 32         fakeregfile_64x64
-CQ and SQ rows          csh_cpl    33 x 64         fakeregfile_64x64
+SQ rows (completion)    csh_cpl    33 x 63         fakeregfile_64x64
+CQ rows                 csh_cpl    33 x 25         fakeregfile_64x64
 Aggregation rows        csh_irq    33 x 24         fakeregfile_64x64
 ======================  =========  ==============  ==========================
 
@@ -167,6 +169,77 @@ takes one free per cycle on ``cpl_free_*`` without backpressure and applies
 it without waiting on any other unit. The loop from ``csh_fetch`` through
 the staging ring, the parser and ``csh_cpl`` back to ``csh_fetch`` therefore
 has one link that never waits, and cannot close into a wait cycle.
+
+3.1.1 Completion engine rows
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``csh_cpl`` runs every operation on its rows through one pipeline that
+issues at most one operation per cycle. The operations are a link of a
+record from ``cmd_cpl_*``, a post picked by the scheduler, a CQ head
+doorbell from ``regs_cq_db_*`` and the set-up of an SQ row after Create SQ.
+The SQ row is read at issue, the CQ row and the attribute copy in S1, and
+both rows are written in S2, so no two operations meet on a RAM port. The
+SQ row layout is given in the following table.
+
+=========  =====  ==========================================================
+Field      Bits   Meaning
+=========  =====  ==========================================================
+LHEAD      7:0    Context at the head of the pending list
+LTAIL      15:8   Context at the tail of the pending list
+HEAD       27:16  SQ head copy, reported as SQHD
+SEQ        43:28  Fetch sequence number of the record that last moved HEAD
+SEQ_OK     44     SEQ holds a record since Create SQ
+CQID       50:45  CQ of the SQ, from the queue attribute row
+SIZE       62:51  SQ size minus one, from the queue attribute row
+=========  =====  ==========================================================
+
+The CQ row holds the tail (bits 11:0), the phase (bit 12) and the last
+accepted head doorbell value (bits 24:13). A per-CQ fresh bit, set by
+Create CQ, makes the row read as tail 0, phase 1 and head 0 until its first
+write, so creation writes no row. The record row holds DW0, DW1, the CID and
+the status. The list link of each context sits in its own 256 x 8 RAM,
+because a link is written to the tail record while the new record is
+written, and the record macro has no write mask.
+
+The per-queue flops are the list valid, busy, wait and set-up done bits of
+each SQ and the busy, parked and fresh bits of each CQ. A busy bit is set at
+issue (SQ) or in S1 (CQ) and cleared when S2 writes the row, so a second
+operation on the same row is stalled, never bypassed. A post whose CQ is
+busy, parked or not yet known leaves the pipeline in S1 and sets the wait
+bit of its SQ. Every CQ release (a posted entry, a doorbell, an attribute
+row landing, a queue event) clears all wait bits, and a clear wins over a
+set in the same cycle, so no wake-up is lost. A doorbell is not taken while
+its CQ is busy or a post is in S1, and no post issues while a doorbell
+waits. A doorbell is therefore never applied beside a post that has read
+the old head, and no recheck bit is needed.
+
+A link moves the head copy to (slot + 1) mod size when the record is newer
+than SEQ. The compare is a serial-number compare on the 16-bit fetch
+sequence number: the record is newer when (seq - SEQ) mod 65536 lies
+between 1 and 32767. An old record that arrives after its SQ has wrapped
+therefore leaves the copy where a newer record put it. The compare is only
+correct while no record stays in flight during 2\ :sup:`15` later fetches,
+counted over all SQs. Such a record is misjudged and can move the copy
+backwards, which is a known limit. Create SQ clears SEQ_OK and sets the
+copy to 0, and a record for an SQ whose row is still being set up waits on
+``cmd_cpl_ready``.
+
+A CQ head doorbell is accepted when its value lies on the ring from the
+current head to the tail, tail included, counting the entries that the unit
+has claimed. It is then written into the CQ row and unparks the CQ.
+Otherwise the row is left alone and the verdict on ``cpl_cq_db_done_*`` is
+a refusal. The verdict leaves three cycles after the handshake, exactly one
+per doorbell and in order. A doorbell for a CQ that was deleted after the
+register file checked it is answered as accepted and changes nothing.
+
+A post is admitted only when the two-entry output queue and the
+notification FIFO both have a place for it, counting the posts already in
+S1 and S2. A post that passes the full check in S2 writes its CQ entry into
+the output queue, so the rows never wait on ``cpl_cqe_ready``. The entry is
+written to ``csh_dma`` from that queue, and the context is freed on
+``cpl_free_*`` in the cycle after ``csh_dma`` accepts it. Records of a
+deleting SQ, or of any SQ while the controller stops, also pass through the
+queue and are freed without an entry.
 
 The aggregation time condition is kept as a deadline in the row and a
 per-CQ armed bit in flops. The rows of armed CQs are swept one per cycle,
@@ -288,13 +361,29 @@ path always drains, so the host R channel never waits on anything that
 itself waits for a host read. Data reads hold at most 28 tags, and the rest
 are kept for SQ fetches and PRP list reads.
 
+The loop from ``csh_fetch`` through the staging ring, ``csh_cmd`` and
+``csh_cpl`` back to ``csh_fetch`` cannot close into a wait cycle.
+``csh_fetch`` takes a free on ``cpl_free_*`` in every cycle without
+backpressure and applies it without waiting on any other unit, so the last
+link of the loop never waits. ``csh_cpl`` sends a free only from its output
+queue, whose place was reserved before the post entered the row pipeline,
+and that queue drains into ``csh_dma``, whose CQ entry port waits only on
+the host write channel. A link waits only for the busy bit of its own SQ,
+which an operation holds for at most three cycles while waiting on nothing.
+No head advance passes from ``csh_fetch`` to ``csh_cpl``, because the head
+copy is moved by the record at link time, so ``csh_fetch`` has no message
+that ``csh_cpl`` must take. A wait that enters ``csh_cpl`` therefore ends at
+the host write channel or at a CQ that the host leaves full, and a full CQ
+parks only the lists of its own SQs.
+
 A full CQ never blocks posting to other CQs. Completion records wait on
 per-SQ lists, and the scheduler only picks lists whose CQ has space. When a
 pipeline reads a queue's state and writes it later, a second operation on
 the same queue is stalled rather than bypassed: a per-queue busy bit keeps
-the arbiter from picking a queue already in the pipeline, and a doorbell
-that arrives for a busy queue sets a recheck bit, so a queue found empty or
-full with its recheck bit set is retried instead of parked.
+the arbiter from picking a queue already in the pipeline. In ``csh_fetch`` a
+doorbell that arrives for a busy queue sets a recheck bit, so a queue found
+empty with its recheck bit set is retried instead of parked. ``csh_cpl``
+holds a CQ head doorbell back while the CQ is busy instead (section 3.1.1).
 
 8 Budgets
 =========

@@ -14,7 +14,6 @@ const
   SQ_SIZE  : 2;
   NUM_REC  : 3;
   CQ_RECS  : 2;
-  SEQ_MOD  : 4;
 
   -- rule choices that mean "nothing this cycle"
   NO_CQ    : NUM_CQ;
@@ -26,7 +25,6 @@ type
   cq_t      : 0..NUM_CQ-1;
   cq_ptr_t  : 0..CQ_SIZE-1;
   sq_ptr_t  : 0..SQ_SIZE-1;
-  seq_t     : 0..SEQ_MOD-1;
   rec_t     : 0..NUM_REC-1;
   rec_opt_t : 0..NUM_REC;
   sq_opt_t  : 0..NUM_SQ;
@@ -74,8 +72,6 @@ var
 
   -- SQ rows and flags
   sq_copy     : array [sq_t] of sq_ptr_t;
-  sq_last     : array [sq_t] of seq_t;
-  sq_seq_ok   : array [sq_t] of boolean;
   sq_busy     : array [sq_t] of boolean;
   sq_wait     : array [sq_t] of boolean;
 
@@ -92,7 +88,6 @@ var
 
   -- fetch side
   fetch_ptr   : array [sq_t] of sq_ptr_t;
-  seq_next    : seq_t;
 
   -- host
   cq_mem      : array [cq_t] of array [cq_ptr_t] of cq_slot_t;
@@ -124,15 +119,6 @@ end;
 function cq_dist(a : cq_ptr_t; b : cq_ptr_t) : 0..CQ_SIZE-1;
 begin
   return (b + CQ_SIZE - a) % CQ_SIZE;
-end;
-
--- serial compare on the sequence ring
-function newer(a : seq_t; b : seq_t) : boolean;
-var
-  age : 0..SEQ_MOD-1;
-begin
-  age := (a + SEQ_MOD - b) % SEQ_MOD;
-  return age != 0 & age < SEQ_MOD / 2;
 end;
 
 function post_in_s1() : boolean;
@@ -242,14 +228,11 @@ begin
     undefine list_head[s];
     undefine list_tail[s];
     sq_copy[s]    := 0;
-    undefine sq_last[s];
-    sq_seq_ok[s]  := false;
     sq_busy[s]    := false;
     sq_wait[s]    := false;
     fetch_ptr[s]  := 0;
     host_sqhd[s]  := 0;
   endfor;
-  seq_next := 0;
   for q : cq_t do
     cq_tail[q]     := 0;
     cq_phase[q]    := true;
@@ -432,13 +415,9 @@ ruleset db : cq_opt_t; pick : sq_opt_t; arrive : sq_opt_t do
       rec_sq[r]    := arrive;
       rec_slot[r]  := fetch_ptr[arrive];
       rec_next[r]  := NO_REC;
-      if !sq_seq_ok[arrive] | newer(seq_next, sq_last[arrive]) then
-        sq_copy[arrive]   := (fetch_ptr[arrive] + 1) % SQ_SIZE;
-        sq_last[arrive]   := seq_next;
-        sq_seq_ok[arrive] := true;
-      endif;
+      -- records of one SQ arrive in fetch order here, so each is newer
+      sq_copy[arrive]   := (fetch_ptr[arrive] + 1) % SQ_SIZE;
       fetch_ptr[arrive] := (fetch_ptr[arrive] + 1) % SQ_SIZE;
-      seq_next := (seq_next + 1) % SEQ_MOD;
       n1.valid := true;
       n1.op    := OP_LINK;
       n1.sq    := arrive;
