@@ -38,25 +38,31 @@ the following:
   abort checkpoints, implicit completion and the end condition of an idle
   fetch and a zero in-flight count.
 
-The pipeline model (``csh_cpl_pipe.m``) is the ``csh_cpl`` scheduler and
-claim pipeline, one rule firing per clock cycle. Every next value is
-computed from the values held at the start of the cycle, and no stall or
-bypass is present other than those listed in section 6. It contains the
-following tables and stages:
+The pipeline model (``csh_cpl_pipe.m``) is the ``csh_cpl`` row pipeline,
+one rule firing per clock cycle with at most one operation issued. Every
+next value is computed from the values held at the start of the cycle, and
+no stall or bypass is present other than the busy and wait bits and the
+doorbell hold of the architecture. It contains the following tables and
+stages:
 
-* the completion record RAM with its link field, and the head, tail and
-  valid flops of each SQ pending list,
-* per CQ: tail, phase, busy bit, recheck bit, parked bit, and the head
-  doorbell pointer written by ``csh_regs``,
-* S1, where the arbiter picks a list whose CQ is neither busy nor parked
-  and reads the CQ tail, phase, head doorbell value and the head record's
-  link,
-* S2, where the full check ((tail + 1) mod size = head) passes the
-  record on, retries the CQ or parks it,
-* S3, where the record claims the CQ slot, the entry is written, the tail
-  and phase advance, the record leaves its list and is freed,
-* the host, which reaps by phase, writes a head doorbell in any cycle
-  (also the cycles of S1, S2 and S3) and may abandon one CQ for good.
+* the completion records with their slot, the list links, and the head,
+  tail and valid bits of each SQ pending list,
+* per SQ: the head copy, the busy bit and the wait bit,
+* per CQ: tail, phase, head doorbell value, busy bit and parked bit,
+* issue of one link, post or head doorbell per cycle. A link takes the next
+  fetched slot of its SQ and moves the head copy to the slot after it. A
+  doorbell is not taken while its CQ is busy or a post is in S1, and no
+  post issues in a cycle with a doorbell,
+* S1, where a post reads its CQ row and the head record's link and takes
+  the CQ busy bit, or leaves with its SQ waiting when the CQ is busy or
+  parked, and where a link is written onto its list,
+* S2, where a post checks for a full CQ ((tail + 1) mod size = head) and
+  either claims the slot with the head copy read at S1 as SQHD or parks the
+  CQ, and where a doorbell is checked against the posted entries and
+  written or refused,
+* the host, which reaps by phase, takes the SQHD of each entry as its SQ
+  head, submits only while its view of the SQ is not full, rings a head
+  doorbell in any cycle and may abandon one CQ for good.
 
 2 Sizes
 =======
@@ -69,13 +75,13 @@ Quantity           queue_msg   queue_msg_sq2   cpl_pipe
 =================  ==========  ==============  ============
 SQs                1           1               3
 CQs                1           1               2
-SQ entries         3           2               not modelled
+SQ entries         3           2               2 each
 CQ entries         2           2               2 each
-CIDs or records    2 CIDs      2 CIDs          4 records
+CIDs or records    2 CIDs      2 CIDs          3 records
 Contexts           2           2               not modelled
 Staging slots      2           2               not modelled
 Write channel      4 deep      4 deep          not modelled
-Doorbell channel   2 deep      2 deep          one per cycle
+Doorbell channel   2 deep      2 deep          one at a time
 =================  ==========  ==============  ============
 
 An SQ of two entries holds one command at a time, because the host may
@@ -128,6 +134,12 @@ No lost wake-up                          Every record of a CQ posts while the ho
                                          (liveness per CQ)
 A full CQ never blocks another CQ        CQ 1 records post while the host has abandoned CQ 0, and
                                          the other way round
+SQ head past its own slot                Pipeline model: a claimed entry whose SQHD equals its own
+                                         slot or lies beyond the fetched slots is an error
+SQ head keeps moving                     Pipeline model: SQ 0 always gets room again while CQ 0
+                                         is reaped (liveness), the DR-17 hang
+CQ head doorbell check                   Pipeline model: the accepted head never passes the tail,
+                                         and the host head is always accepted
 =======================================  ==========================================================
 
 4 Results
@@ -153,8 +165,8 @@ runs on one thread. Logs and verifiers are written to ``build/model/``.
 5 What the models leave out
 ===========================
 
-Neither model was cut down to meet the time limit. The following are
-outside the message model:
+The message model was not cut down to meet the time limit. The pipeline
+model was, as listed below. The following are outside the message model:
 
 * SQ fetch error responses and dropped staging slots,
 * context credits and the admin reserve (two contexts serve two CIDs, so
@@ -175,10 +187,15 @@ The following are outside the pipeline model:
 
 * SQ deletion and implicit completion (checked atomically in the message
   model),
-* the single port of the record RAM. Link writes by the tracker and link
-  reads at S1 are taken to fit the port in the same cycle,
-* backpressure from the host write queue at S3 (every claim is accepted
-  in its cycle),
+* records of one SQ that link out of fetch order, and the serial compare of
+  sequence numbers. An SQ of two entries has one record in flight, and the
+  model was cut to that size to stay inside the time limit. The testbench
+  case ``cpl_dr17_order`` and the bound checker cover this,
+* the SQ row set-up after Create SQ and the attribute copy,
+* the output queue and backpressure from the host write queue (every claim
+  is accepted in its cycle),
+* refused doorbells. The model host rings only values it has reaped to,
+  and the testbench case ``cpl_db_refuse`` covers refusals,
 * the arbiter's order. Any eligible list may be picked, so liveness shows
   that progress is always possible, not that a round-robin arbiter is
   fair,
@@ -197,29 +214,24 @@ the specification states.
 ====  =============================================================  =========
 No.   Decision                                                       Section
 ====  =============================================================  =========
-D1    The head doorbell pointer RAM returns the old value when S1    internal
-      reads it in the cycle of a doorbell write. There is no
-      write-through bypass
-D2    A head doorbell event sets the CQ's recheck bit when the CQ    internal
-      is busy or is being picked in that cycle. Recheck is cleared
-      at the pick, and a set in the same cycle wins over the clear
-D3    The S2 full check treats a head doorbell event for its CQ in   internal
-      the same cycle as a set recheck bit
-D4    A CQ found full with recheck is released (busy cleared, not    internal
-      parked) and competes in the arbiter again. It is not re-read
-      in place
-D5    A parked CQ is woken by every valid head doorbell write to     5.7
-      it, also one that frees no slot. A CQ that is still full is
-      parked again at S2
-D6    The busy bit is set at the pick and cleared at S3, or at S2    internal
-      when the CQ is parked or retried. It must not clear at S2
-      when the record passes, because S1 of the next pick would
-      read the old tail
-D7    A record is not appended to an SQ pending list while that      6.1
-      SQ's head record is in S1, S2 or S3, counting the pick cycle.
-      The append waits, because the pop at S3 uses the link read at
-      S1
-D8    The record is freed at S3 when the write request is accepted,  5.7
+D1    A CQ head doorbell is not taken while its CQ is busy or a   internal
+      post is in S1, and no post issues while a doorbell waits.
+      There is no recheck bit and no bypass of the head value
+D2    A post that finds its CQ busy or parked at S1 leaves the       internal
+      pipeline and sets its SQ's wait bit. Every CQ release clears
+      all wait bits, and the clear wins over a set in that cycle
+D3    The SQ head copy is moved at link time by the record's own     3.1
+      slot, not by a message from the fetch unit
+D4    A refused head doorbell changes neither the head nor the       5.7
+      parked bit
+D5    A parked CQ is woken by every accepted head doorbell, also     5.7
+      one that frees no slot. A CQ that is still full is parked
+      again at S2
+D6    The CQ busy bit is set at S1 by a post and at issue by a       internal
+      doorbell, and cleared when S2 writes the row
+D7    A record is not linked to an SQ list while an operation on     6.1
+      that SQ is in the pipeline, counting the issue cycle
+D8    The record is freed when the write request is accepted,       5.7
       not when the host reaps the entry
 D9    Once the deleting bit is set, no record of that SQ claims a    10.5
       CQ slot. The claim stage samples the bit, and a record of a

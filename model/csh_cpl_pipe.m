@@ -397,7 +397,7 @@ ruleset db : cq_opt_t; pick : sq_opt_t; arrive : sq_opt_t do
       n1.valid := true;
       n1.op    := OP_DB;
       n1.cq    := db;
-      n1.value := host_rung[db];
+      n1.value := host_head[db];
       cq_busy[db] := true;
       host_rung[db] := host_head[db];
     endif;
