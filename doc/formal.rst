@@ -31,7 +31,10 @@ the logic under proof (the SQE staging ring in ``csh_fetch`` and the
 completion record RAM in the ``cpl_cq`` proof). The exact model keeps the
 contents in flops with the read timing of the wrapper, and returns a free
 value on the read port in a write cycle. It is used by the ``csh_cmd`` and
-``cpl_records`` proofs. ``csh_ram_1r1w`` is used unchanged.
+``cpl_records`` proofs. ``csh_ram_1r1w`` is used unchanged, except in the
+``csh_cpl`` proofs, where a flop model with the timing of the wrapper
+(``formal/csh_formal_ram_1r1w_cpl.v``) holds the SQ rows, CQ rows and
+attribute copy for every shape, starting from any contents.
 
 2 Proofs
 ========
@@ -82,10 +85,11 @@ table. The engine and depth are those run by ``make formal``.
      - 28
    * - cpl_cq
      - csh_cpl
-     - A CQ entry is offered only when (tail + 1) mod size differs from the
-       head, at the slot of the reference tail, with the reference phase,
-       which starts at 1 and inverts at each wrap (``a_cq_known``,
-       ``a_cq_not_full``, ``a_cq_phase``, ``a_cq_slot``)
+     - A CQ entry is claimed only when (tail + 1) mod size differs from the
+       last head doorbell value the unit accepted, at the slot of the
+       reference tail, with the reference phase, which starts at 1 and
+       inverts at each wrap (``a_cq_known``, ``a_cq_not_full``,
+       ``a_cq_phase``, ``a_cq_slot``)
      - smtbmc bmc
      - 18
    * - cpl_records
@@ -154,12 +158,14 @@ The further channel rules of each proof are listed in the following table.
        repeated ones reach the owner checks.
    * - cpl_cq, cpl_records
      - A CQ has 2 to 16 entries and is created only while it is invalid and
-       no SQ with records maps to it. An SQ is created only while it holds
-       no record. The head is 0 after reset and creation, and otherwise
-       moves forward over posted entries only. Attribute rows come back one
-       per accepted request with the size of the CQ read. A record names a
-       context that the unit does not hold. Doorbell events, deleting bits
-       and stop are free.
+       the unit holds no record. An SQ is created only while it holds no
+       record. Attribute rows come back one per accepted request with the
+       size of the CQ read, an SQ size of 2 to 16 entries and a valid CQ ID.
+       A head doorbell names a valid CQ and a value below its size, as the
+       register file checks, and is otherwise free, so values beyond the
+       posted entries reach the unit's own check. A record names a context
+       that the unit does not hold, with any slot and sequence number.
+       Deleting bits and stop are free.
    * - prp_segments
      - A chunk is taken only while the engine is idle, holds its length and
        skip bit until the engine is idle again, and is at most 4096 bytes
@@ -169,15 +175,22 @@ Cover statements in the wrappers check that the assumptions leave the
 interesting cases reachable. The first step at which each was reached by
 smtbmc in cover mode is listed in the following table. ``c_head_wrap`` was
 not reached within 16 steps, so the bounded fetch proofs do not see a
-consumed head wrap. These runs are not part of ``make formal``.
+consumed head wrap. In ``csh_cpl`` a record waits for the SQ row set-up
+after Create SQ, which takes about ten cycles, and the cover run stopped
+at its time limit while solving step 17 with ``c_second_lap`` and
+``c_full`` unreached. The bounded ``cpl_cq`` and ``cpl_records`` proofs
+therefore see the first posts of a run but no wrap and no full CQ, which
+are covered by the unit testbench and its bound checker. These runs are
+not part of ``make formal``.
 
 =====================  ==================================================  =====
 Cover                  Case                                                Step
 =====================  ==================================================  =====
 ``c_head_wrap``        Consumed head of an SQ wraps to 0                   none
 ``c_free``             Last entry of SQ 0 in flight is freed               14
-``c_second_lap``       CQ entry written with phase 0 after a wrap          16
-``c_full``             CQ found full and parked                            10
+``c_second_lap``       CQ entry written with phase 0 after a wrap          none
+``c_full``             CQ found full and parked                            none
+``c_refused``          CQ head doorbell refused                            9
 ``c_fw_completion``    Record of a firmware context taken                  24
 ``c_stray``            Stray firmware completion reported                  19
 ``c_two_segments``     Chunk resolved into two segments                    8

@@ -137,7 +137,7 @@ A full CQ never blocks another CQ        CQ 1 records post while the host has ab
 SQ head past its own slot                Pipeline model: a claimed entry whose SQHD equals its own
                                          slot or lies beyond the fetched slots is an error
 SQ head keeps moving                     Pipeline model: SQ 0 always gets room again while CQ 0
-                                         is reaped (liveness), the DR-17 hang
+                                         is reaped (liveness), so a stale SQHD cannot hang the SQ
 CQ head doorbell check                   Pipeline model: the accepted head never passes the tail,
                                          and the host head is always accepted
 =======================================  ==========================================================
