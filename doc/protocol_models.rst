@@ -154,13 +154,16 @@ The results are given in the following table.
 ===============  ======  ===========  ===========  ========
 Run              Result  States       Rules fired  Time (s)
 ===============  ======  ===========  ===========  ========
-queue_msg        pass    2,054,057    6,779,604    21
+queue_msg        pass    2,054,057    6,779,604    90
 queue_msg_sq2    pass    23,034       64,015       0
-cpl_pipe         pass    2,373,072    8,780,144    110
+cpl_pipe         pass    578,112      1,526,336    92
 ===============  ======  ===========  ===========  ========
 
-Most of the pipeline model's time is spent in the liveness pass, which
-runs on one thread. Logs and verifiers are written to ``build/model/``.
+Two SymbiYosys runs shared the machine during this run, so the times are
+longer than on an idle machine (``cpl_pipe`` alone took 54 seconds). Most
+of the pipeline model's time is spent in the liveness pass, which runs on
+one thread. A copy of the pipeline model in which a link does not move the
+head copy fails with an entry whose SQHD is not past its own slot. Logs and verifiers are written to ``build/model/``.
 
 5 What the models leave out
 ===========================

@@ -293,9 +293,12 @@ ruleset db : cq_opt_t; pick : sq_opt_t; arrive : sq_opt_t do
       case OP_DB:
         q := s2.cq;
         used := cq_dist(s2.head, s2.tail);
+        -- the model host rings only heads it has reaped to
         if cq_dist(s2.head, s2.value) <= used then
           cq_head[q]   := s2.value;
           cq_parked[q] := false;
+        else
+          error "head doorbell of the host refused";
         endif;
         cq_busy[q] := false;
         wake := true;
