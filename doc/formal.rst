@@ -265,10 +265,15 @@ fetch_head_tail  smtbmc bmc          10         PASS    73
 fetch_inflight   smtbmc bmc          10         PASS    52
 dma_rd_tags      smtbmc k-induction  unbounded  PASS    8
 cmd_owner        smtbmc bmc          28         PASS    98
-cpl_cq           smtbmc bmc          18         PASS    78
-cpl_records      smtbmc bmc          14         PASS    111
+cpl_cq           smtbmc bmc          18         PASS    38
+cpl_records      smtbmc bmc          14         PASS    10
 prp_segments     smtbmc k-induction  unbounded  PASS    1
 ===============  ==================  =========  ======  ==========
+
+The ``cpl_cq`` and ``cpl_records`` rows come from running their two sby
+tasks on their own after the completion engine moved its state into row
+RAMs. Deeper runs of the same tasks (depths 26 and 22) were stopped
+unfinished, without a counterexample, after the steps given in section 6.
 
 Two proofs are unbounded and five are bounded. No counterexample to a
 property was found. The k-induction attempts on ``fetch_inflight`` failed
@@ -299,3 +304,9 @@ The following parts of the requirement list are not proved by these runs:
   outstanding, a chunk held by the pending store) are not proved against
   ``csh_dma_rd_land`` and ``csh_prp_pending``.
 * Resets other than the first cycle are not explored.
+* The ``csh_cpl`` proofs reach at most the first posts of a run, because a
+  record waits about ten cycles for the SQ row set-up after Create SQ. A
+  CQ wrap, a full CQ, the SQ head copy and the head doorbell check are
+  left to the unit testbench and the bound checker. The deeper runs of
+  ``cq_bmc`` at depth 26 and ``records_bmc`` at depth 22 stopped unfinished
+  after steps 18 and 18 had passed.
