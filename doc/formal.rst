@@ -309,4 +309,5 @@ The following parts of the requirement list are not proved by these runs:
   CQ wrap, a full CQ, the SQ head copy and the head doorbell check are
   left to the unit testbench and the bound checker. The deeper runs of
   ``cq_bmc`` at depth 26 and ``records_bmc`` at depth 22 stopped unfinished
-  at a 15-minute limit, after steps 18 and 19 had passed.
+  at the 420-second limit of the sby file, after steps 18 and 19 had
+  passed.
