@@ -37,7 +37,10 @@ value on the read port in a write cycle. It is used by the ``csh_cmd`` and
 that keeps its rows in one flat vector of flops, with the read timing of the
 wrapper and the old row on a read of the row being written. The rows start
 from free values, and the wrapper's lemmas name the fields of every row. The
-other proofs use ``csh_ram_1r1w`` unchanged.
+``csh_cpl`` proofs use a flop model with the timing of the wrapper
+(``formal/csh_formal_ram_1r1w_cpl.v``) for the SQ rows, CQ rows and
+attribute copy, starting from any contents. The other proofs use
+``csh_ram_1r1w`` unchanged.
 
 2 Proofs
 ========
@@ -90,10 +93,11 @@ table. The engine and depth are those run by ``make formal``.
      - 28
    * - cpl_cq
      - csh_cpl
-     - A CQ entry is offered only when (tail + 1) mod size differs from the
-       head, at the slot of the reference tail, with the reference phase,
-       which starts at 1 and inverts at each wrap (``a_cq_known``,
-       ``a_cq_not_full``, ``a_cq_phase``, ``a_cq_slot``)
+     - A CQ entry is claimed only when (tail + 1) mod size differs from the
+       last head doorbell value the unit accepted, at the slot of the
+       reference tail, with the reference phase, which starts at 1 and
+       inverts at each wrap (``a_cq_known``, ``a_cq_not_full``,
+       ``a_cq_phase``, ``a_cq_slot``)
      - smtbmc bmc
      - 18
    * - cpl_records
@@ -176,12 +180,14 @@ The further channel rules of each proof are listed in the following table.
        repeated ones reach the owner checks.
    * - cpl_cq, cpl_records
      - A CQ has 2 to 16 entries and is created only while it is invalid and
-       no SQ with records maps to it. An SQ is created only while it holds
-       no record. The head is 0 after reset and creation, and otherwise
-       moves forward over posted entries only. Attribute rows come back one
-       per accepted request with the size of the CQ read. A record names a
-       context that the unit does not hold. Doorbell events, deleting bits
-       and stop are free.
+       the unit holds no record. An SQ is created only while it holds no
+       record. Attribute rows come back one per accepted request with the
+       size of the CQ read, an SQ size of 2 to 16 entries and a valid CQ ID.
+       A head doorbell names a valid CQ and a value below its size, as the
+       register file checks, and is otherwise free, so values beyond the
+       posted entries reach the unit's own check. A record names a context
+       that the unit does not hold, with any slot and sequence number.
+       Deleting bits and stop are free.
    * - prp_segments
      - A chunk is taken only while the engine is idle, holds its length and
        skip bit until the engine is idle again, and is at most 4096 bytes
@@ -192,16 +198,22 @@ interesting cases reachable. The first step at which each was reached by
 smtbmc in cover mode is listed in the following table. The fetch cover run
 stopped at its 420-second limit while checking step 17, and ``c_slot_wrap``
 was not reached in the 16 steps checked, so the bounded fetch proofs do not
-see an entry leave from the last slot of an SQ. These runs are not part of
-``make formal``.
+see an entry leave from the last slot of an SQ. In ``csh_cpl`` a record waits for the SQ row set-up
+after Create SQ, which takes about ten cycles, and the cover run stopped
+at its time limit while solving step 17 with ``c_second_lap`` and
+``c_full`` unreached. The bounded ``cpl_cq`` and ``cpl_records`` proofs
+therefore see the first posts of a run but no wrap and no full CQ, which
+are covered by the unit testbench and its bound checker. These runs are
+not part of ``make formal``.
 
 =====================  ==================================================  =====
 Cover                  Case                                                Step
 =====================  ==================================================  =====
 ``c_slot_wrap``        Entry at the last slot of SQ 0 leaves the ring      none
 ``c_free``             Last entry of SQ 0 in flight is freed               14
-``c_second_lap``       CQ entry written with phase 0 after a wrap          16
-``c_full``             CQ found full and parked                            10
+``c_second_lap``       CQ entry written with phase 0 after a wrap          none
+``c_full``             CQ found full and parked                            none
+``c_refused``          CQ head doorbell refused                            9
 ``c_fw_completion``    Record of a firmware context taken                  24
 ``c_stray``            Stray firmware completion reported                  19
 ``c_two_segments``     Chunk resolved into two segments                    8
@@ -278,15 +290,21 @@ fetch_head_tail  smtbmc bmc          10         PASS    202
 fetch_inflight   smtbmc bmc          10         PASS    178
 dma_rd_tags      smtbmc k-induction  unbounded  PASS    8
 cmd_owner        smtbmc bmc          28         PASS    98
-cpl_cq           smtbmc bmc          18         PASS    78
-cpl_records      smtbmc bmc          14         PASS    111
+cpl_cq           smtbmc bmc          18         PASS    38
+cpl_records      smtbmc bmc          14         PASS    10
 prp_segments     smtbmc k-induction  unbounded  PASS    1
 ===============  ==================  =========  ======  ==========
 
 The two fetch rows come from a later run of those two proofs alone, two in
 parallel, through the same rules of ``mk/formal.mk``, after the fetch rows
 moved into RAM. About 100 seconds of each are spent by Yosys building the
-model. Two proofs are unbounded and five are bounded. No counterexample to a
+model.
+The ``cpl_cq`` and ``cpl_records`` rows come from running their two sby
+tasks on their own after the completion engine moved its state into row
+RAMs. Deeper runs of the same tasks (depths 26 and 22) were stopped
+unfinished, without a counterexample, after the steps given in section 6.
+
+Two proofs are unbounded and five are bounded. No counterexample to a
 property was found. The k-induction attempts on ``fetch_inflight`` failed
 only in unreachable starting states, not in runs from reset.
 
@@ -315,3 +333,10 @@ The following parts of the requirement list are not proved by these runs:
   outstanding, a chunk held by the pending store) are not proved against
   ``csh_dma_rd_land`` and ``csh_prp_pending``.
 * Resets other than the first cycle are not explored.
+* The ``csh_cpl`` proofs reach at most the first posts of a run, because a
+  record waits about ten cycles for the SQ row set-up after Create SQ. A
+  CQ wrap, a full CQ, the SQ head copy and the head doorbell check are
+  left to the unit testbench and the bound checker. The deeper runs of
+  ``cq_bmc`` at depth 26 and ``records_bmc`` at depth 22 stopped unfinished
+  at the 420-second limit of the sby file, after steps 18 and 19 had
+  passed.
