@@ -1185,6 +1185,7 @@ module csh_nvme #(
     .cmd_cpl_dw1          (cmd_cpl_dw1),
     .cmd_cpl_slot         (cmd_cpl_slot),
     .cmd_cpl_seq          (cmd_cpl_seq),
+    .cmd_cpl_head_slot    (cmd_cpl_head_slot),
     .cpl_cqe_ready        (cpl_cqe_ready),
     .cpl_irq_ready        (cpl_irq_ready)
   );

@@ -44,6 +44,7 @@ module csh_cpl #(
   cmd_cpl_dw1,
   cmd_cpl_slot,
   cmd_cpl_seq,
+  cmd_cpl_head_slot,
   cpl_cqe_ready,
   cpl_irq_ready
 );
@@ -95,6 +96,7 @@ module csh_cpl #(
   input  wire [CSH_DW_W-1:0] cmd_cpl_dw1;
   input  wire [CSH_QPTR_W-1:0] cmd_cpl_slot;
   input  wire [CSH_SEQ_W-1:0] cmd_cpl_seq;
+  input  wire [CSH_QPTR_W-1:0] cmd_cpl_head_slot;
   input  wire cpl_cqe_ready;
   input  wire cpl_irq_ready;
 
@@ -134,7 +136,6 @@ module csh_cpl #(
   reg  [CSH_QID_W-1:0]       cpl_qid_s1;
   reg  [CSH_CTX_W-1:0]       cpl_ctx_s1;
   reg  [CSH_QPTR_W-1:0]      cpl_value_s1;
-  reg  [CSH_SEQ_W-1:0]       cpl_seq_s1;
   reg                        cpl_join_s1;
   reg                        cpl_gone_s1;
 
@@ -374,7 +375,6 @@ module csh_cpl #(
       cpl_qid_s1   <= {CSH_QID_W{1'b0}};
       cpl_ctx_s1   <= {CSH_CTX_W{1'b0}};
       cpl_value_s1 <= {CSH_QPTR_W{1'b0}};
-      cpl_seq_s1   <= {CSH_SEQ_W{1'b0}};
       cpl_join_s1  <= 1'b0;
       cpl_gone_s1  <= 1'b0;
     end else begin
@@ -393,8 +393,7 @@ module csh_cpl #(
         cpl_op_s1    <= CSH_CPL_OP_LINK;
         cpl_sq_s1    <= cmd_cpl_sqid;
         cpl_ctx_s1   <= cmd_cpl_ctx;
-        cpl_value_s1 <= cmd_cpl_slot;
-        cpl_seq_s1   <= cmd_cpl_seq;
+        cpl_value_s1 <= cmd_cpl_head_slot;
         cpl_join_s1  <= cpl_list_valid_q[cmd_cpl_sqid];
       end else if (cpl_pick_fire) begin
         cpl_op_s1    <= CSH_CPL_OP_POST;
@@ -431,21 +430,15 @@ module csh_cpl #(
   // ----------------------------------------------------------------------------
   wire [CSH_CTX_W-1:0]  cpl_lhead_s1  = cpl_sqrow_rdata[CSH_CPL_SQ_LHEAD_LSB+:CSH_CTX_W];
   wire [CSH_CTX_W-1:0]  cpl_ltail_s1  = cpl_sqrow_rdata[CSH_CPL_SQ_LTAIL_LSB+:CSH_CTX_W];
-  wire [CSH_SEQ_W-1:0]  cpl_last_s1   = cpl_sqrow_rdata[CSH_CPL_SQ_SEQ_LSB+:CSH_SEQ_W];
-  wire                  cpl_seq_ok_s1 = cpl_sqrow_rdata[CSH_CPL_SQ_SEQ_OK_BIT];
   wire [CSH_QID_W-1:0]  cpl_cqid_s1   = cpl_sqrow_rdata[CSH_CPL_SQ_CQID_LSB+:CSH_QID_W];
   wire [CSH_QPTR_W-1:0] cpl_size_s1   = cpl_sqrow_rdata[CSH_CPL_SQ_SIZE_LSB+:CSH_QPTR_W];
 
   // ----------------------------------------------------------------------------
   // S1 link
   // ----------------------------------------------------------------------------
-  // The head copy moves only for a record fetched after the one that moved it
-  // last. The compare is serial over CSH_SEQ_W bits, so a record that stays in
-  // flight while half the sequence space is fetched is taken as old.
+  // Stamps of one SQ arrive in the order csh_cmd made them and never go
+  // backwards, so the head copy takes every stamp without a compare
   wire                  cpl_link_s1  = cpl_valid_s1 && (cpl_op_s1 == CSH_CPL_OP_LINK);
-  wire [CSH_SEQ_W-1:0]  cpl_age_s1   = cpl_seq_s1 - cpl_last_s1;
-  wire                  cpl_newer_s1 = !cpl_seq_ok_s1 ||
-                                       ((cpl_age_s1 != {CSH_SEQ_W{1'b0}}) && !cpl_age_s1[CSH_SEQ_W-1]);
   wire [CSH_QPTR_W-1:0] cpl_past_s1  = (cpl_value_s1 == cpl_size_s1) ? {CSH_QPTR_W{1'b0}} :
                                        cpl_value_s1 + 1'b1;
 
@@ -457,11 +450,7 @@ module csh_cpl #(
     if (!cpl_join_s1) begin
       cpl_link_row_s1[CSH_CPL_SQ_LHEAD_LSB+:CSH_CTX_W] = cpl_ctx_s1;
     end
-    if (cpl_newer_s1) begin
-      cpl_link_row_s1[CSH_CPL_SQ_HEAD_LSB+:CSH_QPTR_W] = cpl_past_s1;
-      cpl_link_row_s1[CSH_CPL_SQ_SEQ_LSB+:CSH_SEQ_W]   = cpl_seq_s1;
-      cpl_link_row_s1[CSH_CPL_SQ_SEQ_OK_BIT]           = 1'b1;
-    end
+    cpl_link_row_s1[CSH_CPL_SQ_HEAD_LSB+:CSH_QPTR_W] = cpl_past_s1;
   end
 
   reg [CSH_CPL_SQ_W-1:0] cpl_setup_row_s1;

@@ -18,11 +18,9 @@ localparam CSH_CPL_REC_W           = 95;
 localparam CSH_CPL_SQ_LHEAD_LSB    = 0;
 localparam CSH_CPL_SQ_LTAIL_LSB    = 8;
 localparam CSH_CPL_SQ_HEAD_LSB     = 16;
-localparam CSH_CPL_SQ_SEQ_LSB      = 28;
-localparam CSH_CPL_SQ_SEQ_OK_BIT   = 44;
-localparam CSH_CPL_SQ_CQID_LSB     = 45;
-localparam CSH_CPL_SQ_SIZE_LSB     = 51;
-localparam CSH_CPL_SQ_W            = 63;
+localparam CSH_CPL_SQ_CQID_LSB     = 28;
+localparam CSH_CPL_SQ_SIZE_LSB     = 34;
+localparam CSH_CPL_SQ_W            = 46;
 
 // ----------------------------------------------------------------------------
 // CQ row
