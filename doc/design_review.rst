@@ -14,7 +14,10 @@ The architecture was reviewed twice before design work, by reviewers who had
 only the requirements and the plan. Each finding below is a concrete case that
 failed under the plan, with its severity and the fix now in the design. Rows
 DR-1 to DR-11 come from the first review and rows DR-12 to DR-16 from the
-second. No finding eased a requirement or a target.
+second. Rows DR-17 to DR-26 come from two reviews of the change that moved
+per-queue state into RAM rows, one of the plan before the change and one of
+the plan as the change was being built. No finding eased a requirement or a
+target.
 
 The last column names the tests, bound checker assertions, proofs and runs
 that exercise the failing case. Top-level tests are those of the top-level
@@ -230,3 +233,114 @@ figure, the table reports no results.
        csh_be_chk assertions ``a_slot_after_descriptor`` and
        ``a_done_for_live``. Partly covered, because no test injects a stale
        response to show that the checkers flag it.
+   * - DR-17
+     - SQ 7 has two slots and one command, which fails the namespace check
+       and reaches the completion engine at once. Its SQ head advance, sent as
+       a message of its own, still waits behind eight advances of SQ 5, so the
+       CQ entry reports SQHD 0. No later entry reports head 1, and the host
+       sees SQ 7 full for good.
+     - High, hang
+     - No head message passes from ``csh_fetch`` to ``csh_cpl``. Every
+       completion record carries the head that covers its own entry (DR-19
+       gives the final form), and ``csh_cpl`` sets its head copy at link.
+     - Top-level test ``dr17_sq_head_lag`` (40 commands on a two-slot SQ, each
+       failing the namespace check while another SQ drains eight-entry
+       fetches; the reference model checks that every SQHD lies past its own
+       slot). Unit tests ``cpl_dr17_size2`` and ``cpl_dr17_order``. The
+       csh_cpl_chk assertions on SQHD.
+   * - DR-18
+     - ``csh_cpl`` posts a burst after a CQ head doorbell and sends frees to
+       ``csh_fetch``, while the fetch row pipeline waits to send messages that
+       ``csh_cpl`` is too busy to take. Both message FIFOs fill and nothing
+       moves again.
+     - High, hang
+     - An operation enters a row pipeline only with the place of its
+       outgoing message reserved. ``csh_fetch`` takes one free per cycle with
+       no backpressure and applies it in its own retire pipeline. The argument
+       is in section 7 of doc/architecture.rst.
+     - Top-level test ``dr18_cq_release_burst`` (a head doorbell releases a
+       full CQ with 96 commands pending on two SQs while a third SQ drains
+       eight-entry fetches). Unit tests ``fetch_free_burst`` and
+       ``cpl_db_in_post``.
+   * - DR-19
+     - A command stays in flight (an Asynchronous Event Request held by
+       firmware, a read retry) while its SQ wraps and 2\ :sup:`15` further
+       entries are fetched. Its 16-bit sequence number then compares as
+       newer than the record that last moved the head copy, so the head moves
+       backwards or past entries not yet fetched. The host overwrites
+       unfetched entries or sees the SQ full for good.
+     - High, data corruption and hang
+     - ``csh_cmd`` keeps the slot of the newest accepted entry of each SQ in a
+       RAM row, written at every acceptance, and stamps every completion
+       record with it. Stamps of one SQ never go backwards, so ``csh_cpl``
+       sets its head copy to the slot after the stamp without a compare.
+     - Unit test ``cmd_stamp`` and the csh_cmd_chk assertions that every
+       stamp equals the newest accepted slot of its SQ. Unit tests of
+       csh_cpl with an old record that arrives after its SQ has wrapped, and
+       the csh_cpl_chk assertion that the head copy never moves backwards.
+   * - DR-20
+     - Without a starting value for the last-mover sequence number after
+       Create SQ, the first record of a new SQ can compare as older and leave
+       SQHD at 0, so a two-slot SQ looks full again.
+     - High, hang
+     - Removed with the sequence compare of DR-19. Create SQ sets the head
+       copy to 0, and every record moves it.
+     - Top-level tests ``queue_primitives`` (re-created QIDs) and
+       ``dr17_sq_head_lag``.
+   * - DR-21
+     - A free for SQ 3 arrives while a pick of SQ 3 is between its row read
+       and its row write. The free writes the in-flight count, and the pick
+       then writes its own stale sum over it, so the count never reaches zero
+       and Delete I/O SQ never completes, or reaches zero too early.
+     - High, hang or stray completion
+     - The issued count and the retired count sit in separate rows. Picks
+       write the issued count only, frees and drops the retired count in a
+       one-cycle pipeline with forwarding, and the in-flight count is their
+       difference.
+     - Unit test ``fetch_row_meet`` (3,230 issues in the cycle of a free of
+       their SQ). The csh_fetch_chk assertions ``a_retire_count`` and
+       ``a_idle_exact``.
+   * - DR-22
+     - A pick reads tail 4 and issues entries 0 to 3. A doorbell moving the
+       tail to 6 lands after the tail read. The write-back finds the queue
+       emptied and clears its pending bit, so entries 4 and 5 are never
+       fetched.
+     - High, hang
+     - The pending bit is cleared only by a pick that found no entry, with no
+       recheck bit and no doorbell event in that cycle. A set wins over a
+       clear.
+     - Unit test ``fetch_db_race`` (a doorbell at every offset from 0 to 10
+       cycles after a pick of the same SQ). Top-level test ``random_mixed``.
+   * - DR-23
+     - The SQ and CQ rows of ``csh_cpl`` are planned as one 33 x 64 RAM, but
+       together they need 87 bits, and a post that needs both rows would take
+       two reads of one port.
+     - Medium, budget
+     - SQ rows and CQ rows sit in two RAMs, read in the same cycle. The
+       pending-list links have a RAM of their own, because the record macro
+       has no write mask.
+     - ``make lint`` and the RAM table of doc/architecture.rst. The csh_cpl
+       unit tests.
+   * - DR-24
+     - SQ 1 has 500 records pending on CQ 1. Each post holds the CQ row and
+       the scheduler picks SQ 1 again at once, so a CQ head doorbell waits
+       behind hundreds of posts and holds every BAR0 write behind it.
+     - Medium, throughput
+     - No post issues while a CQ head doorbell waits.
+     - Unit test ``cpl_db_in_post``. Top-level test ``dr18_cq_release_burst``.
+   * - DR-25
+     - A CQ is deleted while it is armed for aggregation, and the sweep later
+       sends its vector. A re-created CQ inherits the old count and deadline.
+     - Low, spurious interrupt
+     - Create CQ and Delete CQ clear the armed bit, and an unarmed CQ reads
+       its count as zero.
+     - Unit test ``irq_sweep``. Partly covered, because no top-level test
+       deletes an armed CQ.
+   * - DR-26
+     - The scheduler cannot see each SQ's CQ, which sits in a RAM row, so
+       with 31 SQs on a full CQ it makes 31 wasted passes for every post to
+       another CQ.
+     - Low, throughput
+     - A post whose CQ is full, busy or parked sets a wait bit on its SQ,
+       which keeps the SQ out of the scheduler until a CQ is released.
+     - Top-level test ``cq_full_pending``. Unit tests of csh_cpl.
