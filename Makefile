@@ -181,6 +181,37 @@ synth:
 	  --macro-libs $$libs
 
 # ----------------------------------------------------------------------------
+# Layout
+# ----------------------------------------------------------------------------
+# The full block is about 140,000 cells, more than one flow run fits in the
+# memory of the machines here, so each unit is laid out alone from the same
+# config and SDC. csh_dma is laid out as its read and write movers.
+PNR_UNITS ?= csh_regs csh_qctx csh_fetch csh_cmd csh_prp csh_dma_rd csh_dma_wr \
+             csh_be csh_cpl csh_irq csh_fw
+PNR_WORK  := $(abspath $(BUILD)/pnr)
+PNR_FLOW   = TMPDIR=/tmp NUM_CORES=$(NPROC) $(MAKE) --no-print-directory \
+  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(PNR_WORK)/$(1) PNR_UNIT=$(1)
+
+.PHONY: pnr pnr-report
+
+# Units run one after another, because one run takes most of the memory
+pnr:
+	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || { \
+	  echo "ERROR FLOW_HOME does not point to the OpenROAD flow scripts"; exit 1; }
+	@mkdir -p $(PNR_WORK)
+	@for unit in $(PNR_UNITS); do \
+	  echo "pnr: $$unit, flow log in $(PNR_WORK)/$$unit.log"; \
+	  { $(call PNR_FLOW,$$unit) clean_all && $(call PNR_FLOW,$$unit) finish && \
+	    $(call PNR_FLOW,$$unit) run RUN_SCRIPT=$(abspath syn/pnr_timing.tcl) RUN_LOG_NAME_STEM=pnr_timing; \
+	  } > $(PNR_WORK)/$$unit.log 2>&1 || { tail -20 $(PNR_WORK)/$$unit.log; \
+	    echo "ERROR flow failed for $$unit, see $(PNR_WORK)/$$unit.log"; exit 1; }; \
+	done
+	@$(MAKE) --no-print-directory pnr-report
+
+pnr-report:
+	@$(PYTHON) scripts/pnr_report.py --work $(PNR_WORK) $(PNR_UNITS)
+
+# ----------------------------------------------------------------------------
 # Coverage and formal
 # ----------------------------------------------------------------------------
 include mk/coverage.mk

@@ -10,7 +10,15 @@ PROJECT_ROOT := $(patsubst %/,%,$(dir $(SYN_DIR)))
 # Design
 # ----------------------------------------------------------------------------
 export PLATFORM    = asap7
+
+# PNR_UNIT names one unit module for layout unit by unit; empty means the
+# whole block, which is synthesized and timed but too large to lay out here
+PNR_UNIT ?=
+ifeq ($(PNR_UNIT),)
 export DESIGN_NAME = csh_nvme
+else
+export DESIGN_NAME = $(PNR_UNIT)
+endif
 
 # A file list is read line by line, with comments dropped and nested -f lists
 # expanded. The common blocks appear in several unit lists, so the result is
@@ -60,3 +68,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ----------------------------------------------------------------------------
 export WORK_HOME   ?= $(PROJECT_ROOT)/build/syn
 export FLOW_VARIANT = base
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement (unit layout)
+# ----------------------------------------------------------------------------
+# The macros take a large part of each unit's area, so the core is sized
+# loosely and cells are spread to leave room for hold and timing repair.
+export CORE_UTILIZATION  ?= 40
+export CORE_ASPECT_RATIO ?= 1
+export CORE_MARGIN       ?= 2
+export PLACE_DENSITY     ?= 0.55
+export SKIP_LAST_GASP    ?= 1

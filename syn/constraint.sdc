@@ -28,10 +28,23 @@ set output_delay_min  -20
 set clock_object [get_clocks core_clk]
 set data_inputs  [all_inputs -no_clocks]
 
-set_input_delay  -max $input_delay_max  -clock $clock_object $data_inputs
-set_input_delay  -min $input_delay_min  -clock $clock_object $data_inputs
-set_output_delay -max $output_delay_max -clock $clock_object [all_outputs]
-set_output_delay -min $output_delay_min -clock $clock_object [all_outputs]
+# Every partner sits on the same clock tree, so port delays count from the
+# clock as it reaches a flop of this design, not from the ideal edge at clk.
+# Without this, the tree's insertion delay appears as a hold violation on
+# every input after clock tree synthesis. Before the tree exists the
+# reference flop sees the ideal clock, and nothing changes.
+set reference_flops [get_cells -quiet -filter "ref_name =~ DFF*" *]
+if {[llength $reference_flops] > 0} {
+  set reference_pin [get_pins [get_full_name [lindex $reference_flops 0]]/CLK]
+  set delay_options [list -clock $clock_object -reference_pin $reference_pin]
+} else {
+  set delay_options [list -clock $clock_object]
+}
+
+set_input_delay  -max $input_delay_max  {*}$delay_options $data_inputs
+set_input_delay  -min $input_delay_min  {*}$delay_options $data_inputs
+set_output_delay -max $output_delay_max {*}$delay_options [all_outputs]
+set_output_delay -min $output_delay_min {*}$delay_options [all_outputs]
 
 # ----------------------------------------------------------------------------
 # Exceptions

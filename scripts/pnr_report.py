@@ -1,0 +1,75 @@
+#!/usr/bin/env python3
+# ============================================================================
+# pnr_report.py
+# Layout figures of each unit from the flow's reports
+# ============================================================================
+"""Reads the routed reports of each unit and prints one table.
+
+Exits 1 when a report or a figure is missing or cannot be read, and 2 when
+every figure was read but one misses its target."""
+
+import argparse
+import json
+import os
+import re
+import sys
+
+TIMING_LINE = re.compile(r"^pnr_timing (setup|hold|unrouted) ?(WC|BC)? (-?[0-9.]+)\s*$")
+
+
+def read_json(path, key):
+    with open(path, encoding="utf-8") as handle:
+        value = json.load(handle).get(key)
+    if value is None:
+        raise ValueError("%s has no %s" % (path, key))
+    return float(value)
+
+
+def read_unit(work, unit):
+    base = "asap7/%s/base" % unit
+    logs = os.path.join(work, "logs", base)
+    figures = {
+        "cells": read_json(os.path.join(logs, "6_report.json"), "finish__design__instance__count__stdcell"),
+        "area": read_json(os.path.join(logs, "6_report.json"), "finish__design__instance__area__stdcell"),
+        "drc": read_json(os.path.join(logs, "5_2_route.json"), "detailedroute__route__drc_errors"),
+    }
+    with open(os.path.join(logs, "pnr_timing.log"), encoding="utf-8") as handle:
+        for line in handle:
+            match = TIMING_LINE.match(line.strip())
+            if match:
+                name = match.group(1) if match.group(1) == "unrouted" else "%s_%s" % match.group(1, 2)
+                figures[name] = float(match.group(3))
+    for name in ("setup_WC", "setup_BC", "hold_WC", "hold_BC", "unrouted"):
+        if name not in figures:
+            raise ValueError("%s/pnr_timing.log has no %s line" % (logs, name.replace("_", " ")))
+    return figures
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--work", required=True, help="flow WORK_HOME of the units")
+    parser.add_argument("units", nargs="+")
+    args = parser.parse_args()
+
+    status = 0
+    print("%-12s %8s %10s %9s %9s %9s %9s %5s %8s  %s" % (
+        "unit", "cells", "area um2", "setup WC", "setup BC", "hold WC", "hold BC", "DRC", "unrouted", "status"))
+    for unit in args.units:
+        try:
+            fig = read_unit(os.path.join(args.work, unit), unit)
+        except (OSError, ValueError) as error:
+            print("%-12s ERROR %s" % (unit, error))
+            status = 1
+            continue
+        misses = [name for name in ("setup_WC", "setup_BC", "hold_WC", "hold_BC") if fig[name] < 0]
+        misses += [name for name in ("drc", "unrouted") if fig[name] != 0]
+        print("%-12s %8d %10.1f %9.1f %9.1f %9.1f %9.1f %5d %8d  %s" % (
+            unit, fig["cells"], fig["area"], fig["setup_WC"], fig["setup_BC"], fig["hold_WC"],
+            fig["hold_BC"], fig["drc"], fig["unrouted"], "MISSED " + ",".join(misses) if misses else "MET"))
+        if misses and status == 0:
+            status = 2
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,57 @@
+# ============================================================================
+# pnr_timing.tcl
+# Routed timing at both corners
+# ============================================================================
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+
+set report_file $::env(REPORTS_DIR)/pnr_timing.rpt
+set path_count  10
+
+# ----------------------------------------------------------------------------
+# Parasitics
+# ----------------------------------------------------------------------------
+# Routed nets take their parasitics from the global-route estimate, as the
+# flow's own final report does when no SPEF extraction is configured.
+estimate_parasitics -global_routing
+
+# ----------------------------------------------------------------------------
+# Summary lines
+# ----------------------------------------------------------------------------
+proc scene_slack_ps { scene min_max } {
+  return [format %.1f [expr {[sta::worst_slack_scene [sta::find_scene $scene] $min_max] * 1e12}]]
+}
+
+foreach scene {WC BC} {
+  puts "pnr_timing setup $scene [scene_slack_ps $scene max]"
+  puts "pnr_timing hold $scene [scene_slack_ps $scene min]"
+}
+
+# ----------------------------------------------------------------------------
+# Path reports
+# ----------------------------------------------------------------------------
+foreach scene {WC BC} {
+  report_checks -path_delay max -scenes $scene -group_path_count $path_count \
+    -endpoint_path_count 1 -format summary >> $report_file
+  report_checks -path_delay min -scenes $scene -group_path_count $path_count \
+    -endpoint_path_count 1 -format summary >> $report_file
+}
+report_checks -path_delay max -scenes WC -fields {fanout} >> $report_file
+
+# ----------------------------------------------------------------------------
+# Unrouted signal nets
+# ----------------------------------------------------------------------------
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net isSpecial]} {
+    continue
+  }
+  if {[$net getITermCount] + [$net getBTermCount] < 2} {
+    continue
+  }
+  if {[$net getWire] == "NULL"} {
+    incr unrouted
+  }
+}
+puts "pnr_timing unrouted $unrouted"
