@@ -133,15 +133,17 @@ clean:
 # ----------------------------------------------------------------------------
 # Mutants
 # ----------------------------------------------------------------------------
-# Runs the active rows of dv/mutants/mutants.tsv, each on its own copy of the tree
+# Runs the active rows of dv/mutants/mutants.tsv, or the rows named in MUTANTS,
+# each on its own copy of the tree
 .PHONY: mutants
 
+MUTANTS         ?=
 MUTANT_MANIFEST := $(BUILD)/mutants/unit_tests.txt
 
 mutants:
 	$(shell mkdir -p $(BUILD)/mutants)
 	$(file >$(MUTANT_MANIFEST),$(UNIT_MANIFEST))
-	@$(PYTHON) scripts/mutants.py run --manifest $(MUTANT_MANIFEST) --work $(BUILD)/mutants \
+	@$(PYTHON) scripts/mutants.py run $(MUTANTS) --manifest $(MUTANT_MANIFEST) --work $(BUILD)/mutants \
 	  --jobs $(NPROC) --timeout $(TOP_TIMEOUT) --top-tests $(TOP_TESTS) \
 	  --tb-flist $(TB_F) --tb-top $(TB_TOP)
 

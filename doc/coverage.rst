@@ -21,9 +21,9 @@ The builds add ``--coverage-line --coverage-user`` to the test options, and
 toggle coverage is left off. Each run writes ``build/coverage/data/<test>.dat``.
 The files are merged by ``verilator_coverage --write`` into
 ``build/coverage/merged.dat``, which ``scripts/coverage_report.py`` reads.
-Annotated sources are written to ``build/coverage/annotate``, the uncovered
-points to ``build/coverage/uncovered.txt`` and the printed report to
-``build/coverage/report.txt``. The tests are run by ``scripts/run_tests.py``,
+Annotated sources are written to ``build/coverage/annotate`` by
+``verilator_coverage --annotate``, and the printed report, which ends with
+the uncovered points of the design, to ``build/coverage/report.txt``. The tests are run by ``scripts/run_tests.py``,
 so a failing test is reported in the same table as in ``make test``. A test
 that stops on an error leaves no data, and the report lists it by name.
 
@@ -31,7 +31,9 @@ Only files under ``rtl/`` are counted. Testbench and checker code is left
 out. A point of a module is counted once, however many instances, parameter
 sets and testbenches contain it, and it is covered when any run reaches it.
 The target exits non-zero when the line or branch figure is below its
-target, or when a cover point is unhit and not listed as a known miss.
+target, or when a cover point is unhit and not listed as a known miss. It
+also stops with an error when the data cannot be merged or holds a line it
+cannot read, and a figure with no points is a failure.
 
 2 Metrics
 =========
@@ -55,7 +57,8 @@ Cover points  ``user``    Every ``cover property`` in the checkers under      10
 Line points are blocks, not source lines, so a file of continuous
 assignments and instances only (``csh_nvme.v``, ``csh_dma_rd.v``,
 ``csh_fw.v`` and the macro wrappers) has no point. The cover point target is
-every cover point of the test plan, which lives in the checkers. A cover
+every cover point of the test plan, which lives in the checkers. Every
+``cover property`` must carry a label, by which it is counted, and a cover
 statement of a checker that no testbench binds counts as unhit.
 
 3 Exclusions

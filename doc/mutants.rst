@@ -21,10 +21,11 @@ is gone from the RTL.
 ===========
 
 A line qualifies when at least one operator of the following table applies
-to it. Operators act only on the right-hand side of an assignment, on a
-continuation line of an expression, or on an ``if`` condition. Selects,
-replication counts and literals are left alone, because changes there alter
-widths rather than logic.
+to it. Operators act only on the right-hand side of an assignment written on
+one line, or on an ``if`` condition written on one line. Selects and
+replication counts are left alone, because changes there alter widths rather
+than logic. A binary operator is recognized only with a space on each side,
+as Verible formats it.
 
 =============  ====================================================================
 Operator       Change
@@ -37,12 +38,17 @@ add_sub        Binary ``+`` becomes ``-``, and ``-`` becomes ``+``
 const_flip     ``1'b0`` becomes ``1'b1``, and ``1'b1`` becomes ``1'b0``
 index_off      A constant bit index ``[k]`` becomes ``[k-1]``, or ``[1]`` for ``[0]``
 cond_negate    ``if (c)`` becomes ``if (!(c))``
-reset_rhs      A register's right-hand side is replaced by its reset value
 =============  ====================================================================
 
-A constant default at the top of a combinational block (``x = {W{1'b0}};``)
-is not flipped, because the lines below it nearly always overwrite it and the
-mutant would be equivalent.
+Lines in a reset branch, lines with a comment and lines with a tab are not
+drawn. A constant default at the top of a combinational block
+(``x = {W{1'b0}};``) is not flipped, because the lines below it nearly always
+overwrite it and the mutant would be equivalent.
+
+The first draw was made with wider rules, which also admitted continuation
+lines of an expression and ``case`` items, and had a tenth operator
+(``reset_rhs``) that replaced the right-hand side of a register by its reset
+value. Those rows stay in the table as drawn. Later draws use the rules above.
 
 3 Draw
 ======
@@ -55,16 +61,17 @@ drives a single bit, or a vector named as a valid, ready, state, counter,
 pointer or similar. Any other vector is data.
 
 For each unit and class, the candidate lines are put in order by ``shuf``
-with a random source generated from a fixed seed, which the table's first
-line records, so the draw can be repeated exactly. The lines are taken in
-that order. The operator and its position on the line are chosen by a
-generator seeded with the same seed and the line's place. A mutant that
-fails Verilator lint of its module is passed over for the next line in the
-order, so drawn rows build.
+with a random source generated from a fixed seed, which the table records in
+a comment line per draw. The lines are taken in that order. The operator and
+its position on the line are chosen by a generator seeded with the same seed
+and the line's place. A mutant that fails Verilator lint of its module is
+passed over for the next line in the order, so drawn rows build.
 
 The script refuses to draw over an existing table. Later rows are added with
 ``scripts/mutants.py draw --add N``, which uses the next seed and skips lines
-already in the table.
+already in the table. Option ``--units`` limits such a draw to the named
+units, and it is needed when N is smaller than the number of units. New rows
+are pending.
 
 The catching test is set from the file the line is in. It is a unit test
 of that unit's testbench, or the top-level test ``read_many`` for
@@ -84,26 +91,44 @@ m09    read_many                 fetch_credits           As m08
 4 Running
 =========
 
-``make mutants`` runs every active row. Each mutant is applied to a copy of
-``rtl/`` and ``dv/`` in ``build/mutants/<id>/``, and the run stops that row
-with an error if the old text is not found at its line. Every named test is
-first run on an unchanged copy, and a row whose test fails there is reported
-as an error. Mutants run in parallel, one job per core. A mutant's time-out
-is three times its test's time on the unchanged copy plus 60 s.
+``make mutants`` runs every active row, and
+``make mutants MUTANTS="m01 m05"`` runs the named rows only. Each mutant is
+applied to a copy of ``rtl/`` and ``dv/`` in ``build/mutants/<id>/``. Every
+named test is first run on an unchanged copy, and a row whose test fails
+there is reported as an error. Up to ``NPROC`` mutants run at once, and each
+Verilator build uses two jobs. A mutant's time-out is three times its test's
+time on the unchanged copy plus 60 s, and at most ``TOP_TIMEOUT``.
+
+The results are classed in the following table.
+
+================  ======  ==========================================================
+Result            Kill    Cause
+================  ======  ==========================================================
+killed            yes     The test failed, by a checker message, a bound assertion
+                          or the testbench cycle watchdog
+survived          no      The test passed
+build error       no      The mutant did not build
+timeout           no      The wall-clock time-out was reached
+error             no      The old text was not found, or the test failed unchanged
+================  ======  ==========================================================
 
 The run ends with a line ``N passed, N failed``, where passed counts killed
-mutants and failed counts survivors and errors that are not waived. A waiver
+mutants and failed counts the other results of rows that are not waived. The
+table is printed and also written to ``build/mutants/report.txt``. A waiver
 is a line in ``dv/mutants/waivers.txt`` with the row id and its reason. At
 most two waivers are accepted, and one is in use (section 6).
 
 A row is active when the unit tests of its testbench pass under
-``make test-unit``. Pending rows are not run. Rows can be moved with
-``scripts/mutants.py mark active|pending``.
+``make test-unit``. Pending rows are not run. Rows are moved with
+``scripts/mutants.py mark active|pending <id>...``.
 
 The old text is compared with alignment spaces collapsed, because Verible
-realigns lines when a file is edited. When a line has moved,
-``scripts/mutants.py relines`` sets its new line number, and with
-``--drop-gone`` it removes a row whose line is gone.
+realigns lines when a file is edited. When the old text is no longer at the
+row's line but is found on exactly one other line of the file, the run
+mutates that line and notes the move in the result. The table is brought up
+to date by ``scripts/mutants.py relines``. A row whose old text is gone, or
+is found on more than one line, is reported and left in the table. It is
+removed only by ``relines --drop-gone``.
 
 5 Results
 =========
