@@ -93,7 +93,7 @@ def main():
 
     # Line and branch points of the RTL
     units = {}
-    uncovered = []
+    uncovered = {}
     for (kind, path, line, _, _), count in sorted(points.items(), key=lambda item: item[0][1:3]):
         if kind not in ("line", "branch") or not path.startswith("rtl/"):
             continue
@@ -107,7 +107,7 @@ def main():
         unit[kind][0] += count > 0
         unit[kind][1] += 1
         if not count:
-            uncovered.append("%s:%d %s" % (path, line, kind))
+            uncovered.setdefault(path, []).append("%d%s" % (line, "b" if kind == "branch" else ""))
 
     # Cover points, with every statement in the checkers counted, built or not
     covers = {}
@@ -140,7 +140,9 @@ def main():
         span = "all" if last == sys.maxsize else "%d-%d" % (first, last)
         out("  %-40s %-10s %4d points%s" % (pattern, span, used, "" if used else ", matches none"))
     out()
-    out("Uncovered points: %s" % (", ".join(uncovered) or "none"))
+    out("Uncovered points, by line (b for a branch point)")
+    for path, lines in sorted(uncovered.items()):
+        out("  %-40s %s" % (path, " ".join(lines)))
 
     form = "%-12s  %-20s  %-6s  %s"
     out()
@@ -156,8 +158,7 @@ def main():
         passed += ok
         failed += not ok and not listed
     for key in unhit:
-        out("%s %s %s: %s" % ("known miss" if key in known else "unhit, not listed:", key[0], key[1],
-                              known.get(key, "")))
+        out("known miss %s %s: %s" % (key + (known[key],)) if key in known else "unhit, not listed %s %s" % key)
     for key in sorted(set(known) - set(unhit)):
         out("known miss is hit or gone, remove it: %s %s" % key)
     out()

@@ -367,6 +367,7 @@ def run(args):
 
     # Every named test first runs on an unchanged copy, so a kill is the fault's
     names = sorted({row["test"] for row in chosen})
+    print("%d tests on unchanged copies, then %d mutants" % (len(names), len(chosen)), flush=True)
     with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         base = {name: pool.submit(trial, os.path.join(work, "base_" + name), name, None,
                                   args.timeout, args) for name in names}
