@@ -23,17 +23,18 @@ The files are merged by ``verilator_coverage --write`` into
 ``build/coverage/merged.dat``, which ``scripts/coverage_report.py`` reads.
 Annotated sources are written to ``build/coverage/annotate`` by
 ``verilator_coverage --annotate``, and the printed report, which ends with
-the uncovered points of the design, to ``build/coverage/report.txt``. The tests are run by ``scripts/run_tests.py``,
-so a failing test is reported in the same table as in ``make test``. A test
-that stops on an error leaves no data, and the report lists it by name.
+the uncovered points of the design, to ``build/coverage/report.txt``. The
+tests are run by ``scripts/run_tests.py``, so a failing test is reported in
+the same table as in ``make test``. A test that stops on an error leaves no
+data, and the report lists it by name.
 
 Only files under ``rtl/`` are counted. Testbench and checker code is left
 out. A point of a module is counted once, however many instances, parameter
 sets and testbenches contain it, and it is covered when any run reaches it.
 The target exits non-zero when the line or branch figure is below its
 target, or when a cover point is unhit and not listed as a known miss. It
-also stops with an error when the data cannot be merged or holds a line it
-cannot read, and a figure with no points is a failure.
+also stops with an error when the data cannot be merged or the merged file
+holds a line that the report cannot read. A figure with no points fails.
 
 2 Metrics
 =========
