@@ -424,6 +424,15 @@ module csh_be_model
     end
   endfunction
 
+  // A done for a context with no descriptor, as a back end that kept it across a reset would send
+  function automatic void inject_stale_done(int unsigned ctx);
+    done_t d;
+    d.ctx = ctx;
+    d.status = ST_SUCCESS;
+    d.slots = 0;
+    done_queue.push_back(d);
+  endfunction
+
   // --------------------------------------------------------------------------
   // Channel process
   // --------------------------------------------------------------------------

@@ -94,9 +94,13 @@
                      be_cmds_open, be_slots_open);
   endfunction
 
+  // A test that injects a stale response on purpose counts it without an error
+  bit              stale_expected;
+
   function automatic void stale(string what);
     stale_responses++;
-    tb_error($sformatf("%s with no request outstanding", what));
+    if (stale_expected) tb_info($sformatf("%s with no request outstanding, injected", what));
+    else tb_error($sformatf("%s with no request outstanding", what));
   endfunction
 
   function automatic bit msix_range(longint unsigned addr);

@@ -59,6 +59,28 @@ module csh_fw_model
   bit          disable_pending;
   int unsigned abort_wait_limit = 3000;
   int unsigned fw_completions_dropped;
+  int unsigned dma_return_count[int unsigned];
+  bit [14:0]   dma_first_error[int unsigned];
+
+  typedef struct {
+    bit [31:0]       info;
+    bit [63:0]       addr;
+    longint unsigned at;
+  } err_capture_t;
+
+  typedef struct {
+    int unsigned     ctx;
+    int unsigned     sqid;
+    bit [15:0]       cid;
+    bit [31:0]       buffer;
+    int unsigned     length;
+    int unsigned     requests;
+    bit [14:0]       status;
+    longint unsigned at;
+  } download_t;
+
+  err_capture_t err_log[$];
+  download_t    downloads[$];
 
   function automatic void reset_state();
     held_events.delete();
@@ -200,7 +222,60 @@ module csh_fw_model
       ctx = ret[CSH_APB_FWDMA_RET_CTX_LSB+:CSH_APB_FWDMA_RET_CTX_W];
       dma_returned[ctx] = 1'b1;
       dma_result[ctx] = ret[CSH_APB_FWDMA_RET_STATUS_LSB+:CSH_APB_FWDMA_RET_STATUS_W];
+      dma_return_count[ctx] = dma_return_count.exists(ctx) ? dma_return_count[ctx] + 1 : 1;
+      if (dma_result[ctx] != 0 && !dma_first_error.exists(ctx)) dma_first_error[ctx] = dma_result[ctx];
     end
+  endtask
+
+  // A GO written while the previous request is taken, or with 16 outstanding, is ignored
+  task automatic wait_dma_go_clear(input int unsigned ctx);
+    bit [31:0] ctrl;
+    int unsigned polls;
+    polls = 0;
+    rd(CSH_APB_FWDMA_CTRL, ctrl);
+    while (ctrl[CSH_APB_FWDMA_GO_LSB] && rst_n && !halted) begin
+      drain_dma_returns();
+      polls++;
+      if (polls > 20000) begin
+        tb_error($sformatf("firmware: FWDMA_CTRL GO stays set while ctx %0d issues requests", ctx));
+        break;
+      end
+      rd(CSH_APB_FWDMA_CTRL, ctrl);
+    end
+  endtask
+
+  // One request per 4 KiB chunk of the command's data, all issued before any return is awaited
+  task automatic dma_move(input entry_t entry, input bit [0:0] dir, input bit [31:0] buffer,
+                          input int unsigned total, output bit [14:0] result, output int unsigned requests);
+    int unsigned polls;
+    dma_return_count[entry.ctx] = 0;
+    dma_first_error.delete(entry.ctx);
+    requests = (total + PAGE_BYTES - 1) / PAGE_BYTES;
+    for (int unsigned chunk = 0; chunk < requests; chunk++) begin
+      int unsigned bytes;
+      bytes = (total - chunk * PAGE_BYTES > PAGE_BYTES) ? PAGE_BYTES : total - chunk * PAGE_BYTES;
+      wr(CSH_APB_FWDMA_CTX, entry.ctx);
+      wr(CSH_APB_FWDMA_TOTAL, total);
+      wr(CSH_APB_FWDMA_CHUNK, chunk);
+      wr(CSH_APB_FWDMA_BYTES, bytes);
+      wr(CSH_APB_FWDMA_BUFADDR, buffer + chunk * PAGE_BYTES);
+      wr(CSH_APB_FWDMA_DIR, {31'h0, dir});
+      wait_dma_go_clear(entry.ctx);
+      wr(CSH_APB_FWDMA_CTRL, 32'h1 << CSH_APB_FWDMA_GO_LSB);
+    end
+    polls = 0;
+    while (dma_return_count[entry.ctx] < requests && rst_n && !halted) begin
+      drain_dma_returns();
+      polls++;
+      if (polls > 20000) begin
+        tb_error($sformatf("firmware: %0d of %0d DMA requests for ctx %0d returned", dma_return_count[entry.ctx],
+                           requests, entry.ctx));
+        break;
+      end
+      repeat (4) @(posedge clk);
+    end
+    if (dma_return_count[entry.ctx] < requests) result = ST_INTERNAL_ERROR;
+    else result = dma_first_error.exists(entry.ctx) ? dma_first_error[entry.ctx] : ST_SUCCESS;
   endtask
 
   // --------------------------------------------------------------------------
@@ -345,6 +420,23 @@ module csh_fw_model
       ADM_ASYNC_EVENT: begin
         held_events.push_back(entry);
       end
+      // The image lands in the buffer, NUMD + 1 dwords per command
+      ADM_FW_DOWNLOAD: begin
+        download_t record;
+        bit [14:0] dma;
+        int unsigned requests;
+        record.ctx = entry.ctx;
+        record.sqid = entry.sqid;
+        record.cid = entry.sqe[0][31:16];
+        record.buffer = BUF_FW_IMAGE + 32'(entry.ctx) * 32'h0004_0000;
+        record.length = (dw10 + 1) * 4;
+        dma_move(entry, CSH_APB_DMA_DIR_FROM_HOST, record.buffer, record.length, dma, requests);
+        record.requests = requests;
+        record.status = dma;
+        record.at = cycle;
+        downloads.push_back(record);
+        complete(entry, dma, 32'h0, requests);
+      end
       default: complete(entry, ST_INVALID_OPCODE, 32'h0, 0);
     endcase
   endtask
@@ -423,7 +515,15 @@ module csh_fw_model
       rd(CSH_APB_DBERR_INFO, last_dberr_info);
       rd(CSH_APB_DBERR_VALUE, last_dberr_value);
     end
-    if (events[CSH_APB_EVT_XFER_ERR]) rd(CSH_APB_ERR_INFO, last_err_info);
+    if (events[CSH_APB_EVT_XFER_ERR]) begin
+      err_capture_t capture;
+      rd(CSH_APB_ERR_INFO, last_err_info);
+      rd(CSH_APB_ERR_ADDR_LO, capture.addr[31:0]);
+      rd(CSH_APB_ERR_ADDR_HI, capture.addr[63:32]);
+      capture.info = last_err_info;
+      capture.at = cycle;
+      err_log.push_back(capture);
+    end
     if (events[CSH_APB_EVT_FWCPL_DROP]) fw_completions_dropped++;
     if (events[CSH_APB_EVT_SHN_NORMAL] || events[CSH_APB_EVT_SHN_ABRUPT]) shutdown_pending = 1'b1;
     if (events[CSH_APB_EVT_DISABLING] || events[CSH_APB_EVT_SHN_ABRUPT]) disable_pending = 1'b1;

@@ -63,6 +63,15 @@ module csh_host_mem
 
   err_range_t err_ranges[$];
 
+  // Reads that overlap a delay range return that many cycles later
+  typedef struct {
+    longint unsigned low;
+    longint unsigned high;
+    int unsigned     cycles;
+  } delay_range_t;
+
+  delay_range_t delay_ranges[$];
+
   // --------------------------------------------------------------------------
   // Storage, shared with the reference model
   // --------------------------------------------------------------------------
@@ -117,6 +126,25 @@ module csh_host_mem
         return err_ranges[i].resp;
     end
     return 2'b00;
+  endfunction
+
+  function automatic void add_delay(longint unsigned low, longint unsigned high, int unsigned cycles);
+    delay_range_t range;
+    range.low = low;
+    range.high = high;
+    range.cycles = cycles;
+    delay_ranges.push_back(range);
+  endfunction
+
+  function automatic void clear_delays();
+    delay_ranges.delete();
+  endfunction
+
+  function automatic int unsigned delay_for(longint unsigned low, longint unsigned high);
+    foreach (delay_ranges[i]) begin
+      if (low <= delay_ranges[i].high && high >= delay_ranges[i].low) return delay_ranges[i].cycles;
+    end
+    return 0;
   endfunction
 
   longint unsigned write_seq;
@@ -283,6 +311,30 @@ module csh_host_mem
   endfunction
 
   // --------------------------------------------------------------------------
+  // Stale responses
+  // --------------------------------------------------------------------------
+  // A bridge that kept a transfer across a reset would send these, with no
+  // request behind them
+  function automatic void inject_stale_b();
+    bresp_t b;
+    b.id = 5'd0;
+    b.resp = 2'b00;
+    b.due = cycle;
+    b.seq = 0;
+    b_queue.push_back(b);
+  endfunction
+
+  function automatic void inject_stale_r(int unsigned id);
+    rreq_t req;
+    req.addr = HOST_DATA_BASE;
+    req.beats = 1;
+    req.next_beat = 0;
+    req.due = cycle;
+    read_queue[id].push_back(req);
+    reads_outstanding++;
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Channel process
   // --------------------------------------------------------------------------
   always @(posedge clk) begin
@@ -322,6 +374,8 @@ module csh_host_mem
         req.beats = int'(arlen) + 1;
         req.next_beat = 0;
         req.due = cycle + read_latency + (read_jitter != 0 ? $urandom % read_jitter : 0);
+        if (delay_ranges.size() != 0)
+          req.due += delay_for(araddr & ~64'h1F, (araddr & ~64'h1F) + (64'(arlen) + 1) * 32 - 1);
         // Keep same-ID order even when jitter would reverse it
         if (read_queue[arid].size() != 0 && read_queue[arid][$].due > req.due)
           req.due = read_queue[arid][$].due;

@@ -292,7 +292,12 @@ class csh_ref_model;
         commands[uid].pages.push_back(list_ptr >> 12);
       end
       entry = host.read_qword(list_ptr);
+      // A chain pointer with an offset ends the walk, no host access may use it
       if ((list_ptr & 64'hFFF) == 64'hFF8 && remain > PAGE_BYTES) begin
+        if (entry[11:0] != 0) begin
+          bad_offset = 1'b1;
+          return 1'b1;
+        end
         list_ptr = entry;
         continue;
       end
@@ -444,6 +449,14 @@ class csh_ref_model;
     void'(map_pages(uid, prp1, prp2, PAGE_BYTES, bad_offset));
   endfunction
 
+  // Host pages that a firmware command reads, so no host write may hit them
+  function void expect_host_pages(int unsigned uid, bit [63:0] prp1, bit [63:0] prp2,
+                                  int unsigned length);
+    bit bad_offset;
+    commands[uid].length = length;
+    void'(map_pages(uid, prp1, prp2, length, bad_offset));
+  endfunction
+
   // Commands that may be freed without a completion entry
   function void allow_implicit_sq(int unsigned sqid);
     foreach (commands[uid]) begin
@@ -517,8 +530,10 @@ class csh_ref_model;
     if (commands[uid].be_seen)
       tb_error($sformatf("ref: second descriptor for SQ %0d CID %0d", sqid, cid));
     want_chunks = (opcode == OPC_FLUSH) ? 0 : (commands[uid].length + CHUNK_BYTES - 1) / CHUNK_BYTES;
+    // A Flush carries SLBA and NLB of 0 whatever the entry holds
     if (opcode != commands[uid].opcode || nsid != commands[uid].nsid ||
-        slba != commands[uid].slba || (opcode != OPC_FLUSH && nlb != commands[uid].nlb) ||
+        slba != ((opcode == OPC_FLUSH) ? 64'h0 : commands[uid].slba) ||
+        nlb != ((opcode == OPC_FLUSH) ? 0 : commands[uid].nlb) ||
         fua != commands[uid].sqe[12][30] || chunks != want_chunks)
       tb_error($sformatf("ref: descriptor SQ %0d CID %0d opc %h ns %0d slba %0d nlb %0d fua %0d chunks %0d, expected opc %h ns %0d slba %0d nlb %0d fua %0d chunks %0d",
                          sqid, cid, opcode, nsid, slba, nlb, fua, chunks, commands[uid].opcode,

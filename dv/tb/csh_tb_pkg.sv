@@ -80,6 +80,7 @@ package csh_tb_pkg;
   localparam bit [7:0] ADM_SET_FEATURES    = 8'h09;
   localparam bit [7:0] ADM_GET_FEATURES    = 8'h0A;
   localparam bit [7:0] ADM_ASYNC_EVENT     = 8'h0C;
+  localparam bit [7:0] ADM_FW_DOWNLOAD     = 8'h11;
 
   localparam bit [7:0] FID_ARBITRATION     = 8'h01;
   localparam bit [7:0] FID_NUM_QUEUES      = 8'h07;
@@ -142,6 +143,7 @@ package csh_tb_pkg;
   localparam bit [31:0] BUF_SLOT_BASE  = 32'h0010_0000;
   localparam int        BUF_SLOTS      = 512;
   localparam bit [31:0] BUF_FW_BASE    = 32'h0080_0000;
+  localparam bit [31:0] BUF_FW_IMAGE   = 32'h1000_0000;
 
   // --------------------------------------------------------------------------
   // Data patterns

@@ -37,3 +37,4 @@ dv/tb/csh_error_tests.sv
 dv/tb/csh_random_tests.sv
 dv/tb/csh_tb_top.sv
 dv/tb/csh_tb_binds.sv
+dv/tb/csh_tb_dpi.cpp
