@@ -69,12 +69,15 @@ figure, the table reports no results.
      - Firmware DMA requests over APB enter the chunk pipeline at the tracker.
        A firmware completion states how many requests it issued and waits for
        their return.
-     - Top-level test ``identify_fw_dma`` (Identify through firmware DMA at a
+     - Top-level tests ``identify_fw_dma`` (Identify through firmware DMA at a
        page and at dword offsets, data checked in host memory, CQ entry checked
-       against the B responses of the data). Unit test ``cmd_firmware``. Partly
-       covered, because the top-level firmware model moves data from buffer to
-       host only. The host-to-buffer direction is driven in the csh_cmd and
-       csh_fw unit tests alone.
+       against the B responses of the data), ``fw_dma_identify`` (Identify
+       beside Read traffic on a throttled host write channel, host memory
+       compared in the cycle the CQ entry lands) and ``fw_dma_to_buffer``
+       (firmware image downloads of 512 bytes to 256 KiB over PRP1, PRP2, a
+       list and a chained list, moved from host to buffer and compared in the
+       buffer, and one download each with a host read error and a buffer write
+       error). Unit test ``cmd_firmware``.
    * - DR-4
      - Firmware completes context 17 while it is a hardware Read in flight.
        The CQ entry goes out before the data and the context is freed twice.
@@ -97,11 +100,15 @@ figure, the table reports no results.
        credit and count returned and the SQ head held, and CSTS.CFS is set.
        The chunk tracker keeps an error bit per chunk that drives
        ``be_chunk_err``.
-     - Top-level tests ``sq_fetch_error`` (DECERR on SQ reads) and
+     - Top-level tests ``sq_fetch_error`` (DECERR on SQ reads),
        ``slverr_mid_write`` (SLVERR on one host page of a 128 KiB Write, failed
-       chunks returned with ``be_chunk_err`` and kept out of flash). Unit test
-       ``fetch_error``. Partly covered, because no test controls whether a
-       chunk has passed the tracker before its read fails.
+       chunks returned with ``be_chunk_err`` and kept out of flash) and
+       ``dr05_chunk_error_after_pass``, in which the failing read of a Write
+       chunk returns 4,000 cycles after the slot of the chunk was taken, once
+       on the last burst of a chunk and once on the first. The chunk must come
+       back after the failing beat with ``be_chunk_err``, its LBAs must stay
+       unwritten, and the command must complete with 0004h although its
+       ``be_done`` reported success. Unit test ``fetch_error``.
    * - DR-6
      - An SQ is deleted while its CQ is full and the host waits for the Delete
        SQ completion before it consumes entries. The aborted commands wait for
@@ -125,8 +132,17 @@ figure, the table reports no results.
        in progress and its count is zero.
      - Unit test ``fetch_delete`` (deletion with an SQ read in flight, and a
        doorbell in the cycle the deleting bit rises). Formal proof
-       ``fetch_inflight``, bounded at 10 cycles. Partly covered, because no
-       top-level test forces a deletion against a fetch of the same SQ.
+       ``fetch_inflight``, bounded at 10 cycles. Top-level test
+       ``dr07_delete_sq_fetch_race``, which starts DELETE_SQ over APB 25
+       times while a fetch of the same SQ is in flight, with a tail doorbell
+       for four more entries written from 12 cycles before to 12 cycles after
+       the GO write. The deletion must end only after the fetch has returned,
+       no read of the SQ may start after the primitive, the racing doorbell
+       must not raise DB_ERR, and no host access for the SQ, its CQ or its
+       commands may follow the deletion. A doorbell after it must fail with
+       ABSENT, and the SQ created again with the same QID completes 20 Reads.
+       The sweep covers the cycle in which the deleting bit rises, but which
+       offset lands in it is not visible at the ports.
    * - DR-8
      - The host leaves one CQ full. Every context parks on it, the staging
        ring stalls on allocation, and the admin queue stops too, so the host
@@ -228,5 +244,14 @@ figure, the table reports no results.
        reset with host and back-end transfers in flight). The csh_axi_chk
        checks for an R beat or B response with no request outstanding, and the
        csh_be_chk assertions ``a_slot_after_descriptor`` and
-       ``a_done_for_live``. Partly covered, because no test injects a stale
-       response to show that the checkers flag it.
+       ``a_done_for_live``. Top-level test ``dr16_stale_response`` resets the
+       whole system after traffic and injects a host R beat, a host B response
+       and a ``be_done`` with no request behind them, each after its own reset.
+       A stale transfer that the block takes must be flagged by a bound
+       checker, which the test reads from the simulator error count with the
+       error limit raised for that window only. One that the block does not
+       take, because its ready stays low, needs no flag. Partly covered,
+       because a stale B response held until the next write of the block
+       would be taken as the response of that write, which no checker that
+       counts outstanding requests can tell apart. A stale slot is not
+       injected.
