@@ -187,7 +187,7 @@ module csh_host_driver
   endtask
 
   task automatic set_vector_mask(input int unsigned vector, input bit masked);
-    csh_tb_top.u_ref.vectors[vector].masked = masked;
+    csh_tb_top.u_ref.set_mask(vector, masked);
     bar_write(BAR_MSIX + 14'(16 * vector + 12), {31'h0, masked});
   endtask
 

@@ -55,6 +55,7 @@ class csh_ref_model;
     bit [31:0]       data;
     bit              masked;
     longint unsigned owed;
+    bit              unmask_grace;
     longint unsigned messages;
   } vector_t;
 
@@ -168,6 +169,7 @@ class csh_ref_model;
     foreach (vectors[i]) begin
       vectors[i].masked = 1'b1;
       vectors[i].owed = 0;
+      vectors[i].unmask_grace = 1'b0;
     end
   endfunction
 
@@ -226,6 +228,14 @@ class csh_ref_model;
                                      bit masked);
     vectors[vector].addr = addr;
     vectors[vector].data = data;
+    vectors[vector].masked = masked;
+  endfunction
+
+  // An unmask with a pending bit set queues one message. A message of the
+  // vector that was queued earlier and looked up after the unmask clears the
+  // bit but does not drop it, so it may go out with no entry of its own.
+  function void set_mask(int unsigned vector, bit masked);
+    if (vectors[vector].masked && !masked && vectors[vector].owed != 0) vectors[vector].unmask_grace = 1'b1;
     vectors[vector].masked = masked;
   endfunction
 
@@ -768,7 +778,9 @@ class csh_ref_model;
     if (value != vectors[vector].data)
       tb_error($sformatf("ref: MSI-X vector %0d data %h, expected %h", vector, value,
                          vectors[vector].data));
-    if (vectors[vector].owed == 0) begin
+    if (vectors[vector].owed == 0 && vectors[vector].unmask_grace) begin
+      vectors[vector].unmask_grace = 1'b0;
+    end else if (vectors[vector].owed == 0) begin
       tb_error($sformatf("ref: MSI-X vector %0d message with no completion entry before it", vector));
     end else if (msix_exact) begin
       vectors[vector].owed--;
