@@ -12,5 +12,5 @@ csh_cmd_track.v
 csh_cmd.v
 csh_formal_ram_sp_exact.v
 csh_cmd_props.sv
-csh_cmd_props_bind.sv
+csh_cmd_formal_binds.sv
 csh_cmd_formal.sv

@@ -44,5 +44,5 @@ rtl/cmd/csh_cmd_track.v
 rtl/cmd/csh_cmd.v
 formal/csh_formal_ram_sp_exact.v
 formal/csh_cmd_props.sv
-formal/csh_cmd_props_bind.sv
+dv/chk/csh_cmd_formal_binds.sv
 formal/csh_cmd_formal.sv

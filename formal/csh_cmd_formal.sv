@@ -297,18 +297,6 @@ module csh_cmd_formal (
   end
 
   // ----------------------------------------------------------------------------
-  // Frees from the completion engine
-  // ----------------------------------------------------------------------------
-  // A context is freed once, after its completion record was taken
-  always_comb begin
-    if (cpl_free_valid) begin
-      assume (rst_n);
-      assume (u_cmd.u_csh_cmd_props.rec_q[cpl_free_ctx[2:0]]);
-      assume (u_cmd.u_csh_cmd_props.own_q[cpl_free_ctx[2:0]*2+:2] != 2'd0);
-    end
-  end
-
-  // ----------------------------------------------------------------------------
   // Reachability
   // ----------------------------------------------------------------------------
   c_fw_completion :

@@ -64,6 +64,15 @@ module csh_cmd_props #(
   end
 
   // ----------------------------------------------------------------------------
+  // Frees from the completion engine
+  // ----------------------------------------------------------------------------
+  // Assumed by the context proof. A context is freed once, after its
+  // completion record was taken.
+  m_free_recorded :
+  assume property (@(posedge clk) !rst_n || !free_valid ||
+      (rec_q[free_ctx] && (own_q[free_ctx*2+:2] != FREE)));
+
+  // ----------------------------------------------------------------------------
   // Exclusive ownership
   // ----------------------------------------------------------------------------
   a_pop_free :

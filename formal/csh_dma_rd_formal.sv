@@ -88,23 +88,6 @@ module csh_dma_rd_formal (
   );
 
   // ----------------------------------------------------------------------------
-  // Tag release by the landing logic
-  // ----------------------------------------------------------------------------
-  // A tag is released only after the last R beat of a read accepted on AR
-  always_comb begin
-    if (land_free_valid) begin
-      assume (rst_n);
-      assume (u_tag.u_csh_dma_rd_props.open_q[land_free_tag]);
-    end
-  end
-
-  // ----------------------------------------------------------------------------
-  // Count lemma
-  // ----------------------------------------------------------------------------
-  a_count_exact :
-  assert property (@(posedge clk) !rst_n || (32'(data_count) == $countones(u_tag.dma_rd_tag_data_vec)));
-
-  // ----------------------------------------------------------------------------
   // Reachability
   // ----------------------------------------------------------------------------
   c_data_limit :

@@ -6,7 +6,8 @@
 module csh_dma_rd_props #(
     parameter int NUM_TAGS  = 32,
     parameter int DATA_TAGS = 28,
-    parameter int TAG_W     = 5
+    parameter int TAG_W     = 5,
+    parameter int COUNT_W   = 6
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -16,7 +17,8 @@ module csh_dma_rd_props #(
     input logic                free_valid,
     input logic [TAG_W-1:0]    free_tag,
     input logic [NUM_TAGS-1:0] tag_busy,
-    input logic [NUM_TAGS-1:0] tag_data
+    input logic [NUM_TAGS-1:0] tag_data,
+    input logic [COUNT_W-1:0]  data_count
 );
 
   // ----------------------------------------------------------------------------
@@ -38,6 +40,16 @@ module csh_dma_rd_props #(
     end
   end
 
+  // ----------------------------------------------------------------------------
+  // Tag release by the landing logic
+  // ----------------------------------------------------------------------------
+  // Assumed by the tag proof, asserted wherever csh_dma_rd_land is present
+  m_free_open :
+  assume property (@(posedge clk) !rst_n || !free_valid || open_q[free_tag]);
+
+  // ----------------------------------------------------------------------------
+  // Outstanding reads
+  // ----------------------------------------------------------------------------
   // One outstanding read per ARID, so at most NUM_TAGS in flight
   a_ar_id_free :
   assert property (@(posedge clk) !rst_n || !arvalid || !open_q[arid]);
@@ -53,5 +65,8 @@ module csh_dma_rd_props #(
 
   a_data_busy :
   assert property (@(posedge clk) !rst_n || ((tag_data & ~tag_busy) == '0));
+
+  a_count_exact :
+  assert property (@(posedge clk) !rst_n || (32'(data_count) == $countones(tag_data)));
 
 endmodule

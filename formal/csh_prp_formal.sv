@@ -136,52 +136,6 @@ module csh_prp_formal (
   );
 
   // ----------------------------------------------------------------------------
-  // Chunk held by the pending store
-  // ----------------------------------------------------------------------------
-  // The pending store holds the chunk under lookup, and the tracker never
-  // makes a chunk longer than one buffer slot.
-  logic [CSH_CHUNK_LEN_W-1:0] nbytes_q;
-  logic                       skip_q;
-
-  always_ff @(posedge clk) begin
-    if (prp_look_take) begin
-      nbytes_q <= prp_eng_nbytes;
-      skip_q   <= prp_eng_skip;
-    end
-  end
-
-  always_comb begin
-    assume (prp_eng_nbytes <= CSH_CHUNK_LEN_W'(4096));
-    if (!prp_eng_idle) begin
-      assume (prp_eng_nbytes == nbytes_q);
-      assume (prp_eng_skip == skip_q);
-    end
-    if (prp_look_take) begin
-      assume (rst_n);
-      assume (prp_eng_idle);
-    end
-  end
-
-  // ----------------------------------------------------------------------------
-  // Step lemmas
-  // ----------------------------------------------------------------------------
-  // Values formed in earlier steps still match the held chunk, so the proof
-  // closes by induction while the engine waits.
-  wire [CSH_CHUNK_LEN_W:0] hi_sum = {2'b00, u_lookup.prp_ofs_s2} + {1'b0, nbytes_q};
-  wire after_arith  = u_lookup.prp_step_locate || u_lookup.prp_step_select || u_lookup.prp_step_decide;
-  wire after_locate = u_lookup.prp_step_select || u_lookup.prp_step_decide;
-
-  a_lemma_arith :
-  assert property (@(posedge clk) !rst_n || !after_arith ||
-      ((u_lookup.prp_need_hi_s3 == (hi_sum > 14'd4096)) &&
-       (u_lookup.prp_first_len_s3 == 13'd4096 - {1'b0, u_lookup.prp_ofs_s2})));
-
-  a_lemma_locate :
-  assert property (@(posedge clk) !rst_n || !after_locate ||
-      ((u_lookup.prp_seg1_s4 == u_lookup.prp_need_hi_s3) &&
-       (u_lookup.prp_len0_s4 == (u_lookup.prp_need_hi_s3 ? u_lookup.prp_first_len_s3 : nbytes_q))));
-
-  // ----------------------------------------------------------------------------
   // Reachability
   // ----------------------------------------------------------------------------
   c_two_segments :

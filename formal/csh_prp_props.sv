@@ -6,6 +6,18 @@
 module csh_prp_props (
     input logic        clk,
     input logic        rst_n,
+    input logic        look_take,
+    input logic        eng_idle,
+    input logic [12:0] eng_nbytes,
+    input logic        eng_skip,
+    input logic        step_locate,
+    input logic        step_select,
+    input logic        step_decide,
+    input logic [11:0] ofs_s2,
+    input logic        need_hi_s3,
+    input logic [12:0] first_len_s3,
+    input logic        seg1_s4,
+    input logic [12:0] len0_s4,
     input logic        chunk_valid,
     input logic        chunk_skip,
     input logic [12:0] chunk_nbytes,
@@ -20,8 +32,52 @@ module csh_prp_props (
   wire [12:0] seg1_len = chunk_nbytes - seg0_len;
 
   // ----------------------------------------------------------------------------
+  // Chunk held by the pending store
+  // ----------------------------------------------------------------------------
+  // Assumed by the lookup proof. The pending store holds the chunk under
+  // lookup, and the tracker never makes a chunk longer than one buffer slot.
+  logic [12:0] nbytes_q;
+  logic        skip_q;
+
+  always_ff @(posedge clk) begin
+    if (look_take) begin
+      nbytes_q <= eng_nbytes;
+      skip_q   <= eng_skip;
+    end
+  end
+
+  m_nbytes_max :
+  assume property (@(posedge clk) !rst_n || (eng_nbytes <= 13'd4096));
+
+  m_take_idle :
+  assume property (@(posedge clk) !rst_n || !look_take || eng_idle);
+
+  m_chunk_held :
+  assume property (@(posedge clk) !rst_n || eng_idle || ((eng_nbytes == nbytes_q) && (eng_skip == skip_q)));
+
+  // ----------------------------------------------------------------------------
+  // Step lemmas
+  // ----------------------------------------------------------------------------
+  // Values formed in earlier steps still match the held chunk, so the proof
+  // closes by induction while the engine waits.
+  wire [13:0] hi_sum       = {2'b00, ofs_s2} + {1'b0, nbytes_q};
+  wire        after_arith  = step_locate || step_select || step_decide;
+  wire        after_locate = step_select || step_decide;
+
+  a_lemma_arith :
+  assert property (@(posedge clk) !rst_n || !after_arith ||
+      ((need_hi_s3 == (hi_sum > 14'd4096)) && (first_len_s3 == 13'd4096 - {1'b0, ofs_s2})));
+
+  a_lemma_locate :
+  assert property (@(posedge clk) !rst_n || !after_locate ||
+      ((seg1_s4 == need_hi_s3) && (len0_s4 == (need_hi_s3 ? first_len_s3 : nbytes_q))));
+
+  // ----------------------------------------------------------------------------
   // Segments of a resolved chunk
   // ----------------------------------------------------------------------------
+  a_nbytes_max :
+  assert property (@(posedge clk) !rst_n || !chunk_valid || (chunk_nbytes <= 13'd4096));
+
   a_seg_sum :
   assert property (@(posedge clk) !check || (seg0_len <= chunk_nbytes));
 

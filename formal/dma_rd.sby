@@ -35,7 +35,10 @@ include rtl/include
 formal/dma_rd.f
 rtl/common/csh_ffs.v
 rtl/common/csh_rr_arb.v
+rtl/common/csh_fifo.v
+rtl/dma/csh_dma_rd_chunk.v
 rtl/dma/csh_dma_rd_tag.v
 formal/csh_dma_rd_props.sv
-formal/csh_dma_rd_props_bind.sv
+formal/csh_dma_rd_split_props.sv
+dv/chk/csh_dma_rd_formal_binds.sv
 formal/csh_dma_rd_formal.sv

@@ -4,5 +4,5 @@
 // ============================================================================
 csh_prp_lookup.v
 csh_prp_props.sv
-csh_prp_props_bind.sv
+csh_prp_formal_binds.sv
 csh_prp_formal.sv

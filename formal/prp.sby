@@ -28,5 +28,5 @@ include rtl/include
 formal/prp.f
 rtl/prp/csh_prp_lookup.v
 formal/csh_prp_props.sv
-formal/csh_prp_props_bind.sv
+dv/chk/csh_prp_formal_binds.sv
 formal/csh_prp_formal.sv

@@ -32,6 +32,12 @@ dma_rd_tags_TASK   := induction
 dma_rd_tags_ENGINE := smtbmc_k-induction
 dma_rd_tags_DEPTH  := unbounded
 
+FORMAL_PROOFS += dma_rd_split
+dma_rd_split_SBY    := dma_rd_split.sby
+dma_rd_split_TASK   := induction
+dma_rd_split_ENGINE := smtbmc_k-induction
+dma_rd_split_DEPTH  := unbounded
+
 FORMAL_PROOFS += cmd_owner
 cmd_owner_SBY    := cmd.sby
 cmd_owner_TASK   := owner_bmc

@@ -10,12 +10,18 @@ dv/chk/csh_fetch_chk.sv
 dv/chk/csh_fetch_binds.sv
 dv/chk/csh_cmd_chk.sv
 dv/chk/csh_cmd_binds.sv
+formal/csh_cmd_props.sv
+dv/chk/csh_cmd_formal_binds.sv
 dv/chk/csh_prp_chk.sv
 dv/chk/csh_prp_binds.sv
+formal/csh_prp_props.sv
+dv/chk/csh_prp_formal_binds.sv
 dv/chk/csh_be_chk.sv
 dv/chk/csh_be_binds.sv
 dv/chk/csh_dma_rd_chk.sv
 dv/chk/csh_dma_rd_binds.sv
+formal/csh_dma_rd_props.sv
+dv/chk/csh_dma_rd_formal_binds.sv
 dv/chk/csh_dma_wr_chk.sv
 dv/chk/csh_dma_wr_binds.sv
 dv/chk/csh_cpl_chk.sv

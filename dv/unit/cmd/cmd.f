@@ -14,4 +14,6 @@ dv/chk/csh_ram_chk.sv
 dv/chk/csh_common_binds.sv
 dv/chk/csh_cmd_chk.sv
 dv/chk/csh_cmd_binds.sv
+formal/csh_cmd_props.sv
+dv/chk/csh_cmd_formal_binds.sv
 dv/unit/cmd/tb_csh_cmd.sv

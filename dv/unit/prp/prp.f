@@ -14,4 +14,6 @@ dv/chk/csh_ram_chk.sv
 dv/chk/csh_common_binds.sv
 dv/chk/csh_prp_chk.sv
 dv/chk/csh_prp_binds.sv
+formal/csh_prp_props.sv
+dv/chk/csh_prp_formal_binds.sv
 dv/unit/prp/tb_csh_prp.sv

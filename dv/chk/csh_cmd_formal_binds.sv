@@ -1,6 +1,6 @@
 // ============================================================================
-// csh_cmd_props_bind.sv
-// Property bind for csh_cmd
+// csh_cmd_formal_binds.sv
+// Proof properties bound into the command unit
 // ============================================================================
 
 bind csh_cmd csh_cmd_props #(
