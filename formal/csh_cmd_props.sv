@@ -5,7 +5,9 @@
 
 module csh_cmd_props #(
     parameter int NUM_CTX = 256,
-    parameter int CTX_W   = 8
+    parameter int CTX_W   = 8,
+    parameter int XFER_W  = 19,
+    parameter int CHUNK_W = 6
 ) (
     input logic             clk,
     input logic             rst_n,
@@ -22,7 +24,15 @@ module csh_cmd_props #(
     input logic             free_valid,
     input logic [CTX_W-1:0] free_ctx,
     input logic             fwcpl_ok,
-    input logic [CTX_W-1:0] fwcpl_ctx
+    input logic [CTX_W-1:0] fwcpl_ctx,
+    input logic [XFER_W-1:0]  disp_len,
+    input logic               chunk_valid,
+    input logic [CTX_W-1:0]   chunk_ctx,
+    input logic [CHUNK_W-1:0] chunk_index,
+    input logic [12:0]        chunk_nbytes,
+    input logic [XFER_W-1:0]  chunk_total,
+    input logic               chunk_skip,
+    input logic               chunk_fw
 );
 
   localparam logic [1:0] FREE = 2'd0;
@@ -62,6 +72,58 @@ module csh_cmd_props #(
       end
     end
   end
+
+  // ----------------------------------------------------------------------------
+  // Chunk lengths
+  // ----------------------------------------------------------------------------
+  // Chunk k of a dispatched hardware command covers bytes [4096k, min(4096(k + 1), L))
+  logic [NUM_CTX*XFER_W-1:0] len_q;
+
+  always_ff @(posedge clk) begin
+    if (disp_valid && disp_ready) begin
+      len_q[disp_ctx*XFER_W+:XFER_W] <= disp_len;
+    end
+  end
+
+  wire [XFER_W-1:0] chunk_start = XFER_W'({chunk_index, 12'h000});
+  wire [XFER_W-1:0] chunk_rest  = chunk_total - chunk_start;
+  wire              hw_chunk    = rst_n && chunk_valid && !chunk_skip && !chunk_fw &&
+                                  (own_q[chunk_ctx*2+:2] == HW) && disp_q[chunk_ctx];
+
+  a_chunk_total :
+  assert property (@(posedge clk) !hw_chunk || (chunk_total == len_q[chunk_ctx*XFER_W+:XFER_W]));
+
+  a_chunk_inside :
+  assert property (@(posedge clk) !hw_chunk || (chunk_start < chunk_total));
+
+  a_chunk_nbytes :
+  assert property (@(posedge clk) !hw_chunk ||
+      (32'(chunk_nbytes) == ((chunk_rest >= XFER_W'(4096)) ? 32'd4096 : 32'(chunk_rest))));
+
+  c_chunk :
+  cover property (@(posedge clk) hw_chunk);
+
+  // ----------------------------------------------------------------------------
+  // Reuse
+  // ----------------------------------------------------------------------------
+  logic [NUM_CTX-1:0] used_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      used_q <= '0;
+    end else if (pop) begin
+      used_q[pop_ctx] <= 1'b1;
+    end
+  end
+
+  c_record :
+  cover property (@(posedge clk) rst_n && cpl_valid && cpl_ready);
+
+  c_free :
+  cover property (@(posedge clk) rst_n && free_valid);
+
+  c_reuse :
+  cover property (@(posedge clk) rst_n && pop && used_q[pop_ctx]);
 
   // ----------------------------------------------------------------------------
   // Frees from the completion engine

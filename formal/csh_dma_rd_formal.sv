@@ -93,4 +93,7 @@ module csh_dma_rd_formal (
   c_data_limit :
   cover property (@(posedge clk) rst_n && (data_count == 6'd28));
 
+  c_all_busy :
+  cover property (@(posedge clk) rst_n && (tag_busy == 32'hffff_ffff));
+
 endmodule

@@ -34,8 +34,8 @@ module csh_prp_props (
   // ----------------------------------------------------------------------------
   // Chunk held by the pending store
   // ----------------------------------------------------------------------------
-  // Assumed by the lookup proof. The pending store holds the chunk under
-  // lookup, and the tracker never makes a chunk longer than one buffer slot.
+  // The pending store holds the chunk under lookup, and the tracker never
+  // makes a chunk longer than one buffer slot.
   logic [12:0] nbytes_q;
   logic        skip_q;
 
@@ -46,6 +46,18 @@ module csh_prp_props (
     end
   end
 
+  // These are assumed in the lookup proof and asserted in the proof of the
+  // whole walker, which contains the pending store.
+`ifdef CSH_PRP_WHOLE
+  m_nbytes_max :
+  assert property (@(posedge clk) !rst_n || (eng_nbytes <= 13'd4096));
+
+  m_take_idle :
+  assert property (@(posedge clk) !rst_n || !look_take || eng_idle);
+
+  m_chunk_held :
+  assert property (@(posedge clk) !rst_n || eng_idle || ((eng_nbytes == nbytes_q) && (eng_skip == skip_q)));
+`else
   m_nbytes_max :
   assume property (@(posedge clk) !rst_n || (eng_nbytes <= 13'd4096));
 
@@ -54,6 +66,7 @@ module csh_prp_props (
 
   m_chunk_held :
   assume property (@(posedge clk) !rst_n || eng_idle || ((eng_nbytes == nbytes_q) && (eng_skip == skip_q)));
+`endif
 
   // ----------------------------------------------------------------------------
   // Step lemmas
