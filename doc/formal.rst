@@ -10,41 +10,56 @@ Cashel-NVMe formal proofs
 1 Design
 ========
 
-The proofs run SymbiYosys on single units at four queues and eight
+The proofs run SymbiYosys on units and unit groups at four queues and eight
 contexts (``NUM_QUEUES`` = 4, ``NUM_CTX`` = 8). Each proof has a wrapper in
-``formal/`` that instantiates the unit, drives its inputs as free values,
-and restricts them only by the handshake rules of the interface
-specification (section Handshakes) and by the channel rules stated in
-section 3. A property module is bound into the unit and holds the
-properties as clocked ``assert property`` statements of one expression
-each, which Yosys and Verilator both accept. Lemmas that only help a proof
-close sit in the wrapper.
+``formal/`` that instantiates the design under proof, drives its inputs as
+free values, and restricts them only by the handshake rules of the interface
+specification (section Handshakes) and by the channel rules of section 3.
+
+The properties sit in property modules (``formal/csh_<unit>_props.sv`` and
+``formal/csh_dma_rd_split_props.sv``). They are bound into the units by the
+bind files ``dv/chk/csh_<unit>_formal_binds.sv``, and the same bind files
+are read by the proofs and by every simulation, so a proof and a test check
+the same text. Every property is a clocked ``assert property``,
+``assume property`` or ``cover property`` of one expression, which Yosys and
+Verilator both accept. Assertions are named ``a_*``, rules on the inputs of
+a unit ``m_*`` and cover points ``c_*``. An ``m_*`` rule is an assumption in
+the proof of the unit that receives the signal and an assertion everywhere
+else. Verilator checks ``assume property`` like ``assert property``, so every
+``m_*`` rule is checked in every test.
 
 Yosys reads the sources through ``read_slang``. Reset is low in the first
-cycle and high after it. Internal signals are reached by hierarchical
-reference from the wrapper or through the bind.
+cycle and high after it. A symbolic constant is a flop without reset that
+keeps its initial value, because ``read_slang`` does not turn an
+``anyconst`` attribute into a constant.
 
-Two replacement models of ``csh_ram_sp`` are used in place of the wrapper
-from ``rtl/common``. The free model returns an unconstrained value on every
-read, which covers every RAM content. It is used where RAM data never steers
-the logic under proof (the SQE staging ring in ``csh_fetch`` and the
-completion record RAM in the ``cpl_cq`` proof). The exact model keeps the
-contents in flops with the read timing of the wrapper, and returns a free
-value on the read port in a write cycle. It is used by the ``csh_cmd`` and
-``cpl_records`` proofs. ``csh_ram_1r1w`` is used unchanged.
+Three replacement models of ``csh_ram_sp`` are used in place of the wrapper
+from ``rtl/common``. All of them return a free value on the read port in a
+write cycle.
+
+=============================  ==========================================  ========================
+Model                          Contents                                    Used by
+=============================  ==========================================  ========================
+``csh_formal_ram_sp.v``        None, every read returns a free value       fetch proofs, cpl_cq
+``csh_formal_ram_sp_exact.v``  Every row in flops                          cmd_owner, cpl_records
+``csh_formal_ram_sp_watch.v``  One row at a symbolic address in flops,     prp_map
+                               every other row reads a free value
+=============================  ==========================================  ========================
+
+``csh_ram_1r1w`` is used unchanged.
 
 2 Proofs
 ========
 
-The proofs and the requirement each one covers are listed in the following
-table. The engine and depth are those run by ``make formal``.
+The proofs run by ``make formal`` are listed in the following table with the
+requirement each one covers.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 12 44 16 12
+   :widths: 14 14 50 12 10
 
    * - Proof
-     - Unit
+     - Design
      - Property
      - Engine
      - Depth
@@ -59,16 +74,23 @@ table. The engine and depth are those run by ``make formal``.
      - csh_fetch
      - ``fetch_sq_idle`` is never 1 while an entry of that SQ is reserved
        in the staging ring or offered on ``fetch_cmd`` (``a_idle_ring``,
-       ``a_idle_cmd``), with the exact count and the ring occupancy as
-       lemmas
+       ``a_idle_cmd``)
      - smtbmc bmc
      - 10
    * - dma_rd_tags
      - csh_dma_rd_tag
      - No AR is issued on an ARID whose read is still outstanding, so at
        most 32 reads are outstanding, and at most 28 tags hold data reads
-       (``a_ar_id_free``, ``a_ar_busy``, ``a_open_busy``,
-       ``a_data_bound``, ``a_data_busy``)
+       (``a_ar_id_free``, ``a_ar_busy``, ``a_open_busy``, ``a_data_bound``,
+       ``a_data_busy``, ``a_count_exact``)
+     - smtbmc k-induction
+     - unbounded
+   * - dma_rd_split
+     - csh_dma_rd_chunk
+     - The reads of a chunk start at byte 0, each starts where the previous
+       one ended at the host address of that byte, none is empty, longer
+       than 512 bytes or crosses a page or the segment boundary, and the
+       last ends at the chunk length (``a_step_*``, ``a_load_idle``)
      - smtbmc k-induction
      - unbounded
    * - cmd_owner
@@ -77,7 +99,10 @@ table. The engine and depth are those run by ``make formal``.
        record per allocation, and a firmware completion passes the owner
        check only for a context allocated to firmware and not yet completed
        (``a_pop_free``, ``a_record_once``, ``a_fwcpl_owner``,
-       ``a_fwcpl_after_disp``, ``a_disp_owner``)
+       ``a_fwcpl_after_disp``, ``a_disp_owner``). Chunk k of a dispatched
+       hardware command carries the dispatched length L and covers bytes
+       4096k to min(4096(k + 1), L) (``a_chunk_total``, ``a_chunk_inside``,
+       ``a_chunk_nbytes``)
      - smtbmc bmc
      - 28
    * - cpl_cq
@@ -100,20 +125,34 @@ table. The engine and depth are those run by ``make formal``.
      - Segment 0 of a resolved chunk is not longer than the chunk, is not
        empty and ends inside its page. When a second segment exists,
        segment 0 ends exactly at the page boundary and segment 1 starts a
-       page and fits in it (``a_seg_sum``, ``a_seg0_nonempty``,
-       ``a_seg0_in_page``, ``a_seg0_to_boundary``, ``a_seg1_in_page``)
+       page and fits in it (``a_seg_*``, ``a_nbytes_max``)
      - smtbmc k-induction
      - unbounded
+   * - prp_map
+     - csh_prp
+     - For every chunk of a watched context, segment 0 starts at the host
+       address of the chunk's first byte and runs to the end of that page
+       or of the chunk, and segment 1 starts the next host page, with host
+       pages taken from PRP1, PRP2, the list or the chained list page as
+       the specification (section PRP handling) gives them. A PRP2 with a
+       bad offset never reaches a resolved chunk (``a_map_*``)
+     - smtbmc bmc
+     - @@MAPDEPTH@@
+   * - cmd_cover, prp_map_cover, dma_rd_cover
+     - as above
+     - Every cover point of the wrapper is reached within the depth of the
+       bounded proof, or 64 steps for dma_rd_tags
+     - smtbmc cover
+     - see section 5
 
 A bounded proof shows that no counterexample exists within the stated
-number of cycles after reset and is not a proof for longer runs. The abc
-pdr engine was tried first on every proof and did not finish in the time
-given (15 minutes for ``csh_fetch`` and ``csh_cpl``, 7 for
-``csh_dma_rd_tag``, 4 for ``csh_cmd`` and 1 for ``csh_prp_lookup``). The
-proofs are therefore bounded or, where the wrapper lemmas make the property
-inductive, proved by k-induction. Induction on ``fetch_inflight`` failed
-from unreachable states of the staging pipeline, so that proof is bounded
-too.
+number of cycles after reset and is not a proof for longer runs. The
+k-induction proofs close with the lemmas ``a_lemma_*`` and
+``a_count_exact``, which are asserted and proved with the property, never
+assumed. The abc pdr engine did not finish on the remaining proofs: on
+``csh_cmd`` it ran for 20 minutes without a result, and earlier runs gave
+15 minutes to ``csh_fetch`` and ``csh_cpl``. Induction on
+``fetch_inflight`` failed from unreachable states of the staging pipeline.
 
 3 Assumptions
 =============
@@ -124,14 +163,15 @@ Every proof assumes the following:
 * queue and context numbers on inputs are below 4 and 8,
 * the valid inputs modelled by the wrapper are low while reset is low.
 
-The further channel rules of each proof are listed in the following table.
+The further rules of each proof are listed in the following table. Rules
+named ``m_*`` are asserted by another proof as shown in section 4.
 
 .. list-table::
    :header-rows: 1
    :widths: 18 82
 
    * - Proof
-     - Channel rules assumed
+     - Rules assumed
    * - fetch_head_tail, fetch_inflight
      - An SQ has 1 to 16 entries and is created only while it is invalid and
        ``fetch_sq_idle`` is 1. Its tail is 0 after reset and creation, and
@@ -144,14 +184,20 @@ The further channel rules of each proof are listed in the following table.
        yet freed. Doorbell events, valid and deleting bits, arbitration
        settings and the enable are free.
    * - dma_rd_tags
-     - A tag is released by the landing logic only while its read is
-       outstanding on AR. Request inputs from fetch, PRP and the chunk
-       mover are free.
+     - ``m_free_open``: a tag is released by the landing logic only while
+       its read is outstanding on AR. Request inputs from fetch, PRP and the
+       chunk mover are free.
+   * - dma_rd_split
+     - ``m_in_*``: a chunk with data is at most 4096 bytes long, segment 0
+       is not longer than the chunk and ends inside its page, and when a
+       second segment exists segment 0 ends at the page boundary and
+       segment 1 fits in its page. Grants, landing events and the request
+       queue are free.
    * - cmd_owner
-     - ``cpl_free`` names a context only after its completion record was
-       taken and before it was freed. Slots, dones, chunk returns, firmware
-       DMA requests and firmware completions are free, so stray and
-       repeated ones reach the owner checks.
+     - ``m_free_recorded``: ``cpl_free`` names a context only after its
+       completion record was taken and before it was freed. Slots, dones,
+       chunk returns, firmware DMA requests and firmware completions are
+       free, so stray and repeated ones reach the owner checks.
    * - cpl_cq, cpl_records
      - A CQ has 2 to 16 entries and is created only while it is invalid and
        no SQ with records maps to it. An SQ is created only while it holds
@@ -161,107 +207,115 @@ The further channel rules of each proof are listed in the following table.
        context that the unit does not hold. Doorbell events, deleting bits
        and stop are free.
    * - prp_segments
-     - A chunk is taken only while the engine is idle, holds its length and
-       skip bit until the engine is idle again, and is at most 4096 bytes
-       long. Pointer rows, list windows and the chained pointer are free.
+     - ``m_nbytes_max``, ``m_take_idle``, ``m_chunk_held``: a chunk is taken
+       only while the engine is idle, is at most 4096 bytes long, and keeps
+       its length and skip bit from the pointer step until the engine is
+       idle again. Pointer rows, list windows and the chained pointer are
+       free.
+   * - prp_map
+     - ``cmd_disp`` and ``cmd_chunk`` hold valid and payload until ready.
+       Chunks are at most 4096 bytes long and transfers at most 256 KiB.
+       One context, chosen freely, is watched: its chunks are hardware
+       chunks that come after its dispatch and never while a new dispatch
+       of it waits, chunk k lies inside the transfer and is
+       min(4096, L - 4096k) bytes long with total length L, and it is
+       dispatched again only when none of its chunks is in the walker. Host
+       memory answers one list read at a time with its beats in order and a
+       free error bit, and every qword holds a page address that differs
+       for every qword address. Other contexts are free.
 
-Cover statements in the wrappers check that the assumptions leave the
-interesting cases reachable. The first step at which each was reached by
-smtbmc in cover mode is listed in the following table. ``c_head_wrap`` was
-not reached within 16 steps, so the bounded fetch proofs do not see a
-consumed head wrap. These runs are not part of ``make formal``.
+4 PRP range chain
+=================
 
-=====================  ==================================================  =====
-Cover                  Case                                                Step
-=====================  ==================================================  =====
-``c_head_wrap``        Consumed head of an SQ wraps to 0                   none
-``c_free``             Last entry of SQ 0 in flight is freed               14
-``c_second_lap``       CQ entry written with phase 0 after a wrap          16
-``c_full``             CQ found full and parked                            10
-``c_fw_completion``    Record of a firmware context taken                  24
-``c_stray``            Stray firmware completion reported                  19
-``c_two_segments``     Chunk resolved into two segments                    8
-=====================  ==================================================  =====
-
-4 Assertions in simulation
-==========================
-
-The property modules are bound in the same way in Verilator runs. Several
-properties already exist in the bound checkers of ``dv/chk``, as listed in
-the following table. The others are to move into the checker named.
+The requirement that PRP ranges cover the transfer exactly with no overlap
+is proved as a chain of unit proofs. The following table lists each link,
+the proof that relies on it and the proof that asserts it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 30 40
+   :widths: 30 18 30 22
 
-   * - Formal assertion
-     - Checker
-     - Existing concurrent assertion
-   * - ``a_data_bound``, ``a_data_busy``
-     - csh_dma_rd_chk
-     - ``a_data_tags``, ``a_data_tags_busy``
-   * - ``a_ar_busy``
-     - csh_dma_rd_chk
-     - ``a_ar_tag_busy``
-   * - ``a_ar_id_free``, ``a_open_busy``
-     - csh_dma_rd_chk
-     - none, from ``csh_dma_rd_props``
-   * - ``a_seg_sum``, ``a_seg0_nonempty``, ``a_seg0_in_page``
-     - csh_prp_chk
-     - ``a_seg0_in_page``
-   * - ``a_seg0_to_boundary``, ``a_seg1_in_page``
-     - csh_prp_chk
-     - ``a_seg1_shape``, with the segment 1 length bounded by
-       ``a_chunk_page`` of csh_dma_rd_chk
-   * - ``a_free_once``, ``a_free_sqid``
-     - csh_cpl_chk
-     - ``a_free_once``, ``a_free_sqid``
-   * - ``a_entry_held``, ``a_entry_ids``
-     - csh_cpl_chk
-     - ``a_entry_matches_record``
-   * - ``a_cq_not_full``
-     - csh_cpl_chk
-     - ``a_not_full_at_claim``
-   * - ``a_cq_known``, ``a_cq_phase``, ``a_cq_slot``
-     - csh_cpl_chk
-     - none, from ``csh_cpl_props``
-   * - ``a_ptr_range``, ``a_head_ptr_tail``, ``a_idle_ring``,
-       ``a_idle_cmd``
-     - csh_fetch_chk
-     - none, from ``csh_fetch_props``
-   * - ``a_pop_free``, ``a_record_once``, ``a_fwcpl_owner``,
-       ``a_fwcpl_after_disp``, ``a_disp_owner``
-     - csh_cmd_chk
-     - none, from ``csh_cmd_props``
+   * - Link
+     - Relied on by
+     - Asserted by
+     - Status
+   * - Chunk k of a hardware command carries L and covers bytes 4096k to
+       min(4096(k + 1), L)
+     - prp_map
+     - cmd_owner (``a_chunk_total``, ``a_chunk_inside``,
+       ``a_chunk_nbytes``)
+     - proved to depth 28
+   * - Segments name the host pages of the chunk per PRP1, PRP2 and the list
+     - requirement
+     - prp_map (``a_map_seg0_addr``, ``a_map_seg0_len``,
+       ``a_map_seg1_addr``)
+     - proved to depth @@MAPDEPTH@@
+   * - The pending store holds the chunk under lookup
+       (``m_nbytes_max``, ``m_take_idle``, ``m_chunk_held``)
+     - prp_segments
+     - prp_map, where the rules are assertions
+     - proved to depth @@MAPDEPTH@@
+   * - Segment shape (``m_in_*`` of the split)
+     - dma_rd_split
+     - prp_segments (``a_seg_*``, ``a_nbytes_max``), passed through
+       ``csh_dma`` by wiring alone
+     - proved unbounded
+   * - Reads of a chunk cover its two segments exactly
+     - requirement
+     - dma_rd_split (``a_step_*``)
+     - proved unbounded
 
-5 Results
+The following links have no proof and are covered by simulation only:
+
+* The back end hands a slot only for a command whose descriptor it has
+  received (section Obligations of the back end). The watched-context rule
+  of prp_map relies on it.
+* A context is dispatched again only after all of its chunks have returned.
+  This follows from the context ownership properties of cmd_owner together
+  with the slot counting of the tracker, which is not proved.
+* A read request leaves the request queue of ``csh_dma_rd_chunk`` and is
+  issued on AR with the same address and length. The queue is a
+  ``csh_fifo`` and the issue logic is in ``csh_dma_rd_tag``.
+* Firmware DMA chunks take their length from firmware and are outside the
+  chain.
+* The host write path of Read commands (``csh_dma_wr``) is not covered.
+
+5 Reachability
+==============
+
+Cover points in the wrappers and property modules show that the rules leave
+the cases of interest reachable. Each bounded proof has a cover task with
+the same wrapper and depth, which ``make formal`` runs and which passes only
+when every cover point is reached. The first step at which each was reached
+is listed in the following table.
+
+@@COVERTABLE@@
+
+6 Assertions in simulation
+==========================
+
+The bind files of section 1 are listed in ``dv/chk/csh_units.f`` and in the
+file lists of the cmd, prp and dma_rd unit tests, so the properties of
+``csh_cmd``, ``csh_prp_lookup``, ``csh_dma_rd_tag`` and
+``csh_dma_rd_chunk`` run in every unit test of those units and in every
+top-level test. The property modules use no sequence operator, so nothing
+in them is beyond what Verilator checks.
+
+The following are not run in simulation:
+
+* The ``a_map_*`` assertions of prp_map. They compare against a host memory
+  whose qwords are a fixed function of their address, which holds only in
+  the proof.
+* The cover points and rules written in the wrappers themselves.
+* ``csh_fetch_props`` and ``csh_cpl_props``. They are not yet bound in
+  simulation.
+
+7 Results
 =========
 
-The results of the last run of ``make formal`` (Yosys 0.69, SBY 0.68,
-Yices 2.7.0) are listed in the following table. The run took 1 minute 52
-seconds with seven proofs in parallel. Each proof stops after 420 seconds,
-and a proof that stops early is reported as UNKNOWN and fails the target.
-Under a heavily loaded host, ``cmd_owner`` at depth 30 and ``cpl_records``
-at depth 16 reached that limit, so the depths above were chosen to finish
-with margin.
+@@RESULTS@@
 
-===============  ==================  =========  ======  ==========
-Proof            Engine              Depth      Result  Time (s)
-===============  ==================  =========  ======  ==========
-fetch_head_tail  smtbmc bmc          10         PASS    73
-fetch_inflight   smtbmc bmc          10         PASS    52
-dma_rd_tags      smtbmc k-induction  unbounded  PASS    8
-cmd_owner        smtbmc bmc          28         PASS    98
-cpl_cq           smtbmc bmc          18         PASS    78
-cpl_records      smtbmc bmc          14         PASS    111
-prp_segments     smtbmc k-induction  unbounded  PASS    1
-===============  ==================  =========  ======  ==========
-
-Two proofs are unbounded and five are bounded. No counterexample to a
-property was found. The k-induction attempts on ``fetch_inflight`` failed
-only in unreachable starting states, not in runs from reset.
-
-6 Not proved
+8 Not proved
 ============
 
 The following parts of the requirement list are not proved by these runs:
@@ -269,20 +323,16 @@ The following parts of the requirement list are not proved by these runs:
 * Every fetched entry yields exactly one completion with its own command
   and queue IDs. The proofs cover the pieces inside single units
   (``a_record_once`` in ``csh_cmd``, ``a_free_once`` and ``a_entry_ids`` in
-  ``csh_cpl``). The chain through ``csh_prp``, ``csh_be`` and the tracker,
-  which links a fetched entry to its record, spans several units with RAMs
-  and is left to simulation against the reference model.
-* PRP ranges cover the transfer length exactly with no overlap. Only the
-  shape of each chunk's two segments is proved. The chunk lengths made by
-  the tracker, the host pages chosen from PRP1, PRP2 and list entries, and
-  the list walk across chained pages are not proved.
-* The fetch, completion and context proofs are bounded at the depths in
-  section 2. They say nothing about states first reached later, for example
-  a queue of more than 16 entries or a context reused more than once.
+  ``csh_cpl``). The link from a fetched entry to its record through the
+  tracker is left to simulation against the reference model.
+* The links listed in section 4 as covered by simulation only.
+* The fetch, completion, context and PRP map proofs are bounded at the
+  depths in section 2. They say nothing about states first reached later,
+  for example a queue of more than 16 entries.
 * The SQ head property is proved for queues of up to 16 entries, so the
   4 KiB page limit of an SQ read is never the smallest limit in the proof.
-* The proofs of ``csh_dma_rd_tag`` and ``csh_prp_lookup`` cover those
-  sub-blocks alone. Their assumptions (tags released only while
-  outstanding, a chunk held by the pending store) are not proved against
-  ``csh_dma_rd_land`` and ``csh_prp_pending``.
+* ``m_free_open`` of dma_rd_tags is not proved against
+  ``csh_dma_rd_land``. It is checked in simulation.
+* prp_map serves one list read at a time, so list reads that overlap in
+  time are not explored.
 * Resets other than the first cycle are not explored.

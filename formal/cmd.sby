@@ -10,16 +10,17 @@ owner_bmc   owner
 
 [options]
 cover: mode cover
-cover: depth 40
+cover: depth 31
 owner_pdr: mode prove
 owner_bmc: mode bmc
-timeout 420
-owner_bmc: depth 28
+timeout 840
+vcd_sim on
+owner_bmc: depth 31
 
 [engines]
-cover: smtbmc yices
+cover: smtbmc bitwuzla
 owner_pdr: abc pdr
-owner_bmc: smtbmc yices
+owner_bmc: smtbmc bitwuzla
 
 [script]
 read_slang -I include -f cmd.f --top csh_cmd_formal

@@ -35,6 +35,8 @@ module csh_cmd_props #(
     input logic               chunk_fw
 );
 
+  localparam int IDX_W = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1;
+
   localparam logic [1:0] FREE = 2'd0;
   localparam logic [1:0] HW   = 2'd1;
   localparam logic [1:0] FW   = 2'd2;
@@ -88,7 +90,7 @@ module csh_cmd_props #(
   wire [XFER_W-1:0] chunk_start = XFER_W'({chunk_index, 12'h000});
   wire [XFER_W-1:0] chunk_rest  = chunk_total - chunk_start;
   wire              hw_chunk    = rst_n && chunk_valid && !chunk_skip && !chunk_fw &&
-                                  (own_q[chunk_ctx*2+:2] == HW) && disp_q[chunk_ctx];
+                                  (own_q[chunk_ctx*2+:2] == HW) && disp_q[chunk_ctx[IDX_W-1:0]];
 
   a_chunk_total :
   assert property (@(posedge clk) !hw_chunk || (chunk_total == len_q[chunk_ctx*XFER_W+:XFER_W]));
@@ -112,7 +114,7 @@ module csh_cmd_props #(
     if (!rst_n) begin
       used_q <= '0;
     end else if (pop) begin
-      used_q[pop_ctx] <= 1'b1;
+      used_q[pop_ctx[IDX_W-1:0]] <= 1'b1;
     end
   end
 
@@ -123,7 +125,7 @@ module csh_cmd_props #(
   cover property (@(posedge clk) rst_n && free_valid);
 
   c_reuse :
-  cover property (@(posedge clk) rst_n && pop && used_q[pop_ctx]);
+  cover property (@(posedge clk) rst_n && pop && used_q[pop_ctx[IDX_W-1:0]]);
 
   // ----------------------------------------------------------------------------
   // Frees from the completion engine
@@ -132,28 +134,28 @@ module csh_cmd_props #(
   // completion record was taken.
   m_free_recorded :
   assume property (@(posedge clk) !rst_n || !free_valid ||
-      (rec_q[free_ctx] && (own_q[free_ctx*2+:2] != FREE)));
+      (rec_q[free_ctx[IDX_W-1:0]] && (own_q[free_ctx*2+:2] != FREE)));
 
   // ----------------------------------------------------------------------------
   // Exclusive ownership
   // ----------------------------------------------------------------------------
   a_pop_free :
-  assert property (@(posedge clk) !rst_n || !pop || ((pop_ctx < NUM_CTX) && (own_q[pop_ctx*2+:2] == FREE)));
+  assert property (@(posedge clk) !rst_n || !pop || ((32'(pop_ctx) < NUM_CTX) && (own_q[pop_ctx*2+:2] == FREE)));
 
   a_record_once :
   assert property (@(posedge clk) !rst_n || !cpl_valid ||
-      ((own_q[cpl_ctx*2+:2] != FREE) && !rec_q[cpl_ctx]));
+      ((own_q[cpl_ctx*2+:2] != FREE) && !rec_q[cpl_ctx[IDX_W-1:0]]));
 
   a_fwcpl_owner :
   assert property (@(posedge clk) !rst_n || !fwcpl_ok ||
-      ((own_q[fwcpl_ctx*2+:2] == FW) && !rec_q[fwcpl_ctx]));
+      ((own_q[fwcpl_ctx*2+:2] == FW) && !rec_q[fwcpl_ctx[IDX_W-1:0]]));
 
   // Firmware can only name a context it was given in the mailbox
   a_fwcpl_after_disp :
-  assert property (@(posedge clk) !rst_n || !fwcpl_ok || disp_q[fwcpl_ctx]);
+  assert property (@(posedge clk) !rst_n || !fwcpl_ok || disp_q[fwcpl_ctx[IDX_W-1:0]]);
 
   a_disp_owner :
   assert property (@(posedge clk) !rst_n || !disp_valid ||
-      ((own_q[disp_ctx*2+:2] == (disp_fw ? FW : HW)) && !disp_q[disp_ctx] && !rec_q[disp_ctx]));
+      ((own_q[disp_ctx*2+:2] == (disp_fw ? FW : HW)) && !disp_q[disp_ctx[IDX_W-1:0]] && !rec_q[disp_ctx[IDX_W-1:0]]));
 
 endmodule

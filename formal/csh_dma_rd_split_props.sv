@@ -29,10 +29,12 @@ module csh_dma_rd_split_props (
   // Segments from the PRP walker
   // ----------------------------------------------------------------------------
   // Assumed by the split proof and asserted on prp_chunk_* by the segment
-  // proof. csh_dma passes those ports through unchanged.
+  // proof, which also gives segment 1 a page start. csh_dma passes those
+  // ports through unchanged.
   wire        data_in   = rst_n && chunk_take && !chunk_skip && (chunk_nbytes != 13'd0);
   wire [13:0] in_end    = {2'b00, chunk_seg0_addr[11:0]} + {1'b0, chunk_seg0_len};
   wire        in_seg1   = (chunk_seg0_len < chunk_nbytes);
+  wire [13:0] in_seg1_end = {2'b00, chunk_seg1_addr[11:0]} + {1'b0, chunk_nbytes - chunk_seg0_len};
 
   m_in_nbytes :
   assume property (@(posedge clk) !data_in || (chunk_nbytes <= 13'd4096));
@@ -45,7 +47,7 @@ module csh_dma_rd_split_props (
 
   m_in_seg1 :
   assume property (@(posedge clk) !data_in || !in_seg1 ||
-      ((in_end == 14'd4096) && (chunk_seg1_addr[11:0] == 12'h000)));
+      ((in_end == 14'd4096) && (in_seg1_end <= 14'd4096)));
 
   // ----------------------------------------------------------------------------
   // Reference cursor
@@ -136,6 +138,7 @@ module csh_dma_rd_split_props (
   assert property (@(posedge clk) !rst_n || !active_q ||
       ((({1'b0, seg0_addr_q[11:0]} + seg0_len_q) <= 13'd4096) &&
        ((seg0_len_q == nbytes_q) ||
-        (((({1'b0, seg0_addr_q[11:0]} + seg0_len_q) == 13'd4096) && (seg1_addr_q[11:0] == 12'h000))))));
+        (((({1'b0, seg0_addr_q[11:0]} + seg0_len_q) == 13'd4096) &&
+          (({1'b0, seg1_addr_q[11:0]} + (nbytes_q - seg0_len_q)) <= 13'd4096))))));
 
 endmodule

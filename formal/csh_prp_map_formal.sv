@@ -317,8 +317,9 @@ module csh_prp_map_formal (
   // Watched context
   // ----------------------------------------------------------------------------
   // One context is followed from its dispatch. Its chunks come only after
-  // the dispatch, with the lengths asserted by the command unit proof, and
-  // the context is dispatched again only once all of its chunks are back.
+  // the dispatch and never while a new dispatch of it waits, with the
+  // lengths asserted by the command unit proof. The context is dispatched
+  // again only once all of its chunks are back.
   logic [CSH_CTX_W-1:0] watch_ctx;
 
   always_ff @(posedge clk) watch_ctx <= watch_ctx;
@@ -358,6 +359,10 @@ module csh_prp_map_formal (
 
   always_comb begin
     assume (watch_ctx < NCTX);
+    assume (u_prp.u_ptr_ram.watch_addr == watch_ctx[2:0]);
+    assume (u_prp.u_next_ram.watch_addr == watch_ctx[2:0]);
+    assume (u_prp.u_bank0_ram.watch_addr == watch_ctx[2:0]);
+    assume (u_prp.u_bank1_ram.watch_addr == watch_ctx[2:0]);
     assume (watch_open_q != 3'd7);
     if (cmd_disp_valid && (cmd_disp_ctx == watch_ctx)) begin
       assume (watch_open_q == 3'd0);
@@ -366,6 +371,7 @@ module csh_prp_map_formal (
     end
     if (cmd_chunk_valid && (cmd_chunk_ctx == watch_ctx)) begin
       assume (watch_seen_q);
+      assume (!(cmd_disp_valid && (cmd_disp_ctx == watch_ctx)));
       assume (!cmd_chunk_fw);
       assume (cmd_chunk_total_len == watch_len_q);
       assume (in_start < cmd_chunk_total_len);

@@ -10,6 +10,8 @@ module csh_prp_props (
     input logic        eng_idle,
     input logic [12:0] eng_nbytes,
     input logic        eng_skip,
+    input logic        step_pointer,
+    input logic        step_arith,
     input logic        step_locate,
     input logic        step_select,
     input logic        step_decide,
@@ -35,12 +37,16 @@ module csh_prp_props (
   // Chunk held by the pending store
   // ----------------------------------------------------------------------------
   // The pending store holds the chunk under lookup, and the tracker never
-  // makes a chunk longer than one buffer slot.
+  // makes a chunk longer than one buffer slot. The engine fields switch to
+  // the taken entry one cycle after the take, so they are sampled in the
+  // pointer step.
+  wire after_pointer = step_arith || step_locate || step_select || step_decide;
+
   logic [12:0] nbytes_q;
   logic        skip_q;
 
   always_ff @(posedge clk) begin
-    if (look_take) begin
+    if (step_pointer) begin
       nbytes_q <= eng_nbytes;
       skip_q   <= eng_skip;
     end
@@ -50,22 +56,22 @@ module csh_prp_props (
   // whole walker, which contains the pending store.
 `ifdef CSH_PRP_WHOLE
   m_nbytes_max :
-  assert property (@(posedge clk) !rst_n || (eng_nbytes <= 13'd4096));
+  assert property (@(posedge clk) !rst_n || !step_pointer || (eng_nbytes <= 13'd4096));
 
   m_take_idle :
   assert property (@(posedge clk) !rst_n || !look_take || eng_idle);
 
   m_chunk_held :
-  assert property (@(posedge clk) !rst_n || eng_idle || ((eng_nbytes == nbytes_q) && (eng_skip == skip_q)));
+  assert property (@(posedge clk) !rst_n || !after_pointer || ((eng_nbytes == nbytes_q) && (eng_skip == skip_q)));
 `else
   m_nbytes_max :
-  assume property (@(posedge clk) !rst_n || (eng_nbytes <= 13'd4096));
+  assume property (@(posedge clk) !rst_n || !step_pointer || (eng_nbytes <= 13'd4096));
 
   m_take_idle :
   assume property (@(posedge clk) !rst_n || !look_take || eng_idle);
 
   m_chunk_held :
-  assume property (@(posedge clk) !rst_n || eng_idle || ((eng_nbytes == nbytes_q) && (eng_skip == skip_q)));
+  assume property (@(posedge clk) !rst_n || !after_pointer || ((eng_nbytes == nbytes_q) && (eng_skip == skip_q)));
 `endif
 
   // ----------------------------------------------------------------------------
@@ -76,6 +82,9 @@ module csh_prp_props (
   wire [13:0] hi_sum       = {2'b00, ofs_s2} + {1'b0, nbytes_q};
   wire        after_arith  = step_locate || step_select || step_decide;
   wire        after_locate = step_select || step_decide;
+
+  a_lemma_held :
+  assert property (@(posedge clk) !rst_n || !after_pointer || (nbytes_q <= 13'd4096));
 
   a_lemma_arith :
   assert property (@(posedge clk) !rst_n || !after_arith ||

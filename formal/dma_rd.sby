@@ -13,6 +13,7 @@ cover: mode cover
 cover: depth 64
 ~cover: mode prove
 timeout 420
+vcd_sim on
 induction: depth 8
 
 [engines]

@@ -13,6 +13,7 @@ cover: depth 40
 induction: mode prove
 induction: depth 6
 timeout 420
+vcd_sim on
 
 [engines]
 smtbmc yices

@@ -12,6 +12,7 @@ cover: mode cover
 cover: depth 16
 ~cover: mode prove
 timeout 420
+vcd_sim on
 prove: depth 10
 
 [engines]

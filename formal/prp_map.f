@@ -2,7 +2,7 @@
 // prp_map.f
 // Sources of the prp_map proof, as copied by sby
 // ============================================================================
-csh_formal_ram_sp_exact.v
+csh_formal_ram_sp_watch.v
 csh_rr_arb.v
 csh_prp_pending.v
 csh_prp_lookup.v

@@ -12,10 +12,11 @@ cover: mode cover
 cover: depth 40
 map_bmc: mode bmc
 map_bmc: depth 24
-timeout 420
+timeout 840
+vcd_sim on
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D CSH_PRP_WHOLE -I include -f prp_map.f --top csh_prp_map_formal
@@ -26,7 +27,7 @@ setundef -anyseq
 [files]
 include rtl/include
 formal/prp_map.f
-formal/csh_formal_ram_sp_exact.v
+formal/csh_formal_ram_sp_watch.v
 rtl/common/csh_rr_arb.v
 rtl/prp/csh_prp_pending.v
 rtl/prp/csh_prp_lookup.v

@@ -5,12 +5,13 @@
 
 # Each proof names its sby file and task, and the engine and depth it reports.
 # A proof that ends in anything but PASS, a timeout included, fails the target.
+# A cover task passes only when every cover point is reached within its depth.
 BUILD          ?= build
 FORMAL_DIR     := formal
 FORMAL_MK      := $(lastword $(MAKEFILE_LIST))
 FORMAL_BUILD   := $(BUILD)/formal
 FORMAL_JOBS    ?= 7
-FORMAL_TIMEOUT ?= 540
+FORMAL_TIMEOUT ?= 900
 
 FORMAL_PROOFS :=
 
@@ -32,6 +33,12 @@ dma_rd_tags_TASK   := induction
 dma_rd_tags_ENGINE := smtbmc_k-induction
 dma_rd_tags_DEPTH  := unbounded
 
+FORMAL_PROOFS += dma_rd_cover
+dma_rd_cover_SBY    := dma_rd.sby
+dma_rd_cover_TASK   := cover
+dma_rd_cover_ENGINE := smtbmc_cover
+dma_rd_cover_DEPTH  := 64
+
 FORMAL_PROOFS += dma_rd_split
 dma_rd_split_SBY    := dma_rd_split.sby
 dma_rd_split_TASK   := induction
@@ -42,7 +49,13 @@ FORMAL_PROOFS += cmd_owner
 cmd_owner_SBY    := cmd.sby
 cmd_owner_TASK   := owner_bmc
 cmd_owner_ENGINE := smtbmc_bmc
-cmd_owner_DEPTH  := 28
+cmd_owner_DEPTH  := 31
+
+FORMAL_PROOFS += cmd_cover
+cmd_cover_SBY    := cmd.sby
+cmd_cover_TASK   := cover
+cmd_cover_ENGINE := smtbmc_cover
+cmd_cover_DEPTH  := 31
 
 FORMAL_PROOFS += cpl_cq
 cpl_cq_SBY    := cpl.sby
@@ -61,6 +74,18 @@ prp_segments_SBY    := prp.sby
 prp_segments_TASK   := prove
 prp_segments_ENGINE := smtbmc_k-induction
 prp_segments_DEPTH  := unbounded
+
+FORMAL_PROOFS += prp_map
+prp_map_SBY    := prp_map.sby
+prp_map_TASK   := map_bmc
+prp_map_ENGINE := smtbmc_bmc
+prp_map_DEPTH  := MAPDEPTH
+
+FORMAL_PROOFS += prp_map_cover
+prp_map_cover_SBY    := prp_map.sby
+prp_map_cover_TASK   := cover
+prp_map_cover_ENGINE := smtbmc_cover
+prp_map_cover_DEPTH  := MAPDEPTH
 
 FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_PROOFS)))
 
@@ -85,8 +110,8 @@ formal-tools:
 
 formal-proofs: $(FORMAL_RESULTS)
 
-# Each sby file stops its engines after 420 s, and the outer timeout only
-# catches a hung tool. An ERROR means the proof could not run, so it fails.
+# Each sby file stops its engines after 420 s (840 s for cmd and prp_map), and
+# the outer timeout only catches a hung tool. An ERROR means the proof could not run, so it fails.
 $(FORMAL_BUILD)/%.result:
 	@mkdir -p $(FORMAL_BUILD)
 	@TMPDIR=/tmp timeout --kill-after=10 $(FORMAL_TIMEOUT) sby -f $(FORMAL_DIR)/$($*_SBY) -d $(FORMAL_BUILD)/$* \

@@ -10,6 +10,8 @@ bind csh_prp_lookup csh_prp_props u_csh_prp_props (
     .eng_idle    (prp_eng_idle),
     .eng_nbytes  (prp_eng_nbytes),
     .eng_skip    (prp_eng_skip),
+    .step_pointer(prp_step_pointer),
+    .step_arith  (prp_step_arith),
     .step_locate (prp_step_locate),
     .step_select (prp_step_select),
     .step_decide (prp_step_decide),

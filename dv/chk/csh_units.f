@@ -21,6 +21,7 @@ dv/chk/csh_be_binds.sv
 dv/chk/csh_dma_rd_chk.sv
 dv/chk/csh_dma_rd_binds.sv
 formal/csh_dma_rd_props.sv
+formal/csh_dma_rd_split_props.sv
 dv/chk/csh_dma_rd_formal_binds.sv
 dv/chk/csh_dma_wr_chk.sv
 dv/chk/csh_dma_wr_binds.sv

@@ -25,5 +25,6 @@ dv/chk/csh_common_binds.sv
 dv/chk/csh_dma_rd_chk.sv
 dv/chk/csh_dma_rd_binds.sv
 formal/csh_dma_rd_props.sv
+formal/csh_dma_rd_split_props.sv
 dv/chk/csh_dma_rd_formal_binds.sv
 dv/unit/dma_rd/tb_csh_dma_rd.sv
