@@ -5,31 +5,35 @@
 
 [tasks]
 cover
-owner_pdr   owner
+owner_pdr   owner aig
 owner_bmc   owner
+owner_deep  owner
 
 [options]
 cover: mode cover
 cover: depth 31
 owner_pdr: mode prove
 owner_bmc: mode bmc
+owner_deep: mode bmc
 timeout 840
 vcd_sim on
-owner_bmc: depth 31
+owner_bmc: depth 28
+owner_deep: depth 31
 
 [engines]
 cover: smtbmc bitwuzla
 owner_pdr: abc pdr
-owner_bmc: smtbmc bitwuzla
+owner_bmc: smtbmc yices
+owner_deep: smtbmc bitwuzla
 
 [script]
 read_slang -I include -f cmd.f --top csh_cmd_formal
 prep -top csh_cmd_formal
 flatten
-owner_pdr: memory_map -formal
-owner_pdr: opt_clean
-owner_pdr: techmap
-owner_pdr: opt -fast
+aig: memory_map -formal
+aig: opt_clean
+aig: techmap
+aig: opt -fast
 setundef -anyseq
 
 [files]

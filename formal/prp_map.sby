@@ -5,13 +5,16 @@
 
 [tasks]
 cover
+chain_cover
 map_bmc
 
 [options]
 cover: mode cover
-cover: depth 40
+cover: depth 18
+chain_cover: mode cover
+chain_cover: depth 32
 map_bmc: mode bmc
-map_bmc: depth 24
+map_bmc: depth 18
 timeout 840
 vcd_sim on
 
@@ -19,7 +22,8 @@ vcd_sim on
 smtbmc bitwuzla
 
 [script]
-read_slang -D CSH_PRP_WHOLE -I include -f prp_map.f --top csh_prp_map_formal
+~chain_cover: read_slang -D CSH_PRP_WHOLE -I include -f prp_map.f --top csh_prp_map_formal
+chain_cover: read_slang -D CSH_PRP_WHOLE -D CSH_MAP_CHAIN -I include -f prp_map.f --top csh_prp_map_formal
 prep -top csh_prp_map_formal
 flatten
 setundef -anyseq

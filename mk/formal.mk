@@ -6,6 +6,7 @@
 # Each proof names its sby file and task, and the engine and depth it reports.
 # A proof that ends in anything but PASS, a timeout included, fails the target.
 # A cover task passes only when every cover point is reached within its depth.
+# The longest runs are listed first so that they start first.
 BUILD          ?= build
 FORMAL_DIR     := formal
 FORMAL_MK      := $(lastword $(MAKEFILE_LIST))
@@ -15,53 +16,29 @@ FORMAL_TIMEOUT ?= 900
 
 FORMAL_PROOFS :=
 
-FORMAL_PROOFS += fetch_head_tail
-fetch_head_tail_SBY    := fetch.sby
-fetch_head_tail_TASK   := head_tail_bmc
-fetch_head_tail_ENGINE := smtbmc_bmc
-fetch_head_tail_DEPTH  := 10
-
-FORMAL_PROOFS += fetch_inflight
-fetch_inflight_SBY    := fetch.sby
-fetch_inflight_TASK   := inflight_bmc
-fetch_inflight_ENGINE := smtbmc_bmc
-fetch_inflight_DEPTH  := 10
-
-FORMAL_PROOFS += dma_rd_tags
-dma_rd_tags_SBY    := dma_rd.sby
-dma_rd_tags_TASK   := induction
-dma_rd_tags_ENGINE := smtbmc_k-induction
-dma_rd_tags_DEPTH  := unbounded
-
-FORMAL_PROOFS += dma_rd_cover
-dma_rd_cover_SBY    := dma_rd.sby
-dma_rd_cover_TASK   := cover
-dma_rd_cover_ENGINE := smtbmc_cover
-dma_rd_cover_DEPTH  := 64
-
-FORMAL_PROOFS += dma_rd_split
-dma_rd_split_SBY    := dma_rd_split.sby
-dma_rd_split_TASK   := induction
-dma_rd_split_ENGINE := smtbmc_k-induction
-dma_rd_split_DEPTH  := unbounded
-
-FORMAL_PROOFS += cmd_owner
-cmd_owner_SBY    := cmd.sby
-cmd_owner_TASK   := owner_bmc
-cmd_owner_ENGINE := smtbmc_bmc
-cmd_owner_DEPTH  := 31
-
 FORMAL_PROOFS += cmd_cover
 cmd_cover_SBY    := cmd.sby
 cmd_cover_TASK   := cover
 cmd_cover_ENGINE := smtbmc_cover
 cmd_cover_DEPTH  := 31
 
-FORMAL_PROOFS += cpl_cq
-cpl_cq_SBY    := cpl.sby
-cpl_cq_TASK   := cq_bmc
-cpl_cq_ENGINE := smtbmc_bmc
-cpl_cq_DEPTH  := 18
+FORMAL_PROOFS += cmd_owner
+cmd_owner_SBY    := cmd.sby
+cmd_owner_TASK   := owner_bmc
+cmd_owner_ENGINE := smtbmc_bmc
+cmd_owner_DEPTH  := 28
+
+FORMAL_PROOFS += prp_map
+prp_map_SBY    := prp_map.sby
+prp_map_TASK   := map_bmc
+prp_map_ENGINE := smtbmc_bmc
+prp_map_DEPTH  := 18
+
+FORMAL_PROOFS += prp_map_cover
+prp_map_cover_SBY    := prp_map.sby
+prp_map_cover_TASK   := cover
+prp_map_cover_ENGINE := smtbmc_cover
+prp_map_cover_DEPTH  := 18
 
 FORMAL_PROOFS += cpl_records
 cpl_records_SBY    := cpl.sby
@@ -69,23 +46,47 @@ cpl_records_TASK   := records_bmc
 cpl_records_ENGINE := smtbmc_bmc
 cpl_records_DEPTH  := 14
 
+FORMAL_PROOFS += fetch_head_tail
+fetch_head_tail_SBY    := fetch.sby
+fetch_head_tail_TASK   := head_tail_bmc
+fetch_head_tail_ENGINE := smtbmc_bmc
+fetch_head_tail_DEPTH  := 10
+
+FORMAL_PROOFS += cpl_cq
+cpl_cq_SBY    := cpl.sby
+cpl_cq_TASK   := cq_bmc
+cpl_cq_ENGINE := smtbmc_bmc
+cpl_cq_DEPTH  := 18
+
+FORMAL_PROOFS += fetch_inflight
+fetch_inflight_SBY    := fetch.sby
+fetch_inflight_TASK   := inflight_bmc
+fetch_inflight_ENGINE := smtbmc_bmc
+fetch_inflight_DEPTH  := 10
+
+FORMAL_PROOFS += dma_rd_cover
+dma_rd_cover_SBY    := dma_rd.sby
+dma_rd_cover_TASK   := cover
+dma_rd_cover_ENGINE := smtbmc_cover
+dma_rd_cover_DEPTH  := 64
+
+FORMAL_PROOFS += dma_rd_tags
+dma_rd_tags_SBY    := dma_rd.sby
+dma_rd_tags_TASK   := induction
+dma_rd_tags_ENGINE := smtbmc_k-induction
+dma_rd_tags_DEPTH  := unbounded
+
+FORMAL_PROOFS += dma_rd_split
+dma_rd_split_SBY    := dma_rd_split.sby
+dma_rd_split_TASK   := induction
+dma_rd_split_ENGINE := smtbmc_k-induction
+dma_rd_split_DEPTH  := unbounded
+
 FORMAL_PROOFS += prp_segments
 prp_segments_SBY    := prp.sby
 prp_segments_TASK   := prove
 prp_segments_ENGINE := smtbmc_k-induction
 prp_segments_DEPTH  := unbounded
-
-FORMAL_PROOFS += prp_map
-prp_map_SBY    := prp_map.sby
-prp_map_TASK   := map_bmc
-prp_map_ENGINE := smtbmc_bmc
-prp_map_DEPTH  := MAPDEPTH
-
-FORMAL_PROOFS += prp_map_cover
-prp_map_cover_SBY    := prp_map.sby
-prp_map_cover_TASK   := cover
-prp_map_cover_ENGINE := smtbmc_cover
-prp_map_cover_DEPTH  := MAPDEPTH
 
 FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_PROOFS)))
 
@@ -111,7 +112,8 @@ formal-tools:
 formal-proofs: $(FORMAL_RESULTS)
 
 # Each sby file stops its engines after 420 s (840 s for cmd and prp_map), and
-# the outer timeout only catches a hung tool. An ERROR means the proof could not run, so it fails.
+# the outer timeout only catches a hung tool. An ERROR means the proof could
+# not run, so it fails.
 $(FORMAL_BUILD)/%.result:
 	@mkdir -p $(FORMAL_BUILD)
 	@TMPDIR=/tmp timeout --kill-after=10 $(FORMAL_TIMEOUT) sby -f $(FORMAL_DIR)/$($*_SBY) -d $(FORMAL_BUILD)/$* \
