@@ -23,7 +23,7 @@ owner_deep: depth 31
 [engines]
 cover: smtbmc bitwuzla
 owner_pdr: abc pdr
-owner_bmc: smtbmc yices
+owner_bmc: smtbmc bitwuzla
 owner_deep: smtbmc bitwuzla
 
 [script]
