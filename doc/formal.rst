@@ -17,25 +17,27 @@ free values, and restricts them only by the handshake rules of the interface
 specification (section Handshakes) and by the channel rules of section 3.
 
 The properties sit in property modules (``formal/csh_<unit>_props.sv`` and
-``formal/csh_dma_rd_split_props.sv``). They are bound into the units by the
-bind files ``dv/chk/csh_<unit>_formal_binds.sv``, and the same bind files
-are read by the proofs and by every simulation, so a proof and a test check
-the same text. Every property is a clocked ``assert property``,
-``assume property`` or ``cover property`` of one expression, which Yosys and
-Verilator both accept. Assertions are named ``a_*``, rules on the inputs of
-a unit ``m_*`` and cover points ``c_*``. An ``m_*`` rule is an assumption in
-the proof of the unit that receives the signal and an assertion everywhere
-else. Verilator checks ``assume property`` like ``assert property``, so every
-``m_*`` rule is checked in every test.
+``formal/csh_dma_rd_split_props.sv``). For ``csh_cmd``, ``csh_prp_lookup``,
+``csh_dma_rd_tag`` and ``csh_dma_rd_chunk`` they are bound by the bind files
+``dv/chk/csh_<unit>_formal_binds.sv``, which the proofs and the simulations
+both read, so a proof and a test check the same text. Every property is a
+clocked ``assert property``, ``assume property`` or ``cover property`` of one
+expression, which Yosys and Verilator both accept. Assertions are named
+``a_*``, rules on the inputs of a unit ``m_*`` and cover points ``c_*``. An
+``m_*`` rule is an assumption in a proof, except in a proof that contains
+the unit driving the signal (prp_map turns the rules of ``csh_prp_props``
+into assertions). Verilator checks ``assume property`` like
+``assert property``, so every ``m_*`` rule is checked in every test that
+binds it.
 
 Yosys reads the sources through ``read_slang``. Reset is low in the first
 cycle and high after it. A symbolic constant is a flop without reset that
 keeps its initial value, because ``read_slang`` does not turn an
 ``anyconst`` attribute into a constant.
 
-Three replacement models of ``csh_ram_sp`` are used in place of the wrapper
-from ``rtl/common``. All of them return a free value on the read port in a
-write cycle.
+Three replacement models of ``csh_ram_sp``, listed in the following table,
+are used in place of the wrapper from ``rtl/common``. All of them return a
+free value on the read port in a write cycle.
 
 =============================  ==========================================  ========================
 Model                          Contents                                    Used by
@@ -136,14 +138,14 @@ requirement each one covers.
        pages taken from PRP1, PRP2, the list or the chained list page as
        the specification (section PRP handling) gives them. A PRP2 with a
        bad offset never reaches a resolved chunk (``a_map_*``)
-     - smtbmc bmc
-     - @@MAPDEPTH@@
-   * - cmd_cover, prp_map_cover, dma_rd_cover
+     - smtbmc bmc, bitwuzla
+     - 18
+   * - cmd_cover, prp_map_cover
      - as above
-     - Every cover point of the wrapper is reached within the depth of the
-       bounded proof, or 64 steps for dma_rd_tags
-     - smtbmc cover
-     - see section 5
+     - Every cover point of the wrapper is reached within the depth (section
+       5)
+     - smtbmc cover, bitwuzla
+     - 31, 18
 
 A bounded proof shows that no counterexample exists within the stated
 number of cycles after reset and is not a proof for longer runs. The
@@ -153,6 +155,10 @@ assumed. The abc pdr engine did not finish on the remaining proofs: on
 ``csh_cmd`` it ran for 20 minutes without a result, and earlier runs gave
 15 minutes to ``csh_fetch`` and ``csh_cpl``. Induction on
 ``fetch_inflight`` failed from unreachable states of the staging pipeline.
+The abc bmc3 engine was slower than smtbmc with bitwuzla past step 28 on
+``csh_cmd`` and past step 16 on ``csh_prp``, and the cost of each further
+step roughly doubles on both, which sets the depths of cmd_owner and
+prp_map.
 
 3 Assumptions
 =============
@@ -163,8 +169,9 @@ Every proof assumes the following:
 * queue and context numbers on inputs are below 4 and 8,
 * the valid inputs modelled by the wrapper are low while reset is low.
 
-The further rules of each proof are listed in the following table. Rules
-named ``m_*`` are asserted by another proof as shown in section 4.
+The further rules of each proof are listed in the following table. Section
+4 shows which ``m_*`` rules another proof asserts. ``m_free_open`` and
+``m_free_recorded`` are checked in simulation only.
 
 .. list-table::
    :header-rows: 1
@@ -219,10 +226,12 @@ named ``m_*`` are asserted by another proof as shown in section 4.
        chunks that come after its dispatch and never while a new dispatch
        of it waits, chunk k lies inside the transfer and is
        min(4096, L - 4096k) bytes long with total length L, and it is
-       dispatched again only when none of its chunks is in the walker. Host
-       memory answers one list read at a time with its beats in order and a
-       free error bit, and every qword holds a page address that differs
-       for every qword address. Other contexts are free.
+       dispatched again only when none of its chunks is in the walker. No
+       other context sends dispatches or chunks, and rows of other contexts
+       read back free values. PRP1, PRP2 and the list values lie below
+       16 MiB. Host memory answers one list read at a time with its beats in
+       order and a free error bit, and every qword holds a page address that
+       differs for every qword address.
 
 4 PRP range chain
 =================
@@ -249,12 +258,12 @@ the proof that relies on it and the proof that asserts it.
      - requirement
      - prp_map (``a_map_seg0_addr``, ``a_map_seg0_len``,
        ``a_map_seg1_addr``)
-     - proved to depth @@MAPDEPTH@@
+     - proved to depth 18
    * - The pending store holds the chunk under lookup
        (``m_nbytes_max``, ``m_take_idle``, ``m_chunk_held``)
      - prp_segments
      - prp_map, where the rules are assertions
-     - proved to depth @@MAPDEPTH@@
+     - proved to depth 18
    * - Segment shape (``m_in_*`` of the split)
      - dma_rd_split
      - prp_segments (``a_seg_*``, ``a_nbytes_max``), passed through
@@ -284,12 +293,54 @@ The following links have no proof and are covered by simulation only:
 ==============
 
 Cover points in the wrappers and property modules show that the rules leave
-the cases of interest reachable. Each bounded proof has a cover task with
-the same wrapper and depth, which ``make formal`` runs and which passes only
-when every cover point is reached. The first step at which each was reached
-is listed in the following table.
+the cases of interest reachable. The cmd and prp_map proofs have cover tasks
+with the same wrapper, which ``make formal`` runs and which pass only when
+every cover point is reached within the depth. The first step at which each
+cover point was reached is listed in the following table.
 
-@@COVERTABLE@@
+=========================  ==============  ===================================================  ======
+Cover                      Task            Case                                                 Step
+=========================  ==============  ===================================================  ======
+``c_stray``                cmd_cover       Stray firmware completion reported                   19
+``c_record``               cmd_cover       Completion record taken                              21
+``c_free``                 cmd_cover       Context freed by ``cpl_free``                        22
+``c_fw_completion``        cmd_cover       Record of a firmware context taken                   24
+``c_chunk``                cmd_cover       Chunk of a dispatched hardware command offered       24
+``c_reuse``                cmd_cover       Freed context allocated again                        30
+``c_data_limit``           dma_rd cover    28 tags hold data reads                              none
+``c_all_busy``             dma_rd cover    All 32 read tags busy                                none
+``c_map_direct``           prp_map_cover   Chunk with segment 1 on PRP2                         11
+``c_map_list``             prp_map_cover   Chunk resolved from a list entry after a list read   17
+``c_map_chain``            chain_cover     Chunk resolved from the chained list page            none
+``c_split_next_chunk``     dma_rd_split    Chunk loaded while the last read of the previous     4
+                                           one waits for the queue
+``c_split_two_segments``   dma_rd_split    Chunk split over two segments ends                   5
+``c_split_full_page``      dma_rd_split    4096-byte chunk split into reads ends                10
+``c_two_segments``         prp             Chunk resolved into two segments                     8
+``c_free``                 fetch           Last entry of SQ 0 in flight is freed                14
+``c_second_lap``           cpl             CQ entry written with phase 0 after a wrap           16
+``c_full``                 cpl             CQ found full and parked                             10
+``c_head_wrap``            fetch           Consumed head of an SQ wraps to 0                    none
+=========================  ==============  ===================================================  ======
+
+The tag unit issues one AR every other cycle, so 28 data reads need at
+least 56 cycles and 32 reads at least 64. The cover task of dma_rd (depth
+70) did not get past step 55 in 7 minutes, so the all-busy state is not
+shown reachable by these runs. The dma_rd_tags proof is unbounded, so this
+leaves its result standing, and the unit test ``dma_rd_tag_limit`` drives
+the tag limit in simulation.
+
+The context proof cmd_owner runs to depth 28 in ``make formal``, so it does
+not include the reuse of a context at step 30. A run of the ``owner_deep``
+task (depth 31, smtbmc with bitwuzla), which is not part of ``make formal``,
+found no counterexample up to step 28 and was stopped after 9 minutes while
+checking step 29, so no depth-31 result exists. The chained list case needs
+three lookups and two list reads and was not reached by the ``chain_cover``
+task of prp_map within 18 steps in 8 minutes, so chained lists are proved by
+none of these runs. The unit test ``prp_chain`` and the top-level PRP list
+tests cover them in simulation. The cover steps of the dma_rd_split, prp,
+cpl and fetch tasks come from separate runs of their cover tasks, which are
+not part of ``make formal``.
 
 6 Assertions in simulation
 ==========================
@@ -313,7 +364,43 @@ The following are not run in simulation:
 7 Results
 =========
 
-@@RESULTS@@
+The results of the last run of ``make formal`` (Yosys 0.69, SBY 0.68,
+Yices 2.7.0, Bitwuzla 0.8.2) are listed in the following table. The run used
+``FORMAL_JOBS=2`` on a shared host with a load average of about 35 on eight
+cores, so the run times are several times those of an idle host. A proof
+that reaches the limit of its sby file is reported as UNKNOWN and fails the
+target, so the target failed in this run.
+
+===============  ==================  =========  =======  ========
+Proof            Engine              Depth      Result   Time (s)
+===============  ==================  =========  =======  ========
+cmd_cover        smtbmc cover        31         PASS     291
+cmd_owner        smtbmc bmc          28         UNKNOWN  841
+prp_map          smtbmc bmc          18         UNKNOWN  841
+prp_map_cover    smtbmc cover        18         PASS     569
+cpl_records      smtbmc bmc          14         UNKNOWN  421
+fetch_head_tail  smtbmc bmc          10         PASS     222
+cpl_cq           smtbmc bmc          18         PASS     265
+fetch_inflight   smtbmc bmc          10         PASS     151
+dma_rd_cover     smtbmc cover        64         stopped  -
+dma_rd_tags      smtbmc k-induction  unbounded  PASS     30
+dma_rd_split     smtbmc k-induction  unbounded  PASS     33
+prp_segments     smtbmc k-induction  unbounded  PASS     3
+===============  ==================  =========  =======  ========
+
+The cmd_owner proof ran on Yices in that run and reached the limit on its
+last step. Its task was then moved to Bitwuzla, and a separate run of
+``owner_bmc`` on the same host passed at depth 28 in 357 seconds. The
+prp_map proof found no counterexample up to step 16 and reached the limit
+while checking step 17. Its depth stays at 18 because the first chunk
+resolved from a list entry leaves at step 17. Yices was slower than
+Bitwuzla on this proof past step 12. The cpl_records proof reached its
+420-second limit under this load. The dma_rd_cover task was stopped at step
+55 of 64 once it was clear that 64 steps are too few, because the tag unit
+issues one AR every other cycle. Its depth was raised to 70, and a separate
+run of the task stopped after 7 minutes while checking step 55 without
+reaching either cover point, so the task was taken out of ``make formal``.
+No counterexample to a property was found by any run.
 
 8 Not proved
 ============
@@ -333,6 +420,9 @@ The following parts of the requirement list are not proved by these runs:
   4 KiB page limit of an SQ read is never the smallest limit in the proof.
 * ``m_free_open`` of dma_rd_tags is not proved against
   ``csh_dma_rd_land``. It is checked in simulation.
-* prp_map serves one list read at a time, so list reads that overlap in
-  time are not explored.
+* prp_map serves one list read at a time, sends traffic for the watched
+  context only and keeps host addresses below 16 MiB, so overlapping list
+  reads, traffic of other contexts in the pending store and the upper
+  address bits are not explored. The chained list case is not reached
+  within its depth.
 * Resets other than the first cycle are not explored.

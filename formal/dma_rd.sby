@@ -10,7 +10,7 @@ induction
 
 [options]
 cover: mode cover
-cover: depth 64
+cover: depth 70
 ~cover: mode prove
 timeout 420
 vcd_sim on

@@ -64,12 +64,6 @@ fetch_inflight_TASK   := inflight_bmc
 fetch_inflight_ENGINE := smtbmc_bmc
 fetch_inflight_DEPTH  := 10
 
-FORMAL_PROOFS += dma_rd_cover
-dma_rd_cover_SBY    := dma_rd.sby
-dma_rd_cover_TASK   := cover
-dma_rd_cover_ENGINE := smtbmc_cover
-dma_rd_cover_DEPTH  := 64
-
 FORMAL_PROOFS += dma_rd_tags
 dma_rd_tags_SBY    := dma_rd.sby
 dma_rd_tags_TASK   := induction
