@@ -337,10 +337,10 @@ found no counterexample up to step 28 and was stopped after 9 minutes while
 checking step 29, so no depth-31 result exists. The chained list case needs
 three lookups and two list reads and was not reached by the ``chain_cover``
 task of prp_map within 18 steps in 8 minutes, so chained lists are proved by
-none of these runs. The unit test ``prp_chain`` and the top-level PRP list
-tests cover them in simulation. The cover steps of the dma_rd_split, prp,
-cpl and fetch tasks come from separate runs of their cover tasks, which are
-not part of ``make formal``.
+none of these runs. The unit test ``prp_chain`` and the top-level test
+``prp_chain_across_page`` cover them in simulation. The cover steps of the
+dma_rd_split, prp, cpl and fetch tasks come from separate runs of their
+cover tasks, which are not part of ``make formal``.
 
 6 Assertions in simulation
 ==========================
