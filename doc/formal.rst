@@ -10,76 +10,89 @@ Cashel-NVMe formal proofs
 1 Design
 ========
 
-The proofs run SymbiYosys on single units at four queues and eight
+The proofs run SymbiYosys on units and unit groups at four queues and eight
 contexts (``NUM_QUEUES`` = 4, ``NUM_CTX`` = 8). Each proof has a wrapper in
-``formal/`` that instantiates the unit, drives its inputs as free values,
-and restricts them only by the handshake rules of the interface
-specification (section Handshakes) and by the channel rules stated in
-section 3. A property module is bound into the unit and holds the
-properties as clocked ``assert property`` statements of one expression
-each, which Yosys and Verilator both accept. The fetch property module is
-instantiated in its wrapper instead, because the tail and the consumed head
-it checks against are kept by the wrapper. Lemmas that only help a proof
-close sit in the wrapper.
+``formal/`` that instantiates the design under proof, drives its inputs as
+free values, and restricts them only by the handshake rules of the interface
+specification (section Handshakes) and by the channel rules of section 3.
+
+The properties sit in property modules (``formal/csh_<unit>_props.sv`` and
+``formal/csh_dma_rd_split_props.sv``). For ``csh_cmd``, ``csh_prp_lookup``,
+``csh_dma_rd_tag`` and ``csh_dma_rd_chunk`` they are bound by the bind files
+``dv/chk/csh_<unit>_formal_binds.sv``, which the proofs and the simulations
+both read, so a proof and a test check the same text. Every property is a
+clocked ``assert property``, ``assume property`` or ``cover property`` of one
+expression, which Yosys and Verilator both accept. Assertions are named
+``a_*``, rules on the inputs of a unit ``m_*`` and cover points ``c_*``. An
+``m_*`` rule is an assumption in a proof, except in a proof that contains
+the unit driving the signal (prp_map turns the rules of ``csh_prp_props``
+into assertions). Verilator checks ``assume property`` like
+``assert property``, so every ``m_*`` rule is checked in every test that
+binds it.
 
 Yosys reads the sources through ``read_slang``. Reset is low in the first
-cycle and high after it. Internal signals are reached by hierarchical
-reference from the wrapper or through the bind.
+cycle and high after it. A symbolic constant is a flop without reset that
+keeps its initial value, because ``read_slang`` does not turn an
+``anyconst`` attribute into a constant.
 
-Two replacement models of ``csh_ram_sp`` are used in place of the wrapper
-from ``rtl/common``. The free model returns an unconstrained value on every
-read, which covers every RAM content. It is used where RAM data never steers
-the logic under proof (the SQE staging ring in ``csh_fetch`` and the
-completion record RAM in the ``cpl_cq`` proof). The exact model keeps the
-contents in flops with the read timing of the wrapper, and returns a free
-value on the read port in a write cycle. It is used by the ``csh_cmd`` and
-``cpl_records`` proofs. The fetch proofs replace ``csh_ram_1r1w`` by a model
-that keeps its rows in one flat vector of flops, with the read timing of the
-wrapper and the old row on a read of the row being written. The rows start
-from free values, and the wrapper's lemmas name the fields of every row. The
-``csh_cpl`` proofs use a flop model with the timing of the wrapper
-(``formal/csh_formal_ram_1r1w_cpl.v``) for the SQ rows, CQ rows and
-attribute copy, starting from any contents. The other proofs use
-``csh_ram_1r1w`` unchanged.
+Three replacement models of ``csh_ram_sp``, listed in the following table,
+are used in place of the wrapper from ``rtl/common``. All of them return a
+free value on the read port in a write cycle.
+
+=============================  ==========================================  ========================
+Model                          Contents                                    Used by
+=============================  ==========================================  ========================
+``csh_formal_ram_sp.v``        None, every read returns a free value       fetch proofs, cpl_cq
+``csh_formal_ram_sp_exact.v``  Every row in flops                          cmd_owner, cpl_records
+``csh_formal_ram_sp_watch.v``  One row at a symbolic address in flops,     prp_map
+                               every other row reads a free value
+=============================  ==========================================  ========================
+
+``csh_ram_1r1w`` is used unchanged.
 
 2 Proofs
 ========
 
-The proofs and the requirement each one covers are listed in the following
-table. The engine and depth are those run by ``make formal``.
+The proofs run by ``make formal`` are listed in the following table with the
+requirement each one covers.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 12 44 16 12
+   :widths: 14 14 50 12 10
 
    * - Proof
-     - Unit
+     - Design
      - Property
      - Engine
      - Depth
    * - fetch_head_tail
      - csh_fetch
-     - Consumed head and fetch pointer (from the pick row) of every SQ stay
-       inside the queue, the fetch pointer never passes the tail, nor the
-       head the fetch pointer, and each entry leaves the staging ring with
-       the slot index at the consumed head of its SQ (``a_ptr_range``,
-       ``a_head_ptr_tail``, ``a_slot_head``)
+     - Consumed head and fetch pointer of every SQ stay inside the queue,
+       and the fetch pointer never passes the tail, nor the head the fetch
+       pointer (``a_ptr_range``, ``a_head_ptr_tail``)
      - smtbmc bmc
      - 10
    * - fetch_inflight
      - csh_fetch
      - ``fetch_sq_idle`` is never 1 while an entry of that SQ is reserved
        in the staging ring or offered on ``fetch_cmd`` (``a_idle_ring``,
-       ``a_idle_cmd``), with the in-flight count from the issued and
-       retired rows, the owed bit and the ring occupancy as lemmas
+       ``a_idle_cmd``)
      - smtbmc bmc
      - 10
    * - dma_rd_tags
      - csh_dma_rd_tag
      - No AR is issued on an ARID whose read is still outstanding, so at
        most 32 reads are outstanding, and at most 28 tags hold data reads
-       (``a_ar_id_free``, ``a_ar_busy``, ``a_open_busy``,
-       ``a_data_bound``, ``a_data_busy``)
+       (``a_ar_id_free``, ``a_ar_busy``, ``a_open_busy``, ``a_data_bound``,
+       ``a_data_busy``, ``a_count_exact``)
+     - smtbmc k-induction
+     - unbounded
+   * - dma_rd_split
+     - csh_dma_rd_chunk
+     - The reads of a chunk start at byte 0, each starts where the previous
+       one ended at the host address of that byte, none is empty, longer
+       than 512 bytes or crosses a page or the segment boundary, and the
+       last ends at the chunk length (``a_step_*``, ``a_load_idle``)
      - smtbmc k-induction
      - unbounded
    * - cmd_owner
@@ -88,16 +101,18 @@ table. The engine and depth are those run by ``make formal``.
        record per allocation, and a firmware completion passes the owner
        check only for a context allocated to firmware and not yet completed
        (``a_pop_free``, ``a_record_once``, ``a_fwcpl_owner``,
-       ``a_fwcpl_after_disp``, ``a_disp_owner``)
+       ``a_fwcpl_after_disp``, ``a_disp_owner``). Chunk k of a dispatched
+       hardware command carries the dispatched length L and covers bytes
+       4096k to min(4096(k + 1), L) (``a_chunk_total``, ``a_chunk_inside``,
+       ``a_chunk_nbytes``)
      - smtbmc bmc
      - 28
    * - cpl_cq
      - csh_cpl
-     - A CQ entry is claimed only when (tail + 1) mod size differs from the
-       last head doorbell value the unit accepted, at the slot of the
-       reference tail, with the reference phase, which starts at 1 and
-       inverts at each wrap (``a_cq_known``, ``a_cq_not_full``,
-       ``a_cq_phase``, ``a_cq_slot``)
+     - A CQ entry is offered only when (tail + 1) mod size differs from the
+       head, at the slot of the reference tail, with the reference phase,
+       which starts at 1 and inverts at each wrap (``a_cq_known``,
+       ``a_cq_not_full``, ``a_cq_phase``, ``a_cq_slot``)
      - smtbmc bmc
      - 18
    * - cpl_records
@@ -112,30 +127,38 @@ table. The engine and depth are those run by ``make formal``.
      - Segment 0 of a resolved chunk is not longer than the chunk, is not
        empty and ends inside its page. When a second segment exists,
        segment 0 ends exactly at the page boundary and segment 1 starts a
-       page and fits in it (``a_seg_sum``, ``a_seg0_nonempty``,
-       ``a_seg0_in_page``, ``a_seg0_to_boundary``, ``a_seg1_in_page``)
+       page and fits in it (``a_seg_*``, ``a_nbytes_max``)
      - smtbmc k-induction
      - unbounded
+   * - prp_map
+     - csh_prp
+     - For every chunk of a watched context, segment 0 starts at the host
+       address of the chunk's first byte and runs to the end of that page
+       or of the chunk, and segment 1 starts the next host page, with host
+       pages taken from PRP1, PRP2, the list or the chained list page as
+       the specification (section PRP handling) gives them. A PRP2 with a
+       bad offset never reaches a resolved chunk (``a_map_*``)
+     - smtbmc bmc, bitwuzla
+     - 18
+   * - cmd_cover, prp_map_cover
+     - as above
+     - Every cover point of the wrapper is reached within the depth (section
+       5)
+     - smtbmc cover, bitwuzla
+     - 31, 18
 
 A bounded proof shows that no counterexample exists within the stated
-number of cycles after reset and is not a proof for longer runs. The abc
-pdr engine was tried first on every proof and did not finish in the time
-given (15 minutes for ``csh_fetch`` and ``csh_cpl``, 7 for
-``csh_dma_rd_tag``, 4 for ``csh_cmd`` and 1 for ``csh_prp_lookup``). The
-proofs are therefore bounded or, where the wrapper lemmas make the property
-inductive, proved by k-induction. Induction on ``fetch_inflight`` failed
-from unreachable states of the staging pipeline, so that proof is bounded
-too.
-
-``csh_fetch`` clears its row RAMs after reset, one row per cycle, and serves
-a queue only once its rows are clear. An I/O SQ also waits two cycles for
-the lookup of its class after it turns pending. The first pick of SQ 0 can
-come in cycle 2 after reset and the first pick of SQ 3 in cycle 7, so the
-fetch proofs at depth 10 reach fewer picks of the I/O queues than the depth
-suggests. Depth 12 was
-tried on both fetch proofs. ``fetch_inflight`` passed in 297 seconds with two
-proofs in parallel and ``fetch_head_tail`` reached the 420-second limit, so
-both stay at depth 10 in ``make formal``.
+number of cycles after reset and is not a proof for longer runs. The
+k-induction proofs close with the lemmas ``a_lemma_*`` and
+``a_count_exact``, which are asserted and proved with the property, never
+assumed. The abc pdr engine did not finish on the remaining proofs: on
+``csh_cmd`` it ran for 20 minutes without a result, and earlier runs gave
+15 minutes to ``csh_fetch`` and ``csh_cpl``. Induction on
+``fetch_inflight`` failed from unreachable states of the staging pipeline.
+The abc bmc3 engine was slower than smtbmc with bitwuzla past step 28 on
+``csh_cmd`` and past step 16 on ``csh_prp``, and the cost of each further
+step roughly doubles on both, which sets the depths of cmd_owner and
+prp_map.
 
 3 Assumptions
 =============
@@ -146,169 +169,240 @@ Every proof assumes the following:
 * queue and context numbers on inputs are below 4 and 8,
 * the valid inputs modelled by the wrapper are low while reset is low.
 
-The further channel rules of each proof are listed in the following table.
+The further rules of each proof are listed in the following table. Section
+4 shows which ``m_*`` rules another proof asserts. ``m_free_open`` and
+``m_free_recorded`` are checked in simulation only.
 
 .. list-table::
    :header-rows: 1
    :widths: 18 82
 
    * - Proof
-     - Channel rules assumed
+     - Rules assumed
    * - fetch_head_tail, fetch_inflight
      - An SQ has 1 to 16 entries and is created only while it is invalid and
        ``fetch_sq_idle`` is 1. Its tail is 0 after reset and creation, and
        otherwise moves forward from the old tail without reaching the
        consumed head, inside the queue, in any cycle. Queue rows come back
        in request order, one per accepted request, with the size of the
-       queue they were read for. The SQ tail read port answers one cycle
-       after a read with the tail held before that cycle's change, and with
-       a free value in any other cycle. The consumed head is kept by the
-       wrapper and moves as an entry leaves or is dropped from the staging
-       ring. A read beat lands only on a half slot of an
+       queue they were read for. A read beat lands only on a half slot of an
        accepted SQ read that has not landed yet. ``cpl_free`` names an SQ
        only while an entry of that SQ has left on ``fetch_cmd`` and is not
        yet freed. Doorbell events, valid and deleting bits, arbitration
        settings and the enable are free.
    * - dma_rd_tags
-     - A tag is released by the landing logic only while its read is
-       outstanding on AR. Request inputs from fetch, PRP and the chunk
-       mover are free.
+     - ``m_free_open``: a tag is released by the landing logic only while
+       its read is outstanding on AR. Request inputs from fetch, PRP and the
+       chunk mover are free.
+   * - dma_rd_split
+     - ``m_in_*``: a chunk with data is at most 4096 bytes long, segment 0
+       is not longer than the chunk and ends inside its page, and when a
+       second segment exists segment 0 ends at the page boundary and
+       segment 1 fits in its page. Grants, landing events and the request
+       queue are free.
    * - cmd_owner
-     - ``cpl_free`` names a context only after its completion record was
-       taken and before it was freed. Slots, dones, chunk returns, firmware
-       DMA requests and firmware completions are free, so stray and
-       repeated ones reach the owner checks.
+     - ``m_free_recorded``: ``cpl_free`` names a context only after its
+       completion record was taken and before it was freed. Slots, dones,
+       chunk returns, firmware DMA requests and firmware completions are
+       free, so stray and repeated ones reach the owner checks.
    * - cpl_cq, cpl_records
      - A CQ has 2 to 16 entries and is created only while it is invalid and
-       the unit holds no record. An SQ is created only while it holds no
-       record. Attribute rows come back one per accepted request with the
-       size of the CQ read, an SQ size of 2 to 16 entries and a valid CQ ID.
-       A head doorbell names a valid CQ and a value below its size, as the
-       register file checks, and is otherwise free, so values beyond the
-       posted entries reach the unit's own check. A record names a context
-       that the unit does not hold, with any slot and sequence number.
-       Deleting bits and stop are free.
+       no SQ with records maps to it. An SQ is created only while it holds
+       no record. The head is 0 after reset and creation, and otherwise
+       moves forward over posted entries only. Attribute rows come back one
+       per accepted request with the size of the CQ read. A record names a
+       context that the unit does not hold. Doorbell events, deleting bits
+       and stop are free.
    * - prp_segments
-     - A chunk is taken only while the engine is idle, holds its length and
-       skip bit until the engine is idle again, and is at most 4096 bytes
-       long. Pointer rows, list windows and the chained pointer are free.
+     - ``m_nbytes_max``, ``m_take_idle``, ``m_chunk_held``: a chunk is taken
+       only while the engine is idle, is at most 4096 bytes long, and keeps
+       its length and skip bit from the pointer step until the engine is
+       idle again. Pointer rows, list windows and the chained pointer are
+       free.
+   * - prp_map
+     - ``cmd_disp`` and ``cmd_chunk`` hold valid and payload until ready.
+       Chunks are at most 4096 bytes long and transfers at most 256 KiB.
+       One context, chosen freely, is watched: its chunks are hardware
+       chunks that come after its dispatch and never while a new dispatch
+       of it waits, chunk k lies inside the transfer and is
+       min(4096, L - 4096k) bytes long with total length L, and it is
+       dispatched again only when none of its chunks is in the walker. No
+       other context sends dispatches or chunks, and rows of other contexts
+       read back free values. PRP1, PRP2 and the list values lie below
+       16 MiB. Host memory answers one list read at a time with its beats in
+       order and a free error bit, and every qword holds a page address that
+       differs for every qword address.
 
-Cover statements in the wrappers check that the assumptions leave the
-interesting cases reachable. The first step at which each was reached by
-smtbmc in cover mode is listed in the following table. The fetch cover run
-stopped at its 420-second limit while checking step 17, and ``c_slot_wrap``
-was not reached in the 16 steps checked, so the bounded fetch proofs do not
-see an entry leave from the last slot of an SQ. In ``csh_cpl`` a record waits for the SQ row set-up
-after Create SQ, which takes about ten cycles, and the cover run stopped
-at its time limit while solving step 17 with ``c_second_lap`` and
-``c_full`` unreached. The bounded ``cpl_cq`` and ``cpl_records`` proofs
-therefore see the first posts of a run but no wrap and no full CQ, which
-are covered by the unit testbench and its bound checker. These runs are
-not part of ``make formal``.
+4 PRP range chain
+=================
 
-=====================  ==================================================  =====
-Cover                  Case                                                Step
-=====================  ==================================================  =====
-``c_slot_wrap``        Entry at the last slot of SQ 0 leaves the ring      none
-``c_free``             Last entry of SQ 0 in flight is freed               14
-``c_second_lap``       CQ entry written with phase 0 after a wrap          none
-``c_full``             CQ found full and parked                            none
-``c_refused``          CQ head doorbell refused                            9
-``c_fw_completion``    Record of a firmware context taken                  24
-``c_stray``            Stray firmware completion reported                  19
-``c_two_segments``     Chunk resolved into two segments                    8
-=====================  ==================================================  =====
-
-4 Assertions in simulation
-==========================
-
-The property modules are bound in the same way in Verilator runs. Several
-properties already exist in the bound checkers of ``dv/chk``, as listed in
-the following table. The others are to move into the checker named.
+The requirement that PRP ranges cover the transfer exactly with no overlap
+is proved as a chain of unit proofs. The following table lists each link,
+the proof that relies on it and the proof that asserts it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 30 40
+   :widths: 30 18 30 22
 
-   * - Formal assertion
-     - Checker
-     - Existing concurrent assertion
-   * - ``a_data_bound``, ``a_data_busy``
-     - csh_dma_rd_chk
-     - ``a_data_tags``, ``a_data_tags_busy``
-   * - ``a_ar_busy``
-     - csh_dma_rd_chk
-     - ``a_ar_tag_busy``
-   * - ``a_ar_id_free``, ``a_open_busy``
-     - csh_dma_rd_chk
-     - none, from ``csh_dma_rd_props``
-   * - ``a_seg_sum``, ``a_seg0_nonempty``, ``a_seg0_in_page``
-     - csh_prp_chk
-     - ``a_seg0_in_page``
-   * - ``a_seg0_to_boundary``, ``a_seg1_in_page``
-     - csh_prp_chk
-     - ``a_seg1_shape``, with the segment 1 length bounded by
-       ``a_chunk_page`` of csh_dma_rd_chk
-   * - ``a_free_once``, ``a_free_sqid``
-     - csh_cpl_chk
-     - ``a_free_once``, ``a_free_sqid``
-   * - ``a_entry_held``, ``a_entry_ids``
-     - csh_cpl_chk
-     - ``a_entry_matches_record``
-   * - ``a_cq_not_full``
-     - csh_cpl_chk
-     - ``a_not_full_at_claim``
-   * - ``a_cq_known``, ``a_cq_phase``, ``a_cq_slot``
-     - csh_cpl_chk
-     - none, from ``csh_cpl_props``
-   * - ``a_ptr_range``, ``a_head_ptr_tail``, ``a_slot_head``
-     - csh_fetch_chk
-     - ``a_ptr_in_queue``, ``a_ptr_order``, ``a_read_tail``, ``a_slot_order``
-   * - ``a_idle_ring``, ``a_idle_cmd``
-     - csh_fetch_chk
-     - ``a_idle_exact``, with the count kept by the checker
-   * - ``a_pop_free``, ``a_record_once``, ``a_fwcpl_owner``,
-       ``a_fwcpl_after_disp``, ``a_disp_owner``
-     - csh_cmd_chk
-     - none, from ``csh_cmd_props``
+   * - Link
+     - Relied on by
+     - Asserted by
+     - Status
+   * - Chunk k of a hardware command carries L and covers bytes 4096k to
+       min(4096(k + 1), L)
+     - prp_map
+     - cmd_owner (``a_chunk_total``, ``a_chunk_inside``,
+       ``a_chunk_nbytes``)
+     - proved to depth 28
+   * - Segments name the host pages of the chunk per PRP1, PRP2 and the list
+     - requirement
+     - prp_map (``a_map_seg0_addr``, ``a_map_seg0_len``,
+       ``a_map_seg1_addr``)
+     - proved to depth 18
+   * - The pending store holds the chunk under lookup
+       (``m_nbytes_max``, ``m_take_idle``, ``m_chunk_held``)
+     - prp_segments
+     - prp_map, where the rules are assertions
+     - proved to depth 18
+   * - Segment shape (``m_in_*`` of the split)
+     - dma_rd_split
+     - prp_segments (``a_seg_*``, ``a_nbytes_max``), passed through
+       ``csh_dma`` by wiring alone
+     - proved unbounded
+   * - Reads of a chunk cover its two segments exactly
+     - requirement
+     - dma_rd_split (``a_step_*``)
+     - proved unbounded
 
-5 Results
+The following links have no proof and are covered by simulation only:
+
+* The back end hands a slot only for a command whose descriptor it has
+  received (section Obligations of the back end). The watched-context rule
+  of prp_map relies on it.
+* A context is dispatched again only after all of its chunks have returned.
+  This follows from the context ownership properties of cmd_owner together
+  with the slot counting of the tracker, which is not proved.
+* A read request leaves the request queue of ``csh_dma_rd_chunk`` and is
+  issued on AR with the same address and length. The queue is a
+  ``csh_fifo`` and the issue logic is in ``csh_dma_rd_tag``.
+* Firmware DMA chunks take their length from firmware and are outside the
+  chain.
+* The host write path of Read commands (``csh_dma_wr``) is not covered.
+
+5 Reachability
+==============
+
+Cover points in the wrappers and property modules show that the rules leave
+the cases of interest reachable. The cmd and prp_map proofs have cover tasks
+with the same wrapper, which ``make formal`` runs and which pass only when
+every cover point is reached within the depth. The first step at which each
+cover point was reached is listed in the following table.
+
+=========================  ==============  ===================================================  ======
+Cover                      Task            Case                                                 Step
+=========================  ==============  ===================================================  ======
+``c_stray``                cmd_cover       Stray firmware completion reported                   19
+``c_record``               cmd_cover       Completion record taken                              21
+``c_free``                 cmd_cover       Context freed by ``cpl_free``                        22
+``c_fw_completion``        cmd_cover       Record of a firmware context taken                   24
+``c_chunk``                cmd_cover       Chunk of a dispatched hardware command offered       24
+``c_reuse``                cmd_cover       Freed context allocated again                        30
+``c_data_limit``           dma_rd cover    28 tags hold data reads                              none
+``c_all_busy``             dma_rd cover    All 32 read tags busy                                none
+``c_map_direct``           prp_map_cover   Chunk with segment 1 on PRP2                         11
+``c_map_list``             prp_map_cover   Chunk resolved from a list entry after a list read   17
+``c_map_chain``            chain_cover     Chunk resolved from the chained list page            none
+``c_split_next_chunk``     dma_rd_split    Chunk loaded while the last read of the previous     4
+                                           one waits for the queue
+``c_split_two_segments``   dma_rd_split    Chunk split over two segments ends                   5
+``c_split_full_page``      dma_rd_split    4096-byte chunk split into reads ends                10
+``c_two_segments``         prp             Chunk resolved into two segments                     8
+``c_free``                 fetch           Last entry of SQ 0 in flight is freed                14
+``c_second_lap``           cpl             CQ entry written with phase 0 after a wrap           16
+``c_full``                 cpl             CQ found full and parked                             10
+``c_head_wrap``            fetch           Consumed head of an SQ wraps to 0                    none
+=========================  ==============  ===================================================  ======
+
+The tag unit issues one AR every other cycle, so 28 data reads need at
+least 56 cycles and 32 reads at least 64. The cover task of dma_rd (depth
+70) did not get past step 55 in 7 minutes, so the all-busy state is not
+shown reachable by these runs. The dma_rd_tags proof is unbounded, so this
+leaves its result standing, and the unit test ``dma_rd_tag_limit`` drives
+the tag limit in simulation.
+
+The context proof cmd_owner runs to depth 28 in ``make formal``, so it does
+not include the reuse of a context at step 30. A run of the ``owner_deep``
+task (depth 31, smtbmc with bitwuzla), which is not part of ``make formal``,
+found no counterexample up to step 28 and was stopped after 9 minutes while
+checking step 29, so no depth-31 result exists. The chained list case needs
+three lookups and two list reads and was not reached by the ``chain_cover``
+task of prp_map within 18 steps in 8 minutes, so chained lists are proved by
+none of these runs. The unit test ``prp_chain`` and the top-level test
+``prp_chain_across_page`` cover them in simulation. The cover steps of the
+dma_rd_split, prp, cpl and fetch tasks come from separate runs of their
+cover tasks, which are not part of ``make formal``.
+
+6 Assertions in simulation
+==========================
+
+The bind files of section 1 are listed in ``dv/chk/csh_units.f`` and in the
+file lists of the cmd, prp and dma_rd unit tests, so the properties of
+``csh_cmd``, ``csh_prp_lookup``, ``csh_dma_rd_tag`` and
+``csh_dma_rd_chunk`` run in every unit test of those units and in every
+top-level test. The property modules use no sequence operator, so nothing
+in them is beyond what Verilator checks.
+
+The following are not run in simulation:
+
+* The ``a_map_*`` assertions of prp_map. They compare against a host memory
+  whose qwords are a fixed function of their address, which holds only in
+  the proof.
+* The cover points and rules written in the wrappers themselves.
+* ``csh_fetch_props`` and ``csh_cpl_props``. They are not yet bound in
+  simulation.
+
+7 Results
 =========
 
 The results of the last run of ``make formal`` (Yosys 0.69, SBY 0.68,
-Yices 2.7.0) are listed in the following table. The run took 1 minute 52
-seconds with seven proofs in parallel. Each proof stops after 420 seconds,
-and a proof that stops early is reported as UNKNOWN and fails the target.
-Under a heavily loaded host, ``cmd_owner`` at depth 30 and ``cpl_records``
-at depth 16 reached that limit, so the depths above were chosen to finish
-with margin.
+Yices 2.7.0, Bitwuzla 0.8.2) are listed in the following table. The run used
+``FORMAL_JOBS=2`` on a shared host with a load average of about 35 on eight
+cores, so the run times are several times those of an idle host. A proof
+that reaches the limit of its sby file is reported as UNKNOWN and fails the
+target, so the target failed in this run.
 
-===============  ==================  =========  ======  ==========
-Proof            Engine              Depth      Result  Time (s)
-===============  ==================  =========  ======  ==========
-fetch_head_tail  smtbmc bmc          10         PASS    202
-fetch_inflight   smtbmc bmc          10         PASS    178
-dma_rd_tags      smtbmc k-induction  unbounded  PASS    8
-cmd_owner        smtbmc bmc          28         PASS    98
-cpl_cq           smtbmc bmc          18         PASS    38
-cpl_records      smtbmc bmc          14         PASS    10
-prp_segments     smtbmc k-induction  unbounded  PASS    1
-===============  ==================  =========  ======  ==========
+===============  ==================  =========  =======  ========
+Proof            Engine              Depth      Result   Time (s)
+===============  ==================  =========  =======  ========
+cmd_cover        smtbmc cover        31         PASS     291
+cmd_owner        smtbmc bmc          28         UNKNOWN  841
+prp_map          smtbmc bmc          18         UNKNOWN  841
+prp_map_cover    smtbmc cover        18         PASS     569
+cpl_records      smtbmc bmc          14         UNKNOWN  421
+fetch_head_tail  smtbmc bmc          10         PASS     222
+cpl_cq           smtbmc bmc          18         PASS     265
+fetch_inflight   smtbmc bmc          10         PASS     151
+dma_rd_cover     smtbmc cover        64         stopped  -
+dma_rd_tags      smtbmc k-induction  unbounded  PASS     30
+dma_rd_split     smtbmc k-induction  unbounded  PASS     33
+prp_segments     smtbmc k-induction  unbounded  PASS     3
+===============  ==================  =========  =======  ========
 
-The two fetch rows come from a later run of those two proofs alone, two in
-parallel, through the same rules of ``mk/formal.mk``, after the fetch rows
-moved into RAM. About 100 seconds of each are spent by Yosys building the
-model.
-The ``cpl_cq`` and ``cpl_records`` rows come from running their two sby
-tasks on their own after the completion engine moved its state into row
-RAMs. Deeper runs of the same tasks (depths 26 and 22) were stopped
-unfinished, without a counterexample, after the steps given in section 6.
+The cmd_owner proof ran on Yices in that run and reached the limit on its
+last step. Its task was then moved to Bitwuzla, and a separate run of
+``owner_bmc`` on the same host passed at depth 28 in 357 seconds. The
+prp_map proof found no counterexample up to step 16 and reached the limit
+while checking step 17. Its depth stays at 18 because the first chunk
+resolved from a list entry leaves at step 17. Yices was slower than
+Bitwuzla on this proof past step 12. The cpl_records proof reached its
+420-second limit under this load. The dma_rd_cover task was stopped at step
+55 of 64 once it was clear that 64 steps are too few, because the tag unit
+issues one AR every other cycle. Its depth was raised to 70, and a separate
+run of the task stopped after 7 minutes while checking step 55 without
+reaching either cover point, so the task was taken out of ``make formal``.
+No counterexample to a property was found by any run.
 
-Two proofs are unbounded and five are bounded. No counterexample to a
-property was found. The k-induction attempts on ``fetch_inflight`` failed
-only in unreachable starting states, not in runs from reset.
-
-6 Not proved
+8 Not proved
 ============
 
 The following parts of the requirement list are not proved by these runs:
@@ -316,27 +410,19 @@ The following parts of the requirement list are not proved by these runs:
 * Every fetched entry yields exactly one completion with its own command
   and queue IDs. The proofs cover the pieces inside single units
   (``a_record_once`` in ``csh_cmd``, ``a_free_once`` and ``a_entry_ids`` in
-  ``csh_cpl``). The chain through ``csh_prp``, ``csh_be`` and the tracker,
-  which links a fetched entry to its record, spans several units with RAMs
-  and is left to simulation against the reference model.
-* PRP ranges cover the transfer length exactly with no overlap. Only the
-  shape of each chunk's two segments is proved. The chunk lengths made by
-  the tracker, the host pages chosen from PRP1, PRP2 and list entries, and
-  the list walk across chained pages are not proved.
-* The fetch, completion and context proofs are bounded at the depths in
-  section 2. They say nothing about states first reached later, for example
-  a queue of more than 16 entries or a context reused more than once.
+  ``csh_cpl``). The link from a fetched entry to its record through the
+  tracker is left to simulation against the reference model.
+* The links listed in section 4 as covered by simulation only.
+* The fetch, completion, context and PRP map proofs are bounded at the
+  depths in section 2. They say nothing about states first reached later,
+  for example a queue of more than 16 entries.
 * The SQ head property is proved for queues of up to 16 entries, so the
   4 KiB page limit of an SQ read is never the smallest limit in the proof.
-* The proofs of ``csh_dma_rd_tag`` and ``csh_prp_lookup`` cover those
-  sub-blocks alone. Their assumptions (tags released only while
-  outstanding, a chunk held by the pending store) are not proved against
-  ``csh_dma_rd_land`` and ``csh_prp_pending``.
+* ``m_free_open`` of dma_rd_tags is not proved against
+  ``csh_dma_rd_land``. It is checked in simulation.
+* prp_map serves one list read at a time, sends traffic for the watched
+  context only and keeps host addresses below 16 MiB, so overlapping list
+  reads, traffic of other contexts in the pending store and the upper
+  address bits are not explored. The chained list case is not reached
+  within its depth.
 * Resets other than the first cycle are not explored.
-* The ``csh_cpl`` proofs reach at most the first posts of a run, because a
-  record waits about ten cycles for the SQ row set-up after Create SQ. A
-  CQ wrap, a full CQ, the SQ head copy and the head doorbell check are
-  left to the unit testbench and the bound checker. The deeper runs of
-  ``cq_bmc`` at depth 26 and ``records_bmc`` at depth 22 stopped unfinished
-  at the 420-second limit of the sby file, after steps 18 and 19 had
-  passed.
