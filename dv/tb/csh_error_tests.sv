@@ -1057,8 +1057,8 @@ module csh_error_tests;
                                                  request.corrupt_offset));
       bad_uids.push_back(reply.uid);
       bad_pages.push_back(reply.bad_page);
-      bad_before.push_back(csh_tb_top.u_tests.page_last_access.exists(reply.bad_page) ?
-                           csh_tb_top.u_tests.page_last_access[reply.bad_page] : 0);
+      bad_before.push_back(csh_tb_top.u_corner_tests.page_last_access.exists(reply.bad_page) ?
+                           csh_tb_top.u_corner_tests.page_last_access[reply.bad_page] : 0);
       bad_first.push_back(first_chunk);
       bad_last.push_back(last_chunk);
 
@@ -1073,8 +1073,8 @@ module csh_error_tests;
 
     foreach (bad_uids[i]) begin
       longint unsigned last;
-      last = csh_tb_top.u_tests.page_last_access.exists(bad_pages[i]) ?
-             csh_tb_top.u_tests.page_last_access[bad_pages[i]] : 0;
+      last = csh_tb_top.u_corner_tests.page_last_access.exists(bad_pages[i]) ?
+             csh_tb_top.u_corner_tests.page_last_access[bad_pages[i]] : 0;
       if (last != bad_before[i])
         tb_error($sformatf("prp_entry_offset: case %0d, host access at cycle %0d to page %h named by the bad entry",
                            i, last, bad_pages[i] << 12));
@@ -1274,7 +1274,7 @@ module csh_error_tests;
     csh_tb_top.u_ref.allow_implicit_all();
     clear_enable(what, csts);
     if (csts[1]) tb_error($sformatf("%s: CSTS.CFS still set after the disable (CSTS %h)", what, csts));
-    csh_tb_top.u_tests.forget_queues();
+    csh_tb_top.u_corner_tests.forget_queues();
     // Whether a message follows a failed entry is not specified
     foreach (csh_tb_top.u_ref.vectors[v]) csh_tb_top.u_ref.vectors[v].owed = 0;
     reenable(16);
@@ -1726,7 +1726,7 @@ module csh_error_tests;
     csh_tb_top.u_apb.port.resp_code.delete(go_ticket);
     csh_tb_top.u_axil.port.resp_data.delete(db_ticket);
     csh_tb_top.u_axil.port.resp_code.delete(db_ticket);
-    go_at = csh_tb_top.u_tests.qop_go_cycle;
+    go_at = csh_tb_top.u_corner_tests.qop_go_cycle;
 
     // The deletion ends once the fetch is back
     start = cycle;
@@ -1763,18 +1763,18 @@ module csh_error_tests;
     clear_event(CSH_APB_EVT_DB_ERR);
 
     // No host access for the SQ after the deletion ended
-    csh_tb_top.u_tests.open_pages(1, guarded);
+    csh_tb_top.u_corner_tests.open_pages(1, guarded);
     guarded.push_back(sq_page);
     guarded.push_back(cq_page);
-    csh_tb_top.u_tests.forget_open(1);
+    csh_tb_top.u_corner_tests.forget_open(1);
     csh_tb_top.u_drv.sqs[1].valid = 1'b0;
     csh_tb_top.u_ref.remove_sq(1);
     wait_cycles(1500);
     foreach (guarded[i]) begin
-      if (csh_tb_top.u_tests.page_last_access.exists(guarded[i]) &&
-          csh_tb_top.u_tests.page_last_access[guarded[i]] > done_at)
+      if (csh_tb_top.u_corner_tests.page_last_access.exists(guarded[i]) &&
+          csh_tb_top.u_corner_tests.page_last_access[guarded[i]] > done_at)
         tb_error($sformatf("%s: host access to page %h at %0d, after the deletion ended at %0d", what, guarded[i] << 12,
-                           csh_tb_top.u_tests.page_last_access[guarded[i]], done_at));
+                           csh_tb_top.u_corner_tests.page_last_access[guarded[i]], done_at));
     end
     sq_low = 0;
     sq_high = 0;
@@ -1848,7 +1848,7 @@ module csh_error_tests;
     count_before = csh_tb_error_count();
     if (count_before != 0) tb_error($sformatf("dr16: the simulator counts %0d errors before the injection", count_before));
     csh_tb_error_limit(1000);
-    csh_tb_top.u_tests.stale_expected = 1'b1;
+    csh_tb_top.u_corner_tests.stale_expected = 1'b1;
     tb_info($sformatf("dr16: injecting a stale %s, a bound checker is expected to flag it", what));
     case (kind)
       0: begin
@@ -1876,7 +1876,7 @@ module csh_error_tests;
     csh_tb_top.begin_reset();
     csh_tb_error_clear();
     csh_tb_error_limit(1);
-    csh_tb_top.u_tests.stale_expected = 1'b0;
+    csh_tb_top.u_corner_tests.stale_expected = 1'b0;
     csh_tb_top.u_ref.reset_state();
     wait_cycles(10);
     csh_tb_top.end_reset();
