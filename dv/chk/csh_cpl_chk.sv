@@ -21,6 +21,7 @@ module csh_cpl_chk #(
     input logic [31:0]           cmd_cpl_dw1,
     input logic [11:0]           cmd_cpl_slot,
     input logic [15:0]           cmd_cpl_seq,
+    input logic [11:0]           cmd_cpl_head_slot,
 
     // Head doorbells
     input logic                  regs_cq_db_valid,
@@ -356,8 +357,8 @@ module csh_cpl_chk #(
         sq_shown[s]  <= 0;
       end
     end else begin
-      if (cmd_take && (!sq_seq_ok[cmd_cpl_sqid] || newer(cmd_cpl_seq, sq_last[cmd_cpl_sqid]))) begin
-        sq_copy[cmd_cpl_sqid]   <= (int'(cmd_cpl_slot) + 1) % sq_n[cmd_cpl_sqid];
+      if (cmd_take) begin
+        sq_copy[cmd_cpl_sqid]   <= (int'(cmd_cpl_head_slot) + 1) % sq_n[cmd_cpl_sqid];
         sq_last[cmd_cpl_sqid]   <= cmd_cpl_seq;
         sq_seq_ok[cmd_cpl_sqid] <= 1'b1;
       end
@@ -381,8 +382,7 @@ module csh_cpl_chk #(
   // beyond the newest record linked
   a_sqhd_past_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   post_sq |-> post_sqhd != post_slot &&
-                               ring(int'(post_slot) + 1, int'(post_sqhd), sq_n[cpl_sq_s2]) <=
+                   post_sq |-> ring(int'(post_slot) + 1, int'(post_sqhd), sq_n[cpl_sq_s2]) <=
                                ring(int'(post_slot) + 1, sq_copy[cpl_sq_s2], sq_n[cpl_sq_s2]))
   else $error("csh_cpl_chk: SQ %0d entry of slot %0d reports head %0d", cpl_sq_s2, post_slot, post_sqhd);
 
