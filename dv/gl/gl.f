@@ -1,0 +1,43 @@
+// ============================================================================
+// gl.f
+// Top-level testbench on the synthesized netlist
+// ============================================================================
+--top-module csh_tb_top
+-Wno-fatal
+-Wno-WIDTHEXPAND
+-Wno-WIDTHTRUNC
+-Wno-TIMESCALEMOD
++incdir+rtl/include
+
+// Cells and macros. The netlist itself is added by make gl-test.
+${FLOW_HOME}/platforms/asap7/verilog/stdcell/asap7sc7p5t_AO_RVT_TT_201020.v
+${FLOW_HOME}/platforms/asap7/verilog/stdcell/asap7sc7p5t_INVBUF_RVT_TT_201020.v
+${FLOW_HOME}/platforms/asap7/verilog/stdcell/asap7sc7p5t_OA_RVT_TT_201020.v
+${FLOW_HOME}/platforms/asap7/verilog/stdcell/asap7sc7p5t_SIMPLE_RVT_TT_201020.v
+dv/gl/csh_gl_cells.v
+-f rtl/csh_macros_sim.f
+
+// Port checkers only, as the unit checkers bind into RTL hierarchy
+dv/chk/csh_vr_chk.sv
+dv/chk/csh_axi_chk.sv
+dv/chk/csh_axil_chk.sv
+dv/chk/csh_apb_chk.sv
+
+// Testbench
+dv/tb/csh_tb_pkg.sv
+dv/tb/csh_sparse_mem.sv
+dv/tb/csh_reg_port.sv
+dv/tb/csh_host_mem.sv
+dv/tb/csh_buf_mem.sv
+dv/tb/csh_be_model.sv
+dv/tb/csh_axil_master.sv
+dv/tb/csh_apb_master.sv
+dv/tb/csh_ref_model.sv
+dv/tb/csh_host_driver.sv
+dv/tb/csh_fw_model.sv
+dv/tb/csh_top_tests.sv
+dv/tb/csh_feature_tests.sv
+dv/tb/csh_error_tests.sv
+dv/tb/csh_random_tests.sv
+dv/tb/csh_tb_top.sv
+dv/tb/csh_tb_binds.sv
