@@ -56,9 +56,9 @@ gl-reset: gl-netlist
 	  $(GL_RESET_TB) $(GL_NETLIST) -c $(MACRO_F) \
 	  $(wildcard $(GL_CELL_DIR)/*RVT*.v) $(GL_CELL_DIR)/empty.v \
 	  > $(GL_BUILD)/reset_build.log 2>&1 || { \
-	  grep -v "^.*sorry: ifnone" $(GL_BUILD)/reset_build.log | tail -20; \
+	  grep -v "sorry: ifnone" $(GL_BUILD)/reset_build.log | tail -20; \
 	  echo "ERROR gate-level reset build failed, see $(GL_BUILD)/reset_build.log"; exit 1; }
-	@vvp -n $(GL_BUILD)/reset.vvp > $(GL_BUILD)/reset.log 2>&1; status=$$?; \
-	grep -E "^(ERROR|TEST|checked|reset)" $(GL_BUILD)/reset.log; \
+	@status=0; vvp -n $(GL_BUILD)/reset.vvp > $(GL_BUILD)/reset.log 2>&1 || status=$$?; \
+	grep -E "^(ERROR|TEST|checked|reset)" $(GL_BUILD)/reset.log || true; \
 	test $$status -eq 0 && grep -qx "TEST PASSED" $(GL_BUILD)/reset.log || { \
 	  echo "ERROR gl-reset failed (exit $$status), see $(GL_BUILD)/reset.log"; exit 1; }

@@ -48,7 +48,7 @@ sw/csh_nvme_regs.h.
 |----------|------------------------------------------------------------------|
 | rtl/     | RTL, one folder per unit, `.f` file lists, include files         |
 | rtl/macros/ | Simulation models of the ASAP7 fakeram and fakeregfile macros |
-| dv/      | Checkers (dv/chk), unit testbenches (dv/unit), top-level testbench (dv/tb), test lists |
+| dv/      | Checkers (dv/chk), unit testbenches (dv/unit), top-level testbench (dv/tb), gate-level cell models and reset testbench (dv/gl), test lists |
 | model/   | Murphi models of the queue protocol and the completion pipeline  |
 | doc/     | Specification, architecture, design review, protocol models      |
 | syn/     | ASAP7 synthesis configuration                                    |
@@ -66,7 +66,9 @@ make lint test elab mutants coverage formal
 which `.ci/run` calls. It needs Verilator 5, slang, Yosys with read_slang,
 SymbiYosys with Yices and Python 3 on PATH. `make model` runs the Murphi models
 (Debian package rumur) and `make synth` runs ASAP7 synthesis through the
-OpenROAD flow scripts in `$FLOW_HOME`; neither is part of CI.
+OpenROAD flow scripts in `$FLOW_HOME`. The gate-level targets `make gl-test`
+and `make gl-reset` check the netlist of the last `make synth` and also need
+Icarus Verilog. None of these is part of CI.
 
 | Target     | What it does                                                         |
 |------------|----------------------------------------------------------------------|
@@ -78,6 +80,15 @@ OpenROAD flow scripts in `$FLOW_HOME`; neither is part of CI.
 | formal     | SymbiYosys proofs at four queues and eight contexts (doc/formal.rst) |
 | model      | Murphi protocol models                                               |
 | synth      | ASAP7 synthesis through the OpenROAD flow scripts (outside CI)       |
+| gl-test    | Top-level tests read_one and write_basic on the synthesized netlist in Verilator (outside CI) |
+| gl-reset   | Netlist started from unknown state in Icarus, every control output known after reset (outside CI) |
+
+At gate level the reference model and the port checkers bound on `csh_nvme`
+(dv/tb/csh_tb_binds.sv) still run. The unit checkers and the checkers of the
+common blocks do not, because they bind into RTL hierarchy that synthesis
+flattens, so `make gl-test` builds from its own file list, dv/gl/gl.f.
+Section 5 of doc/synthesis.rst describes both gate-level targets and their
+results.
 
 ## Features
 
