@@ -142,10 +142,70 @@ budgets. The worst path between flops has about 1.6 ns of slack. The hold
 result is from flops that drive macro write-data pins directly, with ideal
 clocks, and is left to hold repair after clock tree synthesis.
 
-5 What was not run
+5 Gate-level checks
+===================
+
+Two make targets outside CI check the netlist that ``make synth`` writes
+(``build/syn/results/asap7/csh_nvme/base/1_2_yosys.v``). Neither target
+builds the netlist. Both fail when it is missing or older than any file under
+``rtl`` or ``syn``, when a build fails, or when a test does not print
+``TEST PASSED``.
+
+``make gl-test`` builds the top-level testbench in Verilator against the
+netlist, with ``dv/gl/gl.f`` in place of ``rtl/csh_nvme.f``, and runs the
+top-level tests read_one and write_basic with their seeds from
+``dv/tests/top_tests.txt``. The known-issues list is not applied. The
+combinational cells are the PDK models under
+``$FLOW_HOME/platforms/asap7/verilog/stdcell``. The PDK models of the
+sequential cells are written with UDP tables, which Verilator does not
+accept, so ``dv/gl/csh_gl_cells.v`` models the two flops that the netlist
+uses (``DFFHQx4_ASAP7_75t_R`` and ``DFFASRHQNx1_ASAP7_75t_R``). The RAM
+macros use the models in ``rtl/macros``.
+
+The checks of the top-level testbench that run on the netlist are given in
+the following table.
+
+================================================  ===  =======  ===========================
+Check                                             RTL  Netlist  Reason
+================================================  ===  =======  ===========================
+Reference model, every completion and data byte   yes  yes
+Port checkers (``dv/tb/csh_tb_binds.sv``)         yes  yes      Bound on ``csh_nvme`` ports
+Unit checkers (``dv/chk/csh_*_binds.sv``)         yes  no       Probe RTL hierarchy
+Common-block checkers (FIFO, skid, arbiter, RAM)  yes  no       Modules are flattened
+================================================  ===  =======  ===========================
+
+``make gl-reset`` compiles the netlist in Icarus Verilog with the PDK cell
+models (``*RVT*.v`` and ``empty.v``), whose sequential cells keep their UDP
+tables and so propagate unknown values as the PDK defines them. The macro
+models are compiled with ``CSH_RAM_X``, so the RAM contents start unknown as
+well. The testbench ``dv/gl/csh_gl_reset_tb.v`` gives the design no initial
+value. It drives valid inputs low, ready inputs high, data inputs to zero and
+``msix_enable`` high, holds ``rst_n`` low for 16 cycles with the clock
+running and releases it between clock edges. In each of the 500 cycles that
+follow it checks that the 22 control outputs are 0 or 1. These are every
+valid, ready and interrupt output of every port. Each output that is unknown
+is named with the number of cycles and the first cycle in which it was.
+
+The results on the netlist of this revision are given in the following
+table. Run times are for the simulation alone. The build takes about 29
+minutes in Verilator and about 2 minutes in Icarus.
+
+==========  ===============  =========================================  =======
+Target      Test             Result                                     Run (s)
+==========  ===============  =========================================  =======
+gl-test     read_one         PASSED, 644 cycles, 4,096 host bytes       0.6
+                             checked
+gl-test     write_basic      PASSED, 94,207 cycles, 28 completions,     36.7
+                             1,458,176 host bytes checked
+gl-reset    csh_gl_reset_tb  PASSED, 22 of 22 outputs known in all      134
+                             500 cycles
+==========  ===============  =========================================  =======
+
+6 What was not run
 ==================
 
 ``make synth`` stops at the synthesized netlist. Floorplan, placement, clock
 tree synthesis, routing and the timing and hold checks that follow them
-belong to ``make pnr``, which was not part of this work. The gate-level test
-of the synthesized netlist was not run either.
+belong to ``make pnr``, which was not part of this work. The gate-level
+checks of section 5 use the netlist before placement, so they see no buffer
+or clock tree that placement adds.

@@ -132,8 +132,10 @@ figures by `make synth` (doc/synthesis.rst).
 | Setup slack at the slow corner after synthesis, 320 MHz | not negative | +1000 ps (ideal clocks, before placement) | `make synth` |
 
 Place and route (`make pnr`) has not been run, so timing after placement and
-routing, hold after clock tree synthesis and the gate-level test are not
-known yet.
+routing and hold after clock tree synthesis are not known yet. The netlist
+from `make synth` passes the top-level tests read_one and write_basic
+(`make gl-test`), and started from unknown values in Icarus it leaves reset
+with every control output known (`make gl-reset`).
 
 ## Known issues
 
@@ -142,7 +144,7 @@ building the block, with its reason. No test is known to fail.
 
 | Item | Status and reason |
 |------|-------------------|
-| `make pnr` | Not run. Timing after placement and routing, hold after clock tree synthesis and the gate-level test from unknown values are not known. Synthesis shows ready outputs that depend on `rst_n` through gates only, and `m_axi_host_rready` behind a chain of about nine gates, as the first paths to watch. |
+| `make pnr` | Not run. Timing after placement and routing and hold after clock tree synthesis are not known. The gate-level checks ran on the netlist before placement only. Synthesis shows ready outputs that depend on `rst_n` through gates only, and `m_axi_host_rready` behind a chain of about nine gates, as the first paths to watch. |
 | Formal depth | Of the seven proofs in `make formal`, two are unbounded (k-induction) and five are bounded at depths 10 to 28, because the abc pdr engine did not finish on any unit within 15 minutes. The fetch proofs at depth 10 never see an entry completing or the consumed head wrapping (doc/formal.rst). |
 | Formal scope | Two properties of the requirements are proved only in their single-unit pieces: every fetched entry yields exactly one completion end to end, and PRP ranges cover the transfer exactly with no overlap. End to end they are checked by the reference model in simulation only. |
 | Formal properties in simulation | The new properties of csh_fetch, csh_cmd, csh_cpl and csh_dma_rd are bound only in the formal wrappers (formal/*_props.sv), not yet in the units' checkers, so they do not run in Verilator. |
