@@ -18,8 +18,9 @@ GL_RESET_TB  := dv/gl/csh_gl_reset_tb.v
 # Netlist
 # ----------------------------------------------------------------------------
 # The netlist is never built here, because synthesis always starts clean and
-# takes several minutes. A netlist older than any RTL or synthesis file is refused, so the
-# checks never report on a design other than the one in the tree.
+# takes several minutes. A netlist older than any file under rtl or syn is
+# refused, so the checks never report on a design other than the one in the
+# tree.
 gl-netlist:
 	@test -n "$(FLOW_HOME)" -a -d "$(GL_CELL_DIR)" || { \
 	  echo "ERROR FLOW_HOME does not point to the OpenROAD flow scripts"; exit 1; }
