@@ -201,6 +201,9 @@ gl-reset    csh_gl_reset_tb  PASSED, 22 of 22 outputs known in all      134
                              500 cycles
 ==========  ===============  =========================================  =======
 
+The cycle counts and the numbers of checked bytes of both gl-test runs are
+the same as those of the RTL in ``make test`` with the same seeds.
+
 6 What was not run
 ==================
 
