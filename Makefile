@@ -219,3 +219,8 @@ pnr-report:
 include mk/coverage.mk
 include mk/formal.mk
 include mk/regress.mk
+
+# ----------------------------------------------------------------------------
+# Gate-level checks
+# ----------------------------------------------------------------------------
+include mk/gl.mk
