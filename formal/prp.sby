@@ -12,6 +12,7 @@ cover: mode cover
 cover: depth 16
 ~cover: mode prove
 timeout 420
+vcd_sim on
 prove: depth 10
 
 [engines]
@@ -28,5 +29,5 @@ include rtl/include
 formal/prp.f
 rtl/prp/csh_prp_lookup.v
 formal/csh_prp_props.sv
-formal/csh_prp_props_bind.sv
+dv/chk/csh_prp_formal_binds.sv
 formal/csh_prp_formal.sv

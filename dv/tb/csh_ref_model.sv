@@ -55,11 +55,16 @@ class csh_ref_model;
     bit [31:0]       data;
     bit              masked;
     longint unsigned owed;
+    bit              unmask_grace;
     longint unsigned messages;
+    longint unsigned entries;
   } vector_t;
 
   vector_t vectors[NUM_VECTORS];
   bit      msix_exact = 1;
+  // With aggregation a message signals one or more earlier entries, and an
+  // entry may be written before the message of an earlier one goes out
+  bit      msix_aggregated = 0;
 
   // Entries not yet paired with a message, so that aggregated mode still
   // accepts one message per entry when nothing was merged
@@ -173,6 +178,7 @@ class csh_ref_model;
       vectors[i].masked = 1'b1;
       vectors[i].owed = 0;
       unpaired[i] = 0;
+      vectors[i].unmask_grace = 1'b0;
     end
   endfunction
 
@@ -231,6 +237,14 @@ class csh_ref_model;
                                      bit masked);
     vectors[vector].addr = addr;
     vectors[vector].data = data;
+    vectors[vector].masked = masked;
+  endfunction
+
+  // An unmask with a pending bit set queues one message. A message of the
+  // vector that was queued earlier and looked up after the unmask clears the
+  // bit but does not drop it, so it may go out with no entry of its own.
+  function void set_mask(int unsigned vector, bit masked);
+    if (vectors[vector].masked && !masked && vectors[vector].owed != 0) vectors[vector].unmask_grace = 1'b1;
     vectors[vector].masked = masked;
   endfunction
 
@@ -297,7 +311,12 @@ class csh_ref_model;
         commands[uid].pages.push_back(list_ptr >> 12);
       end
       entry = host.read_qword(list_ptr);
+      // A chain pointer with an offset ends the walk, no host access may use it
       if ((list_ptr & 64'hFFF) == 64'hFF8 && remain > PAGE_BYTES) begin
+        if (entry[11:0] != 0) begin
+          bad_offset = 1'b1;
+          return 1'b1;
+        end
         list_ptr = entry;
         continue;
       end
@@ -449,6 +468,14 @@ class csh_ref_model;
     void'(map_pages(uid, prp1, prp2, PAGE_BYTES, bad_offset));
   endfunction
 
+  // Host pages that a firmware command reads, so no host write may hit them
+  function void expect_host_pages(int unsigned uid, bit [63:0] prp1, bit [63:0] prp2,
+                                  int unsigned length);
+    bit bad_offset;
+    commands[uid].length = length;
+    void'(map_pages(uid, prp1, prp2, length, bad_offset));
+  endfunction
+
   // Commands that may be freed without a completion entry
   function void allow_implicit_sq(int unsigned sqid);
     foreach (commands[uid]) begin
@@ -522,8 +549,10 @@ class csh_ref_model;
     if (commands[uid].be_seen)
       tb_error($sformatf("ref: second descriptor for SQ %0d CID %0d", sqid, cid));
     want_chunks = (opcode == OPC_FLUSH) ? 0 : (commands[uid].length + CHUNK_BYTES - 1) / CHUNK_BYTES;
+    // A Flush carries SLBA and NLB of 0 whatever the entry holds
     if (opcode != commands[uid].opcode || nsid != commands[uid].nsid ||
-        slba != commands[uid].slba || (opcode != OPC_FLUSH && nlb != commands[uid].nlb) ||
+        slba != ((opcode == OPC_FLUSH) ? 64'h0 : commands[uid].slba) ||
+        nlb != ((opcode == OPC_FLUSH) ? 0 : commands[uid].nlb) ||
         fua != commands[uid].sqe[12][30] || chunks != want_chunks)
       tb_error($sformatf("ref: descriptor SQ %0d CID %0d opc %h ns %0d slba %0d nlb %0d fua %0d chunks %0d, expected opc %h ns %0d slba %0d nlb %0d fua %0d chunks %0d",
                          sqid, cid, opcode, nsid, slba, nlb, fua, chunks, commands[uid].opcode,
@@ -758,9 +787,12 @@ class csh_ref_model;
     if (value != vectors[vector].data)
       tb_error($sformatf("ref: MSI-X vector %0d data %h, expected %h", vector, value,
                          vectors[vector].data));
-    if (vectors[vector].owed == 0 && (msix_exact || unpaired[vector] == 0)) begin
+    if (vectors[vector].owed == 0 && vectors[vector].unmask_grace) begin
+      vectors[vector].unmask_grace = 1'b0;
+    end else if (msix_aggregated ? vectors[vector].entries <= vectors[vector].messages :
+                                   (vectors[vector].owed == 0 && (msix_exact || unpaired[vector] == 0))) begin
       tb_error($sformatf("ref: MSI-X vector %0d message with no completion entry before it", vector));
-    end else if (msix_exact) begin
+    end else if (msix_exact && !msix_aggregated) begin
       vectors[vector].owed--;
     end else begin
       vectors[vector].owed = 0;
@@ -805,6 +837,7 @@ class csh_ref_model;
     if (cqs[q].ien) begin
       vectors[cqs[q].vector].owed++;
       unpaired[cqs[q].vector]++;
+      vectors[cqs[q].vector].entries++;
     end
 
     completions++;
@@ -851,8 +884,9 @@ class csh_ref_model;
         tb_error($sformatf("ref: SQ %0d CID %0d entry address at cycle %0d before its back-end done", sqid, cid, aw_cycle));
       else if (commands[uid].chunks_returned != commands[uid].done_slots ||
                (commands[uid].chunks_returned != 0 && commands[uid].chunk_cycle >= aw_cycle))
-        tb_error($sformatf("ref: SQ %0d CID %0d entry address at cycle %0d with %0d of %0d slots returned", sqid, cid,
-                           aw_cycle, commands[uid].chunks_returned, commands[uid].done_slots));
+        tb_error($sformatf("ref: SQ %0d CID %0d entry address at cycle %0d with %0d of %0d slots returned (ctx %0d, last return at %0d, done at %0d)",
+                           sqid, cid, aw_cycle, commands[uid].chunks_returned, commands[uid].done_slots,
+                           commands[uid].be_ctx, commands[uid].chunk_cycle, commands[uid].done_cycle));
       if (ctx_uid.exists(commands[uid].be_ctx) && ctx_uid[commands[uid].be_ctx] == uid)
         ctx_uid.delete(commands[uid].be_ctx);
     end

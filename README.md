@@ -48,7 +48,7 @@ sw/csh_nvme_regs.h.
 |----------|------------------------------------------------------------------|
 | rtl/     | RTL, one folder per unit, `.f` file lists, include files         |
 | rtl/macros/ | Simulation models of the ASAP7 fakeram and fakeregfile macros |
-| dv/      | Checkers (dv/chk), unit testbenches (dv/unit), top-level testbench (dv/tb), test lists |
+| dv/      | Checkers (dv/chk), unit testbenches (dv/unit), top-level testbench (dv/tb), gate-level cell models and reset testbench (dv/gl), test lists |
 | model/   | Murphi models of the queue protocol and the completion pipeline  |
 | doc/     | Specification, architecture, design review, protocol models      |
 | syn/     | ASAP7 synthesis configuration                                    |
@@ -66,7 +66,9 @@ make lint test elab mutants coverage formal
 which `.ci/run` calls. It needs Verilator 5, slang, Yosys with read_slang,
 SymbiYosys with Yices and Python 3 on PATH. `make model` runs the Murphi models
 (Debian package rumur) and `make synth` runs ASAP7 synthesis through the
-OpenROAD flow scripts in `$FLOW_HOME`; neither is part of CI.
+OpenROAD flow scripts in `$FLOW_HOME`. The gate-level targets `make gl-test`
+and `make gl-reset` check the netlist of the last `make synth` and also need
+Icarus Verilog. None of these is part of CI.
 
 | Target     | What it does                                                         |
 |------------|----------------------------------------------------------------------|
@@ -78,6 +80,15 @@ OpenROAD flow scripts in `$FLOW_HOME`; neither is part of CI.
 | formal     | SymbiYosys proofs at four queues and eight contexts (doc/formal.rst) |
 | model      | Murphi protocol models                                               |
 | synth      | ASAP7 synthesis through the OpenROAD flow scripts (outside CI)       |
+| gl-test    | Top-level tests read_one and write_basic on the synthesized netlist in Verilator (outside CI) |
+| gl-reset   | Netlist started from unknown state in Icarus, every control output known after reset (outside CI) |
+
+At gate level the reference model and the port checkers bound on `csh_nvme`
+(dv/tb/csh_tb_binds.sv) still run. The unit checkers and the checkers of the
+common blocks do not, because they bind into RTL hierarchy that synthesis
+flattens, so `make gl-test` builds from its own file list, dv/gl/gl.f.
+Section 5 of doc/synthesis.rst describes both gate-level targets and their
+results.
 
 ## Features
 
@@ -121,8 +132,10 @@ figures by `make synth` (doc/synthesis.rst).
 | Setup slack at the slow corner after synthesis, 320 MHz | not negative | +1000 ps (ideal clocks, before placement) | `make synth` |
 
 Place and route (`make pnr`) has not been run, so timing after placement and
-routing, hold after clock tree synthesis and the gate-level test are not
-known yet.
+routing and hold after clock tree synthesis are not known yet. The netlist
+from `make synth` passes the top-level tests read_one and write_basic
+(`make gl-test`), and started from unknown values in Icarus it leaves reset
+with every control output known (`make gl-reset`).
 
 ## Known issues
 
@@ -131,7 +144,7 @@ building the block, with its reason. No test is known to fail.
 
 | Item | Status and reason |
 |------|-------------------|
-| `make pnr` | Not run. Timing after placement and routing, hold after clock tree synthesis and the gate-level test from unknown values are not known. Synthesis shows ready outputs that depend on `rst_n` through gates only, and `m_axi_host_rready` behind a chain of about nine gates, as the first paths to watch. |
+| `make pnr` | Not run. Timing after placement and routing and hold after clock tree synthesis are not known. The gate-level checks ran on the netlist before placement only. Synthesis shows ready outputs that depend on `rst_n` through gates only, and `m_axi_host_rready` behind a chain of about nine gates, as the first paths to watch. |
 | Formal depth | Of the seven proofs in `make formal`, two are unbounded (k-induction) and five are bounded at depths 10 to 28, because the abc pdr engine did not finish on any unit within 15 minutes. The fetch proofs at depth 10 never see an entry completing or the consumed head wrapping (doc/formal.rst). |
 | Formal scope | Two properties of the requirements are proved only in their single-unit pieces: every fetched entry yields exactly one completion end to end, and PRP ranges cover the transfer exactly with no overlap. End to end they are checked by the reference model in simulation only. |
 | Formal properties in simulation | The new properties of csh_fetch, csh_cmd, csh_cpl and csh_dma_rd are bound only in the formal wrappers (formal/*_props.sv), not yet in the units' checkers, so they do not run in Verilator. |
