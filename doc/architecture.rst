@@ -310,17 +310,16 @@ deleting bit is sampled.
 Each pick holds one context credit and one I/O credit from the arbiter until
 its read is issued, and the issue stage takes only what the other picks in
 flight leave. A pick of an SQ with entries therefore never spends a
-round-robin turn without fetching while contexts run short. Staging slots
-are not held, so a pick can still find the ring full at issue and fetch
-nothing. In weighted round
-robin the high, medium and low classes each keep a credit in entries, charged
-at issue. A class is picked only while its credit is positive, and each class
-gets its weight again once no backlogged class has credit left. Picks already
-in flight can overdraw a class, and the deficit is carried into the next
-round. An SQ whose pick is in flight still counts as backlogged, so the admin
-SQ and the urgent class hold off the classes below them until they are empty.
-A pending SQ whose class is still being looked up holds off the weighted
-classes, because it may be urgent.
+round-robin turn without fetching while contexts run short. Staging slots are
+not held, so a pick can still find the ring full at issue and fetch nothing.
+In weighted round robin the high, medium and low classes each keep a credit in
+entries, charged at issue. A class is picked only while its credit is
+positive, and each class gets its weight again once no backlogged class has
+credit left. Picks already in flight can overdraw a class, and the deficit is
+carried into the next round. An SQ whose pick is in flight still counts as
+backlogged, so the admin SQ and the urgent class hold off the classes below
+them until they are empty. A pending SQ whose class is still being looked up
+holds off the weighted classes, because it may be urgent.
 
 Read data lands in the reserved staging slots by cookie and beat. The ring
 is consumed in reservation order, so entries of one SQ reach the parser in
