@@ -1455,7 +1455,11 @@ Specification describes (section Command Arbitration). With CC.AMS = 000b all
 SQs, the admin SQ included, are served round robin. With CC.AMS = 001b the admin
 SQ is served first, then the urgent class round robin, then the high, medium and
 low classes by weighted round robin with weights HPW + 1, MPW + 1 and LPW + 1.
-The exact interleaving between SQs is free within these rules.
+A weight counts entries fetched, not reads, and is shared by all backlogged
+SQs of its class, which take turns round robin. While the admin SQ or an
+urgent SQ has entries, including entries of a read already in progress, no
+SQ of a lower class is picked. The exact interleaving between SQs is free
+within these rules.
 
 One pick issues one host read of n entries at SQ base + 64 x fetch pointer, with
 ARLEN = 2n - 1. n is at least 1 and at most the smallest of 8, 2^AB (no limit
