@@ -489,6 +489,7 @@ module csh_nvme #(
   wire [CSH_BUF_AW-1:0] cmd_bechunk_addr;
   wire cmd_bechunk_err;
   wire cmd_bechunk_ready;
+  wire be_tchunk_taken;
   wire cmd_dmaret_valid;
   wire [CSH_CTX_W-1:0] cmd_dmaret_ctx;
   wire [CSH_CHUNK_W-1:0] cmd_dmaret_chunk;
@@ -858,6 +859,7 @@ module csh_nvme #(
     .dma_ret_fw          (dma_ret_fw),
     .dma_ret_status      (dma_ret_status),
     .cmd_bechunk_ready   (cmd_bechunk_ready),
+    .be_tchunk_taken     (be_tchunk_taken),
     .cmd_dmaret_ready    (cmd_dmaret_ready),
     .cmd_cpl_ready       (cmd_cpl_ready)
   );
@@ -1114,6 +1116,7 @@ module csh_nvme #(
     .be_tdone_status   (be_tdone_status),
     .be_tdone_slots    (be_tdone_slots),
     .cmd_bechunk_ready (cmd_bechunk_ready),
+    .be_tchunk_taken   (be_tchunk_taken),
     .fw_beabort_ready  (fw_beabort_ready),
     .prp_bedesc_valid  (prp_bedesc_valid),
     .prp_bedesc_ctx    (prp_bedesc_ctx),

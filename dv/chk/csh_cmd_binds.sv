@@ -73,6 +73,7 @@ bind csh_cmd csh_cmd_chk #(
     .dma_ret_status     (dma_ret_status),
     .cmd_bechunk_valid  (cmd_bechunk_valid),
     .cmd_bechunk_ready  (cmd_bechunk_ready),
+    .be_tchunk_taken    (be_tchunk_taken),
     .cmd_bechunk_ctx    (cmd_bechunk_ctx),
     .cmd_bechunk_chunk  (cmd_bechunk_chunk),
     .cmd_bechunk_addr   (cmd_bechunk_addr),

@@ -70,6 +70,7 @@ module csh_cmd_chk (
     dma_ret_status,
     cmd_bechunk_valid,
     cmd_bechunk_ready,
+    be_tchunk_taken,
     cmd_bechunk_ctx,
     cmd_bechunk_chunk,
     cmd_bechunk_addr,
@@ -206,6 +207,7 @@ module csh_cmd_chk (
   input logic [CSH_STATUS_W-1:0]       dma_ret_status;
   input logic                          cmd_bechunk_valid;
   input logic                          cmd_bechunk_ready;
+  input logic                          be_tchunk_taken;
   input logic [CSH_CTX_W-1:0]          cmd_bechunk_ctx;
   input logic [CSH_CHUNK_W-1:0]        cmd_bechunk_chunk;
   input logic [CSH_BUF_AW-1:0]         cmd_bechunk_addr;
@@ -520,6 +522,49 @@ module csh_cmd_chk (
                    cmd_init_done |-> 32'(cmd_free_count) + allocated_count == NUM_CTX)
   else $error("csh_cmd_chk: %0d free and %0d allocated contexts do not add up",
               cmd_free_count, allocated_count);
+
+  // ----------------------------------------------------------------------------
+  // Slot returns taken before the completion
+  // ----------------------------------------------------------------------------
+  // Returns reach the port in the order they leave here, so the context of
+  // each one the back end takes is the oldest of those still in flight.
+  int unsigned         slots_given[CTX_SPAN];
+  int unsigned         slots_returned[CTX_SPAN];
+  logic [CSH_CTX_W-1:0] return_ctx_q[$];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      return_ctx_q.delete();
+      for (int ctx = 0; ctx < CTX_SPAN; ctx++) begin
+        slots_given[ctx]    <= 0;
+        slots_returned[ctx] <= 0;
+      end
+    end else begin
+      if (cmd_bechunk_valid && cmd_bechunk_ready) return_ctx_q.push_back(cmd_bechunk_ctx);
+      if (be_tchunk_taken) begin
+        a_taken_return_known :
+        assert (return_ctx_q.size() > 0)
+        else $error("csh_cmd_chk: back end took a return that never left the tracker");
+        if (return_ctx_q.size() > 0) begin
+          slots_returned[return_ctx_q[0]] <= slots_returned[return_ctx_q[0]] + 1;
+          void'(return_ctx_q.pop_front());
+        end
+      end
+      if (be_tslot_valid && be_tslot_ready) begin
+        slots_given[be_tslot_ctx] <= slots_given[be_tslot_ctx] + 1;
+      end
+      if (cmd_pop_s0) begin
+        slots_given[cmd_head_ctx_s0]    <= 0;
+        slots_returned[cmd_head_ctx_s0] <= 0;
+      end
+    end
+  end
+
+  a_cpl_after_returns_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmd_cpl_valid |-> slots_returned[cmd_cpl_ctx] == slots_given[cmd_cpl_ctx])
+  else $error("csh_cmd_chk: completion of context %0d offered with %0d of %0d slot returns taken",
+              cmd_cpl_ctx, slots_returned[cmd_cpl_ctx], slots_given[cmd_cpl_ctx]);
 
   // ----------------------------------------------------------------------------
   // Back-end protocol

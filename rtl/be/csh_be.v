@@ -55,6 +55,7 @@ module csh_be #(
   be_tdone_status,
   be_tdone_slots,
   cmd_bechunk_ready,
+  be_tchunk_taken,
   fw_beabort_ready,
   prp_bedesc_valid,
   prp_bedesc_ctx,
@@ -137,6 +138,7 @@ module csh_be #(
   output wire [CSH_STATUS_W-1:0] be_tdone_status;
   output wire [CSH_SLOTCNT_W-1:0] be_tdone_slots;
   output wire cmd_bechunk_ready;
+  output wire be_tchunk_taken;
   output wire fw_beabort_ready;
 
   input  wire prp_bedesc_valid;
@@ -397,5 +399,7 @@ module csh_be #(
           be_chunk_chunk,
           be_chunk_addr,
           be_chunk_err} = be_chunk_data;
+
+  assign be_tchunk_taken = be_chunk_valid && be_chunk_ready;
 
 endmodule

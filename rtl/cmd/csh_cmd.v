@@ -108,6 +108,7 @@ module csh_cmd #(
   dma_ret_fw,
   dma_ret_status,
   cmd_bechunk_ready,
+  be_tchunk_taken,
   cmd_dmaret_ready,
   cmd_cpl_ready
 );
@@ -221,6 +222,7 @@ module csh_cmd #(
   input  wire dma_ret_fw;
   input  wire [CSH_STATUS_W-1:0] dma_ret_status;
   input  wire cmd_bechunk_ready;
+  input  wire be_tchunk_taken;
   input  wire cmd_dmaret_ready;
   input  wire cmd_cpl_ready;
 
@@ -428,6 +430,7 @@ module csh_cmd #(
       .cmd_chunk_fw              (cmd_chunk_fw),
       .cmd_bechunk_valid         (cmd_bechunk_valid),
       .cmd_bechunk_ready         (cmd_bechunk_ready),
+      .be_tchunk_taken           (be_tchunk_taken),
       .cmd_bechunk_ctx           (cmd_bechunk_ctx),
       .cmd_bechunk_chunk         (cmd_bechunk_chunk),
       .cmd_bechunk_addr          (cmd_bechunk_addr),

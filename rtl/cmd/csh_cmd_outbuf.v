@@ -38,6 +38,7 @@ module csh_cmd_outbuf (
     cmd_chunk_fw,
     cmd_bechunk_valid,
     cmd_bechunk_ready,
+    be_tchunk_taken,
     cmd_bechunk_ctx,
     cmd_bechunk_chunk,
     cmd_bechunk_addr,
@@ -65,6 +66,7 @@ module csh_cmd_outbuf (
 `include "csh_nvme_defs.vh"
 `include "csh_msg.vh"
 `include "csh_cmd_defs.vh"
+`include "csh_clog2.vh"
 
   localparam RES_W        = CSH_CMD_RES_W;
   localparam CHUNK_DATA_W = CSH_CTX_W + CSH_CHUNK_W + 1 + CSH_BUF_AW + CSH_CHUNK_LEN_W + CSH_XFER_W + 2;
@@ -75,6 +77,10 @@ module csh_cmd_outbuf (
 
   localparam integer     OUT_DEPTH_INT = CSH_CMD_OUT_DEPTH;
   localparam [RES_W-1:0] RES_FULL      = OUT_DEPTH_INT[RES_W-1:0];
+
+  // Returns in flight to the port sit in this buffer and the back-end skid
+  localparam OUT_PTR_W = csh_clog2(CSH_CMD_OUT_DEPTH);
+  localparam WAIT_W    = RES_W + 1;
 
   input  wire                                 clk;
   input  wire                                 rst_n;
@@ -110,6 +116,7 @@ module csh_cmd_outbuf (
   output wire                                 cmd_chunk_fw;
   output wire                                 cmd_bechunk_valid;
   input  wire                                 cmd_bechunk_ready;
+  input  wire                                 be_tchunk_taken;
   output wire [CSH_CTX_W-1:0]                 cmd_bechunk_ctx;
   output wire [CSH_CHUNK_W-1:0]               cmd_bechunk_chunk;
   output wire [CSH_BUF_AW-1:0]                cmd_bechunk_addr;
@@ -149,6 +156,8 @@ module csh_cmd_outbuf (
   wire cmd_pop_bechunk = cmd_bechunk_valid && cmd_bechunk_ready;
   wire cmd_pop_dmaret  = cmd_dmaret_valid && cmd_dmaret_ready;
   wire cmd_pop_cpl     = cmd_cpl_valid && cmd_cpl_ready;
+  wire cmd_cpl_head_valid;
+  wire cmd_cpl_release;
 
   function [RES_W-1:0] res_next;
     input [RES_W-1:0] count;
@@ -256,8 +265,8 @@ module csh_cmd_outbuf (
       .in_valid  (cmd_push_cpl_s2),
       .in_ready  (cmd_cpl_in_ready),
       .in_data   (cmd_cpl_data_s2),
-      .out_valid (cmd_cpl_valid),
-      .out_ready (cmd_cpl_ready),
+      .out_valid (cmd_cpl_head_valid),
+      .out_ready (cmd_cpl_ready && cmd_cpl_release),
       .out_data  (cmd_cpl_out),
       .fifo_count(cmd_cpl_count)
   );
@@ -283,6 +292,64 @@ module csh_cmd_outbuf (
           cmd_cpl_dw1,
           cmd_cpl_slot,
           cmd_cpl_seq} = cmd_cpl_out;
+
+  // ----------------------------------------------------------------------------
+  // Completion hold for chunk returns
+  // ----------------------------------------------------------------------------
+  // A return is pushed here when the tracker counts it, but the back end may
+  // take it many cycles later. Each completion record therefore keeps the
+  // number of returns still ahead of it and leaves only once the back end has
+  // taken them all.
+  reg [WAIT_W-1:0]    cmd_chunk_ahead_q;
+  reg [WAIT_W-1:0]    cmd_cpl_wait_q [0:CSH_CMD_OUT_DEPTH-1];
+  reg [OUT_PTR_W-1:0] cmd_cpl_wr_ptr_q;
+  reg [OUT_PTR_W-1:0] cmd_cpl_rd_ptr_q;
+
+  wire cmd_push_cpl_take = cmd_push_cpl_s2 && cmd_cpl_in_ready;
+
+  wire [WAIT_W-1:0] cmd_chunk_ahead_next = cmd_chunk_ahead_q +
+                                           {{(WAIT_W - 1) {1'b0}}, cmd_push_bechunk_s2} -
+                                           {{(WAIT_W - 1) {1'b0}}, be_tchunk_taken};
+
+  assign cmd_cpl_release = (cmd_cpl_wait_q[cmd_cpl_rd_ptr_q] == {WAIT_W{1'b0}});
+  assign cmd_cpl_valid   = cmd_cpl_head_valid && cmd_cpl_release;
+
+  generate
+    if ((1 << OUT_PTR_W) != CSH_CMD_OUT_DEPTH) begin : g_out_depth_not_power_of_two
+      csh_cmd_out_depth_not_power_of_two u_error ();
+    end
+  endgenerate
+
+  integer entry;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_chunk_ahead_q <= {WAIT_W{1'b0}};
+      cmd_cpl_wr_ptr_q  <= {OUT_PTR_W{1'b0}};
+      cmd_cpl_rd_ptr_q  <= {OUT_PTR_W{1'b0}};
+      for (entry = 0; entry < CSH_CMD_OUT_DEPTH; entry = entry + 1) begin
+        cmd_cpl_wait_q[entry] <= {WAIT_W{1'b0}};
+      end
+    end else begin
+      cmd_chunk_ahead_q <= cmd_chunk_ahead_next;
+
+      for (entry = 0; entry < CSH_CMD_OUT_DEPTH; entry = entry + 1) begin
+        if (cmd_push_cpl_take && (cmd_cpl_wr_ptr_q == entry[OUT_PTR_W-1:0])) begin
+          cmd_cpl_wait_q[entry] <= cmd_chunk_ahead_next;
+        end else if (be_tchunk_taken && (cmd_cpl_wait_q[entry] != {WAIT_W{1'b0}})) begin
+          cmd_cpl_wait_q[entry] <= cmd_cpl_wait_q[entry] - 1'b1;
+        end
+      end
+
+      if (cmd_push_cpl_take) begin
+        cmd_cpl_wr_ptr_q <= cmd_cpl_wr_ptr_q + 1'b1;
+      end
+
+      if (cmd_pop_cpl) begin
+        cmd_cpl_rd_ptr_q <= cmd_cpl_rd_ptr_q + 1'b1;
+      end
+    end
+  end
 
   // ----------------------------------------------------------------------------
   // Checker status

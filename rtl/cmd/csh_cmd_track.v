@@ -76,6 +76,7 @@ module csh_cmd_track (
     cmd_chunk_fw,
     cmd_bechunk_valid,
     cmd_bechunk_ready,
+    be_tchunk_taken,
     cmd_bechunk_ctx,
     cmd_bechunk_chunk,
     cmd_bechunk_addr,
@@ -204,6 +205,7 @@ module csh_cmd_track (
   output wire                                 cmd_chunk_fw;
   output wire                                 cmd_bechunk_valid;
   input  wire                                 cmd_bechunk_ready;
+  input  wire                                 be_tchunk_taken;
   output wire [CSH_CTX_W-1:0]                 cmd_bechunk_ctx;
   output wire [CSH_CHUNK_W-1:0]               cmd_bechunk_chunk;
   output wire [CSH_BUF_AW-1:0]                cmd_bechunk_addr;
@@ -697,6 +699,7 @@ module csh_cmd_track (
       .cmd_chunk_fw       (cmd_chunk_fw),
       .cmd_bechunk_valid  (cmd_bechunk_valid),
       .cmd_bechunk_ready  (cmd_bechunk_ready),
+      .be_tchunk_taken    (be_tchunk_taken),
       .cmd_bechunk_ctx    (cmd_bechunk_ctx),
       .cmd_bechunk_chunk  (cmd_bechunk_chunk),
       .cmd_bechunk_addr   (cmd_bechunk_addr),

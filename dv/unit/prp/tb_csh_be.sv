@@ -59,6 +59,7 @@ module tb_csh_be;
   logic [14:0]  be_tdone_status;
   logic [6:0]   be_tdone_slots;
   logic         cmd_bechunk_ready;
+  logic         be_tchunk_taken;
   logic         fw_beabort_ready;
   logic         prp_bedesc_valid;
   logic [7:0]   prp_bedesc_ctx;
@@ -136,6 +137,7 @@ module tb_csh_be;
       .be_tdone_status  (be_tdone_status),
       .be_tdone_slots   (be_tdone_slots),
       .cmd_bechunk_ready(cmd_bechunk_ready),
+      .be_tchunk_taken  (be_tchunk_taken),
       .fw_beabort_ready (fw_beabort_ready),
       .prp_bedesc_valid (prp_bedesc_valid),
       .prp_bedesc_ctx   (prp_bedesc_ctx),
