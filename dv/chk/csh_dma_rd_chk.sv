@@ -46,12 +46,12 @@ module csh_dma_rd_chk #(
     input logic        fetch_hrd_ready,
     input logic [63:0] fetch_hrd_addr,
     input logic [ 4:0] fetch_hrd_beats,
-    input logic [ 7:0] fetch_hrd_cookie,
+    input logic [ 9:0] fetch_hrd_cookie,
     input logic        prp_hrd_valid,
     input logic        prp_hrd_ready,
     input logic [63:0] prp_hrd_addr,
     input logic [ 4:0] prp_hrd_beats,
-    input logic [ 7:0] prp_hrd_cookie,
+    input logic [ 9:0] prp_hrd_cookie,
     input logic        dma_fetch_rsp_valid,
     input logic        dma_prp_rsp_valid,
 
@@ -109,7 +109,7 @@ module csh_dma_rd_chk #(
   // Handshakes
   // ----------------------------------------------------------------------------
   csh_vr_chk #(
-      .WIDTH(64 + 5 + 8)
+      .WIDTH(64 + 5 + 10)
   ) u_fetch_vr (
       .clk  (clk),
       .rst_n(rst_n),
@@ -119,7 +119,7 @@ module csh_dma_rd_chk #(
   );
 
   csh_vr_chk #(
-      .WIDTH(64 + 5 + 8)
+      .WIDTH(64 + 5 + 10)
   ) u_prp_vr (
       .clk  (clk),
       .rst_n(rst_n),

@@ -18,7 +18,7 @@ module csh_fetch_chk #(
     input logic                        fetch_hrd_ready,
     input logic [63:0]                 fetch_hrd_addr,
     input logic [4:0]                  fetch_hrd_beats,
-    input logic [7:0]                  fetch_hrd_cookie,
+    input logic [9:0]                  fetch_hrd_cookie,
     input logic                        fetch_cmd_valid,
     input logic                        fetch_cmd_ready,
     input logic [QID_W-1:0]            fetch_cmd_sqid,
@@ -64,7 +64,7 @@ module csh_fetch_chk #(
   // ----------------------------------------------------------------------------
   // Handshakes
   // ----------------------------------------------------------------------------
-  csh_vr_chk #(.WIDTH(64 + 5 + 8)) u_hrd_chk (
+  csh_vr_chk #(.WIDTH(64 + 5 + 10)) u_hrd_chk (
       .clk  (clk),
       .rst_n(rst_n),
       .valid(fetch_hrd_valid),

@@ -26,6 +26,9 @@ module csh_prp_chk #(
     input logic                      prp_bedesc_valid,
     input logic                      prp_bedesc_ready,
     input logic [7:0]                prp_bedesc_ctx,
+    input logic [7:0]                prp_bedesc_opcode,
+    input logic [63:0]               prp_bedesc_slba,
+    input logic [15:0]               prp_bedesc_nlb,
     input logic [15:0]               prp_bedesc_cid,
     input logic [15:0]               prp_bedesc_seq,
     input logic                      prp_mbox_valid,
@@ -57,9 +60,9 @@ module csh_prp_chk #(
     input logic                      prp_hrd_ready,
     input logic [63:0]               prp_hrd_addr,
     input logic [4:0]                prp_hrd_beats,
-    input logic [7:0]                prp_hrd_cookie,
+    input logic [9:0]                prp_hrd_cookie,
     input logic                      dma_prp_rsp_valid,
-    input logic [7:0]                dma_rsp_cookie,
+    input logic [9:0]                dma_rsp_cookie,
     input logic [3:0]                dma_rsp_beat,
     input logic                      dma_rsp_last,
 
@@ -150,7 +153,7 @@ module csh_prp_chk #(
   );
 
   csh_vr_chk #(
-      .WIDTH(64 + 5 + 8)
+      .WIDTH(64 + 5 + 10)
   ) u_hrd_vr_chk (
       .clk  (clk),
       .rst_n(rst_n),
@@ -162,6 +165,12 @@ module csh_prp_chk #(
   a_bedesc_mbox_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) !(prp_bedesc_valid && prp_mbox_valid))
   else $error("csh_prp_chk: descriptor and mailbox entry offered together");
+
+  a_flush_no_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prp_bedesc_valid && (prp_bedesc_opcode == 8'h00) |->
+                   (prp_bedesc_slba == 64'd0) && (prp_bedesc_nlb == 16'd0))
+  else $error("csh_prp_chk: Flush descriptor with SLBA %h NLB %h", prp_bedesc_slba, prp_bedesc_nlb);
 
   // ----------------------------------------------------------------------------
   // Row written before the entry is released
@@ -304,8 +313,8 @@ module csh_prp_chk #(
   logic [4:0]          next_beat [PEND_NUM];
 
   wire hrd_take = prp_hrd_valid && prp_hrd_ready;
-  wire [PEND_W-1:0] rsp_index = dma_rsp_cookie[PEND_W-1:0];
-  wire [PEND_W-1:0] hrd_index = prp_hrd_cookie[PEND_W-1:0];
+  wire [PEND_W-1:0] rsp_index = dma_rsp_cookie[8+:PEND_W];
+  wire [PEND_W-1:0] hrd_index = prp_hrd_cookie[8+:PEND_W];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -338,13 +347,19 @@ module csh_prp_chk #(
 
   a_hrd_owner_filling :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   prp_hrd_valid |-> (int'(prp_hrd_cookie) < PEND_NUM) && (pend_state(int'(hrd_index)) == PST_FILL) &&
+                   prp_hrd_valid |-> (int'(hrd_index) < PEND_NUM) && (pend_state(int'(hrd_index)) == PST_FILL) &&
                                      !outstanding[hrd_index])
   else $error("csh_prp_chk: list read cookie %0d does not belong to a filling entry", prp_hrd_cookie);
 
+  a_hrd_carries_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prp_hrd_valid |-> (prp_hrd_cookie[7:0] == pend_ctx(int'(hrd_index))))
+  else $error("csh_prp_chk: list read cookie %h does not carry context %0d", prp_hrd_cookie,
+              pend_ctx(int'(hrd_index)));
+
   a_rsp_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   dma_prp_rsp_valid |-> (int'(dma_rsp_cookie) < PEND_NUM) && outstanding[rsp_index] &&
+                   dma_prp_rsp_valid |-> (int'(rsp_index) < PEND_NUM) && outstanding[rsp_index] &&
                                          (pend_state(int'(rsp_index)) == PST_FILL))
   else $error("csh_prp_chk: list response for cookie %0d with no read outstanding", dma_rsp_cookie);
 

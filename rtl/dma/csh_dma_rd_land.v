@@ -599,7 +599,7 @@ module csh_dma_rd_land (
       end
       CSH_DMA_RD_DEST_PRP: begin
         dma_rd_err_kind_s1 = CSH_ERRK_PRP_LIST;
-        dma_rd_err_ctx_s1  = dma_rd_row_cookie;
+        dma_rd_err_ctx_s1  = dma_rd_row_cookie[CSH_CTX_W-1:0];
       end
       default: begin
         dma_rd_err_kind_s1 = CSH_ERRK_SQ_FETCH;

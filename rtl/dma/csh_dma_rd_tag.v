@@ -208,13 +208,13 @@ module csh_dma_rd_tag (
       dma_rd_win_len = dma_rd_prp_len[CSH_DMA_RD_ARLEN_W-1:0];
       dma_rd_win_dest = CSH_DMA_RD_DEST_PRP;
       dma_rd_win_rot = {CSH_DMA_RD_DW_IDX_W{1'b0}};
-      dma_rd_win_row[CSH_DMA_RD_ROW_REF_LSB+:CSH_DMA_RD_ROW_REF_W] = {2'b00, prp_hrd_cookie};
+      dma_rd_win_row[CSH_DMA_RD_ROW_REF_LSB+:CSH_DMA_RD_ROW_REF_W] = prp_hrd_cookie;
     end else begin
       dma_rd_win_addr = fetch_hrd_addr;
       dma_rd_win_len = dma_rd_fetch_len[CSH_DMA_RD_ARLEN_W-1:0];
       dma_rd_win_dest = CSH_DMA_RD_DEST_FETCH;
       dma_rd_win_rot = {CSH_DMA_RD_DW_IDX_W{1'b0}};
-      dma_rd_win_row[CSH_DMA_RD_ROW_REF_LSB+:CSH_DMA_RD_ROW_REF_W] = {2'b00, fetch_hrd_cookie};
+      dma_rd_win_row[CSH_DMA_RD_ROW_REF_LSB+:CSH_DMA_RD_ROW_REF_W] = fetch_hrd_cookie;
     end
     dma_rd_win_row[CSH_DMA_RD_ROW_HADDR_LSB +: CSH_DMA_RD_ROW_HADDR_W] =
       dma_rd_win_addr[CSH_HADDR_W-1:2];

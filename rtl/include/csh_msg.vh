@@ -52,7 +52,9 @@ localparam CSH_QRES_BAD_QID      = 2'd2;
 // ----------------------------------------------------------------------------
 // Host read response cookies
 // ----------------------------------------------------------------------------
-localparam CSH_COOKIE_W          = 8;
+// A PRP list read carries its context in the low CSH_CTX_W bits of the
+// cookie, which the DMA reports with a PRP_LIST error.
+localparam CSH_COOKIE_W          = 10;
 localparam CSH_RD_BEATS_W        = 5;
 localparam CSH_BEAT_IDX_W        = 4;
 

@@ -217,6 +217,12 @@ module csh_prp #(
     end
   endgenerate
 
+  generate
+    if (CSH_COOKIE_W != CSH_CTX_W + IW) begin : g_cookie_not_context_and_index
+      csh_prp_cookie_not_context_and_index u_error ();
+    end
+  endgenerate
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prp_land_valid_s1 <= 1'b0;
@@ -227,7 +233,7 @@ module csh_prp #(
 
   always @(posedge clk) begin
     if (dma_prp_rsp_valid) begin
-      prp_land_index_s1 <= dma_rsp_cookie[IW-1:0];
+      prp_land_index_s1 <= dma_rsp_cookie[CSH_CTX_W+:IW];
       prp_land_beat_s1  <= dma_rsp_beat;
       prp_land_err_s1   <= dma_rsp_err;
       prp_land_last_s1  <= dma_rsp_last;
@@ -277,12 +283,16 @@ module csh_prp #(
     end
   end
 
+  // A Flush carries no LBA range, and the entry's dwords 10 to 12 are not
+  // defined for it, so SLBA and NLB go out as zero.
+  wire prp_disp_flush = (cmd_disp_sqe[CSH_SQE_OPC_LSB+:CSH_SQE_OPC_W] == CSH_OPC_NVM_FLUSH);
+
   assign prp_bedesc_valid  = prp_disp_be_q;
   assign prp_bedesc_ctx    = cmd_disp_ctx;
   assign prp_bedesc_opcode = cmd_disp_sqe[CSH_SQE_OPC_LSB+:CSH_SQE_OPC_W];
   assign prp_bedesc_nsid   = cmd_disp_sqe[CSH_SQE_NSID_LSB+:CSH_SQE_NSID_W];
-  assign prp_bedesc_slba   = cmd_disp_sqe[CSH_SQE_SLBA_LSB+:CSH_SQE_SLBA_W];
-  assign prp_bedesc_nlb    = cmd_disp_sqe[CSH_SQE_NLB_LSB+:CSH_SQE_NLB_W];
+  assign prp_bedesc_slba   = prp_disp_flush ? {CSH_LBA_W{1'b0}} : cmd_disp_sqe[CSH_SQE_SLBA_LSB+:CSH_SQE_SLBA_W];
+  assign prp_bedesc_nlb    = prp_disp_flush ? {CSH_NLB_W{1'b0}} : cmd_disp_sqe[CSH_SQE_NLB_LSB+:CSH_SQE_NLB_W];
   assign prp_bedesc_fua    = cmd_disp_sqe[CSH_SQE_FUA_LSB];
   assign prp_bedesc_chunks = cmd_disp_chunks;
   assign prp_bedesc_sqid   = cmd_disp_sqid;

@@ -367,7 +367,7 @@ module csh_prp_lookup (
     if (prp_eng_fill) begin
       prp_hrd_addr_q   <= {prp_fill_page_s5, prp_fill_line, {CSH_BEAT_SHIFT{1'b0}}};
       prp_hrd_beats_q  <= prp_fill_one ? CSH_PRP_ONE_BEAT : CSH_PRP_TWO_BEATS;
-      prp_hrd_cookie_q <= {{(CSH_COOKIE_W - IW) {1'b0}}, prp_eng_index};
+      prp_hrd_cookie_q <= {prp_eng_index, prp_eng_ctx};
     end
   end
 
