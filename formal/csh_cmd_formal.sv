@@ -285,6 +285,7 @@ module csh_cmd_formal (
       .dma_ret_fw          (dma_ret_fw),
       .dma_ret_status      (dma_ret_status),
       .cmd_bechunk_ready   (cmd_bechunk_ready),
+      .be_tchunk_taken     (cmd_bechunk_valid && cmd_bechunk_ready),
       .cmd_dmaret_ready    (cmd_dmaret_ready),
       .cmd_cpl_ready       (cmd_cpl_ready)
   );

@@ -21,7 +21,7 @@ module csh_fetch_formal (
     input logic                      regs_arb_wrr,
     input logic                      fetch_hrd_ready,
     input logic                      dma_fetch_rsp_valid,
-    input logic [7:0]                dma_rsp_cookie,
+    input logic [9:0]                dma_rsp_cookie,
     input logic [3:0]                dma_rsp_beat,
     input logic [255:0]              dma_rsp_data,
     input logic                      dma_rsp_err,
@@ -64,7 +64,7 @@ module csh_fetch_formal (
   wire                  fetch_hrd_valid;
   wire [63:0]           fetch_hrd_addr;
   wire [4:0]            fetch_hrd_beats;
-  wire [7:0]            fetch_hrd_cookie;
+  wire [9:0]            fetch_hrd_cookie;
   wire                  fetch_cmd_valid;
   wire [511:0]          fetch_cmd_sqe;
   wire [5:0]            fetch_cmd_sqid;
