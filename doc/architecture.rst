@@ -354,7 +354,8 @@ Channel                     From, to         Content
 ``regs_cq_db_*``            regs, cpl        CQ head doorbell (QID, value), handshake
 ``cpl_cq_db_done_*``        cpl, regs        Head doorbell accepted or refused
 ``fetch_hrd_*``             fetch, dma       SQ read (address, beats, first slot)
-``prp_hrd_*``               prp, dma         PRP list read (address, beats, cookie)
+``prp_hrd_*``               prp, dma         PRP list read (address, beats, cookie of
+                                             context and miss entry)
 ``dma_*_rsp_valid``         dma, fetch/prp   Read beat on ``dma_rsp_*`` with cookie and beat
 ``fetch_cmd_*``             fetch, cmd       Entry with SQID, SQ slot and sequence number
 ``cmd_disp_*``              cmd, prp         Checked entry, context, length, chunk count
@@ -368,6 +369,7 @@ Channel                     From, to         Content
 ``prp_chunk_*``             prp, dma         Chunk with two host segments
 ``dma_ret_*``               dma, cmd         Finished chunk with status
 ``cmd_bechunk_*``           cmd, be          Chunk return to the back end
+``be_tchunk_taken``         be, cmd          Chunk return taken on ``be_chunk``
 ``cmd_dmaret_*``            cmd, fw          Firmware DMA return
 ``cmd_cpl_*``               cmd, cpl         Completion record, SQ slot, sequence, head stamp
 ``cpl_cqe_*``               cpl, dma         CQ entry write
@@ -388,7 +390,10 @@ Ordering is enforced inside the block and relies on nothing beyond the AXI
 same-ID rule. Every host write uses one AXI write ID. The CQ entry of a
 command is requested only after every data write of the command has its B
 response, because a Read chunk is returned only after its B responses and
-the tracker completes only after every chunk has returned. The MSI-X token
+the tracker completes only after every chunk has returned. A completion
+record leaves ``csh_cmd`` only after the back end has taken every chunk return
+queued before it, counted on ``be_tchunk_taken``, because a return can wait in
+the ``csh_be`` skid after the tracker has counted it. The MSI-X token
 enters the same write FIFO as CQ entries only after the CQ entry was
 accepted, and the table entry and mask are read when the token reaches the
 head of that FIFO. A BAR0 read response is held until every message issued
