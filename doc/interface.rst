@@ -1670,9 +1670,10 @@ slot with ``be_slot_err`` set moves no data. It records Unrecovered Read Error
 ``be_chunk_err`` set.
 
 The block accepts ``be_done`` within 48 cycles while its completion engine
-takes new completions. A completion waits while an earlier completion of the
-same SQ is being placed in the CQ, so ``be_done`` can then wait longer. The
-block may hold ``be_slot`` while its chunk pipeline is full.
+takes new completions and the back end takes ``be_chunk``. A completion waits
+while an earlier completion of the same SQ is being placed in the CQ, and while
+a chunk return queued before it has not been taken, so ``be_done`` can then
+wait longer. The block may hold ``be_slot`` while its chunk pipeline is full.
 
 6.2 Obligations of the back end
 -------------------------------

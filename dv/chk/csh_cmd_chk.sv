@@ -589,7 +589,8 @@ module csh_cmd_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !cmd_count_s2)
   else $error("csh_cmd_chk: returns above slots, or slots above the done count");
 
-  // A stalled completion output may hold the done channel, so those cycles
+  // A stalled completion output may hold the done channel, and so may a
+  // completion held for returns the back end has not taken, so those cycles
   // are not counted
   int unsigned tdone_wait;
 
@@ -598,7 +599,7 @@ module csh_cmd_chk (
       tdone_wait <= 0;
     end else if (!be_tdone_valid || be_tdone_ready) begin
       tdone_wait <= 0;
-    end else if (!(cmd_cpl_valid && !cmd_cpl_ready)) begin
+    end else if (!(cmd_cpl_valid && !cmd_cpl_ready) && !cmd_bechunk_valid && (return_ctx_q.size() == 0)) begin
       tdone_wait <= tdone_wait + 1;
     end
   end
