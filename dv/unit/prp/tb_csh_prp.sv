@@ -760,9 +760,16 @@ module tb_csh_prp;
         else if (prp_mbox_valid && !disp_cmd.fw) fail("hardware command sent to the mailbox");
       end
       if (prp_bedesc_valid && prp_bedesc_ready && disp_active) begin
+        // A Flush goes out with no LBA range
+        logic        is_flush;
+        logic [63:0] want_slba;
+        logic [15:0] want_nlb;
+        is_flush  = (disp_cmd.sqe[7:0] == 8'h00);
+        want_slba = is_flush ? 64'd0 : disp_cmd.sqe[383:320];
+        want_nlb  = is_flush ? 16'd0 : disp_cmd.sqe[399:384];
         if ((prp_bedesc_ctx != 8'(disp_cmd.ctx)) || (prp_bedesc_opcode != disp_cmd.sqe[7:0]) ||
-            (prp_bedesc_nsid != disp_cmd.sqe[63:32]) || (prp_bedesc_slba != disp_cmd.sqe[383:320]) ||
-            (prp_bedesc_nlb != disp_cmd.sqe[399:384]) || (prp_bedesc_fua != disp_cmd.sqe[414]) ||
+            (prp_bedesc_nsid != disp_cmd.sqe[63:32]) || (prp_bedesc_slba != want_slba) ||
+            (prp_bedesc_nlb != want_nlb) || (prp_bedesc_fua != disp_cmd.sqe[414]) ||
             (prp_bedesc_cid != disp_cmd.sqe[31:16]) || (prp_bedesc_seq != disp_cmd.seq) ||
             (prp_bedesc_sqid != disp_cmd.sqid) || (prp_bedesc_chunks != 7'(disp_cmd.nchunks))) begin
           fail($sformatf("descriptor fields wrong for command %0d", disp_cmd.id));
