@@ -390,6 +390,34 @@ module csh_read_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // chunk_return_held
+  // --------------------------------------------------------------------------
+  // The back end sends its done at once and then refuses be_chunk for a long
+  // time, so the command must not complete until the return is taken
+  task automatic test_chunk_return_held();
+    int unsigned uid;
+    bit ok;
+
+    bring_up(16);
+    csh_tb_top.u_drv.make_pair(1, 16, 0);
+    csh_tb_top.u_be.early_done_pct = 100;
+
+    for (int n = 0; n < 8; n++) begin
+      csh_tb_top.u_be.chunk_gap_pct = 100;
+      csh_tb_top.u_drv.submit_io(1, OPC_READ, 2, 64'(n) * 8, 7, -1, 0, uid);
+      csh_tb_top.u_drv.ring(1);
+      repeat (3000) @(posedge csh_tb_top.clk);
+      if (csh_tb_top.u_drv.results[uid].done)
+        tb_error($sformatf("chunk_return_held: command %0d completed while its chunk return was refused", n));
+
+      csh_tb_top.u_be.chunk_gap_pct = 0;
+      csh_tb_top.u_drv.wait_done(uid, 20000, ok);
+      if (!ok) tb_error($sformatf("chunk_return_held: command %0d did not complete after the return", n));
+    end
+    end_test(1'b1);
+  endtask
+
+  // --------------------------------------------------------------------------
   // dr08_admin_reserve
   // --------------------------------------------------------------------------
   task automatic test_dr08();
@@ -576,6 +604,7 @@ module csh_read_tests;
       "dr11_mask_reset",
       "dr01_prp_row_before_descriptor",
       "dr02_done_before_slot",
+      "chunk_return_held",
       "dr08_admin_reserve",
       "perf_seq_read",
       "perf_seq_write",
@@ -598,6 +627,7 @@ module csh_read_tests;
       "dr11_mask_reset":                fork test_reset_mid_traffic(name == "dr11_mask_reset"); join
       "dr01_prp_row_before_descriptor": fork test_dr01(); join
       "dr02_done_before_slot":          fork test_dr02(); join
+      "chunk_return_held":              fork test_chunk_return_held(); join
       "dr08_admin_reserve":             fork test_dr08(); join
       "perf_seq_read":                  fork test_perf_seq_read(); join
       "perf_seq_write",
