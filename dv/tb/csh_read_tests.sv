@@ -393,7 +393,9 @@ module csh_read_tests;
   // chunk_return_held
   // --------------------------------------------------------------------------
   // The back end sends its done at once and then refuses be_chunk for a long
-  // time, so the command must not complete until the return is taken
+  // time, so the command must not complete until the return is taken. Each
+  // Read has one chunk, so its return fits in the buffers ahead of the port
+  // and the tracker itself does not stall.
   task automatic test_chunk_return_held();
     int unsigned uid;
     bit ok;
@@ -404,7 +406,7 @@ module csh_read_tests;
 
     for (int n = 0; n < 8; n++) begin
       csh_tb_top.u_be.chunk_gap_pct = 100;
-      csh_tb_top.u_drv.submit_io(1, OPC_READ, 2, 64'(n) * 8, 7, -1, 0, uid);
+      csh_tb_top.u_drv.submit_io(1, OPC_READ, 2, 64'(n) * 8, 0, -1, 0, uid);
       csh_tb_top.u_drv.ring(1);
       repeat (3000) @(posedge csh_tb_top.clk);
       if (csh_tb_top.u_drv.results[uid].done)
