@@ -37,7 +37,7 @@ module tb_csh_prp;
   logic         prp_hrd_valid;
   logic [63:0]  prp_hrd_addr;
   logic [4:0]   prp_hrd_beats;
-  logic [7:0]   prp_hrd_cookie;
+  logic [9:0]   prp_hrd_cookie;
   logic         prp_hrd_ready;
   logic         cmd_disp_ready;
   logic         prp_bedesc_valid;
@@ -70,7 +70,7 @@ module tb_csh_prp;
   logic [12:0]  prp_chunk_seg0_len;
   logic [63:0]  prp_chunk_seg1_addr;
   logic         dma_prp_rsp_valid;
-  logic [7:0]   dma_rsp_cookie;
+  logic [9:0]   dma_rsp_cookie;
   logic [3:0]   dma_rsp_beat;
   logic [255:0] dma_rsp_data;
   logic         dma_rsp_err;
@@ -760,9 +760,16 @@ module tb_csh_prp;
         else if (prp_mbox_valid && !disp_cmd.fw) fail("hardware command sent to the mailbox");
       end
       if (prp_bedesc_valid && prp_bedesc_ready && disp_active) begin
+        // A Flush goes out with no LBA range
+        logic        is_flush;
+        logic [63:0] want_slba;
+        logic [15:0] want_nlb;
+        is_flush  = (disp_cmd.sqe[7:0] == 8'h00);
+        want_slba = is_flush ? 64'd0 : disp_cmd.sqe[383:320];
+        want_nlb  = is_flush ? 16'd0 : disp_cmd.sqe[399:384];
         if ((prp_bedesc_ctx != 8'(disp_cmd.ctx)) || (prp_bedesc_opcode != disp_cmd.sqe[7:0]) ||
-            (prp_bedesc_nsid != disp_cmd.sqe[63:32]) || (prp_bedesc_slba != disp_cmd.sqe[383:320]) ||
-            (prp_bedesc_nlb != disp_cmd.sqe[399:384]) || (prp_bedesc_fua != disp_cmd.sqe[414]) ||
+            (prp_bedesc_nsid != disp_cmd.sqe[63:32]) || (prp_bedesc_slba != want_slba) ||
+            (prp_bedesc_nlb != want_nlb) || (prp_bedesc_fua != disp_cmd.sqe[414]) ||
             (prp_bedesc_cid != disp_cmd.sqe[31:16]) || (prp_bedesc_seq != disp_cmd.seq) ||
             (prp_bedesc_sqid != disp_cmd.sqid) || (prp_bedesc_chunks != 7'(disp_cmd.nchunks))) begin
           fail($sformatf("descriptor fields wrong for command %0d", disp_cmd.id));
@@ -877,7 +884,7 @@ module tb_csh_prp;
           line = reads[r].addr + longint'(32 * reads[r].sent);
           for (int q = 0; q < 4; q++) data[q*64+:64] = read_qword(line + longint'(8 * q));
           dma_prp_rsp_valid <= 1'b1;
-          dma_rsp_cookie    <= 8'(reads[r].cookie);
+          dma_rsp_cookie    <= 10'(reads[r].cookie);
           dma_rsp_beat      <= 4'(reads[r].sent);
           dma_rsp_data      <= data;
           dma_rsp_err       <= page_err.exists(line >> 12);
