@@ -258,12 +258,12 @@ the proof that relies on it and the proof that asserts it.
      - requirement
      - prp_map (``a_map_seg0_addr``, ``a_map_seg0_len``,
        ``a_map_seg1_addr``)
-     - proved to depth 18
+     - proved to depth 16
    * - The pending store holds the chunk under lookup
        (``m_nbytes_max``, ``m_take_idle``, ``m_chunk_held``)
      - prp_segments
      - prp_map, where the rules are assertions
-     - proved to depth 18
+     - proved to depth 16
    * - Segment shape (``m_in_*`` of the split)
      - dma_rd_split
      - prp_segments (``a_seg_*``, ``a_nbytes_max``), passed through

@@ -11,7 +11,7 @@ owner_deep  owner
 
 [options]
 cover: mode cover
-cover: depth 31
+cover: depth 34
 owner_pdr: mode prove
 owner_bmc: mode bmc
 owner_deep: mode bmc

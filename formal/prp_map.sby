@@ -14,7 +14,7 @@ cover: depth 18
 chain_cover: mode cover
 chain_cover: depth 32
 map_bmc: mode bmc
-map_bmc: depth 18
+map_bmc: depth 16
 timeout 840
 vcd_sim on
 

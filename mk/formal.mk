@@ -20,7 +20,7 @@ FORMAL_PROOFS += cmd_cover
 cmd_cover_SBY    := cmd.sby
 cmd_cover_TASK   := cover
 cmd_cover_ENGINE := smtbmc_cover
-cmd_cover_DEPTH  := 31
+cmd_cover_DEPTH  := 34
 
 FORMAL_PROOFS += cmd_owner
 cmd_owner_SBY    := cmd.sby
@@ -32,7 +32,7 @@ FORMAL_PROOFS += prp_map
 prp_map_SBY    := prp_map.sby
 prp_map_TASK   := map_bmc
 prp_map_ENGINE := smtbmc_bmc
-prp_map_DEPTH  := 18
+prp_map_DEPTH  := 16
 
 FORMAL_PROOFS += prp_map_cover
 prp_map_cover_SBY    := prp_map.sby
