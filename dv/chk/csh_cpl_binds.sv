@@ -19,6 +19,7 @@ bind csh_cpl csh_cpl_chk #(
     .cmd_cpl_dw1         (cmd_cpl_dw1),
     .cmd_cpl_slot        (cmd_cpl_slot),
     .cmd_cpl_seq         (cmd_cpl_seq),
+    .cmd_cpl_head_slot   (cmd_cpl_head_slot),
     .regs_cq_db_valid    (regs_cq_db_valid),
     .regs_cq_db_ready    (regs_cq_db_ready),
     .regs_cq_db_qid      (regs_cq_db_qid),

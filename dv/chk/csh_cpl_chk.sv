@@ -21,6 +21,7 @@ module csh_cpl_chk #(
     input logic [31:0]           cmd_cpl_dw1,
     input logic [11:0]           cmd_cpl_slot,
     input logic [15:0]           cmd_cpl_seq,
+    input logic [11:0]           cmd_cpl_head_slot,
 
     // Head doorbells
     input logic                  regs_cq_db_valid,
@@ -94,25 +95,18 @@ module csh_cpl_chk #(
     return (n == 0) ? 0 : (b - a + n) % n;
   endfunction
 
-  // Serial-number compare on 16 bits
-  function automatic bit newer(logic [15:0] seq, logic [15:0] last);
-    logic [15:0] age;
-    age = seq - last;
-    return (age != 16'd0) && (age < 16'h8000);
-  endfunction
-
   // ----------------------------------------------------------------------------
   // Handshakes
   // ----------------------------------------------------------------------------
   csh_vr_chk #(
-      .WIDTH(8 + 6 + 16 + 15 + 32 + 32 + 12 + 16)
+      .WIDTH(8 + 6 + 16 + 15 + 32 + 32 + 12 + 16 + 12)
   ) u_cmd_cpl_vr (
       .clk  (clk),
       .rst_n(rst_n),
       .valid(cmd_cpl_valid),
       .ready(cmd_cpl_ready),
       .data ({cmd_cpl_ctx, cmd_cpl_sqid, cmd_cpl_cid, cmd_cpl_status, cmd_cpl_dw0, cmd_cpl_dw1,
-              cmd_cpl_slot, cmd_cpl_seq})
+              cmd_cpl_slot, cmd_cpl_seq, cmd_cpl_head_slot})
   );
 
   csh_vr_chk #(
@@ -172,6 +166,7 @@ module csh_cpl_chk #(
   logic [14:0]        shadow_sts  [NUM_CTX];
   logic [63:0]        shadow_dw   [NUM_CTX];
   logic [11:0]        shadow_slot [NUM_CTX];
+  logic [11:0]        shadow_stamp[NUM_CTX];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -185,6 +180,7 @@ module csh_cpl_chk #(
         shadow_sts[cmd_cpl_ctx]  <= cmd_cpl_status;
         shadow_dw[cmd_cpl_ctx]   <= {cmd_cpl_dw1, cmd_cpl_dw0};
         shadow_slot[cmd_cpl_ctx] <= cmd_cpl_slot;
+        shadow_stamp[cmd_cpl_ctx] <= cmd_cpl_head_slot;
       end
     end
   end
@@ -338,35 +334,31 @@ module csh_cpl_chk #(
   // ----------------------------------------------------------------------------
   int          sq_n      [NUM_QUEUES];
   int          sq_copy   [NUM_QUEUES];
-  logic [15:0] sq_last   [NUM_QUEUES];
-  bit          sq_seq_ok [NUM_QUEUES];
   int          sq_shown  [NUM_QUEUES];
 
-  wire post_sq = cpl_out_push && !cpl_impl_s2;
-  wire [11:0] post_sqhd = cpl_entry_s2[75:64];
-  wire [11:0] post_slot = shadow_slot[cpl_ctx_s2];
+  wire        post_sq    = cpl_out_push && !cpl_impl_s2;
+  wire [11:0] post_sqhd  = cpl_entry_s2[75:64];
+  wire [11:0] post_slot  = shadow_slot[cpl_ctx_s2];
+  wire [11:0] post_stamp = shadow_stamp[cpl_ctx_s2];
+  wire        link_sq    = cmd_take && (sq_n[cmd_cpl_sqid] != 0);
+  int         link_copy;
+
+  always_comb link_copy = (sq_n[cmd_cpl_sqid] == 0) ? 0 : (int'(cmd_cpl_head_slot) + 1) % sq_n[cmd_cpl_sqid];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int s = 0; s < NUM_QUEUES; s++) begin
-        sq_n[s]      <= 0;
-        sq_copy[s]   <= 0;
-        sq_last[s]   <= '0;
-        sq_seq_ok[s] <= 1'b0;
-        sq_shown[s]  <= 0;
+        sq_n[s]     <= 0;
+        sq_copy[s]  <= 0;
+        sq_shown[s] <= 0;
       end
     end else begin
-      if (cmd_take && (!sq_seq_ok[cmd_cpl_sqid] || newer(cmd_cpl_seq, sq_last[cmd_cpl_sqid]))) begin
-        sq_copy[cmd_cpl_sqid]   <= (int'(cmd_cpl_slot) + 1) % sq_n[cmd_cpl_sqid];
-        sq_last[cmd_cpl_sqid]   <= cmd_cpl_seq;
-        sq_seq_ok[cmd_cpl_sqid] <= 1'b1;
-      end
+      if (cmd_take) sq_copy[cmd_cpl_sqid] <= link_copy;
       if (post_sq) sq_shown[cpl_sq_s2] <= int'(post_sqhd);
       if (sq_size_land) sq_n[sq_size_qid] <= int'(sq_size_value) + 1;
       if (qctx_evt_valid && qctx_evt_op == OP_CREATE_SQ) begin
-        sq_copy[qctx_evt_qid]   <= 0;
-        sq_seq_ok[qctx_evt_qid] <= 1'b0;
-        sq_shown[qctx_evt_qid]  <= 0;
+        sq_copy[qctx_evt_qid]  <= 0;
+        sq_shown[qctx_evt_qid] <= 0;
       end
     end
   end
@@ -374,24 +366,27 @@ module csh_cpl_chk #(
   a_sqhd_is_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
                    post_sq |-> int'(post_sqhd) == sq_copy[cpl_sq_s2])
-  else $error("csh_cpl_chk: SQ %0d entry reports head %0d, copy is %0d", cpl_sq_s2, post_sqhd,
+  else $error("csh_cpl_chk: SQ %0d entry reports head %0d, newest stamp gives %0d", cpl_sq_s2, post_sqhd,
               sq_copy[cpl_sq_s2]);
 
-  // Past its own slot: the head lies on the ring after the slot and not
-  // beyond the newest record linked
+  // The head reported lies at or past the entry after the record's own stamp,
+  // which is never behind its slot, so it is past the slot itself
   a_sqhd_past_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
                    post_sq |-> post_sqhd != post_slot &&
-                               ring(int'(post_slot) + 1, int'(post_sqhd), sq_n[cpl_sq_s2]) <=
-                               ring(int'(post_slot) + 1, sq_copy[cpl_sq_s2], sq_n[cpl_sq_s2]))
-  else $error("csh_cpl_chk: SQ %0d entry of slot %0d reports head %0d", cpl_sq_s2, post_slot, post_sqhd);
+                               ring(int'(post_slot) + 1, int'(post_stamp) + 1, sq_n[cpl_sq_s2]) <=
+                               ring(int'(post_slot) + 1, int'(post_sqhd), sq_n[cpl_sq_s2]))
+  else $error("csh_cpl_chk: SQ %0d entry of slot %0d, stamp %0d, reports head %0d", cpl_sq_s2, post_slot,
+              post_stamp, post_sqhd);
 
-  a_sqhd_forward :
+  // Every copy lies ahead of the last reported head, so a link that moves the
+  // copy closer to it has moved it backwards
+  a_head_forward :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   post_sq |-> ring(sq_shown[cpl_sq_s2], int'(post_sqhd), sq_n[cpl_sq_s2]) <=
-                               ring(sq_shown[cpl_sq_s2], sq_copy[cpl_sq_s2], sq_n[cpl_sq_s2]))
-  else $error("csh_cpl_chk: SQ %0d head moved back from %0d to %0d", cpl_sq_s2, sq_shown[cpl_sq_s2],
-              post_sqhd);
+                   link_sq |-> ring(sq_shown[cmd_cpl_sqid], sq_copy[cmd_cpl_sqid], sq_n[cmd_cpl_sqid]) <=
+                               ring(sq_shown[cmd_cpl_sqid], link_copy, sq_n[cmd_cpl_sqid]))
+  else $error("csh_cpl_chk: SQ %0d head copy moved back from %0d to %0d", cmd_cpl_sqid,
+              sq_copy[cmd_cpl_sqid], link_copy);
 
   // ----------------------------------------------------------------------------
   // Coverage
@@ -404,8 +399,7 @@ module csh_cpl_chk #(
   c_db_waits    : cover property (@(posedge clk) disable iff (!rst_n) regs_cq_db_valid && !regs_cq_db_ready);
   c_db_refused  : cover property (@(posedge clk) disable iff (!rst_n) cpl_cq_db_done_valid && !cpl_cq_db_done_ok);
   c_db_parked   : cover property (@(posedge clk) disable iff (!rst_n) db_take && cpl_cq_parked_q[regs_cq_db_qid]);
-  c_old_record  : cover property (@(posedge clk) disable iff (!rst_n)
-                                  cmd_take && sq_seq_ok[cmd_cpl_sqid] && !newer(cmd_cpl_seq, sq_last[cmd_cpl_sqid]));
+  c_stamp_ahead : cover property (@(posedge clk) disable iff (!rst_n) cmd_take && cmd_cpl_head_slot != cmd_cpl_slot);
   c_cqe_stall   : cover property (@(posedge clk) disable iff (!rst_n) cpl_cqe_valid && !cpl_cqe_ready);
   c_irq_stall   : cover property (@(posedge clk) disable iff (!rst_n) cpl_irq_valid && !cpl_irq_ready);
 

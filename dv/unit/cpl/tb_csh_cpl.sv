@@ -42,6 +42,7 @@ module tb_csh_cpl;
   logic [31:0]          cmd_cpl_dw1;
   logic [11:0]          cmd_cpl_slot;
   logic [15:0]          cmd_cpl_seq;
+  logic [11:0]          cmd_cpl_head_slot;
   logic                 cpl_cqe_ready;
   logic                 cpl_irq_ready;
 
@@ -103,6 +104,7 @@ module tb_csh_cpl;
       .cmd_cpl_dw1         (cmd_cpl_dw1),
       .cmd_cpl_slot        (cmd_cpl_slot),
       .cmd_cpl_seq         (cmd_cpl_seq),
+      .cmd_cpl_head_slot   (cmd_cpl_head_slot),
       .cpl_cqe_ready       (cpl_cqe_ready),
       .cpl_irq_ready       (cpl_irq_ready)
   );
@@ -121,12 +123,14 @@ module tb_csh_cpl;
   int          sq_cq   [NQ];
   int          sq_size [NQ];
 
-  // SQ head reference: the copy moves to the slot after a newer record
+  // SQ head reference, counted in entries fetched since the SQ was created
   int          next_slot  [NQ];
+  int          fetched    [NQ];
   int          head_copy  [NQ];
-  int          last_seq   [NQ];
-  bit          seq_ok     [NQ];
+  int          head_count [NQ];
+  int          head_log   [NQ][$];
   int          reported   [NQ];
+  int          shown_index[NQ];
   int          seq_next;
   int          sq_out     [NQ];
 
@@ -148,7 +152,9 @@ module tb_csh_cpl;
   int          ctx_cid    [NCTX];
   int          ctx_slot   [NCTX];
   int          ctx_seq    [NCTX];
-  int          ctx_copy   [NCTX];
+  int          ctx_count  [NCTX];
+  int          ctx_stamp  [NCTX];
+  int          ctx_index  [NCTX];
   logic [14:0] ctx_sts    [NCTX];
   logic [63:0] ctx_dw     [NCTX];
   bit          may_drop   [NQ];
@@ -198,12 +204,6 @@ module tb_csh_cpl;
 
   function automatic int ring(int from, int to, int size);
     return (to - from + size) % size;
-  endfunction
-
-  // Serial-number compare on 16 bits
-  function automatic bit seq_newer(int seq, int last);
-    int age = (seq - last) & 32'hffff;
-    return age != 0 && age < 32'h8000;
   endfunction
 
   function automatic logic [255:0] make_row(int q);
@@ -282,14 +282,16 @@ module tb_csh_cpl;
     end
   end
 
+  // Every link moves the copy to the entry after the record's stamp
   function automatic void link_model(int c);
     int s = ctx_sq[c];
-    if (!seq_ok[s] || seq_newer(ctx_seq[c], last_seq[s])) begin
-      head_copy[s] = (ctx_slot[c] + 1) % sq_size[s];
-      last_seq[s]  = ctx_seq[c];
-      seq_ok[s]    = 1'b1;
+    if (ctx_stamp[c] + 1 < head_count[s]) begin
+      fail($sformatf("SQ %0d stamp %0d behind the head count %0d", s, ctx_stamp[c], head_count[s]));
     end
-    ctx_copy[c] = head_copy[s];
+    head_count[s] = ctx_stamp[c] + 1;
+    head_copy[s]  = head_count[s] % sq_size[s];
+    ctx_index[c]  = head_log[s].size();
+    head_log[s].push_back(head_count[s]);
   endfunction
 
   function automatic void check_verdict();
@@ -340,18 +342,24 @@ module tb_csh_cpl;
         fail($sformatf("CQ entry fields of SQ %0d CID %0d", sq, cid));
       end
 
-      // SQHD lies between the copy left by the record's own link and the
-      // copy now, and never behind the previous entry of its SQ
-      if (sqhd >= sq_size[sq] ||
-          ring(ctx_copy[ctx], sqhd, sq_size[sq]) > ring(ctx_copy[ctx], head_copy[sq], sq_size[sq])) begin
-        fail($sformatf("SQ %0d slot %0d reports head %0d, copy %0d at link, %0d now",
-                       sq, ctx_slot[ctx], sqhd, ctx_copy[ctx], head_copy[sq]));
-      end
-      if (ring(reported[sq], sqhd, sq_size[sq]) > ring(reported[sq], head_copy[sq], sq_size[sq])) begin
-        fail($sformatf("SQ %0d head moved back from %0d to %0d", sq, reported[sq], sqhd));
-      end
-      if (sqhd == ctx_slot[ctx]) begin
-        fail($sformatf("SQ %0d entry at slot %0d reports its own slot as head", sq, ctx_slot[ctx]));
+      // SQHD is a head the copy held since the record's own link, no older
+      // than the one reported before, and past the record's own entry
+      begin
+        int found = -1;
+        for (int k = head_log[sq].size() - 1; k >= ctx_index[ctx] && k >= shown_index[sq]; k--) begin
+          if (found < 0 && head_log[sq][k] % sq_size[sq] == sqhd) found = k;
+        end
+        if (found < 0) begin
+          fail($sformatf("SQ %0d slot %0d reports head %0d, copy %0d at link, %0d now, %0d before",
+                         sq, ctx_slot[ctx], sqhd, head_log[sq][ctx_index[ctx]] % sq_size[sq], head_copy[sq],
+                         reported[sq]));
+        end else begin
+          if (head_log[sq][found] <= ctx_count[ctx]) begin
+            fail($sformatf("SQ %0d entry at slot %0d reports head %0d, not past its own entry",
+                           sq, ctx_slot[ctx], sqhd));
+          end
+          shown_index[sq] = found;
+        end
       end
       reported[sq] = sqhd;
       ctx_posted[ctx] = 1'b1;
@@ -502,10 +510,7 @@ module tb_csh_cpl;
   task automatic create_sq(int s, int cq, int size = 0);
     sq_cq[s]     = cq;
     sq_size[s]   = (size > 0) ? size : 64;
-    next_slot[s] = 0;
-    head_copy[s] = 0;
-    seq_ok[s]    = 1'b0;
-    reported[s]  = 0;
+    clear_head(s);
     event_op(CSH_QOP_CREATE_SQ, s);
   endtask
 
@@ -523,17 +528,33 @@ module tb_csh_cpl;
     return c;
   endfunction
 
+  function automatic void clear_head(int s);
+    next_slot[s]   = 0;
+    fetched[s]     = 0;
+    head_copy[s]   = 0;
+    head_count[s]  = 0;
+    reported[s]    = 0;
+    shown_index[s] = 0;
+    head_log[s].delete();
+    head_log[s].push_back(0);
+  endfunction
+
   // Takes the next slot and sequence number of the SQ
   function automatic void fetch_slot(int s, output int slot, output int seq);
     slot         = next_slot[s];
     seq          = seq_next;
     next_slot[s] = (next_slot[s] + 1) % sq_size[s];
     seq_next     = (seq_next + 1) & 32'hffff;
+    fetched[s]++;
   endfunction
 
-  // Returns after the record is taken, or at once when no context is free
+  // Returns after the record is taken, or at once when no context is free.
+  // The record is stamped with the newest entry fetched from its SQ when it
+  // is sent, as csh_cmd does. The slot's fetch count is recovered from the
+  // ring distance back from the newest fetch.
   task automatic submit_as(int s, int slot, int seq, bit now = 1'b0);
     int c;
+    int newest;
     if (!now) @(negedge clk);
     if (!rst_n) return;
     c = free_ctx();
@@ -545,6 +566,9 @@ module tb_csh_cpl;
     ctx_cid[c]    = cid_next[s];
     ctx_slot[c]   = slot;
     ctx_seq[c]    = seq;
+    newest        = fetched[s] - 1;
+    ctx_stamp[c]  = newest;
+    ctx_count[c]  = newest - ring(slot, newest % sq_size[s], sq_size[s]);
     cid_next[s]   = (cid_next[s] + 1) % 65536;
     ctx_sts[c]    = 15'($urandom);
     ctx_dw[c]     = {$urandom, $urandom};
@@ -559,11 +583,13 @@ module tb_csh_cpl;
     cmd_cpl_dw1    = ctx_dw[c][63:32];
     cmd_cpl_slot   = 12'(slot);
     cmd_cpl_seq    = 16'(seq);
+    cmd_cpl_head_slot = 12'(newest % sq_size[s]);
     do @(negedge clk); while (!rec_taken && rst_n);
     cmd_cpl_valid = 1'b0;
     cmd_cpl_dw0   = $urandom;
     cmd_cpl_slot  = 12'($urandom);
     cmd_cpl_seq   = 16'($urandom);
+    cmd_cpl_head_slot = 12'($urandom);
   endtask
 
   // An SQ of n slots holds at most n - 1 entries, so a fetch waits for room
@@ -625,10 +651,7 @@ module tb_csh_cpl;
       sq_cq[q]     = 0;
       sq_size[q]   = 2;
       sq_out[q]    = 0;
-      next_slot[q] = 0;
-      head_copy[q] = 0;
-      seq_ok[q]    = 1'b0;
-      reported[q]  = 0;
+      clear_head(q);
       for (int i = 0; i < MAXQ; i++) slot_live[q][i] = 1'b0;
     end
     outstanding    = 0;
@@ -897,38 +920,59 @@ module tb_csh_cpl;
     final_checks();
   endtask
 
-  // DR-17: records of one SQ link out of fetch order across a wrap. Older
-  // records arriving late leave the head copy where a newer one put it.
+  // DR-17: records of one SQ link out of fetch order across many wraps of a
+  // four-entry ring. Each group of three is fetched before any is sent, so
+  // every stamp runs ahead of its own record's slot.
   task automatic test_dr17_order();
-    int slots [8];
-    int seqs  [8];
-    int order [8] = '{2, 0, 1, 5, 3, 4, 7, 6};
+    int slots [3];
+    int seqs  [3];
+    int orders [6][3] = '{'{2, 0, 1}, '{1, 2, 0}, '{0, 2, 1}, '{2, 1, 0}, '{1, 0, 2}, '{0, 1, 2}};
     create_cq(3, 16);
     create_sq(3, 3, 4);
-    host_hold[3] = 1'b1;
     seq_next = 32'hfffc;
-    next_slot[3] = 2;
-    for (int round = 0; round < 3; round++) begin
-      for (int i = 0; i < 8; i++) fetch_slot(3, slots[i], seqs[i]);
-      for (int k = 0; k < 8; k++) begin
-        int i = order[k];
-        // a ring of four holds three entries, so each group of three drains
+    for (int round = 0; round < 12; round++) begin
+      host_hold[3] = 1'b1;
+      for (int i = 0; i < 3; i++) fetch_slot(3, slots[i], seqs[i]);
+      for (int k = 0; k < 3; k++) begin
+        int i = orders[round % 6][k];
         submit_as(3, slots[i], seqs[i]);
-        if (k % 3 == 2) begin
-          host_hold[3] = 1'b0;
-          while (outstanding > 0) idle(1);
-          host_hold[3] = 1'b1;
-        end
       end
       host_hold[3] = 1'b0;
       while (outstanding > 0) idle(1);
-      host_hold[3] = 1'b1;
-      if (head_copy[3] != (slots[6] + 1) % 4 && head_copy[3] != (slots[7] + 1) % 4) begin
-        fail("DR-17: reference head copy lost");
+      if (head_copy[3] != (slots[2] + 1) % 4) fail("DR-17: reference head copy lost");
+      if (reported[3] != (slots[2] + 1) % 4) begin
+        fail($sformatf("DR-17: round %0d reports head %0d, expected %0d", round, reported[3], (slots[2] + 1) % 4));
       end
     end
-    host_hold[3] = 1'b0;
     final_checks();
+  endtask
+
+  // One record of a four-entry SQ stays with the command unit while the SQ
+  // wraps several times, then arrives last. Its stamp is the newest slot, so
+  // the head must stay where the newer records left it.
+  task automatic test_head_laps();
+    int old_slot;
+    int old_seq;
+    int prior_head;
+    create_cq(2, 32);
+    create_sq(2, 2, 4);
+    fetch_slot(2, old_slot, old_seq);
+
+    // the held record counts against the ring as the host sees it
+    sq_out[2]++;
+    for (int i = 0; i < 18; i++) submit(2);
+    while (outstanding > 0) idle(1);
+    prior_head = reported[2];
+    if (prior_head != fetched[2] % 4) fail($sformatf("laps: head %0d before the old record", prior_head));
+    sq_out[2]--;
+    submit_as(2, old_slot, old_seq);
+    while (outstanding > 0) idle(1);
+    if (reported[2] != prior_head) begin
+      fail($sformatf("laps: old record at slot %0d moved the head from %0d to %0d", old_slot, prior_head, reported[2]));
+    end
+    for (int i = 0; i < 5; i++) submit(2);
+    final_checks();
+    if (posted[2] != 24) fail($sformatf("laps: %0d of 24 records posted", posted[2]));
   endtask
 
   // Doorbells beyond the posted entries are refused and leave the head alone
@@ -1044,6 +1088,7 @@ module tb_csh_cpl;
     cmd_cpl_dw1        = '0;
     cmd_cpl_slot       = '0;
     cmd_cpl_seq        = '0;
+    cmd_cpl_head_slot  = '0;
     cqe_ready_pct      = 100;
     irq_ready_pct      = 100;
     qrd_ready_pct      = 100;
@@ -1078,6 +1123,7 @@ module tb_csh_cpl;
       "cpl_reset":               test_reset();
       "cpl_dr17_size2":          test_dr17_size2();
       "cpl_dr17_order":          test_dr17_order();
+      "cpl_head_laps":           test_head_laps();
       "cpl_db_refuse":           test_db_refuse();
       "cpl_db_in_post":          test_db_in_post();
       "cpl_delete_sweep":        test_delete_sweep();
