@@ -27,6 +27,7 @@ module csh_cpl_formal (
     input logic [31:0]       cmd_cpl_dw1,
     input logic [11:0]       cmd_cpl_slot,
     input logic [15:0]       cmd_cpl_seq,
+    input logic [11:0]       cmd_cpl_head_slot,
     input logic              cpl_cqe_ready,
     input logic              cpl_irq_ready
 );
@@ -103,6 +104,7 @@ module csh_cpl_formal (
       .cmd_cpl_dw1         (cmd_cpl_dw1),
       .cmd_cpl_slot        (cmd_cpl_slot),
       .cmd_cpl_seq         (cmd_cpl_seq),
+      .cmd_cpl_head_slot   (cmd_cpl_head_slot),
       .cpl_cqe_ready       (cpl_cqe_ready),
       .cpl_irq_ready       (cpl_irq_ready)
   );

@@ -335,6 +335,9 @@ module csh_cpl_chk #(
   int          sq_n      [NUM_QUEUES];
   int          sq_copy   [NUM_QUEUES];
   int          sq_shown  [NUM_QUEUES];
+  longint      sq_moved  [NUM_QUEUES];
+  longint      ctx_moved [NUM_CTX];
+  int          ctx_ahead [NUM_CTX];
 
   wire        post_sq    = cpl_out_push && !cpl_impl_s2;
   wire [11:0] post_sqhd  = cpl_entry_s2[75:64];
@@ -342,8 +345,14 @@ module csh_cpl_chk #(
   wire [11:0] post_stamp = shadow_stamp[cpl_ctx_s2];
   wire        link_sq    = cmd_take && (sq_n[cmd_cpl_sqid] != 0);
   int         link_copy;
+  int         link_step;
+  longint     post_moved;
 
-  always_comb link_copy = (sq_n[cmd_cpl_sqid] == 0) ? 0 : (int'(cmd_cpl_head_slot) + 1) % sq_n[cmd_cpl_sqid];
+  always_comb begin
+    link_copy  = (sq_n[cmd_cpl_sqid] == 0) ? 0 : (int'(cmd_cpl_head_slot) + 1) % sq_n[cmd_cpl_sqid];
+    link_step  = ring(sq_copy[cmd_cpl_sqid], link_copy, sq_n[cmd_cpl_sqid]);
+    post_moved = sq_moved[cpl_sq_s2] - ctx_moved[cpl_ctx_s2] + longint'(ctx_ahead[cpl_ctx_s2]);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -351,9 +360,15 @@ module csh_cpl_chk #(
         sq_n[s]     <= 0;
         sq_copy[s]  <= 0;
         sq_shown[s] <= 0;
+        sq_moved[s] <= 0;
       end
     end else begin
-      if (cmd_take) sq_copy[cmd_cpl_sqid] <= link_copy;
+      if (cmd_take) begin
+        sq_copy[cmd_cpl_sqid]  <= link_copy;
+        sq_moved[cmd_cpl_sqid] <= sq_moved[cmd_cpl_sqid] + longint'(link_step);
+        ctx_moved[cmd_cpl_ctx] <= sq_moved[cmd_cpl_sqid] + longint'(link_step);
+        ctx_ahead[cmd_cpl_ctx] <= ring(int'(cmd_cpl_slot), int'(cmd_cpl_head_slot), sq_n[cmd_cpl_sqid]);
+      end
       if (post_sq) sq_shown[cpl_sq_s2] <= int'(post_sqhd);
       if (sq_size_land) sq_n[sq_size_qid] <= int'(sq_size_value) + 1;
       if (qctx_evt_valid && qctx_evt_op == OP_CREATE_SQ) begin
@@ -369,13 +384,14 @@ module csh_cpl_chk #(
   else $error("csh_cpl_chk: SQ %0d entry reports head %0d, newest stamp gives %0d", cpl_sq_s2, post_sqhd,
               sq_copy[cpl_sq_s2]);
 
-  // The head reported lies at or past the entry after the record's own stamp,
-  // which is never behind its slot, so it is past the slot itself
+  // Other records can report heads past this one's stamp while it waits, so
+  // the host may refill its slot and the SQ may lap it. The head is followed
+  // as a count of entries from the slot after the record's own, which must
+  // land on the head reported.
   a_sqhd_past_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   post_sq |-> post_sqhd != post_slot &&
-                               ring(int'(post_slot) + 1, int'(post_stamp) + 1, sq_n[cpl_sq_s2]) <=
-                               ring(int'(post_slot) + 1, int'(post_sqhd), sq_n[cpl_sq_s2]))
+                   post_sq && sq_n[cpl_sq_s2] != 0 |->
+                     longint'(post_sqhd) == (longint'(post_slot) + 1 + post_moved) % longint'(sq_n[cpl_sq_s2]))
   else $error("csh_cpl_chk: SQ %0d entry of slot %0d, stamp %0d, reports head %0d", cpl_sq_s2, post_slot,
               post_stamp, post_sqhd);
 
