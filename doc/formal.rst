@@ -186,8 +186,10 @@ The further channel rules of each proof are listed in the following table.
        A head doorbell names a valid CQ and a value below its size, as the
        register file checks, and is otherwise free, so values beyond the
        posted entries reach the unit's own check. A record names a context
-       that the unit does not hold, with any slot and sequence number.
-       Deleting bits and stop are free.
+       that the unit does not hold, with any slot, sequence number and
+       head stamp. Deleting bits and stop are free. Neither proof reads the
+       SQ head, so ``cmd_cpl_head_slot`` is left free and no assumption
+       stands for the stamp rule of ``csh_cmd``.
    * - prp_segments
      - A chunk is taken only while the engine is idle, holds its length and
        skip bit until the engine is idle again, and is at most 4096 bytes

@@ -190,10 +190,11 @@ The following are outside the pipeline model:
 
 * SQ deletion and implicit completion (checked atomically in the message
   model),
-* records of one SQ that link out of fetch order, and the serial compare of
-  sequence numbers. An SQ of two entries has one record in flight, and the
+* records of one SQ that link out of fetch order, with head stamps ahead of
+  their own slots. An SQ of two entries has one record in flight, and the
   model was cut to that size to stay inside the time limit. The testbench
-  case ``cpl_dr17_order`` and the bound checker cover this,
+  cases ``cpl_dr17_order`` and ``cpl_head_laps`` and the bound checker cover
+  this,
 * the SQ row set-up after Create SQ and the attribute copy,
 * the output queue and backpressure from the host write queue (every claim
   is accepted in its cycle),
