@@ -207,12 +207,16 @@ The further rules of each proof are listed in the following table. Section
        free, so stray and repeated ones reach the owner checks.
    * - cpl_cq, cpl_records
      - A CQ has 2 to 16 entries and is created only while it is invalid and
-       no SQ with records maps to it. An SQ is created only while it holds
-       no record. The head is 0 after reset and creation, and otherwise
-       moves forward over posted entries only. Attribute rows come back one
-       per accepted request with the size of the CQ read. A record names a
-       context that the unit does not hold. Doorbell events, deleting bits
-       and stop are free.
+       the unit holds no record. An SQ is created only while it holds no
+       record. Attribute rows come back one per accepted request with the
+       size of the CQ read, an SQ size of 2 to 16 entries and a valid CQ ID.
+       A head doorbell names a valid CQ and a value below its size, as the
+       register file checks, and is otherwise free, so values beyond the
+       posted entries reach the unit's own check. A record names a context
+       that the unit does not hold, with any slot, sequence number and
+       head stamp. Deleting bits and stop are free. Neither proof reads the
+       SQ head, so ``cmd_cpl_head_slot`` is left free and no assumption
+       stands for the stamp rule of ``csh_cmd``.
    * - prp_segments
      - ``m_nbytes_max``, ``m_take_idle``, ``m_chunk_held``: a chunk is taken
        only while the engine is idle, is at most 4096 bytes long, and keeps
