@@ -82,17 +82,17 @@ module csh_be #(
   fw_beabort_seq
 );
 
-`include "csh_params.vh"
-`include "csh_nvme_defs.vh"
-`include "csh_msg.vh"
-`include "csh_clog2.vh"
-`include "csh_ram_shapes.vh"
+  `include "csh_params.vh"
+  `include "csh_nvme_defs.vh"
+  `include "csh_msg.vh"
+  `include "csh_clog2.vh"
+  `include "csh_ram_shapes.vh"
 
-  input  wire clk;
-  input  wire rst_n;
+  input wire clk;
+  input wire rst_n;
 
   output wire be_cmd_valid;
-  input  wire be_cmd_ready;
+  input wire be_cmd_ready;
   output wire [CSH_CTX_W-1:0] be_cmd_ctx;
   output wire [CSH_OPC_W-1:0] be_cmd_opcode;
   output wire [CSH_NSID_W-1:0] be_cmd_nsid;
@@ -104,28 +104,28 @@ module csh_be #(
   output wire [CSH_CID_W-1:0] be_cmd_cid;
   output wire [CSH_SEQ_W-1:0] be_cmd_seq;
   output wire be_abort_valid;
-  input  wire be_abort_ready;
+  input wire be_abort_ready;
   output wire [CSH_ABK_W-1:0] be_abort_kind;
   output wire [CSH_QID_W-1:0] be_abort_sqid;
   output wire [CSH_CID_W-1:0] be_abort_cid;
   output wire [CSH_SEQ_W-1:0] be_abort_seq;
-  input  wire be_slot_valid;
+  input wire be_slot_valid;
   output wire be_slot_ready;
-  input  wire [CSH_CTX_W-1:0] be_slot_ctx;
-  input  wire [CSH_CHUNK_W-1:0] be_slot_chunk;
-  input  wire [CSH_BUF_AW-1:0] be_slot_addr;
-  input  wire be_slot_err;
+  input wire [CSH_CTX_W-1:0] be_slot_ctx;
+  input wire [CSH_CHUNK_W-1:0] be_slot_chunk;
+  input wire [CSH_BUF_AW-1:0] be_slot_addr;
+  input wire be_slot_err;
   output wire be_chunk_valid;
-  input  wire be_chunk_ready;
+  input wire be_chunk_ready;
   output wire [CSH_CTX_W-1:0] be_chunk_ctx;
   output wire [CSH_CHUNK_W-1:0] be_chunk_chunk;
   output wire [CSH_BUF_AW-1:0] be_chunk_addr;
   output wire be_chunk_err;
-  input  wire be_done_valid;
+  input wire be_done_valid;
   output wire be_done_ready;
-  input  wire [CSH_CTX_W-1:0] be_done_ctx;
-  input  wire [CSH_STATUS_W-1:0] be_done_status;
-  input  wire [CSH_SLOTCNT_W-1:0] be_done_slots;
+  input wire [CSH_CTX_W-1:0] be_done_ctx;
+  input wire [CSH_STATUS_W-1:0] be_done_status;
+  input wire [CSH_SLOTCNT_W-1:0] be_done_slots;
 
   output wire prp_bedesc_ready;
   output wire be_tslot_valid;
@@ -141,48 +141,48 @@ module csh_be #(
   output wire be_tchunk_taken;
   output wire fw_beabort_ready;
 
-  input  wire prp_bedesc_valid;
-  input  wire [CSH_CTX_W-1:0] prp_bedesc_ctx;
-  input  wire [CSH_OPC_W-1:0] prp_bedesc_opcode;
-  input  wire [CSH_NSID_W-1:0] prp_bedesc_nsid;
-  input  wire [CSH_LBA_W-1:0] prp_bedesc_slba;
-  input  wire [CSH_NLB_W-1:0] prp_bedesc_nlb;
-  input  wire prp_bedesc_fua;
-  input  wire [CSH_SLOTCNT_W-1:0] prp_bedesc_chunks;
-  input  wire [CSH_QID_W-1:0] prp_bedesc_sqid;
-  input  wire [CSH_CID_W-1:0] prp_bedesc_cid;
-  input  wire [CSH_SEQ_W-1:0] prp_bedesc_seq;
-  input  wire be_tslot_ready;
-  input  wire be_tdone_ready;
-  input  wire cmd_bechunk_valid;
-  input  wire [CSH_CTX_W-1:0] cmd_bechunk_ctx;
-  input  wire [CSH_CHUNK_W-1:0] cmd_bechunk_chunk;
-  input  wire [CSH_BUF_AW-1:0] cmd_bechunk_addr;
-  input  wire cmd_bechunk_err;
-  input  wire fw_beabort_valid;
-  input  wire [CSH_ABK_W-1:0] fw_beabort_kind;
-  input  wire [CSH_QID_W-1:0] fw_beabort_sqid;
-  input  wire [CSH_CID_W-1:0] fw_beabort_cid;
-  input  wire [CSH_SEQ_W-1:0] fw_beabort_seq;
+  input wire prp_bedesc_valid;
+  input wire [CSH_CTX_W-1:0] prp_bedesc_ctx;
+  input wire [CSH_OPC_W-1:0] prp_bedesc_opcode;
+  input wire [CSH_NSID_W-1:0] prp_bedesc_nsid;
+  input wire [CSH_LBA_W-1:0] prp_bedesc_slba;
+  input wire [CSH_NLB_W-1:0] prp_bedesc_nlb;
+  input wire prp_bedesc_fua;
+  input wire [CSH_SLOTCNT_W-1:0] prp_bedesc_chunks;
+  input wire [CSH_QID_W-1:0] prp_bedesc_sqid;
+  input wire [CSH_CID_W-1:0] prp_bedesc_cid;
+  input wire [CSH_SEQ_W-1:0] prp_bedesc_seq;
+  input wire be_tslot_ready;
+  input wire be_tdone_ready;
+  input wire cmd_bechunk_valid;
+  input wire [CSH_CTX_W-1:0] cmd_bechunk_ctx;
+  input wire [CSH_CHUNK_W-1:0] cmd_bechunk_chunk;
+  input wire [CSH_BUF_AW-1:0] cmd_bechunk_addr;
+  input wire cmd_bechunk_err;
+  input wire fw_beabort_valid;
+  input wire [CSH_ABK_W-1:0] fw_beabort_kind;
+  input wire [CSH_QID_W-1:0] fw_beabort_sqid;
+  input wire [CSH_CID_W-1:0] fw_beabort_cid;
+  input wire [CSH_SEQ_W-1:0] fw_beabort_seq;
 
   // ----------------------------------------------------------------------------
   // Queue sizes and record widths
   // ----------------------------------------------------------------------------
-  localparam DESC_DEPTH  = 8;
+  localparam DESC_DEPTH = 8;
   localparam ABORT_DEPTH = 4;
 
-  localparam DESC_PTR_W  = csh_clog2(DESC_DEPTH);
-  localparam DESC_CNT_W  = csh_clog2(DESC_DEPTH + 1);
+  localparam DESC_PTR_W = csh_clog2(DESC_DEPTH);
+  localparam DESC_CNT_W = csh_clog2(DESC_DEPTH + 1);
   localparam ABORT_CNT_W = csh_clog2(ABORT_DEPTH + 1);
 
-  localparam [DESC_CNT_W-1:0]  DESC_FULL  = DESC_DEPTH;
+  localparam [DESC_CNT_W-1:0] DESC_FULL = DESC_DEPTH;
   localparam [ABORT_CNT_W-1:0] ABORT_FULL = ABORT_DEPTH;
 
   localparam DESC_W  = CSH_CTX_W + CSH_OPC_W + CSH_NSID_W + CSH_LBA_W + CSH_NLB_W + 1 + CSH_SLOTCNT_W +
                        CSH_QID_W + CSH_CID_W + CSH_SEQ_W;
   localparam ABORT_W = CSH_ABK_W + CSH_QID_W + CSH_CID_W + CSH_SEQ_W;
-  localparam SLOT_W  = CSH_CTX_W + CSH_CHUNK_W + CSH_BUF_AW + 1;
-  localparam DONE_W  = CSH_CTX_W + CSH_STATUS_W + CSH_SLOTCNT_W;
+  localparam SLOT_W = CSH_CTX_W + CSH_CHUNK_W + CSH_BUF_AW + 1;
+  localparam DONE_W = CSH_CTX_W + CSH_STATUS_W + CSH_SLOTCNT_W;
 
   // ----------------------------------------------------------------------------
   // Port run flag
@@ -206,16 +206,16 @@ module csh_be #(
   // Descriptors are wide, so they queue in a register file macro. The macro's
   // read register is the output stage: it holds while no read is issued, and a
   // row is read only once its write has completed in an earlier cycle.
-  reg [DESC_PTR_W-1:0] be_desc_wr_ptr_q;
-  reg [DESC_PTR_W-1:0] be_desc_rd_ptr_q;
-  reg [DESC_CNT_W-1:0] be_desc_count_q;
-  reg                  be_desc_out_valid_q;
+  reg  [DESC_PTR_W-1:0] be_desc_wr_ptr_q;
+  reg  [DESC_PTR_W-1:0] be_desc_rd_ptr_q;
+  reg  [DESC_CNT_W-1:0] be_desc_count_q;
+  reg                   be_desc_out_valid_q;
 
-  wire be_desc_push = prp_bedesc_valid && prp_bedesc_ready;
-  wire be_desc_pop  = be_desc_out_valid_q && be_cmd_ready;
-  wire be_desc_load = (!be_desc_out_valid_q || be_desc_pop) && (be_desc_count_q != {DESC_CNT_W{1'b0}});
+  wire                  be_desc_push = prp_bedesc_valid && prp_bedesc_ready;
+  wire                  be_desc_pop = be_desc_out_valid_q && be_cmd_ready;
+  wire                  be_desc_load = (!be_desc_out_valid_q || be_desc_pop) && (be_desc_count_q != {DESC_CNT_W{1'b0}});
 
-  wire [DESC_W-1:0] be_desc_out_data;
+  wire [    DESC_W-1:0] be_desc_out_data;
 
   generate
     if ((1 << DESC_PTR_W) != DESC_DEPTH) begin : g_depth_not_power_of_two
@@ -256,27 +256,29 @@ module csh_be #(
   end
 
   csh_ram_1r1w #(
-      .DEPTH(DESC_DEPTH),
-      .WIDTH(DESC_W),
-      .SHAPE(CSH_SHAPE_RF_32X46)
+    .DEPTH(DESC_DEPTH),
+    .WIDTH(DESC_W),
+    .SHAPE(CSH_SHAPE_RF_32X46)
   ) u_desc_ram (
-      .clk      (clk),
-      .ram_ren  (be_desc_load),
-      .ram_raddr(be_desc_rd_ptr_q),
-      .ram_rdata(be_desc_out_data),
-      .ram_wen  (be_desc_push),
-      .ram_waddr(be_desc_wr_ptr_q),
-      .ram_wdata({prp_bedesc_ctx,
-                  prp_bedesc_opcode,
-                  prp_bedesc_nsid,
-                  prp_bedesc_slba,
-                  prp_bedesc_nlb,
-                  prp_bedesc_fua,
-                  prp_bedesc_chunks,
-                  prp_bedesc_sqid,
-                  prp_bedesc_cid,
-                  prp_bedesc_seq}),
-      .ram_wmask({DESC_W{1'b1}})
+    .clk(clk),
+    .ram_ren(be_desc_load),
+    .ram_raddr(be_desc_rd_ptr_q),
+    .ram_rdata(be_desc_out_data),
+    .ram_wen(be_desc_push),
+    .ram_waddr(be_desc_wr_ptr_q),
+    .ram_wdata({
+      prp_bedesc_ctx,
+      prp_bedesc_opcode,
+      prp_bedesc_nsid,
+      prp_bedesc_slba,
+      prp_bedesc_nlb,
+      prp_bedesc_fua,
+      prp_bedesc_chunks,
+      prp_bedesc_sqid,
+      prp_bedesc_cid,
+      prp_bedesc_seq
+    }),
+    .ram_wmask({DESC_W{1'b1}})
   );
 
   assign {be_cmd_ctx,
@@ -296,32 +298,26 @@ module csh_be #(
   wire [ABORT_CNT_W-1:0] be_abort_count;
   wire                   be_abort_room = be_run_q && (be_abort_count != ABORT_FULL);
   wire                   be_abort_in_ready;
-  wire [ABORT_W-1:0]     be_abort_out_data;
+  wire [    ABORT_W-1:0] be_abort_out_data;
 
   assign fw_beabort_ready = be_abort_room;
 
   csh_fifo #(
-      .WIDTH(ABORT_W),
-      .DEPTH(ABORT_DEPTH)
+    .WIDTH(ABORT_W),
+    .DEPTH(ABORT_DEPTH)
   ) u_abort_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (fw_beabort_valid && be_abort_room),
-      .in_ready  (be_abort_in_ready),
-      .in_data   ({fw_beabort_kind,
-                   fw_beabort_sqid,
-                   fw_beabort_cid,
-                   fw_beabort_seq}),
-      .out_valid (be_abort_valid),
-      .out_ready (be_abort_ready),
-      .out_data  (be_abort_out_data),
-      .fifo_count(be_abort_count)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (fw_beabort_valid && be_abort_room),
+    .in_ready  (be_abort_in_ready),
+    .in_data   ({fw_beabort_kind, fw_beabort_sqid, fw_beabort_cid, fw_beabort_seq}),
+    .out_valid (be_abort_valid),
+    .out_ready (be_abort_ready),
+    .out_data  (be_abort_out_data),
+    .fifo_count(be_abort_count)
   );
 
-  assign {be_abort_kind,
-          be_abort_sqid,
-          be_abort_cid,
-          be_abort_seq} = be_abort_out_data;
+  assign {be_abort_kind, be_abort_sqid, be_abort_cid, be_abort_seq} = be_abort_out_data;
 
   // ----------------------------------------------------------------------------
   // Slot, done and chunk skids
@@ -340,66 +336,50 @@ module csh_be #(
   assign cmd_bechunk_ready = be_run_q && be_chunk_skid_ready;
 
   csh_skid #(
-      .WIDTH(SLOT_W)
+    .WIDTH(SLOT_W)
   ) u_slot_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (be_slot_valid && be_run_q),
-      .in_ready (be_slot_skid_ready),
-      .in_data  ({be_slot_ctx,
-                  be_slot_chunk,
-                  be_slot_addr,
-                  be_slot_err}),
-      .out_valid(be_tslot_valid),
-      .out_ready(be_tslot_ready),
-      .out_data (be_tslot_data)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (be_slot_valid && be_run_q),
+    .in_ready (be_slot_skid_ready),
+    .in_data  ({be_slot_ctx, be_slot_chunk, be_slot_addr, be_slot_err}),
+    .out_valid(be_tslot_valid),
+    .out_ready(be_tslot_ready),
+    .out_data (be_tslot_data)
   );
 
-  assign {be_tslot_ctx,
-          be_tslot_chunk,
-          be_tslot_addr,
-          be_tslot_err} = be_tslot_data;
+  assign {be_tslot_ctx, be_tslot_chunk, be_tslot_addr, be_tslot_err} = be_tslot_data;
 
   csh_skid #(
-      .WIDTH(DONE_W)
+    .WIDTH(DONE_W)
   ) u_done_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (be_done_valid && be_run_q),
-      .in_ready (be_done_skid_ready),
-      .in_data  ({be_done_ctx,
-                  be_done_status,
-                  be_done_slots}),
-      .out_valid(be_tdone_valid),
-      .out_ready(be_tdone_ready),
-      .out_data (be_tdone_data)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (be_done_valid && be_run_q),
+    .in_ready (be_done_skid_ready),
+    .in_data  ({be_done_ctx, be_done_status, be_done_slots}),
+    .out_valid(be_tdone_valid),
+    .out_ready(be_tdone_ready),
+    .out_data (be_tdone_data)
   );
 
-  assign {be_tdone_ctx,
-          be_tdone_status,
-          be_tdone_slots} = be_tdone_data;
+  assign {be_tdone_ctx, be_tdone_status, be_tdone_slots} = be_tdone_data;
 
   csh_skid #(
-      .WIDTH(SLOT_W)
+    .WIDTH(SLOT_W)
   ) u_chunk_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (cmd_bechunk_valid && be_run_q),
-      .in_ready (be_chunk_skid_ready),
-      .in_data  ({cmd_bechunk_ctx,
-                  cmd_bechunk_chunk,
-                  cmd_bechunk_addr,
-                  cmd_bechunk_err}),
-      .out_valid(be_chunk_valid),
-      .out_ready(be_chunk_ready),
-      .out_data (be_chunk_data)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (cmd_bechunk_valid && be_run_q),
+    .in_ready (be_chunk_skid_ready),
+    .in_data  ({cmd_bechunk_ctx, cmd_bechunk_chunk, cmd_bechunk_addr, cmd_bechunk_err}),
+    .out_valid(be_chunk_valid),
+    .out_ready(be_chunk_ready),
+    .out_data (be_chunk_data)
   );
 
-  assign {be_chunk_ctx,
-          be_chunk_chunk,
-          be_chunk_addr,
-          be_chunk_err} = be_chunk_data;
+  assign {be_chunk_ctx, be_chunk_chunk, be_chunk_addr, be_chunk_err} = be_chunk_data;
 
-  assign be_tchunk_taken = be_chunk_valid && be_chunk_ready;
+  assign be_tchunk_taken                                             = be_chunk_valid && be_chunk_ready;
 
 endmodule

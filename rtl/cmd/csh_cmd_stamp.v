@@ -4,51 +4,51 @@
 // ============================================================================
 
 module csh_cmd_stamp #(
-    parameter NUM_QUEUES = 33,
-    parameter DATA_W     = 8
+  parameter NUM_QUEUES = 33,
+  parameter DATA_W     = 8
 ) (
-    clk,
-    rst_n,
-    cmd_alloc_valid,
-    cmd_alloc_sqid,
-    cmd_alloc_slot,
-    cmd_rec_valid,
-    cmd_rec_ready,
-    cmd_rec_sqid,
-    cmd_rec_data,
-    cmd_cpl_valid,
-    cmd_cpl_ready,
-    cmd_cpl_sqid,
-    cmd_cpl_data,
-    cmd_cpl_head_slot
+  clk,
+  rst_n,
+  cmd_alloc_valid,
+  cmd_alloc_sqid,
+  cmd_alloc_slot,
+  cmd_rec_valid,
+  cmd_rec_ready,
+  cmd_rec_sqid,
+  cmd_rec_data,
+  cmd_cpl_valid,
+  cmd_cpl_ready,
+  cmd_cpl_sqid,
+  cmd_cpl_data,
+  cmd_cpl_head_slot
 );
 
-`include "csh_params.vh"
-`include "csh_ram_shapes.vh"
-`include "csh_clog2.vh"
+  `include "csh_params.vh"
+  `include "csh_ram_shapes.vh"
+  `include "csh_clog2.vh"
 
   localparam HEAD_AW = csh_clog2(NUM_QUEUES);
 
-  input  wire                  clk;
-  input  wire                  rst_n;
-  input  wire                  cmd_alloc_valid;
-  input  wire [CSH_QID_W-1:0]  cmd_alloc_sqid;
-  input  wire [CSH_QPTR_W-1:0] cmd_alloc_slot;
-  input  wire                  cmd_rec_valid;
-  output wire                  cmd_rec_ready;
-  input  wire [CSH_QID_W-1:0]  cmd_rec_sqid;
-  input  wire [DATA_W-1:0]     cmd_rec_data;
-  output wire                  cmd_cpl_valid;
-  input  wire                  cmd_cpl_ready;
-  output wire [CSH_QID_W-1:0]  cmd_cpl_sqid;
-  output wire [DATA_W-1:0]     cmd_cpl_data;
+  input wire clk;
+  input wire rst_n;
+  input wire cmd_alloc_valid;
+  input wire [CSH_QID_W-1:0] cmd_alloc_sqid;
+  input wire [CSH_QPTR_W-1:0] cmd_alloc_slot;
+  input wire cmd_rec_valid;
+  output wire cmd_rec_ready;
+  input wire [CSH_QID_W-1:0] cmd_rec_sqid;
+  input wire [DATA_W-1:0] cmd_rec_data;
+  output wire cmd_cpl_valid;
+  input wire cmd_cpl_ready;
+  output wire [CSH_QID_W-1:0] cmd_cpl_sqid;
+  output wire [DATA_W-1:0] cmd_cpl_data;
   output wire [CSH_QPTR_W-1:0] cmd_cpl_head_slot;
 
-  reg                  cmd_out_valid_q;
-  reg [CSH_QID_W-1:0]  cmd_out_sqid_q;
-  reg [DATA_W-1:0]     cmd_out_data_q;
-  reg                  cmd_head_from_ram_q;
-  reg [CSH_QPTR_W-1:0] cmd_head_q;
+  reg                   cmd_out_valid_q;
+  reg  [ CSH_QID_W-1:0] cmd_out_sqid_q;
+  reg  [    DATA_W-1:0] cmd_out_data_q;
+  reg                   cmd_head_from_ram_q;
+  reg  [CSH_QPTR_W-1:0] cmd_head_q;
 
   // ----------------------------------------------------------------------------
   // Newest accepted slot per SQ
@@ -60,18 +60,18 @@ module csh_cmd_stamp #(
   wire [CSH_QPTR_W-1:0] cmd_head_rdata;
 
   csh_ram_1r1w #(
-      .DEPTH(NUM_QUEUES),
-      .WIDTH(CSH_QPTR_W),
-      .SHAPE(CSH_SHAPE_RF_64X64)
+    .DEPTH(NUM_QUEUES),
+    .WIDTH(CSH_QPTR_W),
+    .SHAPE(CSH_SHAPE_RF_64X64)
   ) u_head (
-      .clk      (clk),
-      .ram_ren  (cmd_load),
-      .ram_raddr(cmd_rec_sqid[HEAD_AW-1:0]),
-      .ram_rdata(cmd_head_rdata),
-      .ram_wen  (cmd_alloc_valid),
-      .ram_waddr(cmd_alloc_sqid[HEAD_AW-1:0]),
-      .ram_wdata(cmd_alloc_slot),
-      .ram_wmask({CSH_QPTR_W{1'b1}})
+    .clk      (clk),
+    .ram_ren  (cmd_load),
+    .ram_raddr(cmd_rec_sqid[HEAD_AW-1:0]),
+    .ram_rdata(cmd_head_rdata),
+    .ram_wen  (cmd_alloc_valid),
+    .ram_waddr(cmd_alloc_sqid[HEAD_AW-1:0]),
+    .ram_wdata(cmd_alloc_slot),
+    .ram_wmask({CSH_QPTR_W{1'b1}})
   );
 
   // ----------------------------------------------------------------------------

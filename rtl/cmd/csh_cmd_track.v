@@ -4,285 +4,284 @@
 // ============================================================================
 
 module csh_cmd_track (
-    clk,
-    rst_n,
-    cmd_init_busy_s0,
-    cmd_init_index_s0,
-    cmd_init_done,
-    cmd_alloc_valid_s3,
-    cmd_alloc_grant_s3,
-    cmd_alloc_ctx_s3,
-    cmd_alloc_sqid_s3,
-    cmd_alloc_cid_s3,
-    cmd_alloc_seq_s3,
-    cmd_alloc_slot_s3,
-    cmd_alloc_opc_s3,
-    cmd_alloc_dir_s3,
-    cmd_alloc_fw_s3,
-    cmd_alloc_len_s3,
-    cmd_alloc_chunks_s3,
-    cmd_alloc_status_s3,
-    cmd_alloc_report_s3,
-    cmd_alloc_report_slot_s3,
-    cmd_alloc_report_result_s3,
-    be_tslot_valid,
-    be_tslot_ready,
-    be_tslot_ctx,
-    be_tslot_chunk,
-    be_tslot_addr,
-    be_tslot_err,
-    be_tdone_valid,
-    be_tdone_ready,
-    be_tdone_ctx,
-    be_tdone_status,
-    be_tdone_slots,
-    fw_dma_valid,
-    fw_dma_ready,
-    fw_dma_ctx,
-    fw_dma_chunk,
-    fw_dma_total_len,
-    fw_dma_nbytes,
-    fw_dma_buf_addr,
-    fw_dma_dir,
-    fw_cpl_valid,
-    fw_cpl_ready,
-    fw_cpl_ctx,
-    fw_cpl_status,
-    fw_cpl_dw0,
-    fw_cpl_dw1,
-    fw_cpl_nreq,
-    dma_ret_valid,
-    dma_ret_ready,
-    dma_ret_ctx,
-    dma_ret_chunk,
-    dma_ret_buf_addr,
-    dma_ret_fw,
-    dma_ret_status,
-    fw_abort_armed,
-    fw_abort_sqid_flat,
-    fw_abort_cid_flat,
-    fw_abort_seq_flat,
-    qctx_sq_deleting,
-    regs_ctrl_stop,
-    cmd_chunk_valid,
-    cmd_chunk_ready,
-    cmd_chunk_ctx,
-    cmd_chunk_chunk,
-    cmd_chunk_dir,
-    cmd_chunk_buf_addr,
-    cmd_chunk_nbytes,
-    cmd_chunk_total_len,
-    cmd_chunk_skip,
-    cmd_chunk_fw,
-    cmd_bechunk_valid,
-    cmd_bechunk_ready,
-    be_tchunk_taken,
-    cmd_bechunk_ctx,
-    cmd_bechunk_chunk,
-    cmd_bechunk_addr,
-    cmd_bechunk_err,
-    cmd_dmaret_valid,
-    cmd_dmaret_ready,
-    cmd_dmaret_ctx,
-    cmd_dmaret_chunk,
-    cmd_dmaret_status,
-    cmd_cpl_valid,
-    cmd_cpl_ready,
-    cmd_cpl_ctx,
-    cmd_cpl_sqid,
-    cmd_cpl_cid,
-    cmd_cpl_status,
-    cmd_cpl_dw0,
-    cmd_cpl_dw1,
-    cmd_cpl_slot,
-    cmd_cpl_seq,
-    cmd_fw_stray_valid,
-    cmd_fw_stray_ctx,
-    cmd_fw_abort_valid,
-    cmd_fw_abort_slot,
-    cmd_fw_abort_result,
-    cmd_fw_release_s2,
-    cmd_chk_read_s0,
-    cmd_chk_write_s2,
-    cmd_chk_slot_owner_s2,
-    cmd_chk_slot_chunk_s2,
-    cmd_chk_done_owner_s2,
-    cmd_chk_done_again_s2,
-    cmd_chk_ret_owner_s2,
-    cmd_chk_count_s2,
-    cmd_chk_overflow_s2,
-    cmd_chk_short_s2
+  clk,
+  rst_n,
+  cmd_init_busy_s0,
+  cmd_init_index_s0,
+  cmd_init_done,
+  cmd_alloc_valid_s3,
+  cmd_alloc_grant_s3,
+  cmd_alloc_ctx_s3,
+  cmd_alloc_sqid_s3,
+  cmd_alloc_cid_s3,
+  cmd_alloc_seq_s3,
+  cmd_alloc_slot_s3,
+  cmd_alloc_opc_s3,
+  cmd_alloc_dir_s3,
+  cmd_alloc_fw_s3,
+  cmd_alloc_len_s3,
+  cmd_alloc_chunks_s3,
+  cmd_alloc_status_s3,
+  cmd_alloc_report_s3,
+  cmd_alloc_report_slot_s3,
+  cmd_alloc_report_result_s3,
+  be_tslot_valid,
+  be_tslot_ready,
+  be_tslot_ctx,
+  be_tslot_chunk,
+  be_tslot_addr,
+  be_tslot_err,
+  be_tdone_valid,
+  be_tdone_ready,
+  be_tdone_ctx,
+  be_tdone_status,
+  be_tdone_slots,
+  fw_dma_valid,
+  fw_dma_ready,
+  fw_dma_ctx,
+  fw_dma_chunk,
+  fw_dma_total_len,
+  fw_dma_nbytes,
+  fw_dma_buf_addr,
+  fw_dma_dir,
+  fw_cpl_valid,
+  fw_cpl_ready,
+  fw_cpl_ctx,
+  fw_cpl_status,
+  fw_cpl_dw0,
+  fw_cpl_dw1,
+  fw_cpl_nreq,
+  dma_ret_valid,
+  dma_ret_ready,
+  dma_ret_ctx,
+  dma_ret_chunk,
+  dma_ret_buf_addr,
+  dma_ret_fw,
+  dma_ret_status,
+  fw_abort_armed,
+  fw_abort_sqid_flat,
+  fw_abort_cid_flat,
+  fw_abort_seq_flat,
+  qctx_sq_deleting,
+  regs_ctrl_stop,
+  cmd_chunk_valid,
+  cmd_chunk_ready,
+  cmd_chunk_ctx,
+  cmd_chunk_chunk,
+  cmd_chunk_dir,
+  cmd_chunk_buf_addr,
+  cmd_chunk_nbytes,
+  cmd_chunk_total_len,
+  cmd_chunk_skip,
+  cmd_chunk_fw,
+  cmd_bechunk_valid,
+  cmd_bechunk_ready,
+  be_tchunk_taken,
+  cmd_bechunk_ctx,
+  cmd_bechunk_chunk,
+  cmd_bechunk_addr,
+  cmd_bechunk_err,
+  cmd_dmaret_valid,
+  cmd_dmaret_ready,
+  cmd_dmaret_ctx,
+  cmd_dmaret_chunk,
+  cmd_dmaret_status,
+  cmd_cpl_valid,
+  cmd_cpl_ready,
+  cmd_cpl_ctx,
+  cmd_cpl_sqid,
+  cmd_cpl_cid,
+  cmd_cpl_status,
+  cmd_cpl_dw0,
+  cmd_cpl_dw1,
+  cmd_cpl_slot,
+  cmd_cpl_seq,
+  cmd_fw_stray_valid,
+  cmd_fw_stray_ctx,
+  cmd_fw_abort_valid,
+  cmd_fw_abort_slot,
+  cmd_fw_abort_result,
+  cmd_fw_release_s2,
+  cmd_chk_read_s0,
+  cmd_chk_write_s2,
+  cmd_chk_slot_owner_s2,
+  cmd_chk_slot_chunk_s2,
+  cmd_chk_done_owner_s2,
+  cmd_chk_done_again_s2,
+  cmd_chk_ret_owner_s2,
+  cmd_chk_count_s2,
+  cmd_chk_overflow_s2,
+  cmd_chk_short_s2
 );
 
   parameter NUM_QUEUES = 33;
-  parameter NUM_CTX    = 256;
+  parameter NUM_CTX = 256;
 
-`include "csh_params.vh"
-`include "csh_nvme_defs.vh"
-`include "csh_msg.vh"
-`include "csh_ram_shapes.vh"
-`include "csh_clog2.vh"
-`include "csh_cmd_defs.vh"
+  `include "csh_params.vh"
+  `include "csh_nvme_defs.vh"
+  `include "csh_msg.vh"
+  `include "csh_ram_shapes.vh"
+  `include "csh_clog2.vh"
+  `include "csh_cmd_defs.vh"
 
-  localparam CTX_AW       = csh_clog2(NUM_CTX);
-  localparam ROW_W        = CSH_CMD_ROW_USED_W;
-  localparam NUM_OPS      = CSH_CMD_NUM_OPS;
+  localparam CTX_AW = csh_clog2(NUM_CTX);
+  localparam ROW_W = CSH_CMD_ROW_USED_W;
+  localparam NUM_OPS = CSH_CMD_NUM_OPS;
   localparam CHUNK_DATA_W = CSH_CTX_W + CSH_CHUNK_W + 1 + CSH_BUF_AW + CSH_CHUNK_LEN_W + CSH_XFER_W + 2;
-  localparam BECH_DATA_W  = CSH_CTX_W + CSH_CHUNK_W + CSH_BUF_AW + 1;
-  localparam DRET_DATA_W  = CSH_CTX_W + CSH_CHUNK_W + CSH_STATUS_W;
-  localparam CPL_DATA_W   = CSH_CTX_W + CSH_QID_W + CSH_CID_W + CSH_STATUS_W + 2 * CSH_DW_W +
-                            CSH_QPTR_W + CSH_SEQ_W;
+  localparam BECH_DATA_W = CSH_CTX_W + CSH_CHUNK_W + CSH_BUF_AW + 1;
+  localparam DRET_DATA_W = CSH_CTX_W + CSH_CHUNK_W + CSH_STATUS_W;
+  localparam CPL_DATA_W = CSH_CTX_W + CSH_QID_W + CSH_CID_W + CSH_STATUS_W + 2 * CSH_DW_W + CSH_QPTR_W + CSH_SEQ_W;
 
-  input  wire                                 clk;
-  input  wire                                 rst_n;
-  input  wire                                 cmd_init_busy_s0;
-  input  wire [CTX_AW-1:0]                    cmd_init_index_s0;
-  input  wire                                 cmd_init_done;
-  input  wire                                 cmd_alloc_valid_s3;
-  output wire                                 cmd_alloc_grant_s3;
-  input  wire [CSH_CTX_W-1:0]                 cmd_alloc_ctx_s3;
-  input  wire [CSH_QID_W-1:0]                 cmd_alloc_sqid_s3;
-  input  wire [CSH_CID_W-1:0]                 cmd_alloc_cid_s3;
-  input  wire [CSH_SEQ_W-1:0]                 cmd_alloc_seq_s3;
-  input  wire [CSH_QPTR_W-1:0]                cmd_alloc_slot_s3;
-  input  wire [CSH_OPC_W-1:0]                 cmd_alloc_opc_s3;
-  input  wire                                 cmd_alloc_dir_s3;
-  input  wire                                 cmd_alloc_fw_s3;
-  input  wire [CSH_XFER_W-1:0]                cmd_alloc_len_s3;
-  input  wire [CSH_SLOTCNT_W-1:0]             cmd_alloc_chunks_s3;
-  input  wire [CSH_STATUS_W-1:0]              cmd_alloc_status_s3;
-  input  wire                                 cmd_alloc_report_s3;
-  input  wire [CSH_ABORT_SLOT_W-1:0]          cmd_alloc_report_slot_s3;
-  input  wire                                 cmd_alloc_report_result_s3;
-  input  wire                                 be_tslot_valid;
-  output wire                                 be_tslot_ready;
-  input  wire [CSH_CTX_W-1:0]                 be_tslot_ctx;
-  input  wire [CSH_CHUNK_W-1:0]               be_tslot_chunk;
-  input  wire [CSH_BUF_AW-1:0]                be_tslot_addr;
-  input  wire                                 be_tslot_err;
-  input  wire                                 be_tdone_valid;
-  output wire                                 be_tdone_ready;
-  input  wire [CSH_CTX_W-1:0]                 be_tdone_ctx;
-  input  wire [CSH_STATUS_W-1:0]              be_tdone_status;
-  input  wire [CSH_SLOTCNT_W-1:0]             be_tdone_slots;
-  input  wire                                 fw_dma_valid;
-  output wire                                 fw_dma_ready;
-  input  wire [CSH_CTX_W-1:0]                 fw_dma_ctx;
-  input  wire [CSH_CHUNK_W-1:0]               fw_dma_chunk;
-  input  wire [CSH_XFER_W-1:0]                fw_dma_total_len;
-  input  wire [CSH_CHUNK_LEN_W-1:0]           fw_dma_nbytes;
-  input  wire [CSH_BUF_AW-1:0]                fw_dma_buf_addr;
-  input  wire                                 fw_dma_dir;
-  input  wire                                 fw_cpl_valid;
-  output wire                                 fw_cpl_ready;
-  input  wire [CSH_CTX_W-1:0]                 fw_cpl_ctx;
-  input  wire [CSH_STATUS_W-1:0]              fw_cpl_status;
-  input  wire [CSH_DW_W-1:0]                  fw_cpl_dw0;
-  input  wire [CSH_DW_W-1:0]                  fw_cpl_dw1;
-  input  wire [CSH_SLOTCNT_W-1:0]             fw_cpl_nreq;
-  input  wire                                 dma_ret_valid;
-  output wire                                 dma_ret_ready;
-  input  wire [CSH_CTX_W-1:0]                 dma_ret_ctx;
-  input  wire [CSH_CHUNK_W-1:0]               dma_ret_chunk;
-  input  wire [CSH_BUF_AW-1:0]                dma_ret_buf_addr;
-  input  wire                                 dma_ret_fw;
-  input  wire [CSH_STATUS_W-1:0]              dma_ret_status;
-  input  wire [CSH_ABORT_SLOTS-1:0]           fw_abort_armed;
-  input  wire [CSH_ABORT_SLOTS*CSH_QID_W-1:0] fw_abort_sqid_flat;
-  input  wire [CSH_ABORT_SLOTS*16-1:0]        fw_abort_cid_flat;
-  input  wire [CSH_ABORT_SLOTS*CSH_SEQ_W-1:0] fw_abort_seq_flat;
-  input  wire [NUM_QUEUES-1:0]                qctx_sq_deleting;
-  input  wire                                 regs_ctrl_stop;
-  output wire                                 cmd_chunk_valid;
-  input  wire                                 cmd_chunk_ready;
-  output wire [CSH_CTX_W-1:0]                 cmd_chunk_ctx;
-  output wire [CSH_CHUNK_W-1:0]               cmd_chunk_chunk;
-  output wire                                 cmd_chunk_dir;
-  output wire [CSH_BUF_AW-1:0]                cmd_chunk_buf_addr;
-  output wire [CSH_CHUNK_LEN_W-1:0]           cmd_chunk_nbytes;
-  output wire [CSH_XFER_W-1:0]                cmd_chunk_total_len;
-  output wire                                 cmd_chunk_skip;
-  output wire                                 cmd_chunk_fw;
-  output wire                                 cmd_bechunk_valid;
-  input  wire                                 cmd_bechunk_ready;
-  input  wire                                 be_tchunk_taken;
-  output wire [CSH_CTX_W-1:0]                 cmd_bechunk_ctx;
-  output wire [CSH_CHUNK_W-1:0]               cmd_bechunk_chunk;
-  output wire [CSH_BUF_AW-1:0]                cmd_bechunk_addr;
-  output wire                                 cmd_bechunk_err;
-  output wire                                 cmd_dmaret_valid;
-  input  wire                                 cmd_dmaret_ready;
-  output wire [CSH_CTX_W-1:0]                 cmd_dmaret_ctx;
-  output wire [CSH_CHUNK_W-1:0]               cmd_dmaret_chunk;
-  output wire [CSH_STATUS_W-1:0]              cmd_dmaret_status;
-  output wire                                 cmd_cpl_valid;
-  input  wire                                 cmd_cpl_ready;
-  output wire [CSH_CTX_W-1:0]                 cmd_cpl_ctx;
-  output wire [CSH_QID_W-1:0]                 cmd_cpl_sqid;
-  output wire [CSH_CID_W-1:0]                 cmd_cpl_cid;
-  output wire [CSH_STATUS_W-1:0]              cmd_cpl_status;
-  output wire [CSH_DW_W-1:0]                  cmd_cpl_dw0;
-  output wire [CSH_DW_W-1:0]                  cmd_cpl_dw1;
-  output wire [CSH_QPTR_W-1:0]                cmd_cpl_slot;
-  output wire [CSH_SEQ_W-1:0]                 cmd_cpl_seq;
-  output wire                                 cmd_fw_stray_valid;
-  output wire [CSH_CTX_W-1:0]                 cmd_fw_stray_ctx;
-  output wire                                 cmd_fw_abort_valid;
-  output wire [CSH_ABORT_SLOT_W-1:0]          cmd_fw_abort_slot;
-  output wire                                 cmd_fw_abort_result;
-  output wire                                 cmd_fw_release_s2;
-  output wire                                 cmd_chk_read_s0;
-  output wire                                 cmd_chk_write_s2;
-  output wire                                 cmd_chk_slot_owner_s2;
-  output wire                                 cmd_chk_slot_chunk_s2;
-  output wire                                 cmd_chk_done_owner_s2;
-  output wire                                 cmd_chk_done_again_s2;
-  output wire                                 cmd_chk_ret_owner_s2;
-  output wire                                 cmd_chk_count_s2;
-  output wire                                 cmd_chk_overflow_s2;
-  output wire                                 cmd_chk_short_s2;
+  input wire clk;
+  input wire rst_n;
+  input wire cmd_init_busy_s0;
+  input wire [CTX_AW-1:0] cmd_init_index_s0;
+  input wire cmd_init_done;
+  input wire cmd_alloc_valid_s3;
+  output wire cmd_alloc_grant_s3;
+  input wire [CSH_CTX_W-1:0] cmd_alloc_ctx_s3;
+  input wire [CSH_QID_W-1:0] cmd_alloc_sqid_s3;
+  input wire [CSH_CID_W-1:0] cmd_alloc_cid_s3;
+  input wire [CSH_SEQ_W-1:0] cmd_alloc_seq_s3;
+  input wire [CSH_QPTR_W-1:0] cmd_alloc_slot_s3;
+  input wire [CSH_OPC_W-1:0] cmd_alloc_opc_s3;
+  input wire cmd_alloc_dir_s3;
+  input wire cmd_alloc_fw_s3;
+  input wire [CSH_XFER_W-1:0] cmd_alloc_len_s3;
+  input wire [CSH_SLOTCNT_W-1:0] cmd_alloc_chunks_s3;
+  input wire [CSH_STATUS_W-1:0] cmd_alloc_status_s3;
+  input wire cmd_alloc_report_s3;
+  input wire [CSH_ABORT_SLOT_W-1:0] cmd_alloc_report_slot_s3;
+  input wire cmd_alloc_report_result_s3;
+  input wire be_tslot_valid;
+  output wire be_tslot_ready;
+  input wire [CSH_CTX_W-1:0] be_tslot_ctx;
+  input wire [CSH_CHUNK_W-1:0] be_tslot_chunk;
+  input wire [CSH_BUF_AW-1:0] be_tslot_addr;
+  input wire be_tslot_err;
+  input wire be_tdone_valid;
+  output wire be_tdone_ready;
+  input wire [CSH_CTX_W-1:0] be_tdone_ctx;
+  input wire [CSH_STATUS_W-1:0] be_tdone_status;
+  input wire [CSH_SLOTCNT_W-1:0] be_tdone_slots;
+  input wire fw_dma_valid;
+  output wire fw_dma_ready;
+  input wire [CSH_CTX_W-1:0] fw_dma_ctx;
+  input wire [CSH_CHUNK_W-1:0] fw_dma_chunk;
+  input wire [CSH_XFER_W-1:0] fw_dma_total_len;
+  input wire [CSH_CHUNK_LEN_W-1:0] fw_dma_nbytes;
+  input wire [CSH_BUF_AW-1:0] fw_dma_buf_addr;
+  input wire fw_dma_dir;
+  input wire fw_cpl_valid;
+  output wire fw_cpl_ready;
+  input wire [CSH_CTX_W-1:0] fw_cpl_ctx;
+  input wire [CSH_STATUS_W-1:0] fw_cpl_status;
+  input wire [CSH_DW_W-1:0] fw_cpl_dw0;
+  input wire [CSH_DW_W-1:0] fw_cpl_dw1;
+  input wire [CSH_SLOTCNT_W-1:0] fw_cpl_nreq;
+  input wire dma_ret_valid;
+  output wire dma_ret_ready;
+  input wire [CSH_CTX_W-1:0] dma_ret_ctx;
+  input wire [CSH_CHUNK_W-1:0] dma_ret_chunk;
+  input wire [CSH_BUF_AW-1:0] dma_ret_buf_addr;
+  input wire dma_ret_fw;
+  input wire [CSH_STATUS_W-1:0] dma_ret_status;
+  input wire [CSH_ABORT_SLOTS-1:0] fw_abort_armed;
+  input wire [CSH_ABORT_SLOTS*CSH_QID_W-1:0] fw_abort_sqid_flat;
+  input wire [CSH_ABORT_SLOTS*16-1:0] fw_abort_cid_flat;
+  input wire [CSH_ABORT_SLOTS*CSH_SEQ_W-1:0] fw_abort_seq_flat;
+  input wire [NUM_QUEUES-1:0] qctx_sq_deleting;
+  input wire regs_ctrl_stop;
+  output wire cmd_chunk_valid;
+  input wire cmd_chunk_ready;
+  output wire [CSH_CTX_W-1:0] cmd_chunk_ctx;
+  output wire [CSH_CHUNK_W-1:0] cmd_chunk_chunk;
+  output wire cmd_chunk_dir;
+  output wire [CSH_BUF_AW-1:0] cmd_chunk_buf_addr;
+  output wire [CSH_CHUNK_LEN_W-1:0] cmd_chunk_nbytes;
+  output wire [CSH_XFER_W-1:0] cmd_chunk_total_len;
+  output wire cmd_chunk_skip;
+  output wire cmd_chunk_fw;
+  output wire cmd_bechunk_valid;
+  input wire cmd_bechunk_ready;
+  input wire be_tchunk_taken;
+  output wire [CSH_CTX_W-1:0] cmd_bechunk_ctx;
+  output wire [CSH_CHUNK_W-1:0] cmd_bechunk_chunk;
+  output wire [CSH_BUF_AW-1:0] cmd_bechunk_addr;
+  output wire cmd_bechunk_err;
+  output wire cmd_dmaret_valid;
+  input wire cmd_dmaret_ready;
+  output wire [CSH_CTX_W-1:0] cmd_dmaret_ctx;
+  output wire [CSH_CHUNK_W-1:0] cmd_dmaret_chunk;
+  output wire [CSH_STATUS_W-1:0] cmd_dmaret_status;
+  output wire cmd_cpl_valid;
+  input wire cmd_cpl_ready;
+  output wire [CSH_CTX_W-1:0] cmd_cpl_ctx;
+  output wire [CSH_QID_W-1:0] cmd_cpl_sqid;
+  output wire [CSH_CID_W-1:0] cmd_cpl_cid;
+  output wire [CSH_STATUS_W-1:0] cmd_cpl_status;
+  output wire [CSH_DW_W-1:0] cmd_cpl_dw0;
+  output wire [CSH_DW_W-1:0] cmd_cpl_dw1;
+  output wire [CSH_QPTR_W-1:0] cmd_cpl_slot;
+  output wire [CSH_SEQ_W-1:0] cmd_cpl_seq;
+  output wire cmd_fw_stray_valid;
+  output wire [CSH_CTX_W-1:0] cmd_fw_stray_ctx;
+  output wire cmd_fw_abort_valid;
+  output wire [CSH_ABORT_SLOT_W-1:0] cmd_fw_abort_slot;
+  output wire cmd_fw_abort_result;
+  output wire cmd_fw_release_s2;
+  output wire cmd_chk_read_s0;
+  output wire cmd_chk_write_s2;
+  output wire cmd_chk_slot_owner_s2;
+  output wire cmd_chk_slot_chunk_s2;
+  output wire cmd_chk_done_owner_s2;
+  output wire cmd_chk_done_again_s2;
+  output wire cmd_chk_ret_owner_s2;
+  output wire cmd_chk_count_s2;
+  output wire cmd_chk_overflow_s2;
+  output wire cmd_chk_short_s2;
 
   // ----------------------------------------------------------------------------
   // Pipeline registers
   // ----------------------------------------------------------------------------
-  reg                        cmd_op_valid_s1;
-  reg [CSH_CMD_OP_W-1:0]     cmd_op_s1;
-  reg [CSH_CTX_W-1:0]        cmd_ctx_s1;
-  reg [CSH_CHUNK_W-1:0]      cmd_chunk_s1;
-  reg [CSH_BUF_AW-1:0]       cmd_addr_s1;
-  reg                        cmd_flag_s1;
-  reg [CSH_STATUS_W-1:0]     cmd_status_s1;
-  reg [CSH_SLOTCNT_W-1:0]    cmd_count_s1;
-  reg [CSH_XFER_W-1:0]       cmd_len_s1;
-  reg [CSH_CHUNK_LEN_W-1:0]  cmd_nbytes_s1;
-  reg [CSH_DW_W-1:0]         cmd_dw0_s1;
-  reg [CSH_DW_W-1:0]         cmd_dw1_s1;
-  reg                        cmd_report_s1;
-  reg [CSH_ABORT_SLOT_W-1:0] cmd_report_slot_s1;
-  reg                        cmd_report_result_s1;
-  reg [CSH_QID_W-1:0]        cmd_new_sqid_s1;
-  reg [CSH_CID_W-1:0]        cmd_new_cid_s1;
-  reg [CSH_SEQ_W-1:0]        cmd_new_seq_s1;
-  reg [CSH_QPTR_W-1:0]       cmd_new_slot_s1;
-  reg [CSH_OPC_W-1:0]        cmd_new_opc_s1;
-  reg                        cmd_new_fw_s1;
+  reg                         cmd_op_valid_s1;
+  reg  [    CSH_CMD_OP_W-1:0] cmd_op_s1;
+  reg  [       CSH_CTX_W-1:0] cmd_ctx_s1;
+  reg  [     CSH_CHUNK_W-1:0] cmd_chunk_s1;
+  reg  [      CSH_BUF_AW-1:0] cmd_addr_s1;
+  reg                         cmd_flag_s1;
+  reg  [    CSH_STATUS_W-1:0] cmd_status_s1;
+  reg  [   CSH_SLOTCNT_W-1:0] cmd_count_s1;
+  reg  [      CSH_XFER_W-1:0] cmd_len_s1;
+  reg  [ CSH_CHUNK_LEN_W-1:0] cmd_nbytes_s1;
+  reg  [        CSH_DW_W-1:0] cmd_dw0_s1;
+  reg  [        CSH_DW_W-1:0] cmd_dw1_s1;
+  reg                         cmd_report_s1;
+  reg  [CSH_ABORT_SLOT_W-1:0] cmd_report_slot_s1;
+  reg                         cmd_report_result_s1;
+  reg  [       CSH_QID_W-1:0] cmd_new_sqid_s1;
+  reg  [       CSH_CID_W-1:0] cmd_new_cid_s1;
+  reg  [       CSH_SEQ_W-1:0] cmd_new_seq_s1;
+  reg  [      CSH_QPTR_W-1:0] cmd_new_slot_s1;
+  reg  [       CSH_OPC_W-1:0] cmd_new_opc_s1;
+  reg                         cmd_new_fw_s1;
 
-  reg                        cmd_op_valid_s2;
-  reg [CSH_CMD_OP_W-1:0]     cmd_op_s2;
-  reg [CSH_CTX_W-1:0]        cmd_ctx_s2;
-  reg [CSH_CHUNK_W-1:0]      cmd_chunk_s2;
-  reg [CSH_BUF_AW-1:0]       cmd_addr_s2;
-  reg                        cmd_flag_s2;
-  reg [CSH_STATUS_W-1:0]     cmd_status_s2;
-  reg [CSH_SLOTCNT_W-1:0]    cmd_count_s2;
-  reg [CSH_XFER_W-1:0]       cmd_len_s2;
-  reg [CSH_CHUNK_LEN_W-1:0]  cmd_nbytes_s2;
-  reg [CSH_DW_W-1:0]         cmd_dw0_s2;
-  reg [CSH_DW_W-1:0]         cmd_dw1_s2;
-  reg                        cmd_report_s2;
-  reg [CSH_ABORT_SLOT_W-1:0] cmd_report_slot_s2;
-  reg                        cmd_report_result_s2;
-  reg [ROW_W-1:0]            cmd_row_s2;
+  reg                         cmd_op_valid_s2;
+  reg  [    CSH_CMD_OP_W-1:0] cmd_op_s2;
+  reg  [       CSH_CTX_W-1:0] cmd_ctx_s2;
+  reg  [     CSH_CHUNK_W-1:0] cmd_chunk_s2;
+  reg  [      CSH_BUF_AW-1:0] cmd_addr_s2;
+  reg                         cmd_flag_s2;
+  reg  [    CSH_STATUS_W-1:0] cmd_status_s2;
+  reg  [   CSH_SLOTCNT_W-1:0] cmd_count_s2;
+  reg  [      CSH_XFER_W-1:0] cmd_len_s2;
+  reg  [ CSH_CHUNK_LEN_W-1:0] cmd_nbytes_s2;
+  reg  [        CSH_DW_W-1:0] cmd_dw0_s2;
+  reg  [        CSH_DW_W-1:0] cmd_dw1_s2;
+  reg                         cmd_report_s2;
+  reg  [CSH_ABORT_SLOT_W-1:0] cmd_report_slot_s2;
+  reg                         cmd_report_result_s2;
+  reg  [           ROW_W-1:0] cmd_row_s2;
 
 
   // ----------------------------------------------------------------------------
@@ -291,37 +290,33 @@ module csh_cmd_track (
   // Same-context operations are stalled, never forwarded. A read is held while
   // the operation one stage ahead may still write the row, and no read issues
   // while stage 2 owns the port.
-  wire cmd_read_ok_s0 = cmd_init_done && !cmd_op_valid_s2;
+  wire                        cmd_read_ok_s0 = cmd_init_done && !cmd_op_valid_s2;
 
-  wire cmd_chunk_room_s0;
-  wire cmd_bechunk_room_s0;
-  wire cmd_dmaret_room_s0;
-  wire cmd_cpl_room_s0;
+  wire                        cmd_chunk_room_s0;
+  wire                        cmd_bechunk_room_s0;
+  wire                        cmd_dmaret_room_s0;
+  wire                        cmd_cpl_room_s0;
 
   function busy_ctx;
     input [CSH_CTX_W-1:0] ctx;
     begin
-      busy_ctx = (cmd_op_valid_s1 && (cmd_ctx_s1 == ctx)) ||
-                 (cmd_alloc_valid_s3 && (cmd_alloc_ctx_s3 == ctx));
+      busy_ctx = (cmd_op_valid_s1 && (cmd_ctx_s1 == ctx)) || (cmd_alloc_valid_s3 && (cmd_alloc_ctx_s3 == ctx));
     end
   endfunction
 
-  wire cmd_alloc_fail_s0 = (cmd_alloc_status_s3 != CSH_STS_SUCCESS);
+  wire               cmd_alloc_fail_s0 = (cmd_alloc_status_s3 != CSH_STS_SUCCESS);
 
   wire [NUM_OPS-1:0] cmd_req_s0;
-  assign cmd_req_s0[CSH_CMD_OP_ALLOC] = cmd_alloc_valid_s3 && cmd_init_done &&
-                                        (!cmd_alloc_fail_s0 || cmd_cpl_room_s0);
-  assign cmd_req_s0[CSH_CMD_OP_SLOT]  = be_tslot_valid && cmd_read_ok_s0 && !busy_ctx(be_tslot_ctx) &&
-                                        cmd_chunk_room_s0;
-  assign cmd_req_s0[CSH_CMD_OP_RET]   = dma_ret_valid && cmd_read_ok_s0 && !busy_ctx(dma_ret_ctx) &&
-                                        cmd_cpl_room_s0 &&
-                                        (dma_ret_fw ? cmd_dmaret_room_s0 : cmd_bechunk_room_s0);
-  assign cmd_req_s0[CSH_CMD_OP_DONE]  = be_tdone_valid && cmd_read_ok_s0 && !busy_ctx(be_tdone_ctx) &&
-                                        cmd_cpl_room_s0;
-  assign cmd_req_s0[CSH_CMD_OP_FWDMA] = fw_dma_valid && cmd_read_ok_s0 && !busy_ctx(fw_dma_ctx) &&
-                                        cmd_chunk_room_s0 && cmd_dmaret_room_s0;
-  assign cmd_req_s0[CSH_CMD_OP_FWCPL] = fw_cpl_valid && cmd_read_ok_s0 && !busy_ctx(fw_cpl_ctx) &&
-                                        cmd_cpl_room_s0;
+  assign cmd_req_s0[CSH_CMD_OP_ALLOC] = cmd_alloc_valid_s3 && cmd_init_done && (!cmd_alloc_fail_s0 || cmd_cpl_room_s0);
+  assign cmd_req_s0[CSH_CMD_OP_SLOT] = be_tslot_valid && cmd_read_ok_s0 && !busy_ctx(be_tslot_ctx) && cmd_chunk_room_s0;
+  assign cmd_req_s0[CSH_CMD_OP_RET] = dma_ret_valid && cmd_read_ok_s0 && !busy_ctx(
+      dma_ret_ctx
+  ) && cmd_cpl_room_s0 && (dma_ret_fw ? cmd_dmaret_room_s0 : cmd_bechunk_room_s0);
+  assign cmd_req_s0[CSH_CMD_OP_DONE] = be_tdone_valid && cmd_read_ok_s0 && !busy_ctx(be_tdone_ctx) && cmd_cpl_room_s0;
+  assign cmd_req_s0[CSH_CMD_OP_FWDMA] = fw_dma_valid && cmd_read_ok_s0 && !busy_ctx(
+      fw_dma_ctx
+  ) && cmd_chunk_room_s0 && cmd_dmaret_room_s0;
+  assign cmd_req_s0[CSH_CMD_OP_FWCPL] = fw_cpl_valid && cmd_read_ok_s0 && !busy_ctx(fw_cpl_ctx) && cmd_cpl_room_s0;
 
   // Reads share a round robin. An allocation needs no read, so it takes the
   // cycles in which no read issues. Letting it into the round robin would reset
@@ -331,17 +326,16 @@ module csh_cmd_track (
   wire               cmd_read_issue_s0 = |cmd_read_grant_s0;
 
   csh_rr_arb #(
-      .NUM(NUM_OPS - 1)
+    .NUM(NUM_OPS - 1)
   ) u_arb (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .arb_req   (cmd_read_req_s0),
-      .arb_grant (cmd_read_grant_s0),
-      .arb_accept(cmd_read_issue_s0)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .arb_req   (cmd_read_req_s0),
+    .arb_grant (cmd_read_grant_s0),
+    .arb_accept(cmd_read_issue_s0)
   );
 
-  wire [NUM_OPS-1:0] cmd_grant_s0 = {cmd_read_grant_s0,
-                                     cmd_req_s0[CSH_CMD_OP_ALLOC] && !cmd_read_issue_s0};
+  wire [NUM_OPS-1:0] cmd_grant_s0 = {cmd_read_grant_s0, cmd_req_s0[CSH_CMD_OP_ALLOC] && !cmd_read_issue_s0};
   wire               cmd_issue_s0 = |cmd_grant_s0;
 
   assign cmd_alloc_grant_s3 = cmd_grant_s0[CSH_CMD_OP_ALLOC];
@@ -354,14 +348,14 @@ module csh_cmd_track (
   // ----------------------------------------------------------------------------
   // Operand select
   // ----------------------------------------------------------------------------
-  reg [CSH_CMD_OP_W-1:0]    cmd_op_s0;
-  reg [CSH_CTX_W-1:0]       cmd_ctx_s0;
-  reg [CSH_CHUNK_W-1:0]     cmd_chunk_s0;
-  reg [CSH_BUF_AW-1:0]      cmd_addr_s0;
-  reg                       cmd_flag_s0;
-  reg [CSH_STATUS_W-1:0]    cmd_status_s0;
-  reg [CSH_SLOTCNT_W-1:0]   cmd_count_s0;
-  reg [CSH_XFER_W-1:0]      cmd_len_s0;
+  reg [ CSH_CMD_OP_W-1:0] cmd_op_s0;
+  reg [    CSH_CTX_W-1:0] cmd_ctx_s0;
+  reg [  CSH_CHUNK_W-1:0] cmd_chunk_s0;
+  reg [   CSH_BUF_AW-1:0] cmd_addr_s0;
+  reg                     cmd_flag_s0;
+  reg [ CSH_STATUS_W-1:0] cmd_status_s0;
+  reg [CSH_SLOTCNT_W-1:0] cmd_count_s0;
+  reg [   CSH_XFER_W-1:0] cmd_len_s0;
 
   always @(*) begin
     cmd_op_s0     = CSH_CMD_OP_ALLOC;
@@ -419,7 +413,7 @@ module csh_cmd_track (
 
   function res_bechunk;
     input [CSH_CMD_OP_W-1:0] op;
-    input                    flag;
+    input flag;
     begin
       res_bechunk = (op == CSH_CMD_OP_RET) && !flag;
     end
@@ -427,15 +421,15 @@ module csh_cmd_track (
 
   function res_dmaret;
     input [CSH_CMD_OP_W-1:0] op;
-    input                    flag;
+    input flag;
     begin
       res_dmaret = ((op == CSH_CMD_OP_RET) && flag) || (op == CSH_CMD_OP_FWDMA);
     end
   endfunction
 
   function res_cpl;
-    input [CSH_CMD_OP_W-1:0]  op;
-    input [CSH_STATUS_W-1:0]  status;
+    input [CSH_CMD_OP_W-1:0] op;
+    input [CSH_STATUS_W-1:0] status;
     begin
       res_cpl = (op == CSH_CMD_OP_RET) || (op == CSH_CMD_OP_DONE) || (op == CSH_CMD_OP_FWCPL) ||
                 ((op == CSH_CMD_OP_ALLOC) && (status != CSH_STS_SUCCESS));
@@ -445,32 +439,32 @@ module csh_cmd_track (
   // ----------------------------------------------------------------------------
   // Context table
   // ----------------------------------------------------------------------------
-  wire                     cmd_write_s2;
-  wire [ROW_W-1:0]         cmd_row_next_s2;
-  wire [ROW_W-1:0]         cmd_ram_rdata_s1;
+  wire cmd_write_s2;
+  wire [ROW_W-1:0] cmd_row_next_s2;
+  wire [ROW_W-1:0] cmd_ram_rdata_s1;
 
-  wire cmd_ram_wr_s2  = cmd_op_valid_s2 && cmd_write_s2;
-  wire cmd_ram_rd_s0  = cmd_issue_s0 && !cmd_grant_s0[CSH_CMD_OP_ALLOC];
+  wire cmd_ram_wr_s2 = cmd_op_valid_s2 && cmd_write_s2;
+  wire cmd_ram_rd_s0 = cmd_issue_s0 && !cmd_grant_s0[CSH_CMD_OP_ALLOC];
 
-  wire                     cmd_ram_ce    = cmd_init_busy_s0 || cmd_ram_wr_s2 || cmd_ram_rd_s0;
-  wire                     cmd_ram_we    = cmd_init_busy_s0 || cmd_ram_wr_s2;
+  wire cmd_ram_ce = cmd_init_busy_s0 || cmd_ram_wr_s2 || cmd_ram_rd_s0;
+  wire cmd_ram_we = cmd_init_busy_s0 || cmd_ram_wr_s2;
   wire [CTX_AW-1:0]        cmd_ram_addr  = cmd_init_busy_s0 ? cmd_init_index_s0 :
                                            cmd_ram_wr_s2    ? cmd_ctx_s2[CTX_AW-1:0] :
                                                               cmd_ctx_s0[CTX_AW-1:0];
-  wire [ROW_W-1:0]         cmd_ram_wdata = cmd_init_busy_s0 ? {ROW_W{1'b0}} : cmd_row_next_s2;
+  wire [ROW_W-1:0] cmd_ram_wdata = cmd_init_busy_s0 ? {ROW_W{1'b0}} : cmd_row_next_s2;
 
   // The wrapper pads the row to the macro width
   csh_ram_sp #(
-      .DEPTH(NUM_CTX),
-      .WIDTH(ROW_W),
-      .SHAPE(CSH_SHAPE_RAM7_256X256)
+    .DEPTH(NUM_CTX),
+    .WIDTH(ROW_W),
+    .SHAPE(CSH_SHAPE_RAM7_256X256)
   ) u_ram (
-      .clk      (clk),
-      .ram_ce   (cmd_ram_ce),
-      .ram_we   (cmd_ram_we),
-      .ram_addr (cmd_ram_addr),
-      .ram_wdata(cmd_ram_wdata),
-      .ram_rdata(cmd_ram_rdata_s1)
+    .clk      (clk),
+    .ram_ce   (cmd_ram_ce),
+    .ram_we   (cmd_ram_we),
+    .ram_addr (cmd_ram_addr),
+    .ram_wdata(cmd_ram_wdata),
+    .ram_rdata(cmd_ram_rdata_s1)
   );
 
   // ----------------------------------------------------------------------------
@@ -523,7 +517,7 @@ module csh_cmd_track (
 
   reg [ROW_W-1:0] cmd_new_row_s1;
   always @(*) begin
-    cmd_new_row_s1 = {ROW_W{1'b0}};
+    cmd_new_row_s1                                        = {ROW_W{1'b0}};
     cmd_new_row_s1[CSH_CMD_ROW_OWN_LSB+:CSH_CMD_OWN_W]    = cmd_new_own_s1;
     cmd_new_row_s1[CSH_CMD_ROW_SQID_LSB+:CSH_QID_W]       = cmd_new_sqid_s1;
     cmd_new_row_s1[CSH_CMD_ROW_CID_LSB+:CSH_CID_W]        = cmd_new_cid_s1;
@@ -568,166 +562,162 @@ module csh_cmd_track (
       cmd_report_s2        <= cmd_report_s1;
       cmd_report_slot_s2   <= cmd_report_slot_s1;
       cmd_report_result_s2 <= cmd_report_result_s1;
-      cmd_row_s2           <= (cmd_op_s1 == CSH_CMD_OP_ALLOC) ? cmd_new_row_s1 :
-                                                                cmd_ram_rdata_s1;
+      cmd_row_s2           <= (cmd_op_s1 == CSH_CMD_OP_ALLOC) ? cmd_new_row_s1 : cmd_ram_rdata_s1;
     end
   end
 
   // ----------------------------------------------------------------------------
   // Row update
   // ----------------------------------------------------------------------------
-  wire                    cmd_chunk_push_s2;
-  wire [CHUNK_DATA_W-1:0] cmd_chunk_data_s2;
-  wire                    cmd_bechunk_push_s2;
-  wire [BECH_DATA_W-1:0]  cmd_bechunk_data_s2;
-  wire                    cmd_dmaret_push_s2;
-  wire [DRET_DATA_W-1:0]  cmd_dmaret_data_s2;
-  wire                    cmd_cpl_push_s2;
-  wire [CPL_DATA_W-1:0]   cmd_cpl_data_s2;
-  wire                    cmd_stray_s2;
-  wire                    cmd_abort_report_s2;
+  wire                        cmd_chunk_push_s2;
+  wire [    CHUNK_DATA_W-1:0] cmd_chunk_data_s2;
+  wire                        cmd_bechunk_push_s2;
+  wire [     BECH_DATA_W-1:0] cmd_bechunk_data_s2;
+  wire                        cmd_dmaret_push_s2;
+  wire [     DRET_DATA_W-1:0] cmd_dmaret_data_s2;
+  wire                        cmd_cpl_push_s2;
+  wire [      CPL_DATA_W-1:0] cmd_cpl_data_s2;
+  wire                        cmd_stray_s2;
+  wire                        cmd_abort_report_s2;
   wire [CSH_ABORT_SLOT_W-1:0] cmd_abort_slot_s2;
-  wire                    cmd_abort_result_s2;
-  wire                    cmd_release_s2;
-  wire                    cmd_fault_slot_owner;
-  wire                    cmd_fault_slot_chunk;
-  wire                    cmd_fault_done_owner;
-  wire                    cmd_fault_done_again;
-  wire                    cmd_fault_ret_owner;
-  wire                    cmd_fault_count;
+  wire                        cmd_abort_result_s2;
+  wire                        cmd_release_s2;
+  wire                        cmd_fault_slot_owner;
+  wire                        cmd_fault_slot_chunk;
+  wire                        cmd_fault_done_owner;
+  wire                        cmd_fault_done_again;
+  wire                        cmd_fault_ret_owner;
+  wire                        cmd_fault_count;
 
   csh_cmd_update #(
-      .NUM_QUEUES(NUM_QUEUES)
+    .NUM_QUEUES(NUM_QUEUES)
   ) u_update (
-      .cmd_op_s2              (cmd_op_s2),
-      .cmd_ctx_s2             (cmd_ctx_s2),
-      .cmd_chunk_s2           (cmd_chunk_s2),
-      .cmd_addr_s2            (cmd_addr_s2),
-      .cmd_flag_s2            (cmd_flag_s2),
-      .cmd_status_s2          (cmd_status_s2),
-      .cmd_count_s2           (cmd_count_s2),
-      .cmd_len_s2             (cmd_len_s2),
-      .cmd_nbytes_s2          (cmd_nbytes_s2),
-      .cmd_dw0_s2             (cmd_dw0_s2),
-      .cmd_dw1_s2             (cmd_dw1_s2),
-      .cmd_report_s2          (cmd_report_s2),
-      .cmd_report_slot_s2     (cmd_report_slot_s2),
-      .cmd_report_result_s2   (cmd_report_result_s2),
-      .cmd_row_s2             (cmd_row_s2),
-      .fw_abort_armed         (fw_abort_armed),
-      .fw_abort_sqid_flat     (fw_abort_sqid_flat),
-      .fw_abort_cid_flat      (fw_abort_cid_flat),
-      .fw_abort_seq_flat      (fw_abort_seq_flat),
-      .qctx_sq_deleting       (qctx_sq_deleting),
-      .regs_ctrl_stop         (regs_ctrl_stop),
-      .cmd_write_s2           (cmd_write_s2),
-      .cmd_row_next_s2        (cmd_row_next_s2),
-      .cmd_chunk_push_s2      (cmd_chunk_push_s2),
-      .cmd_chunk_data_s2      (cmd_chunk_data_s2),
-      .cmd_bechunk_push_s2    (cmd_bechunk_push_s2),
-      .cmd_bechunk_data_s2    (cmd_bechunk_data_s2),
-      .cmd_dmaret_push_s2     (cmd_dmaret_push_s2),
-      .cmd_dmaret_data_s2     (cmd_dmaret_data_s2),
-      .cmd_cpl_push_s2        (cmd_cpl_push_s2),
-      .cmd_cpl_data_s2        (cmd_cpl_data_s2),
-      .cmd_stray_s2           (cmd_stray_s2),
-      .cmd_abort_report_s2    (cmd_abort_report_s2),
-      .cmd_abort_slot_s2      (cmd_abort_slot_s2),
-      .cmd_abort_result_s2    (cmd_abort_result_s2),
-      .cmd_fw_release_s2      (cmd_release_s2),
-      .cmd_fault_slot_owner_s2(cmd_fault_slot_owner),
-      .cmd_fault_slot_chunk_s2(cmd_fault_slot_chunk),
-      .cmd_fault_done_owner_s2(cmd_fault_done_owner),
-      .cmd_fault_done_again_s2(cmd_fault_done_again),
-      .cmd_fault_ret_owner_s2 (cmd_fault_ret_owner),
-      .cmd_fault_count_s2     (cmd_fault_count)
+    .cmd_op_s2              (cmd_op_s2),
+    .cmd_ctx_s2             (cmd_ctx_s2),
+    .cmd_chunk_s2           (cmd_chunk_s2),
+    .cmd_addr_s2            (cmd_addr_s2),
+    .cmd_flag_s2            (cmd_flag_s2),
+    .cmd_status_s2          (cmd_status_s2),
+    .cmd_count_s2           (cmd_count_s2),
+    .cmd_len_s2             (cmd_len_s2),
+    .cmd_nbytes_s2          (cmd_nbytes_s2),
+    .cmd_dw0_s2             (cmd_dw0_s2),
+    .cmd_dw1_s2             (cmd_dw1_s2),
+    .cmd_report_s2          (cmd_report_s2),
+    .cmd_report_slot_s2     (cmd_report_slot_s2),
+    .cmd_report_result_s2   (cmd_report_result_s2),
+    .cmd_row_s2             (cmd_row_s2),
+    .fw_abort_armed         (fw_abort_armed),
+    .fw_abort_sqid_flat     (fw_abort_sqid_flat),
+    .fw_abort_cid_flat      (fw_abort_cid_flat),
+    .fw_abort_seq_flat      (fw_abort_seq_flat),
+    .qctx_sq_deleting       (qctx_sq_deleting),
+    .regs_ctrl_stop         (regs_ctrl_stop),
+    .cmd_write_s2           (cmd_write_s2),
+    .cmd_row_next_s2        (cmd_row_next_s2),
+    .cmd_chunk_push_s2      (cmd_chunk_push_s2),
+    .cmd_chunk_data_s2      (cmd_chunk_data_s2),
+    .cmd_bechunk_push_s2    (cmd_bechunk_push_s2),
+    .cmd_bechunk_data_s2    (cmd_bechunk_data_s2),
+    .cmd_dmaret_push_s2     (cmd_dmaret_push_s2),
+    .cmd_dmaret_data_s2     (cmd_dmaret_data_s2),
+    .cmd_cpl_push_s2        (cmd_cpl_push_s2),
+    .cmd_cpl_data_s2        (cmd_cpl_data_s2),
+    .cmd_stray_s2           (cmd_stray_s2),
+    .cmd_abort_report_s2    (cmd_abort_report_s2),
+    .cmd_abort_slot_s2      (cmd_abort_slot_s2),
+    .cmd_abort_result_s2    (cmd_abort_result_s2),
+    .cmd_fw_release_s2      (cmd_release_s2),
+    .cmd_fault_slot_owner_s2(cmd_fault_slot_owner),
+    .cmd_fault_slot_chunk_s2(cmd_fault_slot_chunk),
+    .cmd_fault_done_owner_s2(cmd_fault_done_owner),
+    .cmd_fault_done_again_s2(cmd_fault_done_again),
+    .cmd_fault_ret_owner_s2 (cmd_fault_ret_owner),
+    .cmd_fault_count_s2     (cmd_fault_count)
   );
 
-  wire cmd_push_chunk_s2   = cmd_op_valid_s2 && cmd_chunk_push_s2;
+  wire cmd_push_chunk_s2 = cmd_op_valid_s2 && cmd_chunk_push_s2;
   wire cmd_push_bechunk_s2 = cmd_op_valid_s2 && cmd_bechunk_push_s2;
-  wire cmd_push_dmaret_s2  = cmd_op_valid_s2 && cmd_dmaret_push_s2;
-  wire cmd_push_cpl_s2     = cmd_op_valid_s2 && cmd_cpl_push_s2;
+  wire cmd_push_dmaret_s2 = cmd_op_valid_s2 && cmd_dmaret_push_s2;
+  wire cmd_push_cpl_s2 = cmd_op_valid_s2 && cmd_cpl_push_s2;
 
   // ----------------------------------------------------------------------------
   // Output buffers
   // ----------------------------------------------------------------------------
-  wire cmd_take_chunk_s0   = cmd_issue_s0 && res_chunk(cmd_op_s0);
+  wire cmd_take_chunk_s0 = cmd_issue_s0 && res_chunk(cmd_op_s0);
   wire cmd_take_bechunk_s0 = cmd_issue_s0 && res_bechunk(cmd_op_s0, cmd_flag_s0);
-  wire cmd_take_dmaret_s0  = cmd_issue_s0 && res_dmaret(cmd_op_s0, cmd_flag_s0);
-  wire cmd_take_cpl_s0     = cmd_issue_s0 && res_cpl(cmd_op_s0, cmd_status_s0);
+  wire cmd_take_dmaret_s0 = cmd_issue_s0 && res_dmaret(cmd_op_s0, cmd_flag_s0);
+  wire cmd_take_cpl_s0 = cmd_issue_s0 && res_cpl(cmd_op_s0, cmd_status_s0);
 
-  wire cmd_drop_chunk_s2   = cmd_op_valid_s2 && res_chunk(cmd_op_s2) && !cmd_chunk_push_s2;
-  wire cmd_drop_bechunk_s2 = cmd_op_valid_s2 && res_bechunk(cmd_op_s2, cmd_flag_s2) &&
-                             !cmd_bechunk_push_s2;
-  wire cmd_drop_dmaret_s2  = cmd_op_valid_s2 && res_dmaret(cmd_op_s2, cmd_flag_s2) &&
-                             !cmd_dmaret_push_s2;
-  wire cmd_drop_cpl_s2     = cmd_op_valid_s2 && res_cpl(cmd_op_s2, cmd_status_s2) &&
-                             !cmd_cpl_push_s2;
+  wire cmd_drop_chunk_s2 = cmd_op_valid_s2 && res_chunk(cmd_op_s2) && !cmd_chunk_push_s2;
+  wire cmd_drop_bechunk_s2 = cmd_op_valid_s2 && res_bechunk(cmd_op_s2, cmd_flag_s2) && !cmd_bechunk_push_s2;
+  wire cmd_drop_dmaret_s2 = cmd_op_valid_s2 && res_dmaret(cmd_op_s2, cmd_flag_s2) && !cmd_dmaret_push_s2;
+  wire cmd_drop_cpl_s2 = cmd_op_valid_s2 && res_cpl(cmd_op_s2, cmd_status_s2) && !cmd_cpl_push_s2;
 
   csh_cmd_outbuf u_outbuf (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .cmd_take_chunk_s0  (cmd_take_chunk_s0),
-      .cmd_take_bechunk_s0(cmd_take_bechunk_s0),
-      .cmd_take_dmaret_s0 (cmd_take_dmaret_s0),
-      .cmd_take_cpl_s0    (cmd_take_cpl_s0),
-      .cmd_drop_chunk_s2  (cmd_drop_chunk_s2),
-      .cmd_drop_bechunk_s2(cmd_drop_bechunk_s2),
-      .cmd_drop_dmaret_s2 (cmd_drop_dmaret_s2),
-      .cmd_drop_cpl_s2    (cmd_drop_cpl_s2),
-      .cmd_push_chunk_s2  (cmd_push_chunk_s2),
-      .cmd_chunk_data_s2  (cmd_chunk_data_s2),
-      .cmd_push_bechunk_s2(cmd_push_bechunk_s2),
-      .cmd_bechunk_data_s2(cmd_bechunk_data_s2),
-      .cmd_push_dmaret_s2 (cmd_push_dmaret_s2),
-      .cmd_dmaret_data_s2 (cmd_dmaret_data_s2),
-      .cmd_push_cpl_s2    (cmd_push_cpl_s2),
-      .cmd_cpl_data_s2    (cmd_cpl_data_s2),
-      .cmd_chunk_room_s0  (cmd_chunk_room_s0),
-      .cmd_bechunk_room_s0(cmd_bechunk_room_s0),
-      .cmd_dmaret_room_s0 (cmd_dmaret_room_s0),
-      .cmd_cpl_room_s0    (cmd_cpl_room_s0),
-      .cmd_chunk_valid    (cmd_chunk_valid),
-      .cmd_chunk_ready    (cmd_chunk_ready),
-      .cmd_chunk_ctx      (cmd_chunk_ctx),
-      .cmd_chunk_chunk    (cmd_chunk_chunk),
-      .cmd_chunk_dir      (cmd_chunk_dir),
-      .cmd_chunk_buf_addr (cmd_chunk_buf_addr),
-      .cmd_chunk_nbytes   (cmd_chunk_nbytes),
-      .cmd_chunk_total_len(cmd_chunk_total_len),
-      .cmd_chunk_skip     (cmd_chunk_skip),
-      .cmd_chunk_fw       (cmd_chunk_fw),
-      .cmd_bechunk_valid  (cmd_bechunk_valid),
-      .cmd_bechunk_ready  (cmd_bechunk_ready),
-      .be_tchunk_taken    (be_tchunk_taken),
-      .cmd_bechunk_ctx    (cmd_bechunk_ctx),
-      .cmd_bechunk_chunk  (cmd_bechunk_chunk),
-      .cmd_bechunk_addr   (cmd_bechunk_addr),
-      .cmd_bechunk_err    (cmd_bechunk_err),
-      .cmd_dmaret_valid   (cmd_dmaret_valid),
-      .cmd_dmaret_ready   (cmd_dmaret_ready),
-      .cmd_dmaret_ctx     (cmd_dmaret_ctx),
-      .cmd_dmaret_chunk   (cmd_dmaret_chunk),
-      .cmd_dmaret_status  (cmd_dmaret_status),
-      .cmd_cpl_valid      (cmd_cpl_valid),
-      .cmd_cpl_ready      (cmd_cpl_ready),
-      .cmd_cpl_ctx        (cmd_cpl_ctx),
-      .cmd_cpl_sqid       (cmd_cpl_sqid),
-      .cmd_cpl_cid        (cmd_cpl_cid),
-      .cmd_cpl_status     (cmd_cpl_status),
-      .cmd_cpl_dw0        (cmd_cpl_dw0),
-      .cmd_cpl_dw1        (cmd_cpl_dw1),
-      .cmd_cpl_slot       (cmd_cpl_slot),
-      .cmd_cpl_seq        (cmd_cpl_seq),
-      .cmd_chk_overflow_s2(cmd_chk_overflow_s2),
-      .cmd_chk_short_s2   (cmd_chk_short_s2)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .cmd_take_chunk_s0  (cmd_take_chunk_s0),
+    .cmd_take_bechunk_s0(cmd_take_bechunk_s0),
+    .cmd_take_dmaret_s0 (cmd_take_dmaret_s0),
+    .cmd_take_cpl_s0    (cmd_take_cpl_s0),
+    .cmd_drop_chunk_s2  (cmd_drop_chunk_s2),
+    .cmd_drop_bechunk_s2(cmd_drop_bechunk_s2),
+    .cmd_drop_dmaret_s2 (cmd_drop_dmaret_s2),
+    .cmd_drop_cpl_s2    (cmd_drop_cpl_s2),
+    .cmd_push_chunk_s2  (cmd_push_chunk_s2),
+    .cmd_chunk_data_s2  (cmd_chunk_data_s2),
+    .cmd_push_bechunk_s2(cmd_push_bechunk_s2),
+    .cmd_bechunk_data_s2(cmd_bechunk_data_s2),
+    .cmd_push_dmaret_s2 (cmd_push_dmaret_s2),
+    .cmd_dmaret_data_s2 (cmd_dmaret_data_s2),
+    .cmd_push_cpl_s2    (cmd_push_cpl_s2),
+    .cmd_cpl_data_s2    (cmd_cpl_data_s2),
+    .cmd_chunk_room_s0  (cmd_chunk_room_s0),
+    .cmd_bechunk_room_s0(cmd_bechunk_room_s0),
+    .cmd_dmaret_room_s0 (cmd_dmaret_room_s0),
+    .cmd_cpl_room_s0    (cmd_cpl_room_s0),
+    .cmd_chunk_valid    (cmd_chunk_valid),
+    .cmd_chunk_ready    (cmd_chunk_ready),
+    .cmd_chunk_ctx      (cmd_chunk_ctx),
+    .cmd_chunk_chunk    (cmd_chunk_chunk),
+    .cmd_chunk_dir      (cmd_chunk_dir),
+    .cmd_chunk_buf_addr (cmd_chunk_buf_addr),
+    .cmd_chunk_nbytes   (cmd_chunk_nbytes),
+    .cmd_chunk_total_len(cmd_chunk_total_len),
+    .cmd_chunk_skip     (cmd_chunk_skip),
+    .cmd_chunk_fw       (cmd_chunk_fw),
+    .cmd_bechunk_valid  (cmd_bechunk_valid),
+    .cmd_bechunk_ready  (cmd_bechunk_ready),
+    .be_tchunk_taken    (be_tchunk_taken),
+    .cmd_bechunk_ctx    (cmd_bechunk_ctx),
+    .cmd_bechunk_chunk  (cmd_bechunk_chunk),
+    .cmd_bechunk_addr   (cmd_bechunk_addr),
+    .cmd_bechunk_err    (cmd_bechunk_err),
+    .cmd_dmaret_valid   (cmd_dmaret_valid),
+    .cmd_dmaret_ready   (cmd_dmaret_ready),
+    .cmd_dmaret_ctx     (cmd_dmaret_ctx),
+    .cmd_dmaret_chunk   (cmd_dmaret_chunk),
+    .cmd_dmaret_status  (cmd_dmaret_status),
+    .cmd_cpl_valid      (cmd_cpl_valid),
+    .cmd_cpl_ready      (cmd_cpl_ready),
+    .cmd_cpl_ctx        (cmd_cpl_ctx),
+    .cmd_cpl_sqid       (cmd_cpl_sqid),
+    .cmd_cpl_cid        (cmd_cpl_cid),
+    .cmd_cpl_status     (cmd_cpl_status),
+    .cmd_cpl_dw0        (cmd_cpl_dw0),
+    .cmd_cpl_dw1        (cmd_cpl_dw1),
+    .cmd_cpl_slot       (cmd_cpl_slot),
+    .cmd_cpl_seq        (cmd_cpl_seq),
+    .cmd_chk_overflow_s2(cmd_chk_overflow_s2),
+    .cmd_chk_short_s2   (cmd_chk_short_s2)
   );
 
   // ----------------------------------------------------------------------------
   // Firmware events
   // ----------------------------------------------------------------------------
   reg                        cmd_stray_q;
-  reg [CSH_CTX_W-1:0]        cmd_stray_ctx_q;
+  reg [       CSH_CTX_W-1:0] cmd_stray_ctx_q;
   reg                        cmd_abort_q;
   reg [CSH_ABORT_SLOT_W-1:0] cmd_abort_slot_q;
   reg                        cmd_abort_result_q;
@@ -750,16 +740,16 @@ module csh_cmd_track (
     end
   end
 
-  assign cmd_fw_stray_valid  = cmd_stray_q;
-  assign cmd_fw_stray_ctx    = cmd_stray_ctx_q;
-  assign cmd_fw_abort_valid  = cmd_abort_q;
-  assign cmd_fw_abort_slot   = cmd_abort_slot_q;
-  assign cmd_fw_abort_result = cmd_abort_result_q;
+  assign cmd_fw_stray_valid    = cmd_stray_q;
+  assign cmd_fw_stray_ctx      = cmd_stray_ctx_q;
+  assign cmd_fw_abort_valid    = cmd_abort_q;
+  assign cmd_fw_abort_slot     = cmd_abort_slot_q;
+  assign cmd_fw_abort_result   = cmd_abort_result_q;
 
   // ----------------------------------------------------------------------------
   // Status for the counters and the checker
   // ----------------------------------------------------------------------------
-  assign cmd_fw_release_s2       = cmd_op_valid_s2 && cmd_release_s2;
+  assign cmd_fw_release_s2     = cmd_op_valid_s2 && cmd_release_s2;
   assign cmd_chk_read_s0       = cmd_ram_rd_s0;
   assign cmd_chk_write_s2      = cmd_ram_wr_s2;
   assign cmd_chk_slot_owner_s2 = cmd_op_valid_s2 && cmd_fault_slot_owner;

@@ -4,10 +4,10 @@
 // ============================================================================
 
 module csh_ffs (
-    ffs_in,
-    ffs_found,
-    ffs_onehot,
-    ffs_index
+  ffs_in,
+  ffs_found,
+  ffs_onehot,
+  ffs_index
 );
 
   parameter WIDTH = 8;

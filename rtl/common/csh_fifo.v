@@ -7,15 +7,15 @@
 // out_ready combinationally when full.
 
 module csh_fifo (
-    clk,
-    rst_n,
-    in_valid,
-    in_ready,
-    in_data,
-    out_valid,
-    out_ready,
-    out_data,
-    fifo_count
+  clk,
+  rst_n,
+  in_valid,
+  in_ready,
+  in_data,
+  out_valid,
+  out_ready,
+  out_data,
+  fifo_count
 );
 
   parameter WIDTH = 8;

@@ -8,14 +8,14 @@
 // mask bits of 1 select the bits that are written.
 
 module csh_ram_1r1w (
-    clk,
-    ram_ren,
-    ram_raddr,
-    ram_rdata,
-    ram_wen,
-    ram_waddr,
-    ram_wdata,
-    ram_wmask
+  clk,
+  ram_ren,
+  ram_raddr,
+  ram_rdata,
+  ram_wen,
+  ram_waddr,
+  ram_wdata,
+  ram_wmask
 );
 
   parameter DEPTH = 32;
@@ -85,13 +85,13 @@ module csh_ram_1r1w (
       // ------------------------------------------------------------------------
       // Column padding and macro addresses
       // ------------------------------------------------------------------------
-      wire [PAD_W-1:0]    ram_wdata_pad;
-      wire [PAD_W-1:0]    ram_wmask_pad;
+      wire [   PAD_W-1:0] ram_wdata_pad;
+      wire [   PAD_W-1:0] ram_wmask_pad;
       wire [MACRO_AW-1:0] ram_macro_raddr;
       wire [MACRO_AW-1:0] ram_macro_waddr;
-      wire [ROW_W-1:0]    ram_rrow;
-      wire [ROW_W-1:0]    ram_wrow;
-      wire [PAD_W-1:0]    ram_rdata_pad;
+      wire [   ROW_W-1:0] ram_rrow;
+      wire [   ROW_W-1:0] ram_wrow;
+      wire [   PAD_W-1:0] ram_rdata_pad;
 
       if (PAD_W > WIDTH) begin : g_pad
         assign ram_wdata_pad = {{(PAD_W - WIDTH) {1'b0}}, ram_wdata};
@@ -133,18 +133,18 @@ module csh_ram_1r1w (
 
         for (col = 0; col < COLS; col = col + 1) begin : g_col
           csh_ram_1r1w_macro #(
-              .SHAPE (SHAPE),
-              .ADDR_W(MACRO_AW),
-              .BITS  (BITS)
+            .SHAPE (SHAPE),
+            .ADDR_W(MACRO_AW),
+            .BITS  (BITS)
           ) u_macro (
-              .clk        (clk),
-              .macro_ren  (row_ren),
-              .macro_raddr(ram_macro_raddr),
-              .macro_rdata(ram_row_rdata[row*PAD_W+col*BITS+:BITS]),
-              .macro_wen  (row_wen),
-              .macro_waddr(ram_macro_waddr),
-              .macro_wdata(ram_wdata_pad[col*BITS+:BITS]),
-              .macro_wmask(ram_wmask_pad[col*BITS+:BITS])
+            .clk        (clk),
+            .macro_ren  (row_ren),
+            .macro_raddr(ram_macro_raddr),
+            .macro_rdata(ram_row_rdata[row*PAD_W+col*BITS+:BITS]),
+            .macro_wen  (row_wen),
+            .macro_waddr(ram_macro_waddr),
+            .macro_wdata(ram_wdata_pad[col*BITS+:BITS]),
+            .macro_wmask(ram_wmask_pad[col*BITS+:BITS])
           );
         end
       end

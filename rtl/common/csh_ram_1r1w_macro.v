@@ -4,14 +4,14 @@
 // ============================================================================
 
 module csh_ram_1r1w_macro (
-    clk,
-    macro_ren,
-    macro_raddr,
-    macro_rdata,
-    macro_wen,
-    macro_waddr,
-    macro_wdata,
-    macro_wmask
+  clk,
+  macro_ren,
+  macro_raddr,
+  macro_rdata,
+  macro_wen,
+  macro_waddr,
+  macro_wdata,
+  macro_wmask
 );
 
   parameter SHAPE = 18;
@@ -53,41 +53,41 @@ module csh_ram_1r1w_macro (
     case (SHAPE)
       CSH_SHAPE_RF_128X64: begin : g_rf_128x64
         fakeregfile_128x64 u_macro (
-            .rdata_out(macro_rdata),
-            .raddr_in (macro_raddr),
-            .ren_in   (macro_ren),
-            .wdata_in (macro_wdata),
-            .waddr_in (macro_waddr),
-            .wen_in   (macro_wen),
-            .wmask_in (macro_wmask),
-            .rclk     (clk),
-            .wclk     (clk)
+          .rdata_out(macro_rdata),
+          .raddr_in (macro_raddr),
+          .ren_in   (macro_ren),
+          .wdata_in (macro_wdata),
+          .waddr_in (macro_waddr),
+          .wen_in   (macro_wen),
+          .wmask_in (macro_wmask),
+          .rclk     (clk),
+          .wclk     (clk)
         );
       end
       CSH_SHAPE_RF_64X64: begin : g_rf_64x64
         fakeregfile_64x64 u_macro (
-            .rdata_out(macro_rdata),
-            .raddr_in (macro_raddr),
-            .ren_in   (macro_ren),
-            .wdata_in (macro_wdata),
-            .waddr_in (macro_waddr),
-            .wen_in   (macro_wen),
-            .wmask_in (macro_wmask),
-            .rclk     (clk),
-            .wclk     (clk)
+          .rdata_out(macro_rdata),
+          .raddr_in (macro_raddr),
+          .ren_in   (macro_ren),
+          .wdata_in (macro_wdata),
+          .waddr_in (macro_waddr),
+          .wen_in   (macro_wen),
+          .wmask_in (macro_wmask),
+          .rclk     (clk),
+          .wclk     (clk)
         );
       end
       CSH_SHAPE_RF_32X46: begin : g_rf_32x46
         fakeregfile_32x46 u_macro (
-            .rdata_out(macro_rdata),
-            .raddr_in (macro_raddr),
-            .ren_in   (macro_ren),
-            .wdata_in (macro_wdata),
-            .waddr_in (macro_waddr),
-            .wen_in   (macro_wen),
-            .wmask_in (macro_wmask),
-            .rclk     (clk),
-            .wclk     (clk)
+          .rdata_out(macro_rdata),
+          .raddr_in (macro_raddr),
+          .ren_in   (macro_ren),
+          .wdata_in (macro_wdata),
+          .waddr_in (macro_waddr),
+          .wen_in   (macro_wen),
+          .wmask_in (macro_wmask),
+          .rclk     (clk),
+          .wclk     (clk)
         );
       end
       default:

@@ -8,12 +8,12 @@
 // simulation models return noise there). While ram_ce is low it holds.
 
 module csh_ram_sp (
-    clk,
-    ram_ce,
-    ram_we,
-    ram_addr,
-    ram_wdata,
-    ram_rdata
+  clk,
+  ram_ce,
+  ram_we,
+  ram_addr,
+  ram_wdata,
+  ram_rdata
 );
 
   parameter DEPTH = 64;
@@ -107,10 +107,10 @@ module csh_ram_sp (
       // ------------------------------------------------------------------------
       // Column padding and macro address
       // ------------------------------------------------------------------------
-      wire [PAD_W-1:0]    ram_wdata_pad;
+      wire [   PAD_W-1:0] ram_wdata_pad;
       wire [MACRO_AW-1:0] ram_macro_addr;
-      wire [ROW_W-1:0]    ram_row;
-      wire [PAD_W-1:0]    ram_rdata_pad;
+      wire [   ROW_W-1:0] ram_row;
+      wire [   PAD_W-1:0] ram_rdata_pad;
 
       if (PAD_W > WIDTH) begin : g_pad
         assign ram_wdata_pad = {{(PAD_W - WIDTH) {1'b0}}, ram_wdata};
@@ -143,16 +143,16 @@ module csh_ram_sp (
 
         for (col = 0; col < COLS; col = col + 1) begin : g_col
           csh_ram_sp_macro #(
-              .SHAPE (SHAPE),
-              .ADDR_W(MACRO_AW),
-              .BITS  (BITS)
+            .SHAPE (SHAPE),
+            .ADDR_W(MACRO_AW),
+            .BITS  (BITS)
           ) u_macro (
-              .clk        (clk),
-              .macro_ce   (row_ce),
-              .macro_we   (ram_we),
-              .macro_addr (ram_macro_addr),
-              .macro_wdata(ram_wdata_pad[col*BITS+:BITS]),
-              .macro_rdata(ram_row_rdata[row*PAD_W+col*BITS+:BITS])
+            .clk        (clk),
+            .macro_ce   (row_ce),
+            .macro_we   (ram_we),
+            .macro_addr (ram_macro_addr),
+            .macro_wdata(ram_wdata_pad[col*BITS+:BITS]),
+            .macro_rdata(ram_row_rdata[row*PAD_W+col*BITS+:BITS])
           );
         end
       end

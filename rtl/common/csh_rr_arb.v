@@ -4,11 +4,11 @@
 // ============================================================================
 
 module csh_rr_arb (
-    clk,
-    rst_n,
-    arb_req,
-    arb_grant,
-    arb_accept
+  clk,
+  rst_n,
+  arb_req,
+  arb_grant,
+  arb_accept
 );
 
   parameter NUM = 4;

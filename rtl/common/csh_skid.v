@@ -4,14 +4,14 @@
 // ============================================================================
 
 module csh_skid (
-    clk,
-    rst_n,
-    in_valid,
-    in_ready,
-    in_data,
-    out_valid,
-    out_ready,
-    out_data
+  clk,
+  rst_n,
+  in_valid,
+  in_ready,
+  in_data,
+  out_valid,
+  out_ready,
+  out_data
 );
 
   parameter WIDTH = 8;

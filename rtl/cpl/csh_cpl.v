@@ -49,15 +49,15 @@ module csh_cpl #(
   cpl_irq_ready
 );
 
-`include "csh_params.vh"
-`include "csh_nvme_defs.vh"
-`include "csh_msg.vh"
-`include "csh_ram_shapes.vh"
-`include "csh_clog2.vh"
-`include "csh_cpl_defs.vh"
+  `include "csh_params.vh"
+  `include "csh_nvme_defs.vh"
+  `include "csh_msg.vh"
+  `include "csh_ram_shapes.vh"
+  `include "csh_clog2.vh"
+  `include "csh_cpl_defs.vh"
 
-  input  wire clk;
-  input  wire rst_n;
+  input wire clk;
+  input wire rst_n;
 
   output wire cpl_qrd_valid;
   output wire [CSH_QID_W-1:0] cpl_qrd_qid;
@@ -75,40 +75,39 @@ module csh_cpl #(
   output wire cpl_cq_db_done_valid;
   output wire cpl_cq_db_done_ok;
 
-  input  wire cpl_qrd_ready;
-  input  wire qctx_cpl_rd_valid;
-  input  wire [CSH_QROW_W-1:0] qctx_rd_row;
-  input  wire [NUM_QUEUES-1:0] qctx_cq_valid;
-  input  wire [NUM_QUEUES-1:0] qctx_sq_deleting;
-  input  wire qctx_evt_valid;
-  input  wire [CSH_QOP_W-1:0] qctx_evt_op;
-  input  wire [CSH_QID_W-1:0] qctx_evt_qid;
-  input  wire regs_cq_db_valid;
-  input  wire [CSH_QID_W-1:0] regs_cq_db_qid;
-  input  wire [CSH_QPTR_W-1:0] regs_cq_db_value;
-  input  wire regs_ctrl_stop;
-  input  wire cmd_cpl_valid;
-  input  wire [CSH_CTX_W-1:0] cmd_cpl_ctx;
-  input  wire [CSH_QID_W-1:0] cmd_cpl_sqid;
-  input  wire [CSH_CID_W-1:0] cmd_cpl_cid;
-  input  wire [CSH_STATUS_W-1:0] cmd_cpl_status;
-  input  wire [CSH_DW_W-1:0] cmd_cpl_dw0;
-  input  wire [CSH_DW_W-1:0] cmd_cpl_dw1;
-  input  wire [CSH_QPTR_W-1:0] cmd_cpl_slot;
-  input  wire [CSH_SEQ_W-1:0] cmd_cpl_seq;
-  input  wire [CSH_QPTR_W-1:0] cmd_cpl_head_slot;
-  input  wire cpl_cqe_ready;
-  input  wire cpl_irq_ready;
+  input wire cpl_qrd_ready;
+  input wire qctx_cpl_rd_valid;
+  input wire [CSH_QROW_W-1:0] qctx_rd_row;
+  input wire [NUM_QUEUES-1:0] qctx_cq_valid;
+  input wire [NUM_QUEUES-1:0] qctx_sq_deleting;
+  input wire qctx_evt_valid;
+  input wire [CSH_QOP_W-1:0] qctx_evt_op;
+  input wire [CSH_QID_W-1:0] qctx_evt_qid;
+  input wire regs_cq_db_valid;
+  input wire [CSH_QID_W-1:0] regs_cq_db_qid;
+  input wire [CSH_QPTR_W-1:0] regs_cq_db_value;
+  input wire regs_ctrl_stop;
+  input wire cmd_cpl_valid;
+  input wire [CSH_CTX_W-1:0] cmd_cpl_ctx;
+  input wire [CSH_QID_W-1:0] cmd_cpl_sqid;
+  input wire [CSH_CID_W-1:0] cmd_cpl_cid;
+  input wire [CSH_STATUS_W-1:0] cmd_cpl_status;
+  input wire [CSH_DW_W-1:0] cmd_cpl_dw0;
+  input wire [CSH_DW_W-1:0] cmd_cpl_dw1;
+  input wire [CSH_QPTR_W-1:0] cmd_cpl_slot;
+  input wire [CSH_SEQ_W-1:0] cmd_cpl_seq;
+  input wire [CSH_QPTR_W-1:0] cmd_cpl_head_slot;
+  input wire cpl_cqe_ready;
+  input wire cpl_irq_ready;
 
-  localparam REC_AW    = csh_clog2(NUM_CTX);
-  localparam ROW_AW    = csh_clog2(NUM_QUEUES);
-  localparam REC_SHAPE = (NUM_CTX * CSH_CPL_REC_W <= CSH_FLOP_RAM_MAX_BITS) ?
-                         CSH_SHAPE_FLOP : CSH_SHAPE_RAM_256X128;
+  localparam REC_AW = csh_clog2(NUM_CTX);
+  localparam ROW_AW = csh_clog2(NUM_QUEUES);
+  localparam REC_SHAPE = (NUM_CTX * CSH_CPL_REC_W <= CSH_FLOP_RAM_MAX_BITS) ? CSH_SHAPE_FLOP : CSH_SHAPE_RAM_256X128;
   localparam LINK_SHAPE = (NUM_CTX <= 16) ? CSH_SHAPE_FLOP : CSH_SHAPE_RAM_512X8;
-  localparam ROW_SHAPE  = (NUM_QUEUES <= 16) ? CSH_SHAPE_FLOP : CSH_SHAPE_RF_64X64;
-  localparam CNT_W     = csh_clog2(NUM_CTX + 1);
-  localparam BASE_W    = CSH_QROW_CQ_BASE_W;
-  localparam OUT_W     = 1 + 2 * CSH_QID_W + CSH_CTX_W + CSH_HADDR_W + CSH_CQE_W;
+  localparam ROW_SHAPE = (NUM_QUEUES <= 16) ? CSH_SHAPE_FLOP : CSH_SHAPE_RF_64X64;
+  localparam CNT_W = csh_clog2(NUM_CTX + 1);
+  localparam BASE_W = CSH_QROW_CQ_BASE_W;
+  localparam OUT_W = 1 + 2 * CSH_QID_W + CSH_CTX_W + CSH_HADDR_W + CSH_CQE_W;
 
   localparam [CSH_CPL_OUT_CNT_W-1:0] OUT_ROOM = CSH_CPL_OUT_DEPTH;
   localparam [CSH_CPL_IRQ_CNT_W-1:0] IRQ_ROOM = CSH_CPL_IRQ_DEPTH;
@@ -116,46 +115,46 @@ module csh_cpl #(
   // ----------------------------------------------------------------------------
   // State
   // ----------------------------------------------------------------------------
-  reg                        cpl_run_q;
+  reg                    cpl_run_q;
 
-  reg  [NUM_QUEUES-1:0]      cpl_list_valid_q;
-  reg  [NUM_QUEUES-1:0]      cpl_sq_busy_q;
-  reg  [NUM_QUEUES-1:0]      cpl_sq_wait_q;
-  reg  [NUM_QUEUES-1:0]      cpl_sq_ready_q;
+  reg [  NUM_QUEUES-1:0] cpl_list_valid_q;
+  reg [  NUM_QUEUES-1:0] cpl_sq_busy_q;
+  reg [  NUM_QUEUES-1:0] cpl_sq_wait_q;
+  reg [  NUM_QUEUES-1:0] cpl_sq_ready_q;
 
-  reg  [NUM_QUEUES-1:0]      cpl_cq_busy_q;
-  reg  [NUM_QUEUES-1:0]      cpl_cq_parked_q;
-  reg  [NUM_QUEUES-1:0]      cpl_cq_fresh_q;
+  reg [  NUM_QUEUES-1:0] cpl_cq_busy_q;
+  reg [  NUM_QUEUES-1:0] cpl_cq_parked_q;
+  reg [  NUM_QUEUES-1:0] cpl_cq_fresh_q;
 
-  reg  [CNT_W-1:0]           cpl_rec_count_q;
-  reg                        cpl_pick_first_q;
+  reg [       CNT_W-1:0] cpl_rec_count_q;
+  reg                    cpl_pick_first_q;
 
-  reg                        cpl_valid_s1;
-  reg  [CSH_CPL_OP_W-1:0]    cpl_op_s1;
-  reg  [CSH_QID_W-1:0]       cpl_sq_s1;
-  reg  [CSH_QID_W-1:0]       cpl_qid_s1;
-  reg  [CSH_CTX_W-1:0]       cpl_ctx_s1;
-  reg  [CSH_QPTR_W-1:0]      cpl_value_s1;
-  reg                        cpl_join_s1;
-  reg                        cpl_gone_s1;
+  reg                    cpl_valid_s1;
+  reg [CSH_CPL_OP_W-1:0] cpl_op_s1;
+  reg [   CSH_QID_W-1:0] cpl_sq_s1;
+  reg [   CSH_QID_W-1:0] cpl_qid_s1;
+  reg [   CSH_CTX_W-1:0] cpl_ctx_s1;
+  reg [  CSH_QPTR_W-1:0] cpl_value_s1;
+  reg                    cpl_join_s1;
+  reg                    cpl_gone_s1;
 
-  reg                        cpl_valid_s2;
-  reg  [CSH_CPL_OP_W-1:0]    cpl_op_s2;
-  reg  [CSH_QID_W-1:0]       cpl_sq_s2;
-  reg  [CSH_QID_W-1:0]       cpl_cq_s2;
-  reg  [CSH_CTX_W-1:0]       cpl_ctx_s2;
-  reg  [CSH_CPL_SQ_W-1:0]    cpl_row_s2;
-  reg  [CSH_QPTR_W-1:0]      cpl_value_s2;
-  reg                        cpl_impl_s2;
-  reg                        cpl_fresh_s2;
-  reg                        cpl_gone_s2;
+  reg                    cpl_valid_s2;
+  reg [CSH_CPL_OP_W-1:0] cpl_op_s2;
+  reg [   CSH_QID_W-1:0] cpl_sq_s2;
+  reg [   CSH_QID_W-1:0] cpl_cq_s2;
+  reg [   CSH_CTX_W-1:0] cpl_ctx_s2;
+  reg [CSH_CPL_SQ_W-1:0] cpl_row_s2;
+  reg [  CSH_QPTR_W-1:0] cpl_value_s2;
+  reg                    cpl_impl_s2;
+  reg                    cpl_fresh_s2;
+  reg                    cpl_gone_s2;
 
-  reg                        cpl_done_valid_q;
-  reg                        cpl_done_ok_q;
+  reg                    cpl_done_valid_q;
+  reg                    cpl_done_ok_q;
 
-  reg                        cpl_free_valid_q;
-  reg  [CSH_CTX_W-1:0]       cpl_free_ctx_q;
-  reg  [CSH_QID_W-1:0]       cpl_free_sqid_q;
+  reg                    cpl_free_valid_q;
+  reg [   CSH_CTX_W-1:0] cpl_free_ctx_q;
+  reg [   CSH_QID_W-1:0] cpl_free_sqid_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -168,75 +167,75 @@ module csh_cpl #(
   // ----------------------------------------------------------------------------
   // CQ attribute copy and SQ set-up reads
   // ----------------------------------------------------------------------------
-  wire [NUM_QUEUES-1:0]      cpl_attr_ok;
-  wire [NUM_QUEUES-1:0]      cpl_sq_setup;
-  wire                       cpl_attr_ren;
-  wire [CSH_QID_W-1:0]       cpl_attr_raddr;
-  wire [CSH_CPL_ATTR_W-1:0]  cpl_attr_rdata;
-  wire                       cpl_setup_valid;
-  wire [CSH_QID_W-1:0]       cpl_setup_qid;
-  wire [CSH_QID_W-1:0]       cpl_setup_cqid;
-  wire [CSH_QPTR_W-1:0]      cpl_setup_size;
-  wire                       cpl_setup_fire;
+  wire [    NUM_QUEUES-1:0] cpl_attr_ok;
+  wire [    NUM_QUEUES-1:0] cpl_sq_setup;
+  wire                      cpl_attr_ren;
+  wire [     CSH_QID_W-1:0] cpl_attr_raddr;
+  wire [CSH_CPL_ATTR_W-1:0] cpl_attr_rdata;
+  wire                      cpl_setup_valid;
+  wire [     CSH_QID_W-1:0] cpl_setup_qid;
+  wire [     CSH_QID_W-1:0] cpl_setup_cqid;
+  wire [    CSH_QPTR_W-1:0] cpl_setup_size;
+  wire                      cpl_setup_fire;
 
   csh_cpl_attr #(
-    .NUM_QUEUES (NUM_QUEUES)
+    .NUM_QUEUES(NUM_QUEUES)
   ) u_attr (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .qctx_evt_valid    (qctx_evt_valid),
-    .qctx_evt_op       (qctx_evt_op),
-    .qctx_evt_qid      (qctx_evt_qid),
-    .cpl_qrd_valid     (cpl_qrd_valid),
-    .cpl_qrd_ready     (cpl_qrd_ready),
-    .cpl_qrd_qid       (cpl_qrd_qid),
-    .qctx_cpl_rd_valid (qctx_cpl_rd_valid),
-    .qctx_rd_row       (qctx_rd_row),
-    .cpl_attr_ren      (cpl_attr_ren),
-    .cpl_attr_raddr    (cpl_attr_raddr),
-    .cpl_attr_rdata    (cpl_attr_rdata),
-    .cpl_attr_ok       (cpl_attr_ok),
-    .cpl_sq_setup      (cpl_sq_setup),
-    .cpl_setup_valid   (cpl_setup_valid),
-    .cpl_setup_qid     (cpl_setup_qid),
-    .cpl_setup_cqid    (cpl_setup_cqid),
-    .cpl_setup_size    (cpl_setup_size),
-    .cpl_setup_take    (cpl_setup_fire)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .qctx_evt_valid   (qctx_evt_valid),
+    .qctx_evt_op      (qctx_evt_op),
+    .qctx_evt_qid     (qctx_evt_qid),
+    .cpl_qrd_valid    (cpl_qrd_valid),
+    .cpl_qrd_ready    (cpl_qrd_ready),
+    .cpl_qrd_qid      (cpl_qrd_qid),
+    .qctx_cpl_rd_valid(qctx_cpl_rd_valid),
+    .qctx_rd_row      (qctx_rd_row),
+    .cpl_attr_ren     (cpl_attr_ren),
+    .cpl_attr_raddr   (cpl_attr_raddr),
+    .cpl_attr_rdata   (cpl_attr_rdata),
+    .cpl_attr_ok      (cpl_attr_ok),
+    .cpl_sq_setup     (cpl_sq_setup),
+    .cpl_setup_valid  (cpl_setup_valid),
+    .cpl_setup_qid    (cpl_setup_qid),
+    .cpl_setup_cqid   (cpl_setup_cqid),
+    .cpl_setup_size   (cpl_setup_size),
+    .cpl_setup_take   (cpl_setup_fire)
   );
 
   // ----------------------------------------------------------------------------
   // Output queue, notifications and frees
   // ----------------------------------------------------------------------------
   wire                         cpl_out_push;
-  wire [OUT_W-1:0]             cpl_out_wdata;
+  wire [            OUT_W-1:0] cpl_out_wdata;
   wire                         cpl_out_valid;
   wire                         cpl_out_ready;
-  wire [OUT_W-1:0]             cpl_out_rdata;
+  wire [            OUT_W-1:0] cpl_out_rdata;
   wire [CSH_CPL_OUT_CNT_W-1:0] cpl_out_count;
   wire                         cpl_out_in_ready;
 
   csh_fifo #(
-    .WIDTH (OUT_W),
-    .DEPTH (CSH_CPL_OUT_DEPTH)
+    .WIDTH(OUT_W),
+    .DEPTH(CSH_CPL_OUT_DEPTH)
   ) u_out_fifo (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .in_valid   (cpl_out_push),
-    .in_ready   (cpl_out_in_ready),
-    .in_data    (cpl_out_wdata),
-    .out_valid  (cpl_out_valid),
-    .out_ready  (cpl_out_ready),
-    .out_data   (cpl_out_rdata),
-    .fifo_count (cpl_out_count)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (cpl_out_push),
+    .in_ready  (cpl_out_in_ready),
+    .in_data   (cpl_out_wdata),
+    .out_valid (cpl_out_valid),
+    .out_ready (cpl_out_ready),
+    .out_data  (cpl_out_rdata),
+    .fifo_count(cpl_out_count)
   );
 
-  wire                   cpl_out_impl = cpl_out_rdata[OUT_W-1];
-  wire [CSH_QID_W-1:0]   cpl_out_cq   = cpl_out_rdata[OUT_W-2-:CSH_QID_W];
-  wire [CSH_QID_W-1:0]   cpl_out_sq   = cpl_out_rdata[OUT_W-2-CSH_QID_W-:CSH_QID_W];
-  wire [CSH_CTX_W-1:0]   cpl_out_ctx  = cpl_out_rdata[CSH_HADDR_W+CSH_CQE_W+:CSH_CTX_W];
+  wire                 cpl_out_impl = cpl_out_rdata[OUT_W-1];
+  wire [CSH_QID_W-1:0] cpl_out_cq = cpl_out_rdata[OUT_W-2-:CSH_QID_W];
+  wire [CSH_QID_W-1:0] cpl_out_sq = cpl_out_rdata[OUT_W-2-CSH_QID_W-:CSH_QID_W];
+  wire [CSH_CTX_W-1:0] cpl_out_ctx = cpl_out_rdata[CSH_HADDR_W+CSH_CQE_W+:CSH_CTX_W];
 
-  wire cpl_out_pop  = cpl_out_valid && (cpl_out_impl || cpl_cqe_ready);
-  wire cpl_irq_push = cpl_out_pop && !cpl_out_impl;
+  wire                 cpl_out_pop = cpl_out_valid && (cpl_out_impl || cpl_cqe_ready);
+  wire                 cpl_irq_push = cpl_out_pop && !cpl_out_impl;
 
   assign cpl_out_ready = cpl_out_impl || cpl_cqe_ready;
   assign cpl_cqe_valid = cpl_out_valid && !cpl_out_impl;
@@ -247,18 +246,18 @@ module csh_cpl #(
   wire [CSH_CPL_IRQ_CNT_W-1:0] cpl_irq_count;
 
   csh_fifo #(
-    .WIDTH (CSH_QID_W),
-    .DEPTH (CSH_CPL_IRQ_DEPTH)
+    .WIDTH(CSH_QID_W),
+    .DEPTH(CSH_CPL_IRQ_DEPTH)
   ) u_irq_fifo (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .in_valid   (cpl_irq_push),
-    .in_ready   (cpl_irq_in_ready),
-    .in_data    (cpl_out_cq),
-    .out_valid  (cpl_irq_valid),
-    .out_ready  (cpl_irq_ready),
-    .out_data   (cpl_irq_cqid),
-    .fifo_count (cpl_irq_count)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (cpl_irq_push),
+    .in_ready  (cpl_irq_in_ready),
+    .in_data   (cpl_out_cq),
+    .out_valid (cpl_irq_valid),
+    .out_ready (cpl_irq_ready),
+    .out_data  (cpl_irq_cqid),
+    .fifo_count(cpl_irq_count)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -284,8 +283,8 @@ module csh_cpl #(
   // ----------------------------------------------------------------------------
   // A post enters only with a place reserved in the output queue and in the
   // notification FIFO, so no stage ever waits on a message.
-  wire                         cpl_post_s1 = cpl_valid_s1 && (cpl_op_s1 == CSH_CPL_OP_POST);
-  wire                         cpl_post_s2 = cpl_valid_s2 && (cpl_op_s2 == CSH_CPL_OP_POST);
+  wire cpl_post_s1 = cpl_valid_s1 && (cpl_op_s1 == CSH_CPL_OP_POST);
+  wire cpl_post_s2 = cpl_valid_s2 && (cpl_op_s2 == CSH_CPL_OP_POST);
   wire [CSH_CPL_IRQ_CNT_W-1:0] cpl_post_flight = {{(CSH_CPL_IRQ_CNT_W - 1) {1'b0}}, cpl_post_s1} +
                                                  {{(CSH_CPL_IRQ_CNT_W - 1) {1'b0}}, cpl_post_s2} +
                                                  {{(CSH_CPL_IRQ_CNT_W - CSH_CPL_OUT_CNT_W) {1'b0}},
@@ -311,9 +310,8 @@ module csh_cpl #(
   assign regs_cq_db_ready = cpl_run_q && !cpl_setup_want && cpl_db_clear;
   wire cpl_db_fire = regs_cq_db_valid && regs_cq_db_ready;
 
-  wire cpl_pick_any  = |cpl_elig;
-  wire cpl_pick_want = cpl_run_q && cpl_pick_any && cpl_post_room && !cpl_setup_want &&
-                       !regs_cq_db_valid;
+  wire cpl_pick_any = |cpl_elig;
+  wire cpl_pick_want = cpl_run_q && cpl_pick_any && cpl_post_room && !cpl_setup_want && !regs_cq_db_valid;
 
   // The record is written in the issue cycle, and a post in S1 reads the
   // record RAM in that cycle, so a link waits one cycle behind it.
@@ -328,17 +326,17 @@ module csh_cpl #(
   wire [NUM_QUEUES-1:0] cpl_grant;
 
   csh_rr_arb #(
-    .NUM (NUM_QUEUES)
+    .NUM(NUM_QUEUES)
   ) u_pick_arb (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .arb_req    (cpl_elig),
-    .arb_grant  (cpl_grant),
-    .arb_accept (cpl_pick_fire)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .arb_req   (cpl_elig),
+    .arb_grant (cpl_grant),
+    .arb_accept(cpl_pick_fire)
   );
 
-  reg [CSH_QID_W-1:0] cpl_pick_sq;
-  integer             pick_bit;
+  reg     [CSH_QID_W-1:0] cpl_pick_sq;
+  integer                 pick_bit;
 
   always @(*) begin
     cpl_pick_sq = {CSH_QID_W{1'b0}};
@@ -362,10 +360,9 @@ module csh_cpl #(
   // ----------------------------------------------------------------------------
   // Issue to S1
   // ----------------------------------------------------------------------------
-  wire                  cpl_issue    = cpl_setup_fire || cpl_db_fire || cpl_link_fire || cpl_pick_fire;
-  wire [CSH_QID_W-1:0]  cpl_issue_sq = cpl_setup_fire ? cpl_setup_qid :
-                                       cpl_link_fire  ? cmd_cpl_sqid : cpl_pick_sq;
-  wire                  cpl_sq_hold  = cpl_setup_fire || cpl_link_fire || cpl_pick_fire;
+  wire                 cpl_issue = cpl_setup_fire || cpl_db_fire || cpl_link_fire || cpl_pick_fire;
+  wire [CSH_QID_W-1:0] cpl_issue_sq = cpl_setup_fire ? cpl_setup_qid : cpl_link_fire ? cmd_cpl_sqid : cpl_pick_sq;
+  wire                 cpl_sq_hold = cpl_setup_fire || cpl_link_fire || cpl_pick_fire;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -396,8 +393,8 @@ module csh_cpl #(
         cpl_value_s1 <= cmd_cpl_head_slot;
         cpl_join_s1  <= cpl_list_valid_q[cmd_cpl_sqid];
       end else if (cpl_pick_fire) begin
-        cpl_op_s1    <= CSH_CPL_OP_POST;
-        cpl_sq_s1    <= cpl_pick_sq;
+        cpl_op_s1 <= CSH_CPL_OP_POST;
+        cpl_sq_s1 <= cpl_pick_sq;
       end
     end
   end
@@ -411,41 +408,40 @@ module csh_cpl #(
   wire [CSH_CPL_SQ_W-1:0] cpl_sqrow_wmask;
 
   csh_ram_1r1w #(
-    .DEPTH (NUM_QUEUES),
-    .WIDTH (CSH_CPL_SQ_W),
-    .SHAPE (ROW_SHAPE)
+    .DEPTH(NUM_QUEUES),
+    .WIDTH(CSH_CPL_SQ_W),
+    .SHAPE(ROW_SHAPE)
   ) u_sq_rows (
-    .clk       (clk),
-    .ram_ren   (cpl_sq_hold),
-    .ram_raddr (cpl_issue_sq[ROW_AW-1:0]),
-    .ram_rdata (cpl_sqrow_rdata),
-    .ram_wen   (cpl_sqrow_wen),
-    .ram_waddr (cpl_sq_s2[ROW_AW-1:0]),
-    .ram_wdata (cpl_sqrow_wdata),
-    .ram_wmask (cpl_sqrow_wmask)
+    .clk      (clk),
+    .ram_ren  (cpl_sq_hold),
+    .ram_raddr(cpl_issue_sq[ROW_AW-1:0]),
+    .ram_rdata(cpl_sqrow_rdata),
+    .ram_wen  (cpl_sqrow_wen),
+    .ram_waddr(cpl_sq_s2[ROW_AW-1:0]),
+    .ram_wdata(cpl_sqrow_wdata),
+    .ram_wmask(cpl_sqrow_wmask)
   );
 
   // ----------------------------------------------------------------------------
   // S1 SQ row fields
   // ----------------------------------------------------------------------------
-  wire [CSH_CTX_W-1:0]  cpl_lhead_s1  = cpl_sqrow_rdata[CSH_CPL_SQ_LHEAD_LSB+:CSH_CTX_W];
-  wire [CSH_CTX_W-1:0]  cpl_ltail_s1  = cpl_sqrow_rdata[CSH_CPL_SQ_LTAIL_LSB+:CSH_CTX_W];
-  wire [CSH_QID_W-1:0]  cpl_cqid_s1   = cpl_sqrow_rdata[CSH_CPL_SQ_CQID_LSB+:CSH_QID_W];
-  wire [CSH_QPTR_W-1:0] cpl_size_s1   = cpl_sqrow_rdata[CSH_CPL_SQ_SIZE_LSB+:CSH_QPTR_W];
+  wire [   CSH_CTX_W-1:0] cpl_lhead_s1 = cpl_sqrow_rdata[CSH_CPL_SQ_LHEAD_LSB+:CSH_CTX_W];
+  wire [   CSH_CTX_W-1:0] cpl_ltail_s1 = cpl_sqrow_rdata[CSH_CPL_SQ_LTAIL_LSB+:CSH_CTX_W];
+  wire [   CSH_QID_W-1:0] cpl_cqid_s1 = cpl_sqrow_rdata[CSH_CPL_SQ_CQID_LSB+:CSH_QID_W];
+  wire [  CSH_QPTR_W-1:0] cpl_size_s1 = cpl_sqrow_rdata[CSH_CPL_SQ_SIZE_LSB+:CSH_QPTR_W];
 
   // ----------------------------------------------------------------------------
   // S1 link
   // ----------------------------------------------------------------------------
   // Stamps of one SQ arrive in the order csh_cmd made them and never go
   // backwards, so the head copy takes every stamp without a compare
-  wire                  cpl_link_s1  = cpl_valid_s1 && (cpl_op_s1 == CSH_CPL_OP_LINK);
-  wire [CSH_QPTR_W-1:0] cpl_past_s1  = (cpl_value_s1 == cpl_size_s1) ? {CSH_QPTR_W{1'b0}} :
-                                       cpl_value_s1 + 1'b1;
+  wire                    cpl_link_s1 = cpl_valid_s1 && (cpl_op_s1 == CSH_CPL_OP_LINK);
+  wire [  CSH_QPTR_W-1:0] cpl_past_s1 = (cpl_value_s1 == cpl_size_s1) ? {CSH_QPTR_W{1'b0}} : cpl_value_s1 + 1'b1;
 
-  reg [CSH_CPL_SQ_W-1:0] cpl_link_row_s1;
+  reg  [CSH_CPL_SQ_W-1:0] cpl_link_row_s1;
 
   always @(*) begin
-    cpl_link_row_s1 = cpl_sqrow_rdata;
+    cpl_link_row_s1                                  = cpl_sqrow_rdata;
     cpl_link_row_s1[CSH_CPL_SQ_LTAIL_LSB+:CSH_CTX_W] = cpl_ctx_s1;
     if (!cpl_join_s1) begin
       cpl_link_row_s1[CSH_CPL_SQ_LHEAD_LSB+:CSH_CTX_W] = cpl_ctx_s1;
@@ -456,7 +452,7 @@ module csh_cpl #(
   reg [CSH_CPL_SQ_W-1:0] cpl_setup_row_s1;
 
   always @(*) begin
-    cpl_setup_row_s1 = {CSH_CPL_SQ_W{1'b0}};
+    cpl_setup_row_s1                                  = {CSH_CPL_SQ_W{1'b0}};
     cpl_setup_row_s1[CSH_CPL_SQ_CQID_LSB+:CSH_QID_W]  = cpl_qid_s1;
     cpl_setup_row_s1[CSH_CPL_SQ_SIZE_LSB+:CSH_QPTR_W] = cpl_value_s1;
   end
@@ -464,15 +460,15 @@ module csh_cpl #(
   // ----------------------------------------------------------------------------
   // S1 post and doorbell claims
   // ----------------------------------------------------------------------------
-  wire                 cpl_db_s1     = cpl_valid_s1 && (cpl_op_s1 == CSH_CPL_OP_DB);
-  wire                 cpl_impl_s1   = cpl_sq_impl[cpl_sq_s1];
+  wire cpl_db_s1 = cpl_valid_s1 && (cpl_op_s1 == CSH_CPL_OP_DB);
+  wire cpl_impl_s1 = cpl_sq_impl[cpl_sq_s1];
   wire                 cpl_cq_free   = !cpl_cq_busy_q[cpl_cqid_s1] && !cpl_cq_parked_q[cpl_cqid_s1] &&
                                        cpl_attr_ok[cpl_cqid_s1] && qctx_cq_valid[cpl_cqid_s1];
-  wire                 cpl_hold_s1   = cpl_post_s1 && !cpl_impl_s1 && cpl_cq_free;
-  wire                 cpl_abort_s1  = cpl_post_s1 && !cpl_impl_s1 && !cpl_cq_free;
-  wire                 cpl_pass_s1   = cpl_valid_s1 && !cpl_abort_s1;
-  wire                 cpl_cq_read   = cpl_hold_s1 || (cpl_db_s1 && !cpl_gone_s1);
-  wire [CSH_QID_W-1:0] cpl_cq_s1     = cpl_db_s1 ? cpl_qid_s1 : cpl_cqid_s1;
+  wire cpl_hold_s1 = cpl_post_s1 && !cpl_impl_s1 && cpl_cq_free;
+  wire cpl_abort_s1 = cpl_post_s1 && !cpl_impl_s1 && !cpl_cq_free;
+  wire cpl_pass_s1 = cpl_valid_s1 && !cpl_abort_s1;
+  wire cpl_cq_read = cpl_hold_s1 || (cpl_db_s1 && !cpl_gone_s1);
+  wire [CSH_QID_W-1:0] cpl_cq_s1 = cpl_db_s1 ? cpl_qid_s1 : cpl_cqid_s1;
 
   assign cpl_attr_ren   = cpl_cq_read;
   assign cpl_attr_raddr = cpl_cq_s1;
@@ -482,18 +478,18 @@ module csh_cpl #(
   wire [CSH_CPL_CQ_W-1:0] cpl_cqrow_wdata;
 
   csh_ram_1r1w #(
-    .DEPTH (NUM_QUEUES),
-    .WIDTH (CSH_CPL_CQ_W),
-    .SHAPE (ROW_SHAPE)
+    .DEPTH(NUM_QUEUES),
+    .WIDTH(CSH_CPL_CQ_W),
+    .SHAPE(ROW_SHAPE)
   ) u_cq_rows (
-    .clk       (clk),
-    .ram_ren   (cpl_cq_read),
-    .ram_raddr (cpl_cq_s1[ROW_AW-1:0]),
-    .ram_rdata (cpl_cqrow_rdata),
-    .ram_wen   (cpl_cqrow_wen),
-    .ram_waddr (cpl_cq_s2[ROW_AW-1:0]),
-    .ram_wdata (cpl_cqrow_wdata),
-    .ram_wmask ({CSH_CPL_CQ_W{1'b1}})
+    .clk      (clk),
+    .ram_ren  (cpl_cq_read),
+    .ram_raddr(cpl_cq_s1[ROW_AW-1:0]),
+    .ram_rdata(cpl_cqrow_rdata),
+    .ram_wen  (cpl_cqrow_wen),
+    .ram_waddr(cpl_cq_s2[ROW_AW-1:0]),
+    .ram_wdata(cpl_cqrow_wdata),
+    .ram_wmask({CSH_CPL_CQ_W{1'b1}})
   );
 
   // ----------------------------------------------------------------------------
@@ -503,7 +499,7 @@ module csh_cpl #(
   // issue and its list link in S1, a post reads both in S1.
   wire [CSH_CPL_REC_W-1:0] cpl_rec_rdata;
   wire [CSH_CPL_REC_W-1:0] cpl_rec_wdata;
-  wire [CSH_CTX_W-1:0]     cpl_rec_addr = cpl_link_fire ? cmd_cpl_ctx : cpl_lhead_s1;
+  wire [    CSH_CTX_W-1:0] cpl_rec_addr = cpl_link_fire ? cmd_cpl_ctx : cpl_lhead_s1;
 
   assign cpl_rec_wdata[CSH_CPL_REC_DW0_LSB+:CSH_DW_W]        = cmd_cpl_dw0;
   assign cpl_rec_wdata[CSH_CPL_REC_DW1_LSB+:CSH_DW_W]        = cmd_cpl_dw1;
@@ -511,33 +507,33 @@ module csh_cpl #(
   assign cpl_rec_wdata[CSH_CPL_REC_STATUS_LSB+:CSH_STATUS_W] = cmd_cpl_status;
 
   csh_ram_sp #(
-    .DEPTH (NUM_CTX),
-    .WIDTH (CSH_CPL_REC_W),
-    .SHAPE (REC_SHAPE)
+    .DEPTH(NUM_CTX),
+    .WIDTH(CSH_CPL_REC_W),
+    .SHAPE(REC_SHAPE)
   ) u_rec (
-    .clk       (clk),
-    .ram_ce    (cpl_link_fire || cpl_post_s1),
-    .ram_we    (cpl_link_fire),
-    .ram_addr  (cpl_rec_addr[REC_AW-1:0]),
-    .ram_wdata (cpl_rec_wdata),
-    .ram_rdata (cpl_rec_rdata)
+    .clk      (clk),
+    .ram_ce   (cpl_link_fire || cpl_post_s1),
+    .ram_we   (cpl_link_fire),
+    .ram_addr (cpl_rec_addr[REC_AW-1:0]),
+    .ram_wdata(cpl_rec_wdata),
+    .ram_rdata(cpl_rec_rdata)
   );
 
   wire [CSH_CTX_W-1:0] cpl_link_rdata;
-  wire                 cpl_link_we   = cpl_link_s1 && cpl_join_s1;
+  wire                 cpl_link_we = cpl_link_s1 && cpl_join_s1;
   wire [CSH_CTX_W-1:0] cpl_link_addr = cpl_link_s1 ? cpl_ltail_s1 : cpl_lhead_s1;
 
   csh_ram_sp #(
-    .DEPTH (NUM_CTX),
-    .WIDTH (CSH_CTX_W),
-    .SHAPE (LINK_SHAPE)
+    .DEPTH(NUM_CTX),
+    .WIDTH(CSH_CTX_W),
+    .SHAPE(LINK_SHAPE)
   ) u_link (
-    .clk       (clk),
-    .ram_ce    (cpl_link_we || cpl_post_s1),
-    .ram_we    (cpl_link_we),
-    .ram_addr  (cpl_link_addr[REC_AW-1:0]),
-    .ram_wdata (cpl_ctx_s1),
-    .ram_rdata (cpl_link_rdata)
+    .clk      (clk),
+    .ram_ce   (cpl_link_we || cpl_post_s1),
+    .ram_we   (cpl_link_we),
+    .ram_addr (cpl_link_addr[REC_AW-1:0]),
+    .ram_wdata(cpl_ctx_s1),
+    .ram_rdata(cpl_link_rdata)
   );
 
   // ----------------------------------------------------------------------------
@@ -580,24 +576,23 @@ module csh_cpl #(
   // ----------------------------------------------------------------------------
   wire [CSH_QPTR_W-1:0] cpl_tail_s2  = cpl_fresh_s2 ? {CSH_QPTR_W{1'b0}} :
                                        cpl_cqrow_rdata[CSH_CPL_CQ_TAIL_LSB+:CSH_QPTR_W];
-  wire                  cpl_phase_s2 = cpl_fresh_s2 || cpl_cqrow_rdata[CSH_CPL_CQ_PHASE_BIT];
+  wire cpl_phase_s2 = cpl_fresh_s2 || cpl_cqrow_rdata[CSH_CPL_CQ_PHASE_BIT];
   wire [CSH_QPTR_W-1:0] cpl_head_s2  = cpl_fresh_s2 ? {CSH_QPTR_W{1'b0}} :
                                        cpl_cqrow_rdata[CSH_CPL_CQ_HEAD_LSB+:CSH_QPTR_W];
-  wire [BASE_W-1:0]     cpl_base_s2  = cpl_attr_rdata[CSH_CPL_ATTR_BASE_LSB+:BASE_W];
+  wire [BASE_W-1:0] cpl_base_s2 = cpl_attr_rdata[CSH_CPL_ATTR_BASE_LSB+:BASE_W];
   wire [CSH_QPTR_W-1:0] cpl_csize_s2 = cpl_attr_rdata[CSH_CPL_ATTR_SIZE_LSB+:CSH_QPTR_W];
 
-  wire                  cpl_wrap_s2      = (cpl_tail_s2 == cpl_csize_s2);
+  wire cpl_wrap_s2 = (cpl_tail_s2 == cpl_csize_s2);
   wire [CSH_QPTR_W-1:0] cpl_next_tail_s2 = cpl_wrap_s2 ? {CSH_QPTR_W{1'b0}} : cpl_tail_s2 + 1'b1;
-  wire                  cpl_full_s2      = (cpl_next_tail_s2 == cpl_head_s2);
+  wire cpl_full_s2 = (cpl_next_tail_s2 == cpl_head_s2);
 
   // ----------------------------------------------------------------------------
   // S2 post
   // ----------------------------------------------------------------------------
   wire cpl_commit_s2 = cpl_post_s2 && (cpl_impl_s2 || !cpl_full_s2);
-  wire cpl_park_s2   = cpl_post_s2 && !cpl_impl_s2 && cpl_full_s2;
-  wire cpl_held_s2   = cpl_post_s2 && !cpl_impl_s2;
-  wire cpl_last_s2   = (cpl_row_s2[CSH_CPL_SQ_LHEAD_LSB+:CSH_CTX_W] ==
-                        cpl_row_s2[CSH_CPL_SQ_LTAIL_LSB+:CSH_CTX_W]);
+  wire cpl_park_s2 = cpl_post_s2 && !cpl_impl_s2 && cpl_full_s2;
+  wire cpl_held_s2 = cpl_post_s2 && !cpl_impl_s2;
+  wire cpl_last_s2 = (cpl_row_s2[CSH_CPL_SQ_LHEAD_LSB+:CSH_CTX_W] == cpl_row_s2[CSH_CPL_SQ_LTAIL_LSB+:CSH_CTX_W]);
 
   // CQ entry address: the base is 4 KiB aligned, so only the tail bits above
   // the page offset are added to it.
@@ -606,43 +601,37 @@ module csh_cpl #(
   wire [BASE_W-1:0] cpl_page_s2 = cpl_base_s2 +
                                   {{(BASE_W - TAIL_HI_W) {1'b0}},
                                    cpl_tail_s2[CSH_QPTR_W-1:CSH_QPTR_W-TAIL_HI_W]};
-  wire [CSH_HADDR_W-1:0] cpl_addr_s2 = {cpl_page_s2,
-                                        cpl_tail_s2[CSH_QPTR_W-TAIL_HI_W-1:0],
-                                        {CSH_CPL_CQE_SHIFT{1'b0}}};
+  wire [CSH_HADDR_W-1:0] cpl_addr_s2 = {cpl_page_s2, cpl_tail_s2[CSH_QPTR_W-TAIL_HI_W-1:0], {CSH_CPL_CQE_SHIFT{1'b0}}};
 
   wire [CSH_CQE_W-1:0] cpl_entry_s2;
 
-  assign cpl_entry_s2[CSH_CQE_DW0_LSB+:CSH_CQE_DW0_W] =
-      cpl_rec_rdata[CSH_CPL_REC_DW0_LSB+:CSH_DW_W];
-  assign cpl_entry_s2[CSH_CQE_DW1_LSB+:CSH_CQE_DW1_W] =
-      cpl_rec_rdata[CSH_CPL_REC_DW1_LSB+:CSH_DW_W];
-  assign cpl_entry_s2[CSH_CQE_SQHD_LSB+:CSH_CQE_SQHD_W] =
-      {{(CSH_CQE_SQHD_W - CSH_QPTR_W) {1'b0}}, cpl_row_s2[CSH_CPL_SQ_HEAD_LSB+:CSH_QPTR_W]};
-  assign cpl_entry_s2[CSH_CQE_SQID_LSB+:CSH_CQE_SQID_W] =
-      {{(CSH_CQE_SQID_W - CSH_QID_W) {1'b0}}, cpl_sq_s2};
-  assign cpl_entry_s2[CSH_CQE_CID_LSB+:CSH_CQE_CID_W] =
-      cpl_rec_rdata[CSH_CPL_REC_CID_LSB+:CSH_CID_W];
+  assign cpl_entry_s2[CSH_CQE_DW0_LSB+:CSH_CQE_DW0_W] = cpl_rec_rdata[CSH_CPL_REC_DW0_LSB+:CSH_DW_W];
+  assign cpl_entry_s2[CSH_CQE_DW1_LSB+:CSH_CQE_DW1_W] = cpl_rec_rdata[CSH_CPL_REC_DW1_LSB+:CSH_DW_W];
+  assign cpl_entry_s2[CSH_CQE_SQHD_LSB+:CSH_CQE_SQHD_W] = {
+    {(CSH_CQE_SQHD_W - CSH_QPTR_W) {1'b0}}, cpl_row_s2[CSH_CPL_SQ_HEAD_LSB+:CSH_QPTR_W]
+  };
+  assign cpl_entry_s2[CSH_CQE_SQID_LSB+:CSH_CQE_SQID_W] = {{(CSH_CQE_SQID_W - CSH_QID_W) {1'b0}}, cpl_sq_s2};
+  assign cpl_entry_s2[CSH_CQE_CID_LSB+:CSH_CQE_CID_W] = cpl_rec_rdata[CSH_CPL_REC_CID_LSB+:CSH_CID_W];
   assign cpl_entry_s2[CSH_CQE_PHASE_LSB] = cpl_phase_s2;
-  assign cpl_entry_s2[CSH_CQE_STATUS_LSB+:CSH_CQE_STATUS_W] =
-      cpl_rec_rdata[CSH_CPL_REC_STATUS_LSB+:CSH_STATUS_W];
+  assign cpl_entry_s2[CSH_CQE_STATUS_LSB+:CSH_CQE_STATUS_W] = cpl_rec_rdata[CSH_CPL_REC_STATUS_LSB+:CSH_STATUS_W];
 
-  assign cpl_out_push  = cpl_commit_s2;
+  assign cpl_out_push = cpl_commit_s2;
   assign cpl_out_wdata = {cpl_impl_s2, cpl_cq_s2, cpl_sq_s2, cpl_ctx_s2, cpl_addr_s2, cpl_entry_s2};
 
   // ----------------------------------------------------------------------------
   // S2 doorbell check
   // ----------------------------------------------------------------------------
   // The value must lie on the ring from the head to the tail, tail included
-  wire                  cpl_db_s2    = cpl_valid_s2 && (cpl_op_s2 == CSH_CPL_OP_DB);
-  wire [CSH_QPTR_W:0]   cpl_ring_s2  = {1'b0, cpl_csize_s2} + 1'b1;
+  wire cpl_db_s2 = cpl_valid_s2 && (cpl_op_s2 == CSH_CPL_OP_DB);
+  wire [CSH_QPTR_W:0] cpl_ring_s2 = {1'b0, cpl_csize_s2} + 1'b1;
   wire [CSH_QPTR_W:0]   cpl_used_s2  = (cpl_tail_s2 >= cpl_head_s2) ?
                                        {1'b0, cpl_tail_s2 - cpl_head_s2} :
                                        {1'b0, cpl_tail_s2} + cpl_ring_s2 - {1'b0, cpl_head_s2};
   wire [CSH_QPTR_W:0]   cpl_step_s2  = (cpl_value_s2 >= cpl_head_s2) ?
                                        {1'b0, cpl_value_s2 - cpl_head_s2} :
                                        {1'b0, cpl_value_s2} + cpl_ring_s2 - {1'b0, cpl_head_s2};
-  wire                  cpl_db_ok_s2 = cpl_gone_s2 || (cpl_step_s2 <= cpl_used_s2);
-  wire                  cpl_db_set_s2 = cpl_db_s2 && !cpl_gone_s2 && cpl_db_ok_s2;
+  wire cpl_db_ok_s2 = cpl_gone_s2 || (cpl_step_s2 <= cpl_used_s2);
+  wire cpl_db_set_s2 = cpl_db_s2 && !cpl_gone_s2 && cpl_db_ok_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -665,7 +654,7 @@ module csh_cpl #(
   reg [CSH_CPL_SQ_W-1:0] cpl_pop_row_s2;
 
   always @(*) begin
-    cpl_pop_row_s2 = cpl_row_s2;
+    cpl_pop_row_s2                                  = cpl_row_s2;
     cpl_pop_row_s2[CSH_CPL_SQ_LHEAD_LSB+:CSH_CTX_W] = cpl_link_rdata;
   end
 
@@ -675,7 +664,7 @@ module csh_cpl #(
 
   // Set-up keeps the list fields, which a record linked before a Create SQ
   // may already hold.
-  assign cpl_sqrow_wen   = cpl_sq_write_s2;
+  assign cpl_sqrow_wen = cpl_sq_write_s2;
   assign cpl_sqrow_wdata = cpl_post_s2 ? cpl_pop_row_s2 : cpl_row_s2;
   assign cpl_sqrow_wmask = (cpl_op_s2 == CSH_CPL_OP_SETUP) ?
                            ({CSH_CPL_SQ_W{1'b1}} << CSH_CPL_SQ_HEAD_LSB) : {CSH_CPL_SQ_W{1'b1}};
@@ -683,10 +672,9 @@ module csh_cpl #(
   reg [CSH_CPL_CQ_W-1:0] cpl_cq_new_s2;
 
   always @(*) begin
-    cpl_cq_new_s2 = {CSH_CPL_CQ_W{1'b0}};
+    cpl_cq_new_s2                                  = {CSH_CPL_CQ_W{1'b0}};
     cpl_cq_new_s2[CSH_CPL_CQ_TAIL_LSB+:CSH_QPTR_W] = cpl_db_s2 ? cpl_tail_s2 : cpl_next_tail_s2;
-    cpl_cq_new_s2[CSH_CPL_CQ_PHASE_BIT]            = (cpl_db_s2 || !cpl_wrap_s2) ? cpl_phase_s2 :
-                                                     !cpl_phase_s2;
+    cpl_cq_new_s2[CSH_CPL_CQ_PHASE_BIT]            = (cpl_db_s2 || !cpl_wrap_s2) ? cpl_phase_s2 : !cpl_phase_s2;
     cpl_cq_new_s2[CSH_CPL_CQ_HEAD_LSB+:CSH_QPTR_W] = cpl_db_s2 ? cpl_value_s2 : cpl_head_s2;
   end
 
@@ -698,18 +686,17 @@ module csh_cpl #(
   // ----------------------------------------------------------------------------
   // Any CQ that frees up or wakes clears every wait bit, and a clear wins over
   // a wait set in the same cycle, so no wake is lost.
-  wire cpl_wake = (cpl_commit_s2 && !cpl_impl_s2) || cpl_db_s2 || qctx_cpl_rd_valid ||
-                  qctx_evt_valid;
+  wire cpl_wake = (cpl_commit_s2 && !cpl_impl_s2) || cpl_db_s2 || qctx_cpl_rd_valid || qctx_evt_valid;
 
   genvar g;
   generate
     for (g = 0; g < NUM_QUEUES; g = g + 1) begin : g_sq
-      wire cpl_hold_hit  = cpl_sq_hold && (cpl_issue_sq == g);
-      wire cpl_s1_hit    = cpl_abort_s1 && (cpl_sq_s1 == g);
-      wire cpl_s2_hit    = cpl_valid_s2 && (cpl_op_s2 != CSH_CPL_OP_DB) && (cpl_sq_s2 == g);
-      wire cpl_add_hit   = cpl_valid_s2 && (cpl_op_s2 == CSH_CPL_OP_LINK) && (cpl_sq_s2 == g);
+      wire cpl_hold_hit = cpl_sq_hold && (cpl_issue_sq == g);
+      wire cpl_s1_hit = cpl_abort_s1 && (cpl_sq_s1 == g);
+      wire cpl_s2_hit = cpl_valid_s2 && (cpl_op_s2 != CSH_CPL_OP_DB) && (cpl_sq_s2 == g);
+      wire cpl_add_hit = cpl_valid_s2 && (cpl_op_s2 == CSH_CPL_OP_LINK) && (cpl_sq_s2 == g);
       wire cpl_empty_hit = cpl_commit_s2 && cpl_last_s2 && (cpl_sq_s2 == g);
-      wire cpl_wait_hit  = (cpl_s1_hit || (cpl_park_s2 && (cpl_sq_s2 == g)));
+      wire cpl_wait_hit = (cpl_s1_hit || (cpl_park_s2 && (cpl_sq_s2 == g)));
       wire cpl_ready_hit = cpl_valid_s2 && (cpl_op_s2 == CSH_CPL_OP_SETUP) && (cpl_sq_s2 == g);
 
       always @(posedge clk or negedge rst_n) begin
@@ -750,12 +737,11 @@ module csh_cpl #(
   // ----------------------------------------------------------------------------
   generate
     for (g = 0; g < NUM_QUEUES; g = g + 1) begin : g_cq
-      wire cpl_create  = qctx_evt_valid && (qctx_evt_op == CSH_QOP_CREATE_CQ) &&
-                         (qctx_evt_qid == g);
-      wire cpl_db_hit  = cpl_db_fire && (regs_cq_db_qid == g);
-      wire cpl_s1_hit  = cpl_hold_s1 && (cpl_cqid_s1 == g);
-      wire cpl_s2_hit  = (cpl_held_s2 || cpl_db_s2) && (cpl_cq_s2 == g);
-      wire cpl_wr_hit  = cpl_cqrow_wen && (cpl_cq_s2 == g);
+      wire cpl_create = qctx_evt_valid && (qctx_evt_op == CSH_QOP_CREATE_CQ) && (qctx_evt_qid == g);
+      wire cpl_db_hit = cpl_db_fire && (regs_cq_db_qid == g);
+      wire cpl_s1_hit = cpl_hold_s1 && (cpl_cqid_s1 == g);
+      wire cpl_s2_hit = (cpl_held_s2 || cpl_db_s2) && (cpl_cq_s2 == g);
+      wire cpl_wr_hit = cpl_cqrow_wen && (cpl_cq_s2 == g);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

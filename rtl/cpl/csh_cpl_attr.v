@@ -27,49 +27,48 @@ module csh_cpl_attr (
 
   parameter NUM_QUEUES = 33;
 
-`include "csh_params.vh"
-`include "csh_msg.vh"
-`include "csh_ram_shapes.vh"
-`include "csh_cpl_defs.vh"
-`include "csh_clog2.vh"
+  `include "csh_params.vh"
+  `include "csh_msg.vh"
+  `include "csh_ram_shapes.vh"
+  `include "csh_cpl_defs.vh"
+  `include "csh_clog2.vh"
 
-  localparam ATTR_AW    = csh_clog2(NUM_QUEUES);
-  localparam ATTR_SHAPE = (NUM_QUEUES * CSH_CPL_ATTR_W <= CSH_FLOP_RAM_MAX_BITS) ?
-                          CSH_SHAPE_FLOP : CSH_SHAPE_RF_64X64;
+  localparam ATTR_AW = csh_clog2(NUM_QUEUES);
+  localparam ATTR_SHAPE = (NUM_QUEUES * CSH_CPL_ATTR_W <= CSH_FLOP_RAM_MAX_BITS) ? CSH_SHAPE_FLOP : CSH_SHAPE_RF_64X64;
 
-  input  wire                      clk;
-  input  wire                      rst_n;
-  input  wire                      qctx_evt_valid;
-  input  wire [CSH_QOP_W-1:0]      qctx_evt_op;
-  input  wire [CSH_QID_W-1:0]      qctx_evt_qid;
-  output wire                      cpl_qrd_valid;
-  input  wire                      cpl_qrd_ready;
-  output wire [CSH_QID_W-1:0]      cpl_qrd_qid;
-  input  wire                      qctx_cpl_rd_valid;
-  input  wire [CSH_QROW_W-1:0]     qctx_rd_row;
-  input  wire                      cpl_attr_ren;
-  input  wire [CSH_QID_W-1:0]      cpl_attr_raddr;
+  input wire clk;
+  input wire rst_n;
+  input wire qctx_evt_valid;
+  input wire [CSH_QOP_W-1:0] qctx_evt_op;
+  input wire [CSH_QID_W-1:0] qctx_evt_qid;
+  output wire cpl_qrd_valid;
+  input wire cpl_qrd_ready;
+  output wire [CSH_QID_W-1:0] cpl_qrd_qid;
+  input wire qctx_cpl_rd_valid;
+  input wire [CSH_QROW_W-1:0] qctx_rd_row;
+  input wire cpl_attr_ren;
+  input wire [CSH_QID_W-1:0] cpl_attr_raddr;
   output wire [CSH_CPL_ATTR_W-1:0] cpl_attr_rdata;
-  output wire [NUM_QUEUES-1:0]     cpl_attr_ok;
-  output wire [NUM_QUEUES-1:0]     cpl_sq_setup;
-  output wire                      cpl_setup_valid;
-  output wire [CSH_QID_W-1:0]      cpl_setup_qid;
-  output wire [CSH_QID_W-1:0]      cpl_setup_cqid;
-  output wire [CSH_QPTR_W-1:0]     cpl_setup_size;
-  input  wire                      cpl_setup_take;
+  output wire [NUM_QUEUES-1:0] cpl_attr_ok;
+  output wire [NUM_QUEUES-1:0] cpl_sq_setup;
+  output wire cpl_setup_valid;
+  output wire [CSH_QID_W-1:0] cpl_setup_qid;
+  output wire [CSH_QID_W-1:0] cpl_setup_cqid;
+  output wire [CSH_QPTR_W-1:0] cpl_setup_size;
+  input wire cpl_setup_take;
 
-  reg                   cpl_run_q;
-  reg  [NUM_QUEUES-1:0] cpl_attr_pend_q;
-  reg  [NUM_QUEUES-1:0] cpl_sq_pend_q;
-  reg  [NUM_QUEUES-1:0] cpl_attr_ok_q;
-  reg                   cpl_arq_valid_q;
-  reg                   cpl_arq_wait_q;
-  reg                   cpl_arq_sq_q;
-  reg  [CSH_QID_W-1:0]  cpl_arq_qid_q;
-  reg                   cpl_setup_valid_q;
-  reg  [CSH_QID_W-1:0]  cpl_setup_qid_q;
-  reg  [CSH_QID_W-1:0]  cpl_setup_cqid_q;
-  reg  [CSH_QPTR_W-1:0] cpl_setup_size_q;
+  reg                  cpl_run_q;
+  reg [NUM_QUEUES-1:0] cpl_attr_pend_q;
+  reg [NUM_QUEUES-1:0] cpl_sq_pend_q;
+  reg [NUM_QUEUES-1:0] cpl_attr_ok_q;
+  reg                  cpl_arq_valid_q;
+  reg                  cpl_arq_wait_q;
+  reg                  cpl_arq_sq_q;
+  reg [ CSH_QID_W-1:0] cpl_arq_qid_q;
+  reg                  cpl_setup_valid_q;
+  reg [ CSH_QID_W-1:0] cpl_setup_qid_q;
+  reg [ CSH_QID_W-1:0] cpl_setup_cqid_q;
+  reg [CSH_QPTR_W-1:0] cpl_setup_size_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -84,33 +83,33 @@ module csh_cpl_attr (
   // ----------------------------------------------------------------------------
   wire                  cpl_cq_found;
   wire [NUM_QUEUES-1:0] cpl_cq_onehot;
-  wire [CSH_QID_W-1:0]  cpl_cq_index;
+  wire [ CSH_QID_W-1:0] cpl_cq_index;
   wire                  cpl_sq_found;
   wire [NUM_QUEUES-1:0] cpl_sq_onehot;
-  wire [CSH_QID_W-1:0]  cpl_sq_index;
+  wire [ CSH_QID_W-1:0] cpl_sq_index;
 
   csh_ffs #(
-    .WIDTH (NUM_QUEUES)
+    .WIDTH(NUM_QUEUES)
   ) u_cq_ffs (
-    .ffs_in     (cpl_attr_pend_q),
-    .ffs_found  (cpl_cq_found),
-    .ffs_onehot (cpl_cq_onehot),
-    .ffs_index  (cpl_cq_index)
+    .ffs_in    (cpl_attr_pend_q),
+    .ffs_found (cpl_cq_found),
+    .ffs_onehot(cpl_cq_onehot),
+    .ffs_index (cpl_cq_index)
   );
 
   csh_ffs #(
-    .WIDTH (NUM_QUEUES)
+    .WIDTH(NUM_QUEUES)
   ) u_sq_ffs (
-    .ffs_in     (cpl_sq_pend_q),
-    .ffs_found  (cpl_sq_found),
-    .ffs_onehot (cpl_sq_onehot),
-    .ffs_index  (cpl_sq_index)
+    .ffs_in    (cpl_sq_pend_q),
+    .ffs_found (cpl_sq_found),
+    .ffs_onehot(cpl_sq_onehot),
+    .ffs_index (cpl_sq_index)
   );
 
   // An SQ read waits until the previous set-up has entered the row pipeline
   wire cpl_arq_free = cpl_run_q && !cpl_arq_valid_q && !cpl_arq_wait_q;
-  wire cpl_cq_load  = cpl_arq_free && cpl_cq_found;
-  wire cpl_sq_load  = cpl_arq_free && !cpl_cq_found && cpl_sq_found && !cpl_setup_valid_q;
+  wire cpl_cq_load = cpl_arq_free && cpl_cq_found;
+  wire cpl_sq_load = cpl_arq_free && !cpl_cq_found && cpl_sq_found && !cpl_setup_valid_q;
   wire cpl_arq_fire = cpl_arq_valid_q && cpl_qrd_ready;
 
   assign cpl_qrd_valid = cpl_arq_valid_q;
@@ -143,11 +142,10 @@ module csh_cpl_attr (
   // Pending and valid bits
   // ----------------------------------------------------------------------------
   wire cpl_evt_create = qctx_evt_valid && (qctx_evt_op == CSH_QOP_CREATE_CQ);
-  wire cpl_evt_sq     = qctx_evt_valid && (qctx_evt_op == CSH_QOP_CREATE_SQ);
-  wire cpl_evt_drop   = qctx_evt_valid && ((qctx_evt_op == CSH_QOP_DELETE_CQ) ||
-                                           (qctx_evt_op == CSH_QOP_INVALIDATE));
-  wire cpl_attr_land  = qctx_cpl_rd_valid && cpl_arq_wait_q && !cpl_arq_sq_q;
-  wire cpl_sq_land    = qctx_cpl_rd_valid && cpl_arq_wait_q && cpl_arq_sq_q;
+  wire cpl_evt_sq = qctx_evt_valid && (qctx_evt_op == CSH_QOP_CREATE_SQ);
+  wire cpl_evt_drop = qctx_evt_valid && ((qctx_evt_op == CSH_QOP_DELETE_CQ) || (qctx_evt_op == CSH_QOP_INVALIDATE));
+  wire cpl_attr_land = qctx_cpl_rd_valid && cpl_arq_wait_q && !cpl_arq_sq_q;
+  wire cpl_sq_land = qctx_cpl_rd_valid && cpl_arq_wait_q && cpl_arq_sq_q;
 
   genvar q;
   generate
@@ -172,8 +170,7 @@ module csh_cpl_attr (
             cpl_sq_pend_q[q] <= 1'b0;
           end
 
-          if ((cpl_evt_create || cpl_evt_drop) && (cpl_evt_hit ||
-              (qctx_evt_op == CSH_QOP_INVALIDATE))) begin
+          if ((cpl_evt_create || cpl_evt_drop) && (cpl_evt_hit || (qctx_evt_op == CSH_QOP_INVALIDATE))) begin
             cpl_attr_ok_q[q] <= 1'b0;
           end else if (cpl_attr_land && (cpl_arq_qid_q == q) && !cpl_attr_pend_q[q]) begin
             cpl_attr_ok_q[q] <= 1'b1;
@@ -225,22 +222,21 @@ module csh_cpl_attr (
 
   assign cpl_attr_wdata[CSH_CPL_ATTR_BASE_LSB+:CSH_QROW_CQ_BASE_W] =
       qctx_rd_row[CSH_QROW_CQ_BASE_LSB+:CSH_QROW_CQ_BASE_W];
-  assign cpl_attr_wdata[CSH_CPL_ATTR_SIZE_LSB+:CSH_QPTR_W] =
-      qctx_rd_row[CSH_QROW_CQ_SIZE_LSB+:CSH_QPTR_W];
+  assign cpl_attr_wdata[CSH_CPL_ATTR_SIZE_LSB+:CSH_QPTR_W] = qctx_rd_row[CSH_QROW_CQ_SIZE_LSB+:CSH_QPTR_W];
 
   csh_ram_1r1w #(
-    .DEPTH (NUM_QUEUES),
-    .WIDTH (CSH_CPL_ATTR_W),
-    .SHAPE (ATTR_SHAPE)
+    .DEPTH(NUM_QUEUES),
+    .WIDTH(CSH_CPL_ATTR_W),
+    .SHAPE(ATTR_SHAPE)
   ) u_attr (
-    .clk       (clk),
-    .ram_ren   (cpl_attr_ren),
-    .ram_raddr (cpl_attr_raddr[ATTR_AW-1:0]),
-    .ram_rdata (cpl_attr_rdata),
-    .ram_wen   (cpl_attr_land),
-    .ram_waddr (cpl_arq_qid_q[ATTR_AW-1:0]),
-    .ram_wdata (cpl_attr_wdata),
-    .ram_wmask ({CSH_CPL_ATTR_W{1'b1}})
+    .clk      (clk),
+    .ram_ren  (cpl_attr_ren),
+    .ram_raddr(cpl_attr_raddr[ATTR_AW-1:0]),
+    .ram_rdata(cpl_attr_rdata),
+    .ram_wen  (cpl_attr_land),
+    .ram_waddr(cpl_arq_qid_q[ATTR_AW-1:0]),
+    .ram_wdata(cpl_attr_wdata),
+    .ram_wmask({CSH_CPL_ATTR_W{1'b1}})
   );
 
 endmodule

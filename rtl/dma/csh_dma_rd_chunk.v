@@ -4,46 +4,46 @@
 // ============================================================================
 
 module csh_dma_rd_chunk (
-    clk,
-    rst_n,
-    dma_rd_chunk_valid,
-    dma_rd_chunk_ready,
-    dma_rd_chunk_ctx,
-    dma_rd_chunk_chunk,
-    dma_rd_chunk_buf_addr,
-    dma_rd_chunk_nbytes,
-    dma_rd_chunk_fw,
-    dma_rd_chunk_skip,
-    dma_rd_chunk_status,
-    dma_rd_chunk_seg0_addr,
-    dma_rd_chunk_seg0_len,
-    dma_rd_chunk_seg1_addr,
-    dma_rd_chunk_req_valid,
-    dma_rd_chunk_req_ready,
-    dma_rd_chunk_req_data,
-    dma_rd_tag_grant_valid,
-    dma_rd_tag_grant_entry,
-    dma_rd_tag_grant_last,
-    dma_rd_land_done_valid,
-    dma_rd_land_done_entry,
-    dma_rd_land_beat_valid,
-    dma_rd_land_beat_entry,
-    dma_rd_land_herr_valid,
-    dma_rd_land_herr_entry,
-    dma_rd_land_bresp_valid,
-    dma_rd_land_bresp_entry,
-    dma_rd_land_bresp_beats,
-    dma_rd_land_bresp_err,
-    dma_rd_chunk_page_flat,
-    dma_rd_chunk_ctx_flat,
-    dma_rd_chunk_busy_any,
-    dma_rd_ret_valid,
-    dma_rd_ret_ready,
-    dma_rd_ret_ctx,
-    dma_rd_ret_chunk,
-    dma_rd_ret_buf_addr,
-    dma_rd_ret_fw,
-    dma_rd_ret_status
+  clk,
+  rst_n,
+  dma_rd_chunk_valid,
+  dma_rd_chunk_ready,
+  dma_rd_chunk_ctx,
+  dma_rd_chunk_chunk,
+  dma_rd_chunk_buf_addr,
+  dma_rd_chunk_nbytes,
+  dma_rd_chunk_fw,
+  dma_rd_chunk_skip,
+  dma_rd_chunk_status,
+  dma_rd_chunk_seg0_addr,
+  dma_rd_chunk_seg0_len,
+  dma_rd_chunk_seg1_addr,
+  dma_rd_chunk_req_valid,
+  dma_rd_chunk_req_ready,
+  dma_rd_chunk_req_data,
+  dma_rd_tag_grant_valid,
+  dma_rd_tag_grant_entry,
+  dma_rd_tag_grant_last,
+  dma_rd_land_done_valid,
+  dma_rd_land_done_entry,
+  dma_rd_land_beat_valid,
+  dma_rd_land_beat_entry,
+  dma_rd_land_herr_valid,
+  dma_rd_land_herr_entry,
+  dma_rd_land_bresp_valid,
+  dma_rd_land_bresp_entry,
+  dma_rd_land_bresp_beats,
+  dma_rd_land_bresp_err,
+  dma_rd_chunk_page_flat,
+  dma_rd_chunk_ctx_flat,
+  dma_rd_chunk_busy_any,
+  dma_rd_ret_valid,
+  dma_rd_ret_ready,
+  dma_rd_ret_ctx,
+  dma_rd_ret_chunk,
+  dma_rd_ret_buf_addr,
+  dma_rd_ret_fw,
+  dma_rd_ret_status
 );
 
   `include "csh_params.vh"
@@ -116,18 +116,18 @@ module csh_dma_rd_chunk (
   wire [              EW-1:0] dma_rd_chunk_free_entry;
 
   csh_ffs #(
-      .WIDTH(NUM)
+    .WIDTH(NUM)
   ) u_free_ffs (
-      .ffs_in    (dma_rd_chunk_free_vec),
-      .ffs_found (dma_rd_chunk_free_any),
-      .ffs_onehot(dma_rd_chunk_free_onehot),
-      .ffs_index (dma_rd_chunk_free_entry)
+    .ffs_in    (dma_rd_chunk_free_vec),
+    .ffs_found (dma_rd_chunk_free_any),
+    .ffs_onehot(dma_rd_chunk_free_onehot),
+    .ffs_index (dma_rd_chunk_free_entry)
   );
 
   // ----------------------------------------------------------------------------
   // Intake
   // ----------------------------------------------------------------------------
-  reg dma_rd_split_active_q;
+  reg  dma_rd_split_active_q;
 
   wire dma_rd_chunk_take = dma_rd_chunk_valid && dma_rd_chunk_ready;
   wire dma_rd_chunk_no_data = dma_rd_chunk_skip || (dma_rd_chunk_nbytes == {CSH_CHUNK_LEN_W{1'b0}});
@@ -138,40 +138,38 @@ module csh_dma_rd_chunk (
   // ----------------------------------------------------------------------------
   // Segment splitter
   // ----------------------------------------------------------------------------
-  reg dma_rd_split_seg1_q;
-  reg [CSH_HADDR_W-1:0] dma_rd_split_addr_q;
-  reg [CSH_CHUNK_LEN_W-1:0] dma_rd_split_left_q;
-  reg [CSH_CHUNK_LEN_W-1:0] dma_rd_split_rem1_q;
-  reg [CSH_HADDR_W-1:0] dma_rd_split_seg1_addr_q;
-  reg [CSH_CHUNK_LEN_W-1:0] dma_rd_split_xfer_q;
-  reg [EW-1:0] dma_rd_split_entry_q;
+  reg                             dma_rd_split_seg1_q;
+  reg  [         CSH_HADDR_W-1:0] dma_rd_split_addr_q;
+  reg  [     CSH_CHUNK_LEN_W-1:0] dma_rd_split_left_q;
+  reg  [     CSH_CHUNK_LEN_W-1:0] dma_rd_split_rem1_q;
+  reg  [         CSH_HADDR_W-1:0] dma_rd_split_seg1_addr_q;
+  reg  [     CSH_CHUNK_LEN_W-1:0] dma_rd_split_xfer_q;
+  reg  [                  EW-1:0] dma_rd_split_entry_q;
 
-  reg dma_rd_split_valid_s1;
-  reg [CSH_HADDR_W-1:0] dma_rd_split_addr_s1;
-  reg [CSH_DMA_RD_REQ_LEN_W-1:0] dma_rd_split_len_s1;
-  reg [CSH_PAGE_OFS_W-1:0] dma_rd_split_xfer_s1;
-  reg [EW-1:0] dma_rd_split_entry_s1;
-  reg dma_rd_split_last_s1;
+  reg                             dma_rd_split_valid_s1;
+  reg  [         CSH_HADDR_W-1:0] dma_rd_split_addr_s1;
+  reg  [CSH_DMA_RD_REQ_LEN_W-1:0] dma_rd_split_len_s1;
+  reg  [      CSH_PAGE_OFS_W-1:0] dma_rd_split_xfer_s1;
+  reg  [                  EW-1:0] dma_rd_split_entry_s1;
+  reg                             dma_rd_split_last_s1;
 
-  wire dma_rd_split_take_s1;
-  wire dma_rd_split_free_s1 = !dma_rd_split_valid_s1 || dma_rd_split_take_s1;
-  wire dma_rd_split_step = dma_rd_split_active_q && dma_rd_split_free_s1;
+  wire                            dma_rd_split_take_s1;
+  wire                            dma_rd_split_free_s1 = !dma_rd_split_valid_s1 || dma_rd_split_take_s1;
+  wire                            dma_rd_split_step = dma_rd_split_active_q && dma_rd_split_free_s1;
 
   // Later reads start on 512-byte host boundaries, so none crosses a host page
   wire [CSH_DMA_RD_REQ_LEN_W-1:0] dma_rd_split_to_bnd;
   wire [CSH_DMA_RD_REQ_LEN_W-1:0] dma_rd_split_len;
-  wire dma_rd_split_chunk_end;
-  wire [CSH_PAGE_OFS_W-1:0] dma_rd_split_addr_next;
+  wire                            dma_rd_split_chunk_end;
+  wire [      CSH_PAGE_OFS_W-1:0] dma_rd_split_addr_next;
 
   assign dma_rd_split_to_bnd = 10'd512 - {1'b0, dma_rd_split_addr_q[CSH_DMA_RD_SPLIT_OFS_W-1:0]};
   wire dma_rd_split_seg_end = (dma_rd_split_left_q <= {3'b000, dma_rd_split_to_bnd});
-  assign dma_rd_split_len = dma_rd_split_seg_end ? dma_rd_split_left_q[CSH_DMA_RD_REQ_LEN_W-1:0] :
-                                                   dma_rd_split_to_bnd;
+  assign dma_rd_split_len = dma_rd_split_seg_end ? dma_rd_split_left_q[CSH_DMA_RD_REQ_LEN_W-1:0] : dma_rd_split_to_bnd;
   assign dma_rd_split_chunk_end = dma_rd_split_seg_end &&
                                   (dma_rd_split_seg1_q ||
                                    (dma_rd_split_rem1_q == {CSH_CHUNK_LEN_W{1'b0}}));
-  assign dma_rd_split_addr_next = dma_rd_split_addr_q[CSH_PAGE_OFS_W-1:0] +
-                                  {2'b00, dma_rd_split_len};
+  assign dma_rd_split_addr_next = dma_rd_split_addr_q[CSH_PAGE_OFS_W-1:0] + {2'b00, dma_rd_split_len};
 
   wire dma_rd_seg0_empty = (dma_rd_chunk_seg0_len == {CSH_CHUNK_LEN_W{1'b0}});
 
@@ -190,12 +188,12 @@ module csh_dma_rd_chunk (
 
   always @(posedge clk) begin
     if (dma_rd_chunk_load) begin
-      dma_rd_split_addr_q <= dma_rd_seg0_empty ? dma_rd_chunk_seg1_addr : dma_rd_chunk_seg0_addr;
-      dma_rd_split_left_q <= dma_rd_seg0_empty ? dma_rd_chunk_nbytes : dma_rd_chunk_seg0_len;
-      dma_rd_split_rem1_q <= dma_rd_chunk_nbytes - dma_rd_chunk_seg0_len;
+      dma_rd_split_addr_q      <= dma_rd_seg0_empty ? dma_rd_chunk_seg1_addr : dma_rd_chunk_seg0_addr;
+      dma_rd_split_left_q      <= dma_rd_seg0_empty ? dma_rd_chunk_nbytes : dma_rd_chunk_seg0_len;
+      dma_rd_split_rem1_q      <= dma_rd_chunk_nbytes - dma_rd_chunk_seg0_len;
       dma_rd_split_seg1_addr_q <= dma_rd_chunk_seg1_addr;
-      dma_rd_split_xfer_q <= {CSH_CHUNK_LEN_W{1'b0}};
-      dma_rd_split_entry_q <= dma_rd_chunk_free_entry;
+      dma_rd_split_xfer_q      <= {CSH_CHUNK_LEN_W{1'b0}};
+      dma_rd_split_entry_q     <= dma_rd_chunk_free_entry;
     end else if (dma_rd_split_step) begin
       dma_rd_split_xfer_q <= dma_rd_split_xfer_q + {3'b000, dma_rd_split_len};
       if (dma_rd_split_seg_end) begin
@@ -247,8 +245,7 @@ module csh_dma_rd_chunk (
   wire                               dma_rd_req_flush;
 
   // A read needs a flush beat when it spans one more buffer beat than it emits
-  assign dma_rd_req_flush = ((dma_rd_req_nbm1 + {4'b0000, dma_rd_req_neg}) !=
-                             {1'b0, dma_rd_req_arlen});
+  assign dma_rd_req_flush = ((dma_rd_req_nbm1 + {4'b0000, dma_rd_req_neg}) != {1'b0, dma_rd_req_arlen});
 
   wire [CSH_DMA_RD_REQ_W-1:0] dma_rd_req_in_data = {
     dma_rd_split_addr_s1,
@@ -270,18 +267,18 @@ module csh_dma_rd_chunk (
   assign dma_rd_split_take_s1 = dma_rd_split_valid_s1 && dma_rd_req_in_ready;
 
   csh_fifo #(
-      .WIDTH(CSH_DMA_RD_REQ_W),
-      .DEPTH(CSH_DMA_RD_REQ_DEPTH)
+    .WIDTH(CSH_DMA_RD_REQ_W),
+    .DEPTH(CSH_DMA_RD_REQ_DEPTH)
   ) u_req_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (dma_rd_split_valid_s1),
-      .in_ready  (dma_rd_req_in_ready),
-      .in_data   (dma_rd_req_in_data),
-      .out_valid (dma_rd_chunk_req_valid),
-      .out_ready (dma_rd_chunk_req_ready),
-      .out_data  (dma_rd_chunk_req_data),
-      .fifo_count(dma_rd_req_count)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (dma_rd_split_valid_s1),
+    .in_ready  (dma_rd_req_in_ready),
+    .in_data   (dma_rd_req_in_data),
+    .out_valid (dma_rd_chunk_req_valid),
+    .out_ready (dma_rd_chunk_req_ready),
+    .out_data  (dma_rd_chunk_req_data),
+    .fifo_count(dma_rd_req_count)
   );
 
   // ----------------------------------------------------------------------------
@@ -292,22 +289,22 @@ module csh_dma_rd_chunk (
   wire [ EW-1:0] dma_rd_chunk_done_entry;
 
   csh_ffs #(
-      .WIDTH(NUM)
+    .WIDTH(NUM)
   ) u_done_ffs (
-      .ffs_in    (dma_rd_chunk_done_vec),
-      .ffs_found (dma_rd_chunk_done_any),
-      .ffs_onehot(dma_rd_chunk_done_onehot),
-      .ffs_index (dma_rd_chunk_done_entry)
+    .ffs_in    (dma_rd_chunk_done_vec),
+    .ffs_found (dma_rd_chunk_done_any),
+    .ffs_onehot(dma_rd_chunk_done_onehot),
+    .ffs_index (dma_rd_chunk_done_entry)
   );
 
-  reg dma_rd_ret_valid_q;
-  reg [CSH_CTX_W-1:0] dma_rd_ret_ctx_q;
-  reg [CSH_CHUNK_W-1:0] dma_rd_ret_chunk_q;
-  reg [CSH_BUF_AW-1:0] dma_rd_ret_buf_addr_q;
-  reg dma_rd_ret_fw_q;
-  reg [CSH_STATUS_W-1:0] dma_rd_ret_status_q;
+  reg                     dma_rd_ret_valid_q;
+  reg  [   CSH_CTX_W-1:0] dma_rd_ret_ctx_q;
+  reg  [ CSH_CHUNK_W-1:0] dma_rd_ret_chunk_q;
+  reg  [  CSH_BUF_AW-1:0] dma_rd_ret_buf_addr_q;
+  reg                     dma_rd_ret_fw_q;
+  reg  [CSH_STATUS_W-1:0] dma_rd_ret_status_q;
 
-  wire dma_rd_ret_load = dma_rd_chunk_done_any && (!dma_rd_ret_valid_q || dma_rd_ret_ready);
+  wire                    dma_rd_ret_load = dma_rd_chunk_done_any && (!dma_rd_ret_valid_q || dma_rd_ret_ready);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -328,8 +325,7 @@ module csh_dma_rd_chunk (
         {CSH_PAGE_OFS_W{1'b0}}
       };
       dma_rd_ret_fw_q <= dma_rd_chunk_fw_vec[dma_rd_chunk_done_entry];
-      dma_rd_ret_status_q   <=
-        dma_rd_chunk_status_flat[dma_rd_chunk_done_entry*CSH_STATUS_W +: CSH_STATUS_W];
+      dma_rd_ret_status_q <= dma_rd_chunk_status_flat[dma_rd_chunk_done_entry*CSH_STATUS_W+:CSH_STATUS_W];
     end
   end
 
@@ -403,8 +399,7 @@ module csh_dma_rd_chunk (
 
           dma_rd_reads_q <= dma_rd_reads_q + {{(CSH_DMA_RD_READS_W-1){1'b0}}, dma_rd_grant}
                              - {{(CSH_DMA_RD_READS_W-1){1'b0}}, dma_rd_done};
-          dma_rd_beats_q <= dma_rd_beats_q + {{(CSH_DMA_RD_BEATS_W-1){1'b0}}, dma_rd_beat} -
-                            dma_rd_bresp_beats;
+          dma_rd_beats_q <= dma_rd_beats_q + {{(CSH_DMA_RD_BEATS_W - 1) {1'b0}}, dma_rd_beat} - dma_rd_bresp_beats;
         end
       end
 

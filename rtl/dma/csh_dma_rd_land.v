@@ -4,61 +4,61 @@
 // ============================================================================
 
 module csh_dma_rd_land (
-    clk,
-    rst_n,
-    m_axi_host_rvalid,
-    m_axi_host_rready,
-    m_axi_host_rid,
-    m_axi_host_rdata,
-    m_axi_host_rresp,
-    m_axi_host_rlast,
-    dma_rd_tag_rot_flat,
-    dma_rd_tag_dest_flat,
-    dma_rd_row_ren,
-    dma_rd_row_raddr,
-    dma_rd_row_rdata,
-    dma_rd_chunk_page_flat,
-    dma_rd_chunk_ctx_flat,
-    dma_rd_land_free_valid,
-    dma_rd_land_free_tag,
-    dma_rd_land_done_valid,
-    dma_rd_land_done_entry,
-    dma_rd_land_beat_valid,
-    dma_rd_land_beat_entry,
-    dma_rd_land_herr_valid,
-    dma_rd_land_herr_entry,
-    dma_rd_land_bresp_valid,
-    dma_rd_land_bresp_entry,
-    dma_rd_land_bresp_beats,
-    dma_rd_land_bresp_err,
-    dma_rd_land_busy,
-    dma_fetch_rsp_valid,
-    dma_prp_rsp_valid,
-    dma_rsp_cookie,
-    dma_rsp_beat,
-    dma_rsp_data,
-    dma_rsp_err,
-    dma_rsp_last,
-    m_axi_buf_awvalid,
-    m_axi_buf_awready,
-    m_axi_buf_awaddr,
-    m_axi_buf_awlen,
-    m_axi_buf_awsize,
-    m_axi_buf_awburst,
-    m_axi_buf_wvalid,
-    m_axi_buf_wready,
-    m_axi_buf_wdata,
-    m_axi_buf_wstrb,
-    m_axi_buf_wlast,
-    m_axi_buf_bvalid,
-    m_axi_buf_bready,
-    m_axi_buf_bresp,
-    dma_rd_err_valid,
-    dma_rd_err_ready,
-    dma_rd_err_kind,
-    dma_rd_err_addr,
-    dma_rd_err_ctx,
-    dma_rd_err_resp
+  clk,
+  rst_n,
+  m_axi_host_rvalid,
+  m_axi_host_rready,
+  m_axi_host_rid,
+  m_axi_host_rdata,
+  m_axi_host_rresp,
+  m_axi_host_rlast,
+  dma_rd_tag_rot_flat,
+  dma_rd_tag_dest_flat,
+  dma_rd_row_ren,
+  dma_rd_row_raddr,
+  dma_rd_row_rdata,
+  dma_rd_chunk_page_flat,
+  dma_rd_chunk_ctx_flat,
+  dma_rd_land_free_valid,
+  dma_rd_land_free_tag,
+  dma_rd_land_done_valid,
+  dma_rd_land_done_entry,
+  dma_rd_land_beat_valid,
+  dma_rd_land_beat_entry,
+  dma_rd_land_herr_valid,
+  dma_rd_land_herr_entry,
+  dma_rd_land_bresp_valid,
+  dma_rd_land_bresp_entry,
+  dma_rd_land_bresp_beats,
+  dma_rd_land_bresp_err,
+  dma_rd_land_busy,
+  dma_fetch_rsp_valid,
+  dma_prp_rsp_valid,
+  dma_rsp_cookie,
+  dma_rsp_beat,
+  dma_rsp_data,
+  dma_rsp_err,
+  dma_rsp_last,
+  m_axi_buf_awvalid,
+  m_axi_buf_awready,
+  m_axi_buf_awaddr,
+  m_axi_buf_awlen,
+  m_axi_buf_awsize,
+  m_axi_buf_awburst,
+  m_axi_buf_wvalid,
+  m_axi_buf_wready,
+  m_axi_buf_wdata,
+  m_axi_buf_wstrb,
+  m_axi_buf_wlast,
+  m_axi_buf_bvalid,
+  m_axi_buf_bready,
+  m_axi_buf_bresp,
+  dma_rd_err_valid,
+  dma_rd_err_ready,
+  dma_rd_err_kind,
+  dma_rd_err_addr,
+  dma_rd_err_ctx,
+  dma_rd_err_resp
 );
 
   `include "csh_params.vh"
@@ -197,12 +197,12 @@ module csh_dma_rd_land (
   wire [TW-1:0] dma_rd_flush_tag;
 
   csh_ffs #(
-      .WIDTH(NT)
+    .WIDTH(NT)
   ) u_flush_ffs (
-      .ffs_in    (dma_rd_flush_pend_vec),
-      .ffs_found (dma_rd_flush_any),
-      .ffs_onehot(dma_rd_flush_onehot),
-      .ffs_index (dma_rd_flush_tag)
+    .ffs_in    (dma_rd_flush_pend_vec),
+    .ffs_found (dma_rd_flush_any),
+    .ffs_onehot(dma_rd_flush_onehot),
+    .ffs_index (dma_rd_flush_tag)
   );
 
   // A flush takes an idle R cycle, or R is held one cycle once it has waited
@@ -210,10 +210,9 @@ module csh_dma_rd_land (
 
   assign m_axi_host_rready = dma_rd_credit_ok && !(dma_rd_flush_any && dma_rd_flush_urgent);
 
-  wire dma_rd_r_take = m_axi_host_rvalid && m_axi_host_rready;
-  wire dma_rd_slot_flush = dma_rd_flush_any && dma_rd_credit_ok &&
-                           (dma_rd_flush_urgent || !m_axi_host_rvalid);
-  wire dma_rd_slot_valid = dma_rd_r_take || dma_rd_slot_flush;
+  wire          dma_rd_r_take = m_axi_host_rvalid && m_axi_host_rready;
+  wire          dma_rd_slot_flush = dma_rd_flush_any && dma_rd_credit_ok && (dma_rd_flush_urgent || !m_axi_host_rvalid);
+  wire          dma_rd_slot_valid = dma_rd_r_take || dma_rd_slot_flush;
   wire [TW-1:0] dma_rd_slot_tag = dma_rd_r_take ? m_axi_host_rid : dma_rd_flush_tag;
 
   always @(posedge clk or negedge rst_n) begin
@@ -230,7 +229,7 @@ module csh_dma_rd_land (
   // Accept stage
   // ----------------------------------------------------------------------------
   wire [NT*CSH_BEAT_IDX_W-1:0] dma_rd_beat_cnt_flat;
-  wire [CSH_BEAT_IDX_W-1:0]    dma_rd_slot_beat;
+  wire [   CSH_BEAT_IDX_W-1:0] dma_rd_slot_beat;
 
   assign dma_rd_slot_beat = dma_rd_beat_cnt_flat[m_axi_host_rid*CSH_BEAT_IDX_W+:CSH_BEAT_IDX_W];
 
@@ -284,9 +283,7 @@ module csh_dma_rd_land (
   wire [DWI-1:0] dma_rd_row_blast = dma_rd_row_rdata[CSH_DMA_RD_ROW_BLAST_LSB+:DWI];
   wire dma_rd_row_neg = dma_rd_row_rdata[CSH_DMA_RD_ROW_NEG_BIT];
   wire dma_rd_row_flush = dma_rd_row_rdata[CSH_DMA_RD_ROW_FLUSH_BIT];
-  wire [CSH_HADDR_W-1:0] dma_rd_row_haddr = {
-    dma_rd_row_rdata[CSH_DMA_RD_ROW_HADDR_LSB+:CSH_DMA_RD_ROW_HADDR_W], 2'b00
-  };
+  wire [CSH_HADDR_W-1:0] dma_rd_row_haddr = {dma_rd_row_rdata[CSH_DMA_RD_ROW_HADDR_LSB+:CSH_DMA_RD_ROW_HADDR_W], 2'b00};
   wire [EW-1:0] dma_rd_row_entry = dma_rd_row_ref[CSH_DMA_RD_ROW_REF_W-1-:EW];
   wire [CSH_DMA_RD_CHUNK_BEAT_W-1:0] dma_rd_row_bbase = dma_rd_row_ref[CSH_DMA_RD_CHUNK_BEAT_W-1:0];
   wire [CSH_COOKIE_W-1:0] dma_rd_row_cookie = dma_rd_row_ref[CSH_COOKIE_W-1:0];
@@ -312,18 +309,18 @@ module csh_dma_rd_land (
   wire [RW-1:0] dma_rd_res_old_s1 = dma_rd_byp_hit_s1 ? dma_rd_byp_res_q : dma_rd_res_rdata;
 
   csh_ram_1r1w #(
-      .DEPTH(NT),
-      .WIDTH(RW),
-      .SHAPE(CSH_SHAPE_RF_32X46)
+    .DEPTH(NT),
+    .WIDTH(RW),
+    .SHAPE(CSH_SHAPE_RF_32X46)
   ) u_residue_ram (
-      .clk      (clk),
-      .ram_ren  (dma_rd_slot_valid),
-      .ram_raddr(dma_rd_slot_tag),
-      .ram_rdata(dma_rd_res_rdata),
-      .ram_wen  (dma_rd_res_wen),
-      .ram_waddr(dma_rd_tag_s1),
-      .ram_wdata(dma_rd_res_new_s1),
-      .ram_wmask({RW{1'b1}})
+    .clk      (clk),
+    .ram_ren  (dma_rd_slot_valid),
+    .ram_raddr(dma_rd_slot_tag),
+    .ram_rdata(dma_rd_res_rdata),
+    .ram_wen  (dma_rd_res_wen),
+    .ram_waddr(dma_rd_tag_s1),
+    .ram_wdata(dma_rd_res_new_s1),
+    .ram_wmask({RW{1'b1}})
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -363,8 +360,7 @@ module csh_dma_rd_land (
   wire [CSH_DMA_RD_NBM1_W-1:0] dma_rd_bidx_s1 = dma_rd_flush_s1 ? dma_rd_row_nbm1 : dma_rd_shift_s1;
   // When the buffer offset is below the host offset, the first host beat only
   // fills the residue, and every later beat closes the buffer beat before it.
-  wire                         dma_rd_lead_skip_s1 = dma_rd_row_neg && !dma_rd_flush_s1 &&
-                                                    (dma_rd_beat_s1 == {CSH_BEAT_IDX_W{1'b0}});
+  wire dma_rd_lead_skip_s1 = dma_rd_row_neg && !dma_rd_flush_s1 && (dma_rd_beat_s1 == {CSH_BEAT_IDX_W{1'b0}});
   wire dma_rd_emit_s1 = dma_rd_valid_s1 && dma_rd_data_dest_s1 && !dma_rd_lead_skip_s1;
   wire dma_rd_first_s1 = (dma_rd_bidx_s1 == {CSH_DMA_RD_NBM1_W{1'b0}});
   wire dma_rd_final_s1 = (dma_rd_bidx_s1 == dma_rd_row_nbm1);
@@ -387,21 +383,19 @@ module csh_dma_rd_land (
   wire [                    BAW-1:0] dma_rd_beat_addr_s1;
 
   assign dma_rd_chunk_beat_s1 = dma_rd_row_bbase + {2'b00, dma_rd_bidx_s1};
-  assign dma_rd_page_s1 =
-    dma_rd_chunk_page_flat[dma_rd_row_entry*CSH_DMA_RD_PAGE_HI_W +: CSH_DMA_RD_PAGE_HI_W];
-  assign dma_rd_beat_addr_s1 = {dma_rd_page_s1, dma_rd_chunk_beat_s1};
+  assign dma_rd_page_s1       = dma_rd_chunk_page_flat[dma_rd_row_entry*CSH_DMA_RD_PAGE_HI_W+:CSH_DMA_RD_PAGE_HI_W];
+  assign dma_rd_beat_addr_s1  = {dma_rd_page_s1, dma_rd_chunk_beat_s1};
 
   // ----------------------------------------------------------------------------
   // Tag release and chunk updates
   // ----------------------------------------------------------------------------
   wire [NT-1:0] dma_rd_herr_seen_vec;
 
-  wire dma_rd_wait_flush_s1 = dma_rd_data_dest_s1 && dma_rd_row_flush;
-  wire dma_rd_free_s1 = dma_rd_valid_s1 &&
-                        (dma_rd_flush_s1 || (dma_rd_last_s1 && !dma_rd_wait_flush_s1));
-  wire dma_rd_set_pend_s1 = dma_rd_beat_valid_s1 && dma_rd_last_s1 && dma_rd_wait_flush_s1;
-  wire dma_rd_err_s1 = dma_rd_beat_valid_s1 && dma_rd_resp_s1[CSH_DMA_RD_RESP_ERR_BIT];
-  wire dma_rd_err_evt_s1 = dma_rd_err_s1 && !dma_rd_herr_seen_vec[dma_rd_tag_s1];
+  wire          dma_rd_wait_flush_s1 = dma_rd_data_dest_s1 && dma_rd_row_flush;
+  wire          dma_rd_free_s1 = dma_rd_valid_s1 && (dma_rd_flush_s1 || (dma_rd_last_s1 && !dma_rd_wait_flush_s1));
+  wire          dma_rd_set_pend_s1 = dma_rd_beat_valid_s1 && dma_rd_last_s1 && dma_rd_wait_flush_s1;
+  wire          dma_rd_err_s1 = dma_rd_beat_valid_s1 && dma_rd_resp_s1[CSH_DMA_RD_RESP_ERR_BIT];
+  wire          dma_rd_err_evt_s1 = dma_rd_err_s1 && !dma_rd_herr_seen_vec[dma_rd_tag_s1];
 
   // Per-tag beat count, flush request and error flag
   generate
@@ -422,8 +416,7 @@ module csh_dma_rd_land (
           dma_rd_herr_seen_q  <= 1'b0;
         end else begin
           if (dma_rd_r_here) begin
-            dma_rd_beat_cnt_q <= m_axi_host_rlast ? {CSH_BEAT_IDX_W{1'b0}} :
-                                                    dma_rd_beat_cnt_q + 1'b1;
+            dma_rd_beat_cnt_q <= m_axi_host_rlast ? {CSH_BEAT_IDX_W{1'b0}} : dma_rd_beat_cnt_q + 1'b1;
           end
 
           if (dma_rd_here_s1 && dma_rd_set_pend_s1) begin
@@ -441,8 +434,8 @@ module csh_dma_rd_land (
       end
 
       assign dma_rd_beat_cnt_flat[g*CSH_BEAT_IDX_W+:CSH_BEAT_IDX_W] = dma_rd_beat_cnt_q;
-      assign dma_rd_flush_pend_vec[g] = dma_rd_flush_pend_q;
-      assign dma_rd_herr_seen_vec[g] = dma_rd_herr_seen_q;
+      assign dma_rd_flush_pend_vec[g]                               = dma_rd_flush_pend_q;
+      assign dma_rd_herr_seen_vec[g]                                = dma_rd_herr_seen_q;
     end
   endgenerate
 
@@ -479,8 +472,7 @@ module csh_dma_rd_land (
   wire [RUNW-1:0] dma_rd_run_idx = dma_rd_run_open_q ? dma_rd_run_cnt_q : {RUNW{1'b0}};
   wire [BAW-1:0] dma_rd_run_start = dma_rd_run_open_q ? dma_rd_run_addr_q : dma_rd_beat_addr_s1;
   wire dma_rd_run_page_end = (dma_rd_chunk_beat_s1 == CSH_DMA_RD_CHUNK_LAST_BEAT);
-  wire            dma_rd_wlast_s1     = !dma_rd_next_same || dma_rd_final_s1 ||
-                                        (dma_rd_run_idx == RUN_LAST) || dma_rd_run_page_end;
+  wire dma_rd_wlast_s1 = !dma_rd_next_same || dma_rd_final_s1 || (dma_rd_run_idx == RUN_LAST) || dma_rd_run_page_end;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -503,18 +495,18 @@ module csh_dma_rd_land (
   wire [WF_W-1:0] dma_rd_wfifo_out_data;
 
   csh_fifo #(
-      .WIDTH(WF_W),
-      .DEPTH(CSH_DMA_RD_WFIFO_DEPTH)
+    .WIDTH(WF_W),
+    .DEPTH(CSH_DMA_RD_WFIFO_DEPTH)
   ) u_wfifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (dma_rd_emit_s1),
-      .in_ready  (dma_rd_wfifo_in_ready),
-      .in_data   ({dma_rd_wlast_s1, dma_rd_strb_s1, dma_rd_merged_s1}),
-      .out_valid (m_axi_buf_wvalid),
-      .out_ready (m_axi_buf_wready),
-      .out_data  (dma_rd_wfifo_out_data),
-      .fifo_count(dma_rd_wfifo_count)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (dma_rd_emit_s1),
+    .in_ready  (dma_rd_wfifo_in_ready),
+    .in_data   ({dma_rd_wlast_s1, dma_rd_strb_s1, dma_rd_merged_s1}),
+    .out_valid (m_axi_buf_wvalid),
+    .out_ready (m_axi_buf_wready),
+    .out_data  (dma_rd_wfifo_out_data),
+    .fifo_count(dma_rd_wfifo_count)
   );
 
   assign {m_axi_buf_wlast, m_axi_buf_wstrb, m_axi_buf_wdata} = dma_rd_wfifo_out_data;
@@ -530,28 +522,28 @@ module csh_dma_rd_land (
   wire             dma_rd_bord_full = (dma_rd_bord_count == BORD_FULL);
 
   csh_fifo #(
-      .WIDTH(AWF_W),
-      .DEPTH(CSH_DMA_RD_AWFIFO_DEPTH)
+    .WIDTH(AWF_W),
+    .DEPTH(CSH_DMA_RD_AWFIFO_DEPTH)
   ) u_awfifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (dma_rd_emit_s1 && dma_rd_wlast_s1),
-      .in_ready  (dma_rd_awfifo_in_ready),
-      .in_data   ({dma_rd_run_start, dma_rd_run_idx, dma_rd_row_entry}),
-      .out_valid (dma_rd_awfifo_out_valid),
-      .out_ready (dma_rd_awfifo_out_ready),
-      .out_data  (dma_rd_awfifo_out_data),
-      .fifo_count(dma_rd_awfifo_count)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (dma_rd_emit_s1 && dma_rd_wlast_s1),
+    .in_ready  (dma_rd_awfifo_in_ready),
+    .in_data   ({dma_rd_run_start, dma_rd_run_idx, dma_rd_row_entry}),
+    .out_valid (dma_rd_awfifo_out_valid),
+    .out_ready (dma_rd_awfifo_out_ready),
+    .out_data  (dma_rd_awfifo_out_data),
+    .fifo_count(dma_rd_awfifo_count)
   );
 
   assign {dma_rd_aw_beat_addr, dma_rd_aw_len, dma_rd_aw_entry} = dma_rd_awfifo_out_data;
 
-  assign m_axi_buf_awvalid = dma_rd_awfifo_out_valid && !dma_rd_bord_full;
-  assign dma_rd_awfifo_out_ready = m_axi_buf_awready && !dma_rd_bord_full;
-  assign m_axi_buf_awaddr = {dma_rd_aw_beat_addr, {CSH_BEAT_SHIFT{1'b0}}};
-  assign m_axi_buf_awlen = {{(CSH_AXLEN_W - RUNW) {1'b0}}, dma_rd_aw_len};
-  assign m_axi_buf_awsize = CSH_DMA_RD_AXSIZE_BEAT;
-  assign m_axi_buf_awburst = CSH_DMA_RD_AXBURST_INCR;
+  assign m_axi_buf_awvalid                                     = dma_rd_awfifo_out_valid && !dma_rd_bord_full;
+  assign dma_rd_awfifo_out_ready                               = m_axi_buf_awready && !dma_rd_bord_full;
+  assign m_axi_buf_awaddr                                      = {dma_rd_aw_beat_addr, {CSH_BEAT_SHIFT{1'b0}}};
+  assign m_axi_buf_awlen                                       = {{(CSH_AXLEN_W - RUNW) {1'b0}}, dma_rd_aw_len};
+  assign m_axi_buf_awsize                                      = CSH_DMA_RD_AXSIZE_BEAT;
+  assign m_axi_buf_awburst                                     = CSH_DMA_RD_AXBURST_INCR;
 
   // ----------------------------------------------------------------------------
   // B responses in burst order
@@ -567,23 +559,23 @@ module csh_dma_rd_land (
   wire dma_rd_b_take = m_axi_buf_bvalid && m_axi_buf_bready;
 
   csh_fifo #(
-      .WIDTH(BO_W),
-      .DEPTH(CSH_DMA_RD_BORD_DEPTH)
+    .WIDTH(BO_W),
+    .DEPTH(CSH_DMA_RD_BORD_DEPTH)
   ) u_bord_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (dma_rd_aw_take),
-      .in_ready  (dma_rd_bord_in_ready),
-      .in_data   ({dma_rd_aw_entry, {1'b0, dma_rd_aw_len} + 1'b1}),
-      .out_valid (dma_rd_bord_out_valid),
-      .out_ready (dma_rd_b_take),
-      .out_data  (dma_rd_bord_out_data),
-      .fifo_count(dma_rd_bord_count)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (dma_rd_aw_take),
+    .in_ready  (dma_rd_bord_in_ready),
+    .in_data   ({dma_rd_aw_entry, {1'b0, dma_rd_aw_len} + 1'b1}),
+    .out_valid (dma_rd_bord_out_valid),
+    .out_ready (dma_rd_b_take),
+    .out_data  (dma_rd_bord_out_data),
+    .fifo_count(dma_rd_bord_count)
   );
 
-  assign dma_rd_land_bresp_valid = dma_rd_b_take;
+  assign dma_rd_land_bresp_valid                            = dma_rd_b_take;
   assign {dma_rd_land_bresp_entry, dma_rd_land_bresp_beats} = dma_rd_bord_out_data;
-  assign dma_rd_land_bresp_err = m_axi_buf_bresp[CSH_DMA_RD_RESP_ERR_BIT];
+  assign dma_rd_land_bresp_err                              = m_axi_buf_bresp[CSH_DMA_RD_RESP_ERR_BIT];
 
   // ----------------------------------------------------------------------------
   // Error events
@@ -619,8 +611,7 @@ module csh_dma_rd_land (
     m_axi_buf_bresp
   };
 
-  wire dma_rd_berr_push = dma_rd_berr_pend_q && !dma_rd_err_evt_s1 &&
-                          (dma_rd_err_count < ERR_CREDIT_MAX);
+  wire dma_rd_berr_push = dma_rd_berr_pend_q && !dma_rd_err_evt_s1 && (dma_rd_err_count < ERR_CREDIT_MAX);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -638,30 +629,28 @@ module csh_dma_rd_land (
     end
   end
 
-  wire dma_rd_err_in_valid = dma_rd_err_evt_s1 || dma_rd_berr_push;
-  wire dma_rd_err_in_ready;
+  wire             dma_rd_err_in_valid = dma_rd_err_evt_s1 || dma_rd_berr_push;
+  wire             dma_rd_err_in_ready;
   wire [ERR_W-1:0] dma_rd_rerr_data_s1;
   wire [ERR_W-1:0] dma_rd_err_in_data;
 
-  assign dma_rd_rerr_data_s1 = {
-    dma_rd_err_kind_s1, dma_rd_row_haddr, dma_rd_err_ctx_s1, dma_rd_resp_s1
-  };
-  assign dma_rd_err_in_data = dma_rd_err_evt_s1 ? dma_rd_rerr_data_s1 : dma_rd_berr_data_q;
+  assign dma_rd_rerr_data_s1 = {dma_rd_err_kind_s1, dma_rd_row_haddr, dma_rd_err_ctx_s1, dma_rd_resp_s1};
+  assign dma_rd_err_in_data  = dma_rd_err_evt_s1 ? dma_rd_rerr_data_s1 : dma_rd_berr_data_q;
   wire [ERR_W-1:0] dma_rd_err_out_data;
 
   csh_fifo #(
-      .WIDTH(ERR_W),
-      .DEPTH(CSH_DMA_RD_ERR_DEPTH)
+    .WIDTH(ERR_W),
+    .DEPTH(CSH_DMA_RD_ERR_DEPTH)
   ) u_err_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (dma_rd_err_in_valid),
-      .in_ready  (dma_rd_err_in_ready),
-      .in_data   (dma_rd_err_in_data),
-      .out_valid (dma_rd_err_valid),
-      .out_ready (dma_rd_err_ready),
-      .out_data  (dma_rd_err_out_data),
-      .fifo_count(dma_rd_err_count)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (dma_rd_err_in_valid),
+    .in_ready  (dma_rd_err_in_ready),
+    .in_data   (dma_rd_err_in_data),
+    .out_valid (dma_rd_err_valid),
+    .out_ready (dma_rd_err_ready),
+    .out_data  (dma_rd_err_out_data),
+    .fifo_count(dma_rd_err_count)
   );
 
   assign {dma_rd_err_kind, dma_rd_err_addr, dma_rd_err_ctx, dma_rd_err_resp} = dma_rd_err_out_data;

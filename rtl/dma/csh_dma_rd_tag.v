@@ -4,40 +4,40 @@
 // ============================================================================
 
 module csh_dma_rd_tag (
-    clk,
-    rst_n,
-    fetch_hrd_valid,
-    fetch_hrd_ready,
-    fetch_hrd_addr,
-    fetch_hrd_beats,
-    fetch_hrd_cookie,
-    prp_hrd_valid,
-    prp_hrd_ready,
-    prp_hrd_addr,
-    prp_hrd_beats,
-    prp_hrd_cookie,
-    dma_rd_chunk_req_valid,
-    dma_rd_chunk_req_ready,
-    dma_rd_chunk_req_data,
-    dma_rd_tag_grant_valid,
-    dma_rd_tag_grant_entry,
-    dma_rd_tag_grant_last,
-    dma_rd_land_free_valid,
-    dma_rd_land_free_tag,
-    dma_rd_tag_row_wen,
-    dma_rd_tag_row_waddr,
-    dma_rd_tag_row_wdata,
-    dma_rd_tag_rot_flat,
-    dma_rd_tag_dest_flat,
-    dma_rd_tag_busy,
-    dma_rd_tag_data_count,
-    m_axi_host_arvalid,
-    m_axi_host_arready,
-    m_axi_host_arid,
-    m_axi_host_araddr,
-    m_axi_host_arlen,
-    m_axi_host_arsize,
-    m_axi_host_arburst
+  clk,
+  rst_n,
+  fetch_hrd_valid,
+  fetch_hrd_ready,
+  fetch_hrd_addr,
+  fetch_hrd_beats,
+  fetch_hrd_cookie,
+  prp_hrd_valid,
+  prp_hrd_ready,
+  prp_hrd_addr,
+  prp_hrd_beats,
+  prp_hrd_cookie,
+  dma_rd_chunk_req_valid,
+  dma_rd_chunk_req_ready,
+  dma_rd_chunk_req_data,
+  dma_rd_tag_grant_valid,
+  dma_rd_tag_grant_entry,
+  dma_rd_tag_grant_last,
+  dma_rd_land_free_valid,
+  dma_rd_land_free_tag,
+  dma_rd_tag_row_wen,
+  dma_rd_tag_row_waddr,
+  dma_rd_tag_row_wdata,
+  dma_rd_tag_rot_flat,
+  dma_rd_tag_dest_flat,
+  dma_rd_tag_busy,
+  dma_rd_tag_data_count,
+  m_axi_host_arvalid,
+  m_axi_host_arready,
+  m_axi_host_arid,
+  m_axi_host_araddr,
+  m_axi_host_arlen,
+  m_axi_host_arsize,
+  m_axi_host_arburst
 );
 
   `include "csh_params.vh"
@@ -128,12 +128,12 @@ module csh_dma_rd_tag (
   wire [                  TW-1:0] dma_rd_tag_free_idx;
 
   csh_ffs #(
-      .WIDTH(NT)
+    .WIDTH(NT)
   ) u_tag_ffs (
-      .ffs_in    (dma_rd_tag_free_vec),
-      .ffs_found (dma_rd_tag_free_any),
-      .ffs_onehot(dma_rd_tag_free_onehot),
-      .ffs_index (dma_rd_tag_free_idx)
+    .ffs_in    (dma_rd_tag_free_vec),
+    .ffs_found (dma_rd_tag_free_any),
+    .ffs_onehot(dma_rd_tag_free_onehot),
+    .ffs_index (dma_rd_tag_free_idx)
   );
 
   // ----------------------------------------------------------------------------
@@ -159,22 +159,22 @@ module csh_dma_rd_tag (
   wire dma_rd_arb_take = |dma_rd_arb_req;
 
   csh_rr_arb #(
-      .NUM(3)
+    .NUM(3)
   ) u_ar_arb (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .arb_req   (dma_rd_arb_req),
-      .arb_grant (dma_rd_arb_grant),
-      .arb_accept(dma_rd_arb_take)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .arb_req   (dma_rd_arb_req),
+    .arb_grant (dma_rd_arb_grant),
+    .arb_accept(dma_rd_arb_take)
   );
 
-  assign fetch_hrd_ready = dma_rd_arb_grant[ARB_FETCH];
-  assign prp_hrd_ready = dma_rd_arb_grant[ARB_PRP];
+  assign fetch_hrd_ready        = dma_rd_arb_grant[ARB_FETCH];
+  assign prp_hrd_ready          = dma_rd_arb_grant[ARB_PRP];
   assign dma_rd_chunk_req_ready = dma_rd_arb_grant[ARB_DATA];
 
   assign dma_rd_tag_grant_valid = dma_rd_arb_grant[ARB_DATA];
   assign dma_rd_tag_grant_entry = dma_rd_req_entry;
-  assign dma_rd_tag_grant_last = dma_rd_req_last;
+  assign dma_rd_tag_grant_last  = dma_rd_req_last;
 
   // ----------------------------------------------------------------------------
   // Winner fields and tag row
@@ -191,33 +191,30 @@ module csh_dma_rd_tag (
   always @(*) begin
     dma_rd_win_row = {CSH_DMA_RD_ROW_W{1'b0}};
     if (dma_rd_arb_grant[ARB_DATA]) begin
-      dma_rd_win_addr = dma_rd_req_addr;
-      dma_rd_win_len = dma_rd_req_arlen;
-      dma_rd_win_dest = CSH_DMA_RD_DEST_DATA;
-      dma_rd_win_rot = dma_rd_req_rot;
-      dma_rd_win_row[CSH_DMA_RD_ROW_REF_LSB+:CSH_DMA_RD_ROW_REF_W] = {
-        dma_rd_req_entry, dma_rd_req_bbase
-      };
-      dma_rd_win_row[CSH_DMA_RD_ROW_NBM1_LSB+:CSH_DMA_RD_NBM1_W] = dma_rd_req_nbm1;
+      dma_rd_win_addr                                                = dma_rd_req_addr;
+      dma_rd_win_len                                                 = dma_rd_req_arlen;
+      dma_rd_win_dest                                                = CSH_DMA_RD_DEST_DATA;
+      dma_rd_win_rot                                                 = dma_rd_req_rot;
+      dma_rd_win_row[CSH_DMA_RD_ROW_REF_LSB+:CSH_DMA_RD_ROW_REF_W]   = {dma_rd_req_entry, dma_rd_req_bbase};
+      dma_rd_win_row[CSH_DMA_RD_ROW_NBM1_LSB+:CSH_DMA_RD_NBM1_W]     = dma_rd_req_nbm1;
       dma_rd_win_row[CSH_DMA_RD_ROW_BFIRST_LSB+:CSH_DMA_RD_DW_IDX_W] = dma_rd_req_bfirst;
-      dma_rd_win_row[CSH_DMA_RD_ROW_BLAST_LSB+:CSH_DMA_RD_DW_IDX_W] = dma_rd_req_blast;
-      dma_rd_win_row[CSH_DMA_RD_ROW_NEG_BIT] = dma_rd_req_neg;
-      dma_rd_win_row[CSH_DMA_RD_ROW_FLUSH_BIT] = dma_rd_req_flush;
+      dma_rd_win_row[CSH_DMA_RD_ROW_BLAST_LSB+:CSH_DMA_RD_DW_IDX_W]  = dma_rd_req_blast;
+      dma_rd_win_row[CSH_DMA_RD_ROW_NEG_BIT]                         = dma_rd_req_neg;
+      dma_rd_win_row[CSH_DMA_RD_ROW_FLUSH_BIT]                       = dma_rd_req_flush;
     end else if (dma_rd_arb_grant[ARB_PRP]) begin
-      dma_rd_win_addr = prp_hrd_addr;
-      dma_rd_win_len = dma_rd_prp_len[CSH_DMA_RD_ARLEN_W-1:0];
-      dma_rd_win_dest = CSH_DMA_RD_DEST_PRP;
-      dma_rd_win_rot = {CSH_DMA_RD_DW_IDX_W{1'b0}};
+      dma_rd_win_addr                                              = prp_hrd_addr;
+      dma_rd_win_len                                               = dma_rd_prp_len[CSH_DMA_RD_ARLEN_W-1:0];
+      dma_rd_win_dest                                              = CSH_DMA_RD_DEST_PRP;
+      dma_rd_win_rot                                               = {CSH_DMA_RD_DW_IDX_W{1'b0}};
       dma_rd_win_row[CSH_DMA_RD_ROW_REF_LSB+:CSH_DMA_RD_ROW_REF_W] = prp_hrd_cookie;
     end else begin
-      dma_rd_win_addr = fetch_hrd_addr;
-      dma_rd_win_len = dma_rd_fetch_len[CSH_DMA_RD_ARLEN_W-1:0];
-      dma_rd_win_dest = CSH_DMA_RD_DEST_FETCH;
-      dma_rd_win_rot = {CSH_DMA_RD_DW_IDX_W{1'b0}};
+      dma_rd_win_addr                                              = fetch_hrd_addr;
+      dma_rd_win_len                                               = dma_rd_fetch_len[CSH_DMA_RD_ARLEN_W-1:0];
+      dma_rd_win_dest                                              = CSH_DMA_RD_DEST_FETCH;
+      dma_rd_win_rot                                               = {CSH_DMA_RD_DW_IDX_W{1'b0}};
       dma_rd_win_row[CSH_DMA_RD_ROW_REF_LSB+:CSH_DMA_RD_ROW_REF_W] = fetch_hrd_cookie;
     end
-    dma_rd_win_row[CSH_DMA_RD_ROW_HADDR_LSB +: CSH_DMA_RD_ROW_HADDR_W] =
-      dma_rd_win_addr[CSH_HADDR_W-1:2];
+    dma_rd_win_row[CSH_DMA_RD_ROW_HADDR_LSB+:CSH_DMA_RD_ROW_HADDR_W] = dma_rd_win_addr[CSH_HADDR_W-1:2];
   end
 
   assign dma_rd_tag_row_wen   = dma_rd_arb_take;
@@ -248,7 +245,7 @@ module csh_dma_rd_tag (
   assign m_axi_host_arvalid = dma_rd_ar_valid_q;
   assign m_axi_host_arid    = dma_rd_ar_id_q;
   assign m_axi_host_araddr  = dma_rd_ar_addr_q;
-  assign m_axi_host_arlen   = {{(CSH_AXLEN_W-CSH_DMA_RD_ARLEN_W){1'b0}}, dma_rd_ar_len_q};
+  assign m_axi_host_arlen   = {{(CSH_AXLEN_W - CSH_DMA_RD_ARLEN_W) {1'b0}}, dma_rd_ar_len_q};
   assign m_axi_host_arsize  = CSH_DMA_RD_AXSIZE_BEAT;
   assign m_axi_host_arburst = CSH_DMA_RD_AXBURST_INCR;
 
@@ -273,13 +270,13 @@ module csh_dma_rd_tag (
     for (g = 0; g < NT; g = g + 1) begin : g_tag
       localparam [TW-1:0] TAG = g;
 
-      reg dma_rd_busy_q;
-      reg dma_rd_data_q;
-      reg [CSH_DMA_RD_DW_IDX_W-1:0] dma_rd_rot_q;
-      reg [CSH_DMA_RD_DEST_W-1:0] dma_rd_dest_q;
+      reg                            dma_rd_busy_q;
+      reg                            dma_rd_data_q;
+      reg  [CSH_DMA_RD_DW_IDX_W-1:0] dma_rd_rot_q;
+      reg  [  CSH_DMA_RD_DEST_W-1:0] dma_rd_dest_q;
 
-      wire dma_rd_take = dma_rd_arb_take && dma_rd_tag_free_onehot[g];
-      wire dma_rd_release_tag = dma_rd_land_free_valid && (dma_rd_land_free_tag == TAG);
+      wire                           dma_rd_take = dma_rd_arb_take && dma_rd_tag_free_onehot[g];
+      wire                           dma_rd_release_tag = dma_rd_land_free_valid && (dma_rd_land_free_tag == TAG);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -298,10 +295,10 @@ module csh_dma_rd_tag (
         end
       end
 
-      assign dma_rd_tag_busy_vec[g] = dma_rd_busy_q;
-      assign dma_rd_tag_data_vec[g] = dma_rd_data_q;
+      assign dma_rd_tag_busy_vec[g]                                          = dma_rd_busy_q;
+      assign dma_rd_tag_data_vec[g]                                          = dma_rd_data_q;
       assign dma_rd_tag_rot_flat[g*CSH_DMA_RD_DW_IDX_W+:CSH_DMA_RD_DW_IDX_W] = dma_rd_rot_q;
-      assign dma_rd_tag_dest_flat[g*CSH_DMA_RD_DEST_W+:CSH_DMA_RD_DEST_W] = dma_rd_dest_q;
+      assign dma_rd_tag_dest_flat[g*CSH_DMA_RD_DEST_W+:CSH_DMA_RD_DEST_W]    = dma_rd_dest_q;
     end
   endgenerate
 

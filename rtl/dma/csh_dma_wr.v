@@ -77,98 +77,98 @@ module csh_dma_wr (
   dma_wr_idle
 );
 
-`include "csh_params.vh"
-`include "csh_msg.vh"
-`include "csh_nvme_defs.vh"
-`include "csh_dma_wr_defs.vh"
-`include "csh_clog2.vh"
+  `include "csh_params.vh"
+  `include "csh_msg.vh"
+  `include "csh_nvme_defs.vh"
+  `include "csh_dma_wr_defs.vh"
+  `include "csh_clog2.vh"
 
-  localparam NUM           = CSH_DMA_WR_CHUNKS;
-  localparam EW            = CSH_DMA_WR_ENTRY_W;
-  localparam AR_SEG_W      = CSH_DMA_WR_BEAT_AW + CSH_DMA_WR_SEG_BEATS_W + CSH_DMA_WR_LEN_W;
-  localparam AW_SEG_W      = CSH_HADDR_W + CSH_CHUNK_LEN_W + CSH_DMA_WR_LEN_W + EW + 1;
+  localparam NUM = CSH_DMA_WR_CHUNKS;
+  localparam EW = CSH_DMA_WR_ENTRY_W;
+  localparam AR_SEG_W = CSH_DMA_WR_BEAT_AW + CSH_DMA_WR_SEG_BEATS_W + CSH_DMA_WR_LEN_W;
+  localparam AW_SEG_W = CSH_HADDR_W + CSH_CHUNK_LEN_W + CSH_DMA_WR_LEN_W + EW + 1;
   localparam REALIGN_SEG_W = EW + 1 + CSH_DMA_WR_SHIFT_W + 1 + 2 * CSH_DMA_WR_SEG_BEATS_W +
                         CSH_DMA_WR_HOST_START_W + CSH_DMA_WR_LANE_W;
 
-  input  wire                       clk;
-  input  wire                       rst_n;
+  input wire clk;
+  input wire rst_n;
 
-  output wire                       m_axi_host_awvalid;
-  input  wire                       m_axi_host_awready;
-  output wire [CSH_HID_W-1:0]       m_axi_host_awid;
-  output wire [CSH_HADDR_W-1:0]     m_axi_host_awaddr;
-  output wire [CSH_AXLEN_W-1:0]     m_axi_host_awlen;
-  output wire [CSH_AXSIZE_W-1:0]    m_axi_host_awsize;
-  output wire [CSH_AXBURST_W-1:0]   m_axi_host_awburst;
-  output wire                       m_axi_host_wvalid;
-  input  wire                       m_axi_host_wready;
-  output wire [CSH_HDATA_W-1:0]     m_axi_host_wdata;
-  output wire [CSH_HSTRB_W-1:0]     m_axi_host_wstrb;
-  output wire                       m_axi_host_wlast;
-  input  wire                       m_axi_host_bvalid;
-  output wire                       m_axi_host_bready;
-  input  wire [CSH_HID_W-1:0]       m_axi_host_bid;
-  input  wire [CSH_RESP_W-1:0]      m_axi_host_bresp;
+  output wire m_axi_host_awvalid;
+  input wire m_axi_host_awready;
+  output wire [CSH_HID_W-1:0] m_axi_host_awid;
+  output wire [CSH_HADDR_W-1:0] m_axi_host_awaddr;
+  output wire [CSH_AXLEN_W-1:0] m_axi_host_awlen;
+  output wire [CSH_AXSIZE_W-1:0] m_axi_host_awsize;
+  output wire [CSH_AXBURST_W-1:0] m_axi_host_awburst;
+  output wire m_axi_host_wvalid;
+  input wire m_axi_host_wready;
+  output wire [CSH_HDATA_W-1:0] m_axi_host_wdata;
+  output wire [CSH_HSTRB_W-1:0] m_axi_host_wstrb;
+  output wire m_axi_host_wlast;
+  input wire m_axi_host_bvalid;
+  output wire m_axi_host_bready;
+  input wire [CSH_HID_W-1:0] m_axi_host_bid;
+  input wire [CSH_RESP_W-1:0] m_axi_host_bresp;
 
-  output wire                       m_axi_buf_arvalid;
-  input  wire                       m_axi_buf_arready;
-  output wire [CSH_BUF_AW-1:0]      m_axi_buf_araddr;
-  output wire [CSH_AXLEN_W-1:0]     m_axi_buf_arlen;
-  output wire [CSH_AXSIZE_W-1:0]    m_axi_buf_arsize;
-  output wire [CSH_AXBURST_W-1:0]   m_axi_buf_arburst;
-  input  wire                       m_axi_buf_rvalid;
-  output wire                       m_axi_buf_rready;
-  input  wire [CSH_HDATA_W-1:0]     m_axi_buf_rdata;
-  input  wire [CSH_RESP_W-1:0]      m_axi_buf_rresp;
-  input  wire                       m_axi_buf_rlast;
+  output wire m_axi_buf_arvalid;
+  input wire m_axi_buf_arready;
+  output wire [CSH_BUF_AW-1:0] m_axi_buf_araddr;
+  output wire [CSH_AXLEN_W-1:0] m_axi_buf_arlen;
+  output wire [CSH_AXSIZE_W-1:0] m_axi_buf_arsize;
+  output wire [CSH_AXBURST_W-1:0] m_axi_buf_arburst;
+  input wire m_axi_buf_rvalid;
+  output wire m_axi_buf_rready;
+  input wire [CSH_HDATA_W-1:0] m_axi_buf_rdata;
+  input wire [CSH_RESP_W-1:0] m_axi_buf_rresp;
+  input wire m_axi_buf_rlast;
 
-  input  wire                       dma_wr_chunk_valid;
-  output wire                       dma_wr_chunk_ready;
-  input  wire [CSH_CTX_W-1:0]       dma_wr_chunk_ctx;
-  input  wire [CSH_CHUNK_W-1:0]     dma_wr_chunk_chunk;
-  input  wire [CSH_BUF_AW-1:0]      dma_wr_chunk_buf_addr;
-  input  wire [CSH_CHUNK_LEN_W-1:0] dma_wr_chunk_nbytes;
-  input  wire                       dma_wr_chunk_fw;
-  input  wire                       dma_wr_chunk_skip;
-  input  wire [CSH_STATUS_W-1:0]    dma_wr_chunk_status;
-  input  wire [CSH_HADDR_W-1:0]     dma_wr_chunk_seg0_addr;
-  input  wire [CSH_CHUNK_LEN_W-1:0] dma_wr_chunk_seg0_len;
-  input  wire [CSH_HADDR_W-1:0]     dma_wr_chunk_seg1_addr;
+  input wire dma_wr_chunk_valid;
+  output wire dma_wr_chunk_ready;
+  input wire [CSH_CTX_W-1:0] dma_wr_chunk_ctx;
+  input wire [CSH_CHUNK_W-1:0] dma_wr_chunk_chunk;
+  input wire [CSH_BUF_AW-1:0] dma_wr_chunk_buf_addr;
+  input wire [CSH_CHUNK_LEN_W-1:0] dma_wr_chunk_nbytes;
+  input wire dma_wr_chunk_fw;
+  input wire dma_wr_chunk_skip;
+  input wire [CSH_STATUS_W-1:0] dma_wr_chunk_status;
+  input wire [CSH_HADDR_W-1:0] dma_wr_chunk_seg0_addr;
+  input wire [CSH_CHUNK_LEN_W-1:0] dma_wr_chunk_seg0_len;
+  input wire [CSH_HADDR_W-1:0] dma_wr_chunk_seg1_addr;
 
-  output wire                       dma_wr_ret_valid;
-  input  wire                       dma_wr_ret_ready;
-  output wire [CSH_CTX_W-1:0]       dma_wr_ret_ctx;
-  output wire [CSH_CHUNK_W-1:0]     dma_wr_ret_chunk;
-  output wire [CSH_BUF_AW-1:0]      dma_wr_ret_buf_addr;
-  output wire                       dma_wr_ret_fw;
-  output wire [CSH_STATUS_W-1:0]    dma_wr_ret_status;
+  output wire dma_wr_ret_valid;
+  input wire dma_wr_ret_ready;
+  output wire [CSH_CTX_W-1:0] dma_wr_ret_ctx;
+  output wire [CSH_CHUNK_W-1:0] dma_wr_ret_chunk;
+  output wire [CSH_BUF_AW-1:0] dma_wr_ret_buf_addr;
+  output wire dma_wr_ret_fw;
+  output wire [CSH_STATUS_W-1:0] dma_wr_ret_status;
 
-  output wire                       dma_wr_err_valid;
-  input  wire                       dma_wr_err_ready;
-  output wire [CSH_ERRK_W-1:0]      dma_wr_err_kind;
-  output wire [CSH_HADDR_W-1:0]     dma_wr_err_addr;
-  output wire [CSH_CTX_W-1:0]       dma_wr_err_ctx;
-  output wire [CSH_RESP_W-1:0]      dma_wr_err_resp;
+  output wire dma_wr_err_valid;
+  input wire dma_wr_err_ready;
+  output wire [CSH_ERRK_W-1:0] dma_wr_err_kind;
+  output wire [CSH_HADDR_W-1:0] dma_wr_err_addr;
+  output wire [CSH_CTX_W-1:0] dma_wr_err_ctx;
+  output wire [CSH_RESP_W-1:0] dma_wr_err_resp;
 
-  input  wire                       cpl_cqe_valid;
-  output wire                       cpl_cqe_ready;
-  input  wire [CSH_HADDR_W-1:0]     cpl_cqe_addr;
-  input  wire [CSH_CQE_W-1:0]       cpl_cqe_data;
-  input  wire                       irq_token_valid;
-  output wire                       irq_token_ready;
-  input  wire [CSH_IV_W-1:0]        irq_token_vector;
+  input wire cpl_cqe_valid;
+  output wire cpl_cqe_ready;
+  input wire [CSH_HADDR_W-1:0] cpl_cqe_addr;
+  input wire [CSH_CQE_W-1:0] cpl_cqe_data;
+  input wire irq_token_valid;
+  output wire irq_token_ready;
+  input wire [CSH_IV_W-1:0] irq_token_vector;
 
-  output wire                       dma_lookup_valid;
-  output wire [CSH_IV_W-1:0]        dma_lookup_vector;
-  input  wire                       irq_lookup_valid;
-  input  wire                       irq_lookup_send;
-  input  wire [CSH_HADDR_W-1:0]     irq_lookup_addr;
-  input  wire [CSH_DW_W-1:0]        irq_lookup_data;
+  output wire dma_lookup_valid;
+  output wire [CSH_IV_W-1:0] dma_lookup_vector;
+  input wire irq_lookup_valid;
+  input wire irq_lookup_send;
+  input wire [CSH_HADDR_W-1:0] irq_lookup_addr;
+  input wire [CSH_DW_W-1:0] irq_lookup_data;
 
-  output wire [CSH_MSIX_CNT_W-1:0]  dma_msix_issued;
-  output wire [CSH_MSIX_CNT_W-1:0]  dma_msix_done;
-  output wire                       dma_fatal;
-  output wire                       dma_wr_idle;
+  output wire [CSH_MSIX_CNT_W-1:0] dma_msix_issued;
+  output wire [CSH_MSIX_CNT_W-1:0] dma_msix_done;
+  output wire dma_fatal;
+  output wire dma_wr_idle;
 
   // ----------------------------------------------------------------------------
   // Run enable
@@ -188,38 +188,38 @@ module csh_dma_wr (
   // ----------------------------------------------------------------------------
   // Chunk table
   // ----------------------------------------------------------------------------
-  reg [NUM-1:0]         chunk_busy_q;
-  reg [NUM-1:0]         chunk_done_q;
-  reg [NUM-1:0]         chunk_host_err_q;
-  reg [NUM-1:0]         chunk_buf_err_q;
-  reg [NUM-1:0]         chunk_fw_q;
-  reg [CSH_CTX_W-1:0]   chunk_ctx_q   [0:NUM-1];
-  reg [CSH_CHUNK_W-1:0] chunk_idx_q   [0:NUM-1];
-  reg [CSH_BUF_AW-1:0]  chunk_buf_q   [0:NUM-1];
+  reg  [        NUM-1:0] chunk_busy_q;
+  reg  [        NUM-1:0] chunk_done_q;
+  reg  [        NUM-1:0] chunk_host_err_q;
+  reg  [        NUM-1:0] chunk_buf_err_q;
+  reg  [        NUM-1:0] chunk_fw_q;
+  reg  [  CSH_CTX_W-1:0] chunk_ctx_q       [0:NUM-1];
+  reg  [CSH_CHUNK_W-1:0] chunk_idx_q       [0:NUM-1];
+  reg  [ CSH_BUF_AW-1:0] chunk_buf_q       [0:NUM-1];
 
-  wire           chunk_free_any;
-  wire [NUM-1:0] chunk_free_onehot;
-  wire [EW-1:0]  chunk_free_entry;
-  wire           chunk_done_any;
-  wire [NUM-1:0] chunk_done_onehot;
-  wire [EW-1:0]  chunk_done_entry;
+  wire                   chunk_free_any;
+  wire [        NUM-1:0] chunk_free_onehot;
+  wire [         EW-1:0] chunk_free_entry;
+  wire                   chunk_done_any;
+  wire [        NUM-1:0] chunk_done_onehot;
+  wire [         EW-1:0] chunk_done_entry;
 
   csh_ffs #(
-    .WIDTH (NUM)
+    .WIDTH(NUM)
   ) u_free_ffs (
-    .ffs_in     (~chunk_busy_q),
-    .ffs_found  (chunk_free_any),
-    .ffs_onehot (chunk_free_onehot),
-    .ffs_index  (chunk_free_entry)
+    .ffs_in    (~chunk_busy_q),
+    .ffs_found (chunk_free_any),
+    .ffs_onehot(chunk_free_onehot),
+    .ffs_index (chunk_free_entry)
   );
 
   csh_ffs #(
-    .WIDTH (NUM)
+    .WIDTH(NUM)
   ) u_done_ffs (
-    .ffs_in     (chunk_done_q),
-    .ffs_found  (chunk_done_any),
-    .ffs_onehot (chunk_done_onehot),
-    .ffs_index  (chunk_done_entry)
+    .ffs_in    (chunk_done_q),
+    .ffs_found (chunk_done_any),
+    .ffs_onehot(chunk_done_onehot),
+    .ffs_index (chunk_done_entry)
   );
 
   // ----------------------------------------------------------------------------
@@ -227,20 +227,20 @@ module csh_dma_wr (
   // ----------------------------------------------------------------------------
   // Skip chunks and empty chunks bypass the table through one holding
   // register and are returned with the status they came with.
-  reg                    skip_valid_q;
-  reg [CSH_CTX_W-1:0]    skip_ctx_q;
-  reg [CSH_CHUNK_W-1:0]  skip_chunk_q;
-  reg [CSH_BUF_AW-1:0]   skip_buf_q;
-  reg                    skip_fw_q;
-  reg [CSH_STATUS_W-1:0] skip_status_q;
+  reg                     skip_valid_q;
+  reg  [   CSH_CTX_W-1:0] skip_ctx_q;
+  reg  [ CSH_CHUNK_W-1:0] skip_chunk_q;
+  reg  [  CSH_BUF_AW-1:0] skip_buf_q;
+  reg                     skip_fw_q;
+  reg  [CSH_STATUS_W-1:0] skip_status_q;
 
-  wire intake_valid;
-  wire intake_empty     = (dma_wr_chunk_nbytes == {CSH_CHUNK_LEN_W{1'b0}});
-  wire intake_bypass    = dma_wr_chunk_skip || intake_empty;
-  wire intake_ready_new = !intake_valid && chunk_free_any;
-  wire intake_take      = dma_wr_chunk_valid && dma_wr_chunk_ready && !intake_bypass;
-  wire skip_take        = dma_wr_chunk_valid && dma_wr_chunk_ready && intake_bypass;
-  wire skip_release;
+  wire                    intake_valid;
+  wire                    intake_empty = (dma_wr_chunk_nbytes == {CSH_CHUNK_LEN_W{1'b0}});
+  wire                    intake_bypass = dma_wr_chunk_skip || intake_empty;
+  wire                    intake_ready_new = !intake_valid && chunk_free_any;
+  wire                    intake_take = dma_wr_chunk_valid && dma_wr_chunk_ready && !intake_bypass;
+  wire                    skip_take = dma_wr_chunk_valid && dma_wr_chunk_ready && intake_bypass;
+  wire                    skip_release;
 
   assign dma_wr_chunk_ready = dma_wr_run_q && (intake_bypass ? !skip_valid_q : intake_ready_new);
 
@@ -249,46 +249,46 @@ module csh_dma_wr (
   // ----------------------------------------------------------------------------
   wire                     ar_seg_valid;
   wire                     ar_seg_ready;
-  wire [AR_SEG_W-1:0]      ar_seg_out;
+  wire [     AR_SEG_W-1:0] ar_seg_out;
   wire                     aw_seg_valid;
   wire                     aw_seg_ready;
-  wire [AW_SEG_W-1:0]      aw_seg_out;
+  wire [     AW_SEG_W-1:0] aw_seg_out;
   wire                     realign_seg_valid;
   wire                     realign_seg_ready;
   wire [REALIGN_SEG_W-1:0] realign_seg_out;
 
   csh_dma_wr_seg u_seg (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
-    .intake_take            (intake_take),
-    .intake_entry           (chunk_free_entry),
-    .dma_wr_chunk_buf_addr  (dma_wr_chunk_buf_addr),
-    .dma_wr_chunk_nbytes    (dma_wr_chunk_nbytes),
-    .dma_wr_chunk_seg0_addr (dma_wr_chunk_seg0_addr),
-    .dma_wr_chunk_seg0_len  (dma_wr_chunk_seg0_len),
-    .dma_wr_chunk_seg1_addr (dma_wr_chunk_seg1_addr),
-    .intake_valid           (intake_valid),
-    .ar_seg_valid           (ar_seg_valid),
-    .ar_seg_ready           (ar_seg_ready),
-    .ar_seg_out             (ar_seg_out),
-    .aw_seg_valid           (aw_seg_valid),
-    .aw_seg_ready           (aw_seg_ready),
-    .aw_seg_out             (aw_seg_out),
-    .realign_seg_valid      (realign_seg_valid),
-    .realign_seg_ready      (realign_seg_ready),
-    .realign_seg_out        (realign_seg_out)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .intake_take           (intake_take),
+    .intake_entry          (chunk_free_entry),
+    .dma_wr_chunk_buf_addr (dma_wr_chunk_buf_addr),
+    .dma_wr_chunk_nbytes   (dma_wr_chunk_nbytes),
+    .dma_wr_chunk_seg0_addr(dma_wr_chunk_seg0_addr),
+    .dma_wr_chunk_seg0_len (dma_wr_chunk_seg0_len),
+    .dma_wr_chunk_seg1_addr(dma_wr_chunk_seg1_addr),
+    .intake_valid          (intake_valid),
+    .ar_seg_valid          (ar_seg_valid),
+    .ar_seg_ready          (ar_seg_ready),
+    .ar_seg_out            (ar_seg_out),
+    .aw_seg_valid          (aw_seg_valid),
+    .aw_seg_ready          (aw_seg_ready),
+    .aw_seg_out            (aw_seg_out),
+    .realign_seg_valid     (realign_seg_valid),
+    .realign_seg_ready     (realign_seg_ready),
+    .realign_seg_out       (realign_seg_out)
   );
 
   // ----------------------------------------------------------------------------
   // Buffer read bursts
   // ----------------------------------------------------------------------------
-  wire [CSH_DMA_WR_BEAT_AW-1:0]     ar_seg_beat;
+  wire [    CSH_DMA_WR_BEAT_AW-1:0] ar_seg_beat;
   wire [CSH_DMA_WR_SEG_BEATS_W-1:0] ar_seg_beats_m1;
-  wire [CSH_DMA_WR_LEN_W-1:0]       ar_seg_end;
+  wire [      CSH_DMA_WR_LEN_W-1:0] ar_seg_end;
   wire                              ar_cand_valid;
   wire                              ar_cand_ready;
-  wire [CSH_DMA_WR_BEAT_AW-1:0]     ar_cand_beat;
-  wire [CSH_DMA_WR_LEN_W-1:0]       ar_cand_len;
+  wire [    CSH_DMA_WR_BEAT_AW-1:0] ar_cand_beat;
+  wire [      CSH_DMA_WR_LEN_W-1:0] ar_cand_len;
   wire                              ar_cand_last;
   wire                              ar_cand_tag;
   wire                              rd_track_room;
@@ -296,34 +296,34 @@ module csh_dma_wr (
   assign {ar_seg_beat, ar_seg_beats_m1, ar_seg_end} = ar_seg_out;
 
   csh_dma_wr_burst #(
-    .ADDR_W   (CSH_DMA_WR_BEAT_AW),
-    .CNT_W    (CSH_DMA_WR_SEG_BEATS_W),
-    .BLOCK_W  (CSH_DMA_WR_BUF_BLOCK_W),
-    .UNIT_LSB (0),
-    .PAGE_W   (CSH_DMA_WR_BEAT_AW),
-    .TAG_W    (1)
+    .ADDR_W  (CSH_DMA_WR_BEAT_AW),
+    .CNT_W   (CSH_DMA_WR_SEG_BEATS_W),
+    .BLOCK_W (CSH_DMA_WR_BUF_BLOCK_W),
+    .UNIT_LSB(0),
+    .PAGE_W  (CSH_DMA_WR_BEAT_AW),
+    .TAG_W   (1)
   ) u_ar_burst (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .seg_valid  (ar_seg_valid),
-    .seg_ready  (ar_seg_ready),
-    .seg_addr   (ar_seg_beat),
-    .seg_cnt_m1 (ar_seg_beats_m1),
-    .seg_end    (ar_seg_end),
-    .seg_tag    (1'b0),
-    .cand_valid (ar_cand_valid),
-    .cand_ready (ar_cand_ready),
-    .cand_addr  (ar_cand_beat),
-    .cand_len   (ar_cand_len),
-    .cand_last  (ar_cand_last),
-    .cand_tag   (ar_cand_tag)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .seg_valid (ar_seg_valid),
+    .seg_ready (ar_seg_ready),
+    .seg_addr  (ar_seg_beat),
+    .seg_cnt_m1(ar_seg_beats_m1),
+    .seg_end   (ar_seg_end),
+    .seg_tag   (1'b0),
+    .cand_valid(ar_cand_valid),
+    .cand_ready(ar_cand_ready),
+    .cand_addr (ar_cand_beat),
+    .cand_len  (ar_cand_len),
+    .cand_last (ar_cand_last),
+    .cand_tag  (ar_cand_tag)
   );
 
-  reg                          ar_valid_q;
-  reg [CSH_DMA_WR_BEAT_AW-1:0] ar_beat_q;
-  reg [CSH_DMA_WR_LEN_W-1:0]   ar_len_q;
+  reg                           ar_valid_q;
+  reg  [CSH_DMA_WR_BEAT_AW-1:0] ar_beat_q;
+  reg  [  CSH_DMA_WR_LEN_W-1:0] ar_len_q;
 
-  wire ar_free = !ar_valid_q || m_axi_buf_arready;
+  wire                          ar_free = !ar_valid_q || m_axi_buf_arready;
 
   assign ar_cand_ready = ar_free && rd_track_room;
 
@@ -351,66 +351,66 @@ module csh_dma_wr (
   // ----------------------------------------------------------------------------
   // Host data bursts
   // ----------------------------------------------------------------------------
-  wire [CSH_HADDR_W-1:0]      aw_seg_host;
-  wire [CSH_CHUNK_LEN_W-1:0]  aw_seg_len_m1;
+  wire [     CSH_HADDR_W-1:0] aw_seg_host;
+  wire [ CSH_CHUNK_LEN_W-1:0] aw_seg_len_m1;
   wire [CSH_DMA_WR_LEN_W-1:0] aw_seg_end;
-  wire [EW:0]                 aw_seg_tag;
+  wire [                EW:0] aw_seg_tag;
   wire                        aw_cand_valid;
   wire                        aw_cand_ready;
-  wire [CSH_HADDR_W-1:0]      aw_cand_addr;
+  wire [     CSH_HADDR_W-1:0] aw_cand_addr;
   wire [CSH_DMA_WR_LEN_W-1:0] aw_cand_len;
   wire                        aw_cand_last;
-  wire [EW:0]                 aw_cand_tag;
+  wire [                EW:0] aw_cand_tag;
 
   assign {aw_seg_host, aw_seg_len_m1, aw_seg_end, aw_seg_tag} = aw_seg_out;
 
   csh_dma_wr_burst #(
-    .ADDR_W   (CSH_HADDR_W),
-    .CNT_W    (CSH_CHUNK_LEN_W),
-    .BLOCK_W  (CSH_DMA_WR_HOST_BLOCK_W),
-    .UNIT_LSB (CSH_BEAT_SHIFT),
-    .PAGE_W   (CSH_DMA_WR_HOST_PAGE_W),
-    .TAG_W    (EW + 1)
+    .ADDR_W  (CSH_HADDR_W),
+    .CNT_W   (CSH_CHUNK_LEN_W),
+    .BLOCK_W (CSH_DMA_WR_HOST_BLOCK_W),
+    .UNIT_LSB(CSH_BEAT_SHIFT),
+    .PAGE_W  (CSH_DMA_WR_HOST_PAGE_W),
+    .TAG_W   (EW + 1)
   ) u_aw_burst (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .seg_valid  (aw_seg_valid),
-    .seg_ready  (aw_seg_ready),
-    .seg_addr   (aw_seg_host),
-    .seg_cnt_m1 (aw_seg_len_m1),
-    .seg_end    (aw_seg_end),
-    .seg_tag    (aw_seg_tag),
-    .cand_valid (aw_cand_valid),
-    .cand_ready (aw_cand_ready),
-    .cand_addr  (aw_cand_addr),
-    .cand_len   (aw_cand_len),
-    .cand_last  (aw_cand_last),
-    .cand_tag   (aw_cand_tag)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .seg_valid (aw_seg_valid),
+    .seg_ready (aw_seg_ready),
+    .seg_addr  (aw_seg_host),
+    .seg_cnt_m1(aw_seg_len_m1),
+    .seg_end   (aw_seg_end),
+    .seg_tag   (aw_seg_tag),
+    .cand_valid(aw_cand_valid),
+    .cand_ready(aw_cand_ready),
+    .cand_addr (aw_cand_addr),
+    .cand_len  (aw_cand_len),
+    .cand_last (aw_cand_last),
+    .cand_tag  (aw_cand_tag)
   );
 
   // ----------------------------------------------------------------------------
   // Realigner
   // ----------------------------------------------------------------------------
-  wire [EW-1:0]                      realign_entry;
+  wire [                     EW-1:0] realign_entry;
   wire                               realign_last;
-  wire [CSH_DMA_WR_SHIFT_W-1:0]      realign_shift;
+  wire [     CSH_DMA_WR_SHIFT_W-1:0] realign_shift;
   wire                               realign_prime;
-  wire [CSH_DMA_WR_SEG_BEATS_W-1:0]  realign_host_beats_m1;
-  wire [CSH_DMA_WR_SEG_BEATS_W-1:0]  realign_buf_beats_m1;
+  wire [ CSH_DMA_WR_SEG_BEATS_W-1:0] realign_host_beats_m1;
+  wire [ CSH_DMA_WR_SEG_BEATS_W-1:0] realign_buf_beats_m1;
   wire [CSH_DMA_WR_HOST_START_W-1:0] realign_host_start;
-  wire [CSH_DMA_WR_LANE_W-1:0]       realign_host_end;
+  wire [      CSH_DMA_WR_LANE_W-1:0] realign_host_end;
   wire                               data_w_valid;
   wire                               data_w_ready;
-  wire [CSH_HDATA_W-1:0]             data_w_data;
-  wire [CSH_HSTRB_W-1:0]             data_w_strb;
+  wire [            CSH_HDATA_W-1:0] data_w_data;
+  wire [            CSH_HSTRB_W-1:0] data_w_strb;
   wire                               data_w_last;
   wire                               buf_err_valid;
-  wire [EW-1:0]                      buf_err_entry;
+  wire [                     EW-1:0] buf_err_entry;
   wire                               rd_err_valid;
   wire                               rd_err_room;
-  wire [EW-1:0]                      rd_err_entry;
-  wire [CSH_BUF_AW-1:0]              rd_err_addr;
-  wire [CSH_RESP_W-1:0]              rd_err_resp;
+  wire [                     EW-1:0] rd_err_entry;
+  wire [             CSH_BUF_AW-1:0] rd_err_addr;
+  wire [             CSH_RESP_W-1:0] rd_err_resp;
   wire                               align_idle;
 
   assign {realign_entry,
@@ -423,40 +423,40 @@ module csh_dma_wr (
           realign_host_end} = realign_seg_out;
 
   csh_dma_wr_align u_align (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .align_run           (dma_wr_run_q),
-    .m_axi_buf_rvalid    (m_axi_buf_rvalid),
-    .m_axi_buf_rready    (m_axi_buf_rready),
-    .m_axi_buf_rdata     (m_axi_buf_rdata),
-    .m_axi_buf_rresp     (m_axi_buf_rresp),
-    .m_axi_buf_rlast     (m_axi_buf_rlast),
-    .rd_track_push_valid (ar_cand_valid && ar_cand_ready),
-    .rd_track_push_addr  ({ar_cand_beat, {CSH_BEAT_SHIFT{1'b0}}}),
-    .rd_track_room       (rd_track_room),
-    .seg_valid           (realign_seg_valid),
-    .seg_ready           (realign_seg_ready),
-    .seg_entry           (realign_entry),
-    .seg_last            (realign_last),
-    .seg_shift           (realign_shift),
-    .seg_prime           (realign_prime),
-    .seg_host_beats_m1   (realign_host_beats_m1),
-    .seg_buf_beats_m1    (realign_buf_beats_m1),
-    .seg_host_start      (realign_host_start),
-    .seg_host_end        (realign_host_end),
-    .beat_valid          (data_w_valid),
-    .beat_ready          (data_w_ready),
-    .beat_data           (data_w_data),
-    .beat_strb           (data_w_strb),
-    .beat_last           (data_w_last),
-    .buf_err_valid       (buf_err_valid),
-    .buf_err_entry       (buf_err_entry),
-    .rd_err_valid        (rd_err_valid),
-    .rd_err_room         (rd_err_room),
-    .rd_err_entry        (rd_err_entry),
-    .rd_err_addr         (rd_err_addr),
-    .rd_err_resp         (rd_err_resp),
-    .align_idle          (align_idle)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .align_run          (dma_wr_run_q),
+    .m_axi_buf_rvalid   (m_axi_buf_rvalid),
+    .m_axi_buf_rready   (m_axi_buf_rready),
+    .m_axi_buf_rdata    (m_axi_buf_rdata),
+    .m_axi_buf_rresp    (m_axi_buf_rresp),
+    .m_axi_buf_rlast    (m_axi_buf_rlast),
+    .rd_track_push_valid(ar_cand_valid && ar_cand_ready),
+    .rd_track_push_addr ({ar_cand_beat, {CSH_BEAT_SHIFT{1'b0}}}),
+    .rd_track_room      (rd_track_room),
+    .seg_valid          (realign_seg_valid),
+    .seg_ready          (realign_seg_ready),
+    .seg_entry          (realign_entry),
+    .seg_last           (realign_last),
+    .seg_shift          (realign_shift),
+    .seg_prime          (realign_prime),
+    .seg_host_beats_m1  (realign_host_beats_m1),
+    .seg_buf_beats_m1   (realign_buf_beats_m1),
+    .seg_host_start     (realign_host_start),
+    .seg_host_end       (realign_host_end),
+    .beat_valid         (data_w_valid),
+    .beat_ready         (data_w_ready),
+    .beat_data          (data_w_data),
+    .beat_strb          (data_w_strb),
+    .beat_last          (data_w_last),
+    .buf_err_valid      (buf_err_valid),
+    .buf_err_entry      (buf_err_entry),
+    .rd_err_valid       (rd_err_valid),
+    .rd_err_room        (rd_err_room),
+    .rd_err_entry       (rd_err_entry),
+    .rd_err_addr        (rd_err_addr),
+    .rd_err_resp        (rd_err_resp),
+    .align_idle         (align_idle)
   );
 
   // ----------------------------------------------------------------------------
@@ -465,82 +465,82 @@ module csh_dma_wr (
   wire                         wresp_valid;
   wire                         wresp_room;
   wire [CSH_DMA_WR_KIND_W-1:0] wresp_kind;
-  wire [EW-1:0]                wresp_entry;
+  wire [               EW-1:0] wresp_entry;
   wire                         wresp_last;
-  wire [CSH_HADDR_W-1:0]       wresp_addr;
-  wire [CSH_RESP_W-1:0]        wresp_resp;
+  wire [      CSH_HADDR_W-1:0] wresp_addr;
+  wire [       CSH_RESP_W-1:0] wresp_resp;
   wire                         queue_idle;
 
   csh_dma_wr_hwq u_queue (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .queue_run          (dma_wr_run_q),
-    .m_axi_host_awvalid (m_axi_host_awvalid),
-    .m_axi_host_awready (m_axi_host_awready),
-    .m_axi_host_awid    (m_axi_host_awid),
-    .m_axi_host_awaddr  (m_axi_host_awaddr),
-    .m_axi_host_awlen   (m_axi_host_awlen),
-    .m_axi_host_awsize  (m_axi_host_awsize),
-    .m_axi_host_awburst (m_axi_host_awburst),
-    .m_axi_host_wvalid  (m_axi_host_wvalid),
-    .m_axi_host_wready  (m_axi_host_wready),
-    .m_axi_host_wdata   (m_axi_host_wdata),
-    .m_axi_host_wstrb   (m_axi_host_wstrb),
-    .m_axi_host_wlast   (m_axi_host_wlast),
-    .m_axi_host_bvalid  (m_axi_host_bvalid),
-    .m_axi_host_bready  (m_axi_host_bready),
-    .m_axi_host_bresp   (m_axi_host_bresp),
-    .data_aw_valid      (aw_cand_valid),
-    .data_aw_ready      (aw_cand_ready),
-    .data_aw_addr       (aw_cand_addr),
-    .data_aw_len        (aw_cand_len),
-    .data_aw_last       (aw_cand_last && aw_cand_tag[0]),
-    .data_aw_entry      (aw_cand_tag[EW:1]),
-    .data_w_valid       (data_w_valid),
-    .data_w_ready       (data_w_ready),
-    .data_w_data        (data_w_data),
-    .data_w_strb        (data_w_strb),
-    .data_w_last        (data_w_last),
-    .cpl_cqe_valid      (cpl_cqe_valid),
-    .cpl_cqe_ready      (cpl_cqe_ready),
-    .cpl_cqe_addr       (cpl_cqe_addr),
-    .cpl_cqe_data       (cpl_cqe_data),
-    .irq_token_valid    (irq_token_valid),
-    .irq_token_ready    (irq_token_ready),
-    .irq_token_vector   (irq_token_vector),
-    .dma_lookup_valid   (dma_lookup_valid),
-    .dma_lookup_vector  (dma_lookup_vector),
-    .irq_lookup_valid   (irq_lookup_valid),
-    .irq_lookup_send    (irq_lookup_send),
-    .irq_lookup_addr    (irq_lookup_addr),
-    .irq_lookup_data    (irq_lookup_data),
-    .dma_msix_issued    (dma_msix_issued),
-    .dma_msix_done      (dma_msix_done),
-    .dma_fatal          (dma_fatal),
-    .wresp_valid        (wresp_valid),
-    .wresp_room         (wresp_room),
-    .wresp_kind         (wresp_kind),
-    .wresp_entry        (wresp_entry),
-    .wresp_last         (wresp_last),
-    .wresp_addr         (wresp_addr),
-    .wresp_resp         (wresp_resp),
-    .queue_idle         (queue_idle)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .queue_run         (dma_wr_run_q),
+    .m_axi_host_awvalid(m_axi_host_awvalid),
+    .m_axi_host_awready(m_axi_host_awready),
+    .m_axi_host_awid   (m_axi_host_awid),
+    .m_axi_host_awaddr (m_axi_host_awaddr),
+    .m_axi_host_awlen  (m_axi_host_awlen),
+    .m_axi_host_awsize (m_axi_host_awsize),
+    .m_axi_host_awburst(m_axi_host_awburst),
+    .m_axi_host_wvalid (m_axi_host_wvalid),
+    .m_axi_host_wready (m_axi_host_wready),
+    .m_axi_host_wdata  (m_axi_host_wdata),
+    .m_axi_host_wstrb  (m_axi_host_wstrb),
+    .m_axi_host_wlast  (m_axi_host_wlast),
+    .m_axi_host_bvalid (m_axi_host_bvalid),
+    .m_axi_host_bready (m_axi_host_bready),
+    .m_axi_host_bresp  (m_axi_host_bresp),
+    .data_aw_valid     (aw_cand_valid),
+    .data_aw_ready     (aw_cand_ready),
+    .data_aw_addr      (aw_cand_addr),
+    .data_aw_len       (aw_cand_len),
+    .data_aw_last      (aw_cand_last && aw_cand_tag[0]),
+    .data_aw_entry     (aw_cand_tag[EW:1]),
+    .data_w_valid      (data_w_valid),
+    .data_w_ready      (data_w_ready),
+    .data_w_data       (data_w_data),
+    .data_w_strb       (data_w_strb),
+    .data_w_last       (data_w_last),
+    .cpl_cqe_valid     (cpl_cqe_valid),
+    .cpl_cqe_ready     (cpl_cqe_ready),
+    .cpl_cqe_addr      (cpl_cqe_addr),
+    .cpl_cqe_data      (cpl_cqe_data),
+    .irq_token_valid   (irq_token_valid),
+    .irq_token_ready   (irq_token_ready),
+    .irq_token_vector  (irq_token_vector),
+    .dma_lookup_valid  (dma_lookup_valid),
+    .dma_lookup_vector (dma_lookup_vector),
+    .irq_lookup_valid  (irq_lookup_valid),
+    .irq_lookup_send   (irq_lookup_send),
+    .irq_lookup_addr   (irq_lookup_addr),
+    .irq_lookup_data   (irq_lookup_data),
+    .dma_msix_issued   (dma_msix_issued),
+    .dma_msix_done     (dma_msix_done),
+    .dma_fatal         (dma_fatal),
+    .wresp_valid       (wresp_valid),
+    .wresp_room        (wresp_room),
+    .wresp_kind        (wresp_kind),
+    .wresp_entry       (wresp_entry),
+    .wresp_last        (wresp_last),
+    .wresp_addr        (wresp_addr),
+    .wresp_resp        (wresp_resp),
+    .queue_idle        (queue_idle)
   );
 
   // ----------------------------------------------------------------------------
   // Chunk table updates
   // ----------------------------------------------------------------------------
-  reg                    ret_valid_q;
-  reg [CSH_CTX_W-1:0]    ret_ctx_q;
-  reg [CSH_CHUNK_W-1:0]  ret_chunk_q;
-  reg [CSH_BUF_AW-1:0]   ret_buf_q;
-  reg                    ret_fw_q;
-  reg [CSH_STATUS_W-1:0] ret_status_q;
+  reg                     ret_valid_q;
+  reg  [   CSH_CTX_W-1:0] ret_ctx_q;
+  reg  [ CSH_CHUNK_W-1:0] ret_chunk_q;
+  reg  [  CSH_BUF_AW-1:0] ret_buf_q;
+  reg                     ret_fw_q;
+  reg  [CSH_STATUS_W-1:0] ret_status_q;
 
-  wire ret_free   = !ret_valid_q || dma_wr_ret_ready;
-  wire ret_table  = ret_free && chunk_done_any;
-  wire wresp_data = wresp_valid && (wresp_kind == CSH_DMA_WR_KIND_DATA);
-  wire wresp_err  = wresp_resp[CSH_DMA_WR_RESP_ERR_BIT];
+  wire                    ret_free = !ret_valid_q || dma_wr_ret_ready;
+  wire                    ret_table = ret_free && chunk_done_any;
+  wire                    wresp_data = wresp_valid && (wresp_kind == CSH_DMA_WR_KIND_DATA);
+  wire                    wresp_err = wresp_resp[CSH_DMA_WR_RESP_ERR_BIT];
 
   assign skip_release = ret_free && !chunk_done_any && skip_valid_q;
 
@@ -550,11 +550,11 @@ module csh_dma_wr (
     for (e = 0; e < NUM; e = e + 1) begin : g_entry
       localparam [EW-1:0] ENTRY = e;
 
-      wire entry_alloc    = intake_take && chunk_free_onehot[e];
-      wire entry_ret      = ret_table && chunk_done_onehot[e];
+      wire entry_alloc = intake_take && chunk_free_onehot[e];
+      wire entry_ret = ret_table && chunk_done_onehot[e];
       wire entry_host_err = wresp_data && wresp_err && (wresp_entry == ENTRY);
-      wire entry_buf_err  = buf_err_valid && (buf_err_entry == ENTRY);
-      wire entry_last     = wresp_data && wresp_last && (wresp_entry == ENTRY);
+      wire entry_buf_err = buf_err_valid && (buf_err_entry == ENTRY);
+      wire entry_last = wresp_data && wresp_last && (wresp_entry == ENTRY);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -599,7 +599,7 @@ module csh_dma_wr (
   // Chunk returns
   // ----------------------------------------------------------------------------
   // A buffer error outranks a host error, because it is the earlier one.
-  wire ret_buf_err  = chunk_buf_err_q[chunk_done_entry];
+  wire ret_buf_err = chunk_buf_err_q[chunk_done_entry];
   wire ret_host_err = chunk_host_err_q[chunk_done_entry];
   wire [CSH_STATUS_W-1:0] ret_table_status = ret_buf_err ? CSH_STS_INTERNAL_ERROR :
                                              ret_host_err ? CSH_STS_DATA_XFER_ERROR :
@@ -660,31 +660,31 @@ module csh_dma_wr (
   // Error events
   // ----------------------------------------------------------------------------
   wire                 err_idle;
-  wire [CSH_CTX_W-1:0] wresp_ctx  = wresp_data ? chunk_ctx_q[wresp_entry] : {CSH_CTX_W{1'b0}};
+  wire [CSH_CTX_W-1:0] wresp_ctx = wresp_data ? chunk_ctx_q[wresp_entry] : {CSH_CTX_W{1'b0}};
   wire [CSH_CTX_W-1:0] rd_err_ctx = chunk_ctx_q[rd_err_entry];
 
   csh_dma_wr_err u_err (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .wresp_valid      (wresp_valid),
-    .wresp_err        (wresp_err),
-    .wresp_kind       (wresp_kind),
-    .wresp_addr       (wresp_addr),
-    .wresp_resp       (wresp_resp),
-    .host_err_ctx     (wresp_ctx),
-    .wresp_room       (wresp_room),
-    .rd_err_valid     (rd_err_valid),
-    .rd_err_addr      (rd_err_addr),
-    .rd_err_ctx       (rd_err_ctx),
-    .rd_err_resp      (rd_err_resp),
-    .rd_err_room      (rd_err_room),
-    .dma_wr_err_valid (dma_wr_err_valid),
-    .dma_wr_err_ready (dma_wr_err_ready),
-    .dma_wr_err_kind  (dma_wr_err_kind),
-    .dma_wr_err_addr  (dma_wr_err_addr),
-    .dma_wr_err_ctx   (dma_wr_err_ctx),
-    .dma_wr_err_resp  (dma_wr_err_resp),
-    .err_idle         (err_idle)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .wresp_valid     (wresp_valid),
+    .wresp_err       (wresp_err),
+    .wresp_kind      (wresp_kind),
+    .wresp_addr      (wresp_addr),
+    .wresp_resp      (wresp_resp),
+    .host_err_ctx    (wresp_ctx),
+    .wresp_room      (wresp_room),
+    .rd_err_valid    (rd_err_valid),
+    .rd_err_addr     (rd_err_addr),
+    .rd_err_ctx      (rd_err_ctx),
+    .rd_err_resp     (rd_err_resp),
+    .rd_err_room     (rd_err_room),
+    .dma_wr_err_valid(dma_wr_err_valid),
+    .dma_wr_err_ready(dma_wr_err_ready),
+    .dma_wr_err_kind (dma_wr_err_kind),
+    .dma_wr_err_addr (dma_wr_err_addr),
+    .dma_wr_err_ctx  (dma_wr_err_ctx),
+    .dma_wr_err_resp (dma_wr_err_resp),
+    .err_idle        (err_idle)
   );
 
   // ----------------------------------------------------------------------------

@@ -40,57 +40,57 @@ module csh_dma_wr_align (
   align_idle
 );
 
-`include "csh_params.vh"
-`include "csh_dma_wr_defs.vh"
-`include "csh_clog2.vh"
+  `include "csh_params.vh"
+  `include "csh_dma_wr_defs.vh"
+  `include "csh_clog2.vh"
 
-  localparam R_W         = CSH_HDATA_W + CSH_RESP_W + 1;
+  localparam R_W = CSH_HDATA_W + CSH_RESP_W + 1;
   localparam RD_TRACK_CW = csh_clog2(CSH_DMA_WR_RD_TRACK_DEPTH + 1);
 
-  localparam integer           RD_TRACK_FULL_INT = CSH_DMA_WR_RD_TRACK_DEPTH;
-  localparam [RD_TRACK_CW-1:0] RD_TRACK_FULL     = RD_TRACK_FULL_INT[RD_TRACK_CW-1:0];
+  localparam integer RD_TRACK_FULL_INT = CSH_DMA_WR_RD_TRACK_DEPTH;
+  localparam [RD_TRACK_CW-1:0] RD_TRACK_FULL = RD_TRACK_FULL_INT[RD_TRACK_CW-1:0];
 
-  input  wire                               clk;
-  input  wire                               rst_n;
-  input  wire                               align_run;
+  input wire clk;
+  input wire rst_n;
+  input wire align_run;
 
-  input  wire                               m_axi_buf_rvalid;
-  output wire                               m_axi_buf_rready;
-  input  wire [CSH_HDATA_W-1:0]             m_axi_buf_rdata;
-  input  wire [CSH_RESP_W-1:0]              m_axi_buf_rresp;
-  input  wire                               m_axi_buf_rlast;
+  input wire m_axi_buf_rvalid;
+  output wire m_axi_buf_rready;
+  input wire [CSH_HDATA_W-1:0] m_axi_buf_rdata;
+  input wire [CSH_RESP_W-1:0] m_axi_buf_rresp;
+  input wire m_axi_buf_rlast;
 
-  input  wire                               rd_track_push_valid;
-  input  wire [CSH_BUF_AW-1:0]              rd_track_push_addr;
-  output wire                               rd_track_room;
+  input wire rd_track_push_valid;
+  input wire [CSH_BUF_AW-1:0] rd_track_push_addr;
+  output wire rd_track_room;
 
-  input  wire                               seg_valid;
-  output wire                               seg_ready;
-  input  wire [CSH_DMA_WR_ENTRY_W-1:0]      seg_entry;
-  input  wire                               seg_last;
-  input  wire [CSH_DMA_WR_SHIFT_W-1:0]      seg_shift;
-  input  wire                               seg_prime;
-  input  wire [CSH_DMA_WR_SEG_BEATS_W-1:0]  seg_host_beats_m1;
-  input  wire [CSH_DMA_WR_SEG_BEATS_W-1:0]  seg_buf_beats_m1;
-  input  wire [CSH_DMA_WR_HOST_START_W-1:0] seg_host_start;
-  input  wire [CSH_DMA_WR_LANE_W-1:0]       seg_host_end;
+  input wire seg_valid;
+  output wire seg_ready;
+  input wire [CSH_DMA_WR_ENTRY_W-1:0] seg_entry;
+  input wire seg_last;
+  input wire [CSH_DMA_WR_SHIFT_W-1:0] seg_shift;
+  input wire seg_prime;
+  input wire [CSH_DMA_WR_SEG_BEATS_W-1:0] seg_host_beats_m1;
+  input wire [CSH_DMA_WR_SEG_BEATS_W-1:0] seg_buf_beats_m1;
+  input wire [CSH_DMA_WR_HOST_START_W-1:0] seg_host_start;
+  input wire [CSH_DMA_WR_LANE_W-1:0] seg_host_end;
 
-  output wire                               beat_valid;
-  input  wire                               beat_ready;
-  output wire [CSH_HDATA_W-1:0]             beat_data;
-  output wire [CSH_HSTRB_W-1:0]             beat_strb;
-  output wire                               beat_last;
+  output wire beat_valid;
+  input wire beat_ready;
+  output wire [CSH_HDATA_W-1:0] beat_data;
+  output wire [CSH_HSTRB_W-1:0] beat_strb;
+  output wire beat_last;
 
-  output wire                               buf_err_valid;
-  output wire [CSH_DMA_WR_ENTRY_W-1:0]      buf_err_entry;
+  output wire buf_err_valid;
+  output wire [CSH_DMA_WR_ENTRY_W-1:0] buf_err_entry;
 
-  output wire                               rd_err_valid;
-  input  wire                               rd_err_room;
-  output wire [CSH_DMA_WR_ENTRY_W-1:0]      rd_err_entry;
-  output wire [CSH_BUF_AW-1:0]              rd_err_addr;
-  output wire [CSH_RESP_W-1:0]              rd_err_resp;
+  output wire rd_err_valid;
+  input wire rd_err_room;
+  output wire [CSH_DMA_WR_ENTRY_W-1:0] rd_err_entry;
+  output wire [CSH_BUF_AW-1:0] rd_err_addr;
+  output wire [CSH_RESP_W-1:0] rd_err_resp;
 
-  output wire                               align_idle;
+  output wire align_idle;
 
   // ----------------------------------------------------------------------------
   // Read data skid
@@ -98,24 +98,24 @@ module csh_dma_wr_align (
   wire                   rd_skid_in_ready;
   wire                   rd_valid;
   wire                   rd_pop;
-  wire [R_W-1:0]         rd_word;
+  wire [        R_W-1:0] rd_word;
   wire [CSH_HDATA_W-1:0] rd_data;
-  wire [CSH_RESP_W-1:0]  rd_resp;
+  wire [ CSH_RESP_W-1:0] rd_resp;
   wire                   rd_last;
 
   assign m_axi_buf_rready = align_run && rd_skid_in_ready;
 
   csh_skid #(
-    .WIDTH (R_W)
+    .WIDTH(R_W)
   ) u_rd_skid (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .in_valid  (m_axi_buf_rvalid && align_run),
-    .in_ready  (rd_skid_in_ready),
-    .in_data   ({m_axi_buf_rdata, m_axi_buf_rresp, m_axi_buf_rlast}),
-    .out_valid (rd_valid),
-    .out_ready (rd_pop),
-    .out_data  (rd_word)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (m_axi_buf_rvalid && align_run),
+    .in_ready (rd_skid_in_ready),
+    .in_data  ({m_axi_buf_rdata, m_axi_buf_rresp, m_axi_buf_rlast}),
+    .out_valid(rd_valid),
+    .out_ready(rd_pop),
+    .out_data (rd_word)
   );
 
   assign {rd_data, rd_resp, rd_last} = rd_word;
@@ -125,25 +125,25 @@ module csh_dma_wr_align (
   // ----------------------------------------------------------------------------
   wire                   rd_track_valid;
   wire                   rd_track_in_ready;
-  wire [CSH_BUF_AW-1:0]  rd_track_addr;
+  wire [ CSH_BUF_AW-1:0] rd_track_addr;
   wire [RD_TRACK_CW-1:0] rd_track_count;
   wire                   rd_track_pop;
 
   assign rd_track_room = (rd_track_count != RD_TRACK_FULL);
 
   csh_fifo #(
-    .WIDTH (CSH_BUF_AW),
-    .DEPTH (CSH_DMA_WR_RD_TRACK_DEPTH)
+    .WIDTH(CSH_BUF_AW),
+    .DEPTH(CSH_DMA_WR_RD_TRACK_DEPTH)
   ) u_rd_track_fifo (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .in_valid   (rd_track_push_valid && rd_track_in_ready),
-    .in_ready   (rd_track_in_ready),
-    .in_data    (rd_track_push_addr),
-    .out_valid  (rd_track_valid),
-    .out_ready  (rd_track_pop),
-    .out_data   (rd_track_addr),
-    .fifo_count (rd_track_count)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (rd_track_push_valid && rd_track_in_ready),
+    .in_ready  (rd_track_in_ready),
+    .in_data   (rd_track_push_addr),
+    .out_valid (rd_track_valid),
+    .out_ready (rd_track_pop),
+    .out_data  (rd_track_addr),
+    .fifo_count(rd_track_count)
   );
 
   // ----------------------------------------------------------------------------
@@ -152,23 +152,23 @@ module csh_dma_wr_align (
   // A segment is walked in steps. A step consumes the next buffer beat while
   // any is left and emits one host beat, except the first step of a primed
   // segment, which only loads the carry.
-  reg [CSH_DMA_WR_SEG_BEATS_W-1:0] align_consumed_q;
-  reg [CSH_DMA_WR_SEG_BEATS_W-1:0] align_emit_q;
-  reg                              align_sticky_q;
-  reg                              align_reported_q;
-  reg [CSH_HDATA_W-1:0]            align_carry_q;
+  reg  [CSH_DMA_WR_SEG_BEATS_W-1:0] align_consumed_q;
+  reg  [CSH_DMA_WR_SEG_BEATS_W-1:0] align_emit_q;
+  reg                               align_sticky_q;
+  reg                               align_reported_q;
+  reg  [           CSH_HDATA_W-1:0] align_carry_q;
 
-  wire align_consume = (align_consumed_q <= seg_buf_beats_m1);
-  wire align_emit    = !(seg_prime && (align_consumed_q == {CSH_DMA_WR_SEG_BEATS_W{1'b0}}));
-  wire align_r_ok    = !align_consume || rd_valid;
-  wire align_err_now = align_consume && rd_resp[CSH_DMA_WR_RESP_ERR_BIT];
-  wire align_report  = align_err_now && !align_reported_q;
-  wire align_step_ok = seg_valid && align_r_ok && (!align_report || rd_err_room);
-  wire align_fire    = align_step_ok && (!align_emit || beat_ready);
-  wire align_first   = (align_emit_q == {CSH_DMA_WR_SEG_BEATS_W{1'b0}});
-  wire align_final   = (align_emit_q == seg_host_beats_m1);
-  wire align_seg_end = align_fire && align_emit && align_final;
-  wire align_take_r  = align_fire && align_consume;
+  wire                              align_consume = (align_consumed_q <= seg_buf_beats_m1);
+  wire                              align_emit = !(seg_prime && (align_consumed_q == {CSH_DMA_WR_SEG_BEATS_W{1'b0}}));
+  wire                              align_r_ok = !align_consume || rd_valid;
+  wire                              align_err_now = align_consume && rd_resp[CSH_DMA_WR_RESP_ERR_BIT];
+  wire                              align_report = align_err_now && !align_reported_q;
+  wire                              align_step_ok = seg_valid && align_r_ok && (!align_report || rd_err_room);
+  wire                              align_fire = align_step_ok && (!align_emit || beat_ready);
+  wire                              align_first = (align_emit_q == {CSH_DMA_WR_SEG_BEATS_W{1'b0}});
+  wire                              align_final = (align_emit_q == seg_host_beats_m1);
+  wire                              align_seg_end = align_fire && align_emit && align_final;
+  wire                              align_take_r = align_fire && align_consume;
 
   assign rd_pop        = align_take_r;
   assign rd_track_pop  = align_take_r && rd_last;
@@ -230,15 +230,15 @@ module csh_dma_wr_align (
   // ----------------------------------------------------------------------------
   wire [2*CSH_HDATA_W-1:0] align_window = {rd_data, align_carry_q};
 
-  assign beat_data = align_window[{1'b0, seg_shift, 5'b00000} +: CSH_HDATA_W];
+  assign beat_data = align_window[{1'b0, seg_shift, 5'b00000}+:CSH_HDATA_W];
 
   // ----------------------------------------------------------------------------
   // Strobes and burst end
   // ----------------------------------------------------------------------------
   wire [CSH_DMA_WR_LANE_W-1:0] align_lo_lane = {seg_host_start[CSH_DMA_WR_SHIFT_W-1:0], 2'b00};
-  wire [CSH_HSTRB_W-1:0]       align_ones    = {CSH_HSTRB_W{1'b1}};
-  wire [CSH_HSTRB_W-1:0]       align_lo_mask;
-  wire [CSH_HSTRB_W-1:0]       align_hi_mask;
+  wire [      CSH_HSTRB_W-1:0] align_ones = {CSH_HSTRB_W{1'b1}};
+  wire [      CSH_HSTRB_W-1:0] align_lo_mask;
+  wire [      CSH_HSTRB_W-1:0] align_hi_mask;
 
   assign align_lo_mask = align_first ? (align_ones << align_lo_lane) : align_ones;
   assign align_hi_mask = align_final ? (align_ones >> (~seg_host_end)) : align_ones;
@@ -250,10 +250,10 @@ module csh_dma_wr_align (
   assign align_host_first = seg_host_start[CSH_DMA_WR_HOST_START_W-1:CSH_DMA_WR_SHIFT_W];
   assign align_host_beat  = align_host_first + align_emit_q[CSH_DMA_WR_LEN_W-1:0];
 
-  assign beat_valid = align_step_ok && align_emit;
-  assign beat_strb  = align_off ? {CSH_HSTRB_W{1'b0}} : (align_lo_mask & align_hi_mask);
-  assign beat_last  = align_final || (align_host_beat == {CSH_DMA_WR_LEN_W{1'b1}});
+  assign beat_valid       = align_step_ok && align_emit;
+  assign beat_strb        = align_off ? {CSH_HSTRB_W{1'b0}} : (align_lo_mask & align_hi_mask);
+  assign beat_last        = align_final || (align_host_beat == {CSH_DMA_WR_LEN_W{1'b1}});
 
-  assign align_idle = !rd_valid && !rd_track_valid && !seg_valid;
+  assign align_idle       = !rd_valid && !rd_track_valid && !seg_valid;
 
 endmodule

@@ -22,50 +22,50 @@ module csh_dma_wr_burst (
 
   // Units are bytes (UNIT_LSB = 5) or beats (UNIT_LSB = 0); a burst never
   // leaves its 2^BLOCK_W unit block, and only address bits below PAGE_W step.
-  parameter ADDR_W   = 64;
-  parameter CNT_W    = 13;
-  parameter BLOCK_W  = 9;
+  parameter ADDR_W = 64;
+  parameter CNT_W = 13;
+  parameter BLOCK_W = 9;
   parameter UNIT_LSB = 5;
-  parameter PAGE_W   = 12;
-  parameter TAG_W    = 4;
+  parameter PAGE_W = 12;
+  parameter TAG_W = 4;
 
-  localparam LEN_W  = BLOCK_W - UNIT_LSB;
+  localparam LEN_W = BLOCK_W - UNIT_LSB;
   localparam ROOM_W = BLOCK_W + 1;
 
   localparam [ROOM_W-1:0] ROOM_BLOCK = {1'b1, {BLOCK_W{1'b0}}};
 
-  input  wire              clk;
-  input  wire              rst_n;
+  input wire clk;
+  input wire rst_n;
 
-  input  wire              seg_valid;
-  output wire              seg_ready;
-  input  wire [ADDR_W-1:0] seg_addr;
-  input  wire [CNT_W-1:0]  seg_cnt_m1;
-  input  wire [LEN_W-1:0]  seg_end;
-  input  wire [TAG_W-1:0]  seg_tag;
+  input wire seg_valid;
+  output wire seg_ready;
+  input wire [ADDR_W-1:0] seg_addr;
+  input wire [CNT_W-1:0] seg_cnt_m1;
+  input wire [LEN_W-1:0] seg_end;
+  input wire [TAG_W-1:0] seg_tag;
 
-  output wire              cand_valid;
-  input  wire              cand_ready;
+  output wire cand_valid;
+  input wire cand_ready;
   output wire [ADDR_W-1:0] cand_addr;
-  output wire [LEN_W-1:0]  cand_len;
-  output wire              cand_last;
-  output wire [TAG_W-1:0]  cand_tag;
+  output wire [LEN_W-1:0] cand_len;
+  output wire cand_last;
+  output wire [TAG_W-1:0] cand_tag;
 
   // ----------------------------------------------------------------------------
   // Segment state
   // ----------------------------------------------------------------------------
-  reg              burst_active_q;
-  reg [ADDR_W-1:0] burst_addr_q;
-  reg [CNT_W-1:0]  burst_rem_q;
-  reg [ROOM_W-1:0] burst_room_q;
-  reg [LEN_W-1:0]  burst_end_q;
-  reg [TAG_W-1:0]  burst_tag_q;
+  reg               burst_active_q;
+  reg  [ADDR_W-1:0] burst_addr_q;
+  reg  [ CNT_W-1:0] burst_rem_q;
+  reg  [ROOM_W-1:0] burst_room_q;
+  reg  [ LEN_W-1:0] burst_end_q;
+  reg  [ TAG_W-1:0] burst_tag_q;
 
-  wire [CNT_W-1:0]  burst_room_ext = {{(CNT_W - ROOM_W) {1'b0}}, burst_room_q};
-  wire              burst_is_last  = burst_rem_q < burst_room_ext;
-  wire [LEN_W-1:0]  burst_stop     = burst_is_last ? burst_end_q : {LEN_W{1'b1}};
-  wire              burst_take     = burst_active_q && cand_ready;
-  wire              burst_load     = seg_valid && seg_ready;
+  wire [ CNT_W-1:0] burst_room_ext = {{(CNT_W - ROOM_W) {1'b0}}, burst_room_q};
+  wire              burst_is_last = burst_rem_q < burst_room_ext;
+  wire [ LEN_W-1:0] burst_stop = burst_is_last ? burst_end_q : {LEN_W{1'b1}};
+  wire              burst_take = burst_active_q && cand_ready;
+  wire              burst_load = seg_valid && seg_ready;
   wire [ADDR_W-1:0] burst_addr_next;
 
   assign seg_ready  = !burst_active_q || (cand_ready && burst_is_last);
@@ -82,12 +82,9 @@ module csh_dma_wr_burst (
   // page is incremented.
   generate
     if (PAGE_W < ADDR_W) begin : g_page
-      assign burst_addr_next = {burst_addr_q[ADDR_W-1:PAGE_W],
-                                burst_addr_q[PAGE_W-1:BLOCK_W] + 1'b1,
-                                {BLOCK_W{1'b0}}};
+      assign burst_addr_next = {burst_addr_q[ADDR_W-1:PAGE_W], burst_addr_q[PAGE_W-1:BLOCK_W] + 1'b1, {BLOCK_W{1'b0}}};
     end else begin : g_full
-      assign burst_addr_next = {burst_addr_q[ADDR_W-1:BLOCK_W] + 1'b1,
-                                {BLOCK_W{1'b0}}};
+      assign burst_addr_next = {burst_addr_q[ADDR_W-1:BLOCK_W] + 1'b1, {BLOCK_W{1'b0}}};
     end
   endgenerate
 

@@ -4,35 +4,35 @@
 // ============================================================================
 
 module csh_fw_abort (
-    clk,
-    rst_n,
-    fw_bus_acc,
-    fw_bus_write,
-    fw_bus_addr,
-    fw_bus_wdata,
-    fw_bus_wr,
-    fw_abt_hold,
-    fw_abt_rdata,
-    fw_abt_event,
-    fw_abt_all_req,
-    fw_abt_sq_pend,
-    fetch_seq_next,
-    qctx_evt_valid,
-    qctx_evt_op,
-    qctx_evt_qid,
-    cmd_fw_abort_valid,
-    cmd_fw_abort_slot,
-    cmd_fw_abort_result,
-    fw_abort_armed,
-    fw_abort_sqid_flat,
-    fw_abort_cid_flat,
-    fw_abort_seq_flat,
-    fw_beabort_valid,
-    fw_beabort_ready,
-    fw_beabort_kind,
-    fw_beabort_sqid,
-    fw_beabort_cid,
-    fw_beabort_seq
+  clk,
+  rst_n,
+  fw_bus_acc,
+  fw_bus_write,
+  fw_bus_addr,
+  fw_bus_wdata,
+  fw_bus_wr,
+  fw_abt_hold,
+  fw_abt_rdata,
+  fw_abt_event,
+  fw_abt_all_req,
+  fw_abt_sq_pend,
+  fetch_seq_next,
+  qctx_evt_valid,
+  qctx_evt_op,
+  qctx_evt_qid,
+  cmd_fw_abort_valid,
+  cmd_fw_abort_slot,
+  cmd_fw_abort_result,
+  fw_abort_armed,
+  fw_abort_sqid_flat,
+  fw_abort_cid_flat,
+  fw_abort_seq_flat,
+  fw_beabort_valid,
+  fw_beabort_ready,
+  fw_beabort_kind,
+  fw_beabort_sqid,
+  fw_beabort_cid,
+  fw_beabort_seq
 );
 
   `include "csh_params.vh"
@@ -84,33 +84,33 @@ module csh_fw_abort (
   // ----------------------------------------------------------------------------
   // Address decode
   // ----------------------------------------------------------------------------
-  wire fw_abt_hit = (fw_bus_addr[CSH_APB_AW-1:6] == CSH_APB_ABT_BASE[CSH_APB_AW-1:6]);
+  wire                        fw_abt_hit = (fw_bus_addr[CSH_APB_AW-1:6] == CSH_APB_ABT_BASE[CSH_APB_AW-1:6]);
   wire [CSH_ABORT_SLOT_W-1:0] fw_abt_bus_slot = fw_bus_addr[4+:CSH_ABORT_SLOT_W];
-  wire [3:0] fw_abt_bus_reg = {fw_bus_addr[3:2], 2'b00};
+  wire [                 3:0] fw_abt_bus_reg = {fw_bus_addr[3:2], 2'b00};
 
-  wire fw_abt_hit_id = fw_abt_hit && (fw_abt_bus_reg == CSH_APB_ABT_ID);
-  wire fw_abt_hit_seq = fw_abt_hit && (fw_abt_bus_reg == CSH_APB_ABT_SEQ);
-  wire fw_abt_hit_ctrl = fw_abt_hit && (fw_abt_bus_reg == CSH_APB_ABT_CTRL);
-  wire fw_abt_hit_state = fw_abt_hit && (fw_abt_bus_reg == CSH_APB_ABT_STATE);
+  wire                        fw_abt_hit_id = fw_abt_hit && (fw_abt_bus_reg == CSH_APB_ABT_ID);
+  wire                        fw_abt_hit_seq = fw_abt_hit && (fw_abt_bus_reg == CSH_APB_ABT_SEQ);
+  wire                        fw_abt_hit_ctrl = fw_abt_hit && (fw_abt_bus_reg == CSH_APB_ABT_CTRL);
+  wire                        fw_abt_hit_state = fw_abt_hit && (fw_abt_bus_reg == CSH_APB_ABT_STATE);
 
-  wire fw_abt_wr_arm = fw_bus_wdata[CSH_APB_ABT_ARM_LSB];
-  wire fw_abt_wr_disarm = fw_bus_wdata[CSH_APB_ABT_DISARM_LSB];
+  wire                        fw_abt_wr_arm = fw_bus_wdata[CSH_APB_ABT_ARM_LSB];
+  wire                        fw_abt_wr_disarm = fw_bus_wdata[CSH_APB_ABT_DISARM_LSB];
 
   // ----------------------------------------------------------------------------
   // Slots
   // ----------------------------------------------------------------------------
-  reg [SLOTS*STATE_W-1:0] fw_abt_state_q;
-  reg [SLOTS*CSH_CID_W-1:0] fw_abt_cid_q;
-  reg [SLOTS*CSH_QID_W-1:0] fw_abt_sqid_q;
-  reg [SLOTS*CSH_SEQ_W-1:0] fw_abt_seq_q;
-  reg [SLOTS*QUIET_W-1:0] fw_abt_quiet_q;
-  reg [SLOTS-1:0] fw_abt_expire_s1;
-  reg [SLOTS-1:0] fw_abt_pend_q;
-  wire [SLOTS-1:0] fw_abt_armed;
-  wire [SLOTS-1:0] fw_abt_leave;
-  wire [SLOTS-1:0] fw_abt_reach;
-  wire [SLOTS-1:0] fw_abt_quiet;
-  wire [SLOTS-1:0] fw_abt_pend_take;
+  reg  [   SLOTS*STATE_W-1:0] fw_abt_state_q;
+  reg  [ SLOTS*CSH_CID_W-1:0] fw_abt_cid_q;
+  reg  [ SLOTS*CSH_QID_W-1:0] fw_abt_sqid_q;
+  reg  [ SLOTS*CSH_SEQ_W-1:0] fw_abt_seq_q;
+  reg  [   SLOTS*QUIET_W-1:0] fw_abt_quiet_q;
+  reg  [           SLOTS-1:0] fw_abt_expire_s1;
+  reg  [           SLOTS-1:0] fw_abt_pend_q;
+  wire [           SLOTS-1:0] fw_abt_armed;
+  wire [           SLOTS-1:0] fw_abt_leave;
+  wire [           SLOTS-1:0] fw_abt_reach;
+  wire [           SLOTS-1:0] fw_abt_quiet;
+  wire [           SLOTS-1:0] fw_abt_pend_take;
 
   genvar slot;
   generate
@@ -124,10 +124,8 @@ module csh_fw_abort (
 
       wire bus_sel = fw_bus_wr && (fw_abt_bus_slot == SLOT_ID);
       wire disarm = bus_sel && fw_abt_hit_ctrl && fw_abt_wr_disarm;
-      wire arm     = bus_sel && fw_abt_hit_ctrl && fw_abt_wr_arm && !fw_abt_wr_disarm &&
-                     !fw_abt_armed[slot];
-      wire report  = cmd_fw_abort_valid && (cmd_fw_abort_slot == SLOT_ID) &&
-                     fw_abt_armed[slot] && !disarm;
+      wire arm = bus_sel && fw_abt_hit_ctrl && fw_abt_wr_arm && !fw_abt_wr_disarm && !fw_abt_armed[slot];
+      wire report = cmd_fw_abort_valid && (cmd_fw_abort_slot == SLOT_ID) && fw_abt_armed[slot] && !disarm;
       wire expire = fw_abt_expire_s1[slot] && fw_abt_armed[slot] && !disarm && !report;
 
       assign fw_abt_reach[slot] = report || expire;
@@ -149,7 +147,7 @@ module csh_fw_abort (
           fw_abt_expire_s1[slot] <= (age > EXPIRY);
 
           if (bus_sel && fw_abt_hit_id && !fw_abt_armed[slot]) begin
-            fw_abt_cid_q[slot*CSH_CID_W+:CSH_CID_W] <= fw_bus_wdata[CSH_APB_ABT_CID_LSB+:CSH_CID_W];
+            fw_abt_cid_q[slot*CSH_CID_W+:CSH_CID_W]  <= fw_bus_wdata[CSH_APB_ABT_CID_LSB+:CSH_CID_W];
             fw_abt_sqid_q[slot*CSH_QID_W+:CSH_QID_W] <= fw_bus_wdata[CSH_APB_ABT_SQID_LSB+:CSH_QID_W];
           end
 
@@ -162,8 +160,7 @@ module csh_fw_abort (
           end else if (arm) begin
             fw_abt_state_q[slot*STATE_W+:STATE_W] <= CSH_APB_ABT_ARMED;
           end else if (report) begin
-            fw_abt_state_q[slot*STATE_W+:STATE_W] <= cmd_fw_abort_result ? CSH_APB_ABT_ABORTED :
-                                                                           CSH_APB_ABT_COMPLETED;
+            fw_abt_state_q[slot*STATE_W+:STATE_W] <= cmd_fw_abort_result ? CSH_APB_ABT_ABORTED : CSH_APB_ABT_COMPLETED;
           end else if (expire) begin
             fw_abt_state_q[slot*STATE_W+:STATE_W] <= CSH_APB_ABT_EXPIRED;
           end
@@ -212,26 +209,26 @@ module csh_fw_abort (
   // ----------------------------------------------------------------------------
   // Back-end abort requests
   // ----------------------------------------------------------------------------
-  wire fw_abt_sq_req = qctx_evt_valid && (qctx_evt_op == CSH_QOP_DELETE_START);
+  wire                           fw_abt_sq_req = qctx_evt_valid && (qctx_evt_op == CSH_QOP_DELETE_START);
 
-  reg fw_abt_all_pend_q;
-  reg [CSH_SEQ_W-1:0] fw_abt_all_seq_q;
-  reg fw_abt_sq_pend_q;
-  reg [CSH_QID_W-1:0] fw_abt_sq_qid_q;
-  reg [CSH_SEQ_W-1:0] fw_abt_sq_seq_q;
+  reg                            fw_abt_all_pend_q;
+  reg     [       CSH_SEQ_W-1:0] fw_abt_all_seq_q;
+  reg                            fw_abt_sq_pend_q;
+  reg     [       CSH_QID_W-1:0] fw_abt_sq_qid_q;
+  reg     [       CSH_SEQ_W-1:0] fw_abt_sq_seq_q;
 
-  reg fw_abt_out_valid_q;
-  reg [CSH_ABK_W-1:0] fw_abt_out_kind_q;
-  reg [CSH_QID_W-1:0] fw_abt_out_sqid_q;
-  reg [CSH_CID_W-1:0] fw_abt_out_cid_q;
-  reg [CSH_SEQ_W-1:0] fw_abt_out_seq_q;
+  reg                            fw_abt_out_valid_q;
+  reg     [       CSH_ABK_W-1:0] fw_abt_out_kind_q;
+  reg     [       CSH_QID_W-1:0] fw_abt_out_sqid_q;
+  reg     [       CSH_CID_W-1:0] fw_abt_out_cid_q;
+  reg     [       CSH_SEQ_W-1:0] fw_abt_out_seq_q;
 
-  wire fw_abt_out_load = !fw_abt_out_valid_q || fw_beabort_ready;
+  wire                           fw_abt_out_load = !fw_abt_out_valid_q || fw_beabort_ready;
 
   // Kind ALL first, then SQ, then the lowest pending slot
-  reg [SLOTS-1:0] fw_abt_cid_pick;
-  reg [CSH_ABORT_SLOT_W-1:0] fw_abt_cid_idx;
-  integer pick;
+  reg     [           SLOTS-1:0] fw_abt_cid_pick;
+  reg     [CSH_ABORT_SLOT_W-1:0] fw_abt_cid_idx;
+  integer                        pick;
 
   always @(*) begin
     fw_abt_cid_pick = {SLOTS{1'b0}};
@@ -246,8 +243,7 @@ module csh_fw_abort (
 
   wire fw_abt_take_all = fw_abt_out_load && fw_abt_all_pend_q;
   wire fw_abt_take_sq = fw_abt_out_load && !fw_abt_all_pend_q && fw_abt_sq_pend_q;
-  wire fw_abt_take_cid = fw_abt_out_load && !fw_abt_all_pend_q && !fw_abt_sq_pend_q &&
-                         (|fw_abt_pend_q);
+  wire fw_abt_take_cid = fw_abt_out_load && !fw_abt_all_pend_q && !fw_abt_sq_pend_q && (|fw_abt_pend_q);
 
   assign fw_abt_pend_take = fw_abt_take_cid ? fw_abt_cid_pick : {SLOTS{1'b0}};
 

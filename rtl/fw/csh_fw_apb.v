@@ -4,23 +4,23 @@
 // ============================================================================
 
 module csh_fw_apb (
-    clk,
-    rst_n,
-    apb_psel,
-    apb_penable,
-    apb_pwrite,
-    apb_paddr,
-    apb_pwdata,
-    apb_pready,
-    apb_prdata,
-    apb_pslverr,
-    fw_bus_acc,
-    fw_bus_write,
-    fw_bus_addr,
-    fw_bus_wdata,
-    fw_bus_wr,
-    fw_bus_hold,
-    fw_bus_rdata
+  clk,
+  rst_n,
+  apb_psel,
+  apb_penable,
+  apb_pwrite,
+  apb_paddr,
+  apb_pwdata,
+  apb_pready,
+  apb_prdata,
+  apb_pslverr,
+  fw_bus_acc,
+  fw_bus_write,
+  fw_bus_addr,
+  fw_bus_wdata,
+  fw_bus_wr,
+  fw_bus_hold,
+  fw_bus_rdata
 );
 
   `include "csh_params.vh"

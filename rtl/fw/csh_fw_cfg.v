@@ -4,21 +4,21 @@
 // ============================================================================
 
 module csh_fw_cfg (
-    clk,
-    rst_n,
-    fw_bus_addr,
-    fw_bus_wdata,
-    fw_bus_wr,
-    fw_cfg_rdata,
-    regs_cc,
-    fw_arb_burst,
-    fw_arb_lpw,
-    fw_arb_mpw,
-    fw_arb_hpw,
-    fw_agg_tick,
-    fw_ns_active,
-    fw_ns_lba4k,
-    fw_ns_size_flat
+  clk,
+  rst_n,
+  fw_bus_addr,
+  fw_bus_wdata,
+  fw_bus_wr,
+  fw_cfg_rdata,
+  regs_cc,
+  fw_arb_burst,
+  fw_arb_lpw,
+  fw_arb_mpw,
+  fw_arb_hpw,
+  fw_agg_tick,
+  fw_ns_active,
+  fw_ns_lba4k,
+  fw_ns_size_flat
 );
 
   `include "csh_params.vh"
@@ -49,29 +49,29 @@ module csh_fw_cfg (
   // ----------------------------------------------------------------------------
   // Address decode
   // ----------------------------------------------------------------------------
-  wire [WORD_W-1:0] fw_cfg_word = fw_bus_addr[CSH_APB_AW-1:2];
+  wire [      WORD_W-1:0] fw_cfg_word = fw_bus_addr[CSH_APB_AW-1:2];
 
-  wire fw_cfg_hit_id = (fw_cfg_word == CSH_APB_ID[CSH_APB_AW-1:2]);
-  wire fw_cfg_hit_cc = (fw_cfg_word == CSH_APB_CC[CSH_APB_AW-1:2]);
-  wire fw_cfg_hit_arb = (fw_cfg_word == CSH_APB_ARB[CSH_APB_AW-1:2]);
-  wire fw_cfg_hit_tick = (fw_cfg_word == CSH_APB_AGG_TICK[CSH_APB_AW-1:2]);
+  wire                    fw_cfg_hit_id = (fw_cfg_word == CSH_APB_ID[CSH_APB_AW-1:2]);
+  wire                    fw_cfg_hit_cc = (fw_cfg_word == CSH_APB_CC[CSH_APB_AW-1:2]);
+  wire                    fw_cfg_hit_arb = (fw_cfg_word == CSH_APB_ARB[CSH_APB_AW-1:2]);
+  wire                    fw_cfg_hit_tick = (fw_cfg_word == CSH_APB_AGG_TICK[CSH_APB_AW-1:2]);
 
-  wire fw_cfg_hit_ns = (fw_bus_addr[CSH_APB_AW-1:6] == CSH_APB_NS_BASE[CSH_APB_AW-1:6]);
-  wire [CSH_NSIDX_W-1:0] fw_cfg_ns_idx = fw_bus_addr[NS_IDX_LSB+:CSH_NSIDX_W];
-  wire [3:0] fw_cfg_ns_reg = {fw_bus_addr[3:2], 2'b00};
+  wire                    fw_cfg_hit_ns = (fw_bus_addr[CSH_APB_AW-1:6] == CSH_APB_NS_BASE[CSH_APB_AW-1:6]);
+  wire [ CSH_NSIDX_W-1:0] fw_cfg_ns_idx = fw_bus_addr[NS_IDX_LSB+:CSH_NSIDX_W];
+  wire [             3:0] fw_cfg_ns_reg = {fw_bus_addr[3:2], 2'b00};
 
-  wire fw_cfg_hit_ns_cfg = fw_cfg_hit_ns && (fw_cfg_ns_reg == CSH_APB_NS_CFG);
-  wire fw_cfg_hit_ns_lo = fw_cfg_hit_ns && (fw_cfg_ns_reg == CSH_APB_NS_NSZE_LO);
-  wire fw_cfg_hit_ns_hi = fw_cfg_hit_ns && (fw_cfg_ns_reg == CSH_APB_NS_NSZE_HI);
+  wire                    fw_cfg_hit_ns_cfg = fw_cfg_hit_ns && (fw_cfg_ns_reg == CSH_APB_NS_CFG);
+  wire                    fw_cfg_hit_ns_lo = fw_cfg_hit_ns && (fw_cfg_ns_reg == CSH_APB_NS_NSZE_LO);
+  wire                    fw_cfg_hit_ns_hi = fw_cfg_hit_ns && (fw_cfg_ns_reg == CSH_APB_NS_NSZE_HI);
 
   // ----------------------------------------------------------------------------
   // Arbitration and aggregation tick
   // ----------------------------------------------------------------------------
-  reg [CSH_AB_W-1:0] fw_cfg_ab_q;
-  reg [CSH_WEIGHT_W-1:0] fw_cfg_lpw_q;
-  reg [CSH_WEIGHT_W-1:0] fw_cfg_mpw_q;
-  reg [CSH_WEIGHT_W-1:0] fw_cfg_hpw_q;
-  reg [CSH_TICK_W-1:0] fw_cfg_tick_q;
+  reg  [    CSH_AB_W-1:0] fw_cfg_ab_q;
+  reg  [CSH_WEIGHT_W-1:0] fw_cfg_lpw_q;
+  reg  [CSH_WEIGHT_W-1:0] fw_cfg_mpw_q;
+  reg  [CSH_WEIGHT_W-1:0] fw_cfg_hpw_q;
+  reg  [  CSH_TICK_W-1:0] fw_cfg_tick_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

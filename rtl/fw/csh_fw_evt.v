@@ -4,32 +4,32 @@
 // ============================================================================
 
 module csh_fw_evt (
-    clk,
-    rst_n,
-    fw_bus_addr,
-    fw_bus_wdata,
-    fw_bus_wr,
-    fw_evt_rdata,
-    fw_evt_mbox,
-    fw_evt_dmaret,
-    fw_evt_qop_done,
-    fw_evt_abort,
-    fw_evt_abort_all,
-    fw_irq,
-    fw_shutdown_ack,
-    regs_fw_evt_valid,
-    regs_fw_evt_code,
-    regs_fw_dberr_valid,
-    regs_fw_dberr_sq,
-    regs_fw_dberr_qid,
-    regs_fw_dberr_value,
-    regs_fw_dberr_reason,
-    cmd_fw_stray_valid,
-    dma_err_valid,
-    dma_err_kind,
-    dma_err_addr,
-    dma_err_ctx,
-    dma_err_resp
+  clk,
+  rst_n,
+  fw_bus_addr,
+  fw_bus_wdata,
+  fw_bus_wr,
+  fw_evt_rdata,
+  fw_evt_mbox,
+  fw_evt_dmaret,
+  fw_evt_qop_done,
+  fw_evt_abort,
+  fw_evt_abort_all,
+  fw_irq,
+  fw_shutdown_ack,
+  regs_fw_evt_valid,
+  regs_fw_evt_code,
+  regs_fw_dberr_valid,
+  regs_fw_dberr_sq,
+  regs_fw_dberr_qid,
+  regs_fw_dberr_value,
+  regs_fw_dberr_reason,
+  cmd_fw_stray_valid,
+  dma_err_valid,
+  dma_err_kind,
+  dma_err_addr,
+  dma_err_ctx,
+  dma_err_resp
 );
 
   `include "csh_params.vh"
@@ -74,26 +74,26 @@ module csh_fw_evt (
   // ----------------------------------------------------------------------------
   wire [WORD_W-1:0] fw_evt_word = fw_bus_addr[CSH_APB_AW-1:2];
 
-  wire fw_evt_hit_hwstat = (fw_evt_word == CSH_APB_HWSTAT[CSH_APB_AW-1:2]);
-  wire fw_evt_hit_status = (fw_evt_word == CSH_APB_EVT_STATUS[CSH_APB_AW-1:2]);
-  wire fw_evt_hit_enable = (fw_evt_word == CSH_APB_EVT_ENABLE[CSH_APB_AW-1:2]);
-  wire fw_evt_hit_shn_ack = (fw_evt_word == CSH_APB_SHN_ACK[CSH_APB_AW-1:2]);
-  wire fw_evt_hit_dbinfo = (fw_evt_word == CSH_APB_DBERR_INFO[CSH_APB_AW-1:2]);
-  wire fw_evt_hit_dbvalue = (fw_evt_word == CSH_APB_DBERR_VALUE[CSH_APB_AW-1:2]);
-  wire fw_evt_hit_errinfo = (fw_evt_word == CSH_APB_ERR_INFO[CSH_APB_AW-1:2]);
-  wire fw_evt_hit_errlo = (fw_evt_word == CSH_APB_ERR_ADDR_LO[CSH_APB_AW-1:2]);
-  wire fw_evt_hit_errhi = (fw_evt_word == CSH_APB_ERR_ADDR_HI[CSH_APB_AW-1:2]);
+  wire              fw_evt_hit_hwstat = (fw_evt_word == CSH_APB_HWSTAT[CSH_APB_AW-1:2]);
+  wire              fw_evt_hit_status = (fw_evt_word == CSH_APB_EVT_STATUS[CSH_APB_AW-1:2]);
+  wire              fw_evt_hit_enable = (fw_evt_word == CSH_APB_EVT_ENABLE[CSH_APB_AW-1:2]);
+  wire              fw_evt_hit_shn_ack = (fw_evt_word == CSH_APB_SHN_ACK[CSH_APB_AW-1:2]);
+  wire              fw_evt_hit_dbinfo = (fw_evt_word == CSH_APB_DBERR_INFO[CSH_APB_AW-1:2]);
+  wire              fw_evt_hit_dbvalue = (fw_evt_word == CSH_APB_DBERR_VALUE[CSH_APB_AW-1:2]);
+  wire              fw_evt_hit_errinfo = (fw_evt_word == CSH_APB_ERR_INFO[CSH_APB_AW-1:2]);
+  wire              fw_evt_hit_errlo = (fw_evt_word == CSH_APB_ERR_ADDR_LO[CSH_APB_AW-1:2]);
+  wire              fw_evt_hit_errhi = (fw_evt_word == CSH_APB_ERR_ADDR_HI[CSH_APB_AW-1:2]);
 
   // ----------------------------------------------------------------------------
   // Controller events
   // ----------------------------------------------------------------------------
-  wire fw_evt_cev_enable = regs_fw_evt_valid && (regs_fw_evt_code == CSH_CEVT_ENABLE);
-  wire fw_evt_cev_disable = regs_fw_evt_valid && (regs_fw_evt_code == CSH_CEVT_DISABLE);
-  wire fw_evt_cev_shn_norm = regs_fw_evt_valid && (regs_fw_evt_code == CSH_CEVT_SHN_NORMAL);
-  wire fw_evt_cev_shn_abr = regs_fw_evt_valid && (regs_fw_evt_code == CSH_CEVT_SHN_ABRUPT);
-  wire fw_evt_cev_badcfg = regs_fw_evt_valid && (regs_fw_evt_code == CSH_CEVT_BAD_CONFIG);
-  wire fw_evt_cev_fatal = regs_fw_evt_valid && (regs_fw_evt_code == CSH_CEVT_FATAL);
-  wire fw_evt_cev_disabled = regs_fw_evt_valid && (regs_fw_evt_code == CSH_CEVT_DISABLED);
+  wire              fw_evt_cev_enable = regs_fw_evt_valid && (regs_fw_evt_code == CSH_CEVT_ENABLE);
+  wire              fw_evt_cev_disable = regs_fw_evt_valid && (regs_fw_evt_code == CSH_CEVT_DISABLE);
+  wire              fw_evt_cev_shn_norm = regs_fw_evt_valid && (regs_fw_evt_code == CSH_CEVT_SHN_NORMAL);
+  wire              fw_evt_cev_shn_abr = regs_fw_evt_valid && (regs_fw_evt_code == CSH_CEVT_SHN_ABRUPT);
+  wire              fw_evt_cev_badcfg = regs_fw_evt_valid && (regs_fw_evt_code == CSH_CEVT_BAD_CONFIG);
+  wire              fw_evt_cev_fatal = regs_fw_evt_valid && (regs_fw_evt_code == CSH_CEVT_FATAL);
+  wire              fw_evt_cev_disabled = regs_fw_evt_valid && (regs_fw_evt_code == CSH_CEVT_DISABLED);
 
   assign fw_evt_abort_all = fw_evt_cev_disable || fw_evt_cev_shn_abr;
 
@@ -208,14 +208,14 @@ module csh_fw_evt (
   // ----------------------------------------------------------------------------
   // Transfer error capture
   // ----------------------------------------------------------------------------
-  wire fw_evt_err_clear = fw_evt_clear[CSH_APB_EVT_XFER_ERR];
-  wire fw_evt_err_armed = !fw_evt_sticky_q[CSH_APB_EVT_XFER_ERR] || fw_evt_err_clear;
+  wire                   fw_evt_err_clear = fw_evt_clear[CSH_APB_EVT_XFER_ERR];
+  wire                   fw_evt_err_armed = !fw_evt_sticky_q[CSH_APB_EVT_XFER_ERR] || fw_evt_err_clear;
 
-  reg [CSH_ERRK_W-1:0] fw_evt_err_kind_q;
-  reg [CSH_RESP_W-1:0] fw_evt_err_resp_q;
-  reg [CSH_CTX_W-1:0] fw_evt_err_ctx_q;
-  reg fw_evt_err_over_q;
-  reg [CSH_HADDR_W-1:0] fw_evt_err_addr_q;
+  reg  [ CSH_ERRK_W-1:0] fw_evt_err_kind_q;
+  reg  [ CSH_RESP_W-1:0] fw_evt_err_resp_q;
+  reg  [  CSH_CTX_W-1:0] fw_evt_err_ctx_q;
+  reg                    fw_evt_err_over_q;
+  reg  [CSH_HADDR_W-1:0] fw_evt_err_addr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -237,8 +237,7 @@ module csh_fw_evt (
     end
   end
 
-  wire fw_evt_err_buf = (fw_evt_err_kind_q == CSH_ERRK_BUF_READ) ||
-                        (fw_evt_err_kind_q == CSH_ERRK_BUF_WRITE);
+  wire fw_evt_err_buf = (fw_evt_err_kind_q == CSH_ERRK_BUF_READ) || (fw_evt_err_kind_q == CSH_ERRK_BUF_WRITE);
 
   // ----------------------------------------------------------------------------
   // Read data

@@ -4,22 +4,22 @@
 // ============================================================================
 
 module csh_fw_mbox (
-    clk,
-    rst_n,
-    fw_bus_acc,
-    fw_bus_write,
-    fw_bus_addr,
-    fw_bus_wdata,
-    fw_bus_wr,
-    fw_mbox_hold,
-    fw_mbox_rdata,
-    fw_mbox_nonempty,
-    prp_mbox_valid,
-    prp_mbox_ready,
-    prp_mbox_ctx,
-    prp_mbox_sqid,
-    prp_mbox_seq,
-    prp_mbox_sqe
+  clk,
+  rst_n,
+  fw_bus_acc,
+  fw_bus_write,
+  fw_bus_addr,
+  fw_bus_wdata,
+  fw_bus_wr,
+  fw_mbox_hold,
+  fw_mbox_rdata,
+  fw_mbox_nonempty,
+  prp_mbox_valid,
+  prp_mbox_ready,
+  prp_mbox_ctx,
+  prp_mbox_sqid,
+  prp_mbox_seq,
+  prp_mbox_sqe
 );
 
   `include "csh_params.vh"
@@ -77,8 +77,7 @@ module csh_fw_mbox (
   wire fw_mbox_full = (fw_mbox_count_q == COUNT_FULL);
 
   wire fw_mbox_push = (fw_mbox_wr_state_q == CSH_FW_MBWR_TAG);
-  wire fw_mbox_pop  = fw_bus_wr && fw_mbox_hit_pop && fw_bus_wdata[CSH_APB_MBOX_POP_LSB] &&
-                      !fw_mbox_empty;
+  wire fw_mbox_pop = fw_bus_wr && fw_mbox_hit_pop && fw_bus_wdata[CSH_APB_MBOX_POP_LSB] && !fw_mbox_empty;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -110,8 +109,7 @@ module csh_fw_mbox (
   // A firmware read takes the port ahead of a new entry. An entry already
   // started owns the port for its three rows, so a read waits at most two
   // cycles.
-  wire fw_mbox_rd_want = fw_bus_acc && !fw_bus_write && (fw_mbox_hit_info || fw_mbox_hit_sqe) &&
-                         !fw_mbox_empty;
+  wire fw_mbox_rd_want = fw_bus_acc && !fw_bus_write && (fw_mbox_hit_info || fw_mbox_hit_sqe) && !fw_mbox_empty;
   wire fw_mbox_wr_idle = (fw_mbox_wr_state_q == CSH_FW_MBWR_IDLE);
   wire fw_mbox_rd_go = fw_mbox_rd_want && (fw_mbox_rd_state_q == CSH_FW_RD_IDLE) && fw_mbox_wr_idle;
   wire fw_mbox_wr_go = fw_mbox_wr_idle && prp_mbox_valid && !fw_mbox_full && !fw_mbox_rd_want;
@@ -152,10 +150,10 @@ module csh_fw_mbox (
   reg [ROW_W-1:0] fw_mbox_tag_row;
 
   always @(*) begin
-    fw_mbox_tag_row = {ROW_W{1'b0}};
-    fw_mbox_tag_row[CSH_APB_MBOX_CTX_LSB+:CSH_CTX_W] = prp_mbox_ctx;
+    fw_mbox_tag_row                                   = {ROW_W{1'b0}};
+    fw_mbox_tag_row[CSH_APB_MBOX_CTX_LSB+:CSH_CTX_W]  = prp_mbox_ctx;
     fw_mbox_tag_row[CSH_APB_MBOX_SQID_LSB+:CSH_QID_W] = prp_mbox_sqid;
-    fw_mbox_tag_row[CSH_APB_MBOX_SEQ_LSB+:CSH_SEQ_W] = prp_mbox_seq;
+    fw_mbox_tag_row[CSH_APB_MBOX_SEQ_LSB+:CSH_SEQ_W]  = prp_mbox_seq;
   end
 
   // ----------------------------------------------------------------------------
@@ -197,16 +195,16 @@ module csh_fw_mbox (
   wire [             ROW_W-1:0] fw_mbox_ram_rdata;
 
   csh_ram_sp #(
-      .DEPTH(CSH_FW_MBOX_ROWS),
-      .WIDTH(ROW_W),
-      .SHAPE(CSH_SHAPE_RAM7_64X256)
+    .DEPTH(CSH_FW_MBOX_ROWS),
+    .WIDTH(ROW_W),
+    .SHAPE(CSH_SHAPE_RAM7_64X256)
   ) u_mbox_ram (
-      .clk      (clk),
-      .ram_ce   (fw_mbox_ram_ce),
-      .ram_we   (fw_mbox_ram_we),
-      .ram_addr (fw_mbox_ram_addr),
-      .ram_wdata(fw_mbox_ram_wdata),
-      .ram_rdata(fw_mbox_ram_rdata)
+    .clk      (clk),
+    .ram_ce   (fw_mbox_ram_ce),
+    .ram_we   (fw_mbox_ram_we),
+    .ram_addr (fw_mbox_ram_addr),
+    .ram_wdata(fw_mbox_ram_wdata),
+    .ram_rdata(fw_mbox_ram_rdata)
   );
 
   // ----------------------------------------------------------------------------
@@ -224,7 +222,7 @@ module csh_fw_mbox (
       case (fw_mbox_rd_state_q)
         CSH_FW_RD_IDLE: begin
           if (fw_mbox_rd_go) begin
-            fw_mbox_rd_dw_q <= fw_mbox_hit_info ? {DW_SEL_W{1'b0}} : fw_mbox_sqe_dw[DW_SEL_W-1:0];
+            fw_mbox_rd_dw_q    <= fw_mbox_hit_info ? {DW_SEL_W{1'b0}} : fw_mbox_sqe_dw[DW_SEL_W-1:0];
             fw_mbox_rd_state_q <= CSH_FW_RD_DATA;
           end
         end

@@ -4,32 +4,32 @@
 // ============================================================================
 
 module csh_fw_qop (
-    clk,
-    rst_n,
-    fw_bus_acc,
-    fw_bus_write,
-    fw_bus_addr,
-    fw_bus_wdata,
-    fw_bus_wr,
-    fw_qop_hold,
-    fw_qop_rdata,
-    fw_qop_done,
-    fw_qop_abort_pend,
-    fw_qctx_valid,
-    fw_qctx_op,
-    fw_qctx_qid,
-    fw_qctx_base,
-    fw_qctx_qsize,
-    fw_qctx_cqid,
-    fw_qctx_prio,
-    fw_qctx_iv,
-    fw_qctx_ien,
-    fw_qctx_thr,
-    fw_qctx_time,
-    fw_qctx_cd,
-    fw_qctx_ready,
-    qctx_fw_done_valid,
-    qctx_fw_done_result
+  clk,
+  rst_n,
+  fw_bus_acc,
+  fw_bus_write,
+  fw_bus_addr,
+  fw_bus_wdata,
+  fw_bus_wr,
+  fw_qop_hold,
+  fw_qop_rdata,
+  fw_qop_done,
+  fw_qop_abort_pend,
+  fw_qctx_valid,
+  fw_qctx_op,
+  fw_qctx_qid,
+  fw_qctx_base,
+  fw_qctx_qsize,
+  fw_qctx_cqid,
+  fw_qctx_prio,
+  fw_qctx_iv,
+  fw_qctx_ien,
+  fw_qctx_thr,
+  fw_qctx_time,
+  fw_qctx_cd,
+  fw_qctx_ready,
+  qctx_fw_done_valid,
+  qctx_fw_done_result
 );
 
   `include "csh_params.vh"
@@ -94,8 +94,7 @@ module csh_fw_qop (
 
   // The operands drive the request directly, so a write to them waits while
   // the request is offered and the payload stays stable until it is taken.
-  assign fw_qop_hold = fw_bus_acc && fw_bus_write && fw_qop_hit_operand &&
-                       (fw_qop_state_q == CSH_FW_QOP_REQ);
+  assign fw_qop_hold = fw_bus_acc && fw_bus_write && fw_qop_hit_operand && (fw_qop_state_q == CSH_FW_QOP_REQ);
 
   reg [ BASE_LO_W-1:0] fw_qop_base_lo_q;
   reg [ BASE_HI_W-1:0] fw_qop_base_hi_q;
@@ -204,7 +203,7 @@ module csh_fw_qop (
     end
   end
 
-  assign fw_qop_done = fw_qop_done_q;
+  assign fw_qop_done   = fw_qop_done_q;
 
   // ----------------------------------------------------------------------------
   // Request

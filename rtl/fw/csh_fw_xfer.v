@@ -4,38 +4,38 @@
 // ============================================================================
 
 module csh_fw_xfer (
-    clk,
-    rst_n,
-    fw_bus_acc,
-    fw_bus_write,
-    fw_bus_addr,
-    fw_bus_wdata,
-    fw_bus_wr,
-    fw_xfer_hold,
-    fw_xfer_rdata,
-    fw_xfer_ret_nonempty,
-    fw_cpl_valid,
-    fw_cpl_ready,
-    fw_cpl_ctx,
-    fw_cpl_status,
-    fw_cpl_dw0,
-    fw_cpl_dw1,
-    fw_cpl_nreq,
-    cmd_fw_stray_valid,
-    cmd_fw_stray_ctx,
-    fw_dma_valid,
-    fw_dma_ready,
-    fw_dma_ctx,
-    fw_dma_chunk,
-    fw_dma_total_len,
-    fw_dma_nbytes,
-    fw_dma_buf_addr,
-    fw_dma_dir,
-    cmd_dmaret_valid,
-    cmd_dmaret_ready,
-    cmd_dmaret_ctx,
-    cmd_dmaret_chunk,
-    cmd_dmaret_status
+  clk,
+  rst_n,
+  fw_bus_acc,
+  fw_bus_write,
+  fw_bus_addr,
+  fw_bus_wdata,
+  fw_bus_wr,
+  fw_xfer_hold,
+  fw_xfer_rdata,
+  fw_xfer_ret_nonempty,
+  fw_cpl_valid,
+  fw_cpl_ready,
+  fw_cpl_ctx,
+  fw_cpl_status,
+  fw_cpl_dw0,
+  fw_cpl_dw1,
+  fw_cpl_nreq,
+  cmd_fw_stray_valid,
+  cmd_fw_stray_ctx,
+  fw_dma_valid,
+  fw_dma_ready,
+  fw_dma_ctx,
+  fw_dma_chunk,
+  fw_dma_total_len,
+  fw_dma_nbytes,
+  fw_dma_buf_addr,
+  fw_dma_dir,
+  cmd_dmaret_valid,
+  cmd_dmaret_ready,
+  cmd_dmaret_ctx,
+  cmd_dmaret_chunk,
+  cmd_dmaret_status
 );
 
   `include "csh_params.vh"
@@ -231,8 +231,7 @@ module csh_fw_xfer (
 
   wire fw_xfer_dma_full = (fw_xfer_dma_out_q == RET_FULL);
   wire fw_xfer_dma_busy = fw_xfer_req_valid_q || fw_xfer_dma_full;
-  wire fw_xfer_dma_go   = fw_bus_wr && fw_xfer_hit_dma_ctrl && fw_bus_wdata[CSH_APB_FWDMA_GO_LSB] &&
-                          !fw_xfer_dma_busy;
+  wire fw_xfer_dma_go = fw_bus_wr && fw_xfer_hit_dma_ctrl && fw_bus_wdata[CSH_APB_FWDMA_GO_LSB] && !fw_xfer_dma_busy;
   wire fw_xfer_dma_take = fw_xfer_req_valid_q && fw_dma_ready;
 
   reg [CSH_FW_RET_CNT_W-1:0] fw_xfer_ret_count_q;
@@ -280,15 +279,15 @@ module csh_fw_xfer (
   // ----------------------------------------------------------------------------
   // Return FIFO
   // ----------------------------------------------------------------------------
-  reg [CSH_FW_RET_PTR_W-1:0] fw_xfer_ret_head_q;
-  reg [CSH_FW_RET_PTR_W-1:0] fw_xfer_ret_tail_q;
+  reg  [CSH_FW_RET_PTR_W-1:0] fw_xfer_ret_head_q;
+  reg  [CSH_FW_RET_PTR_W-1:0] fw_xfer_ret_tail_q;
 
-  reg fw_xfer_live_q;
+  reg                         fw_xfer_live_q;
 
-  wire fw_xfer_ret_empty = (fw_xfer_ret_count_q == {CSH_FW_RET_CNT_W{1'b0}});
-  wire fw_xfer_ret_full = (fw_xfer_ret_count_q == RET_FULL);
-  wire fw_xfer_ret_open = fw_xfer_live_q && !fw_xfer_ret_full;
-  wire fw_xfer_ret_push = cmd_dmaret_valid && fw_xfer_ret_open;
+  wire                        fw_xfer_ret_empty = (fw_xfer_ret_count_q == {CSH_FW_RET_CNT_W{1'b0}});
+  wire                        fw_xfer_ret_full = (fw_xfer_ret_count_q == RET_FULL);
+  wire                        fw_xfer_ret_open = fw_xfer_live_q && !fw_xfer_ret_full;
+  wire                        fw_xfer_ret_push = cmd_dmaret_valid && fw_xfer_ret_open;
 
   // Returns are refused while in reset, as every other port is
   always @(posedge clk or negedge rst_n) begin
@@ -324,28 +323,28 @@ module csh_fw_xfer (
     end
   end
 
-  wire [RET_W-1:0] fw_xfer_ret_wdata = {cmd_dmaret_status, cmd_dmaret_chunk, cmd_dmaret_ctx};
-  wire [RET_W-1:0] fw_xfer_ret_rdata;
+  wire [      RET_W-1:0] fw_xfer_ret_wdata = {cmd_dmaret_status, cmd_dmaret_chunk, cmd_dmaret_ctx};
+  wire [      RET_W-1:0] fw_xfer_ret_rdata;
 
-  reg [CSH_FW_RD_W-1:0] fw_xfer_rd_state_q;
-  reg [RET_W-1:0] fw_xfer_rd_data_q;
+  reg  [CSH_FW_RD_W-1:0] fw_xfer_rd_state_q;
+  reg  [      RET_W-1:0] fw_xfer_rd_data_q;
 
-  wire fw_xfer_rd_want = fw_bus_acc && !fw_bus_write && fw_xfer_hit_ret && !fw_xfer_ret_empty;
-  wire fw_xfer_rd_go = fw_xfer_rd_want && (fw_xfer_rd_state_q == CSH_FW_RD_IDLE);
+  wire                   fw_xfer_rd_want = fw_bus_acc && !fw_bus_write && fw_xfer_hit_ret && !fw_xfer_ret_empty;
+  wire                   fw_xfer_rd_go = fw_xfer_rd_want && (fw_xfer_rd_state_q == CSH_FW_RD_IDLE);
 
   csh_ram_1r1w #(
-      .DEPTH(CSH_FW_RET_DEPTH),
-      .WIDTH(RET_W),
-      .SHAPE(CSH_SHAPE_RF_32X46)
+    .DEPTH(CSH_FW_RET_DEPTH),
+    .WIDTH(RET_W),
+    .SHAPE(CSH_SHAPE_RF_32X46)
   ) u_ret_ram (
-      .clk      (clk),
-      .ram_ren  (fw_xfer_rd_go),
-      .ram_raddr(fw_xfer_ret_head_q),
-      .ram_rdata(fw_xfer_ret_rdata),
-      .ram_wen  (fw_xfer_ret_push),
-      .ram_waddr(fw_xfer_ret_tail_q),
-      .ram_wdata(fw_xfer_ret_wdata),
-      .ram_wmask({RET_W{1'b1}})
+    .clk      (clk),
+    .ram_ren  (fw_xfer_rd_go),
+    .ram_raddr(fw_xfer_ret_head_q),
+    .ram_rdata(fw_xfer_ret_rdata),
+    .ram_wen  (fw_xfer_ret_push),
+    .ram_waddr(fw_xfer_ret_tail_q),
+    .ram_wdata(fw_xfer_ret_wdata),
+    .ram_wmask({RET_W{1'b1}})
   );
 
   // ----------------------------------------------------------------------------
@@ -435,8 +434,7 @@ module csh_fw_xfer (
     end
     if (fw_xfer_hit_ret && (fw_xfer_rd_state_q == CSH_FW_RD_DONE)) begin
       fw_xfer_rdata_c[CSH_APB_FWDMA_RET_CTX_LSB+:CSH_CTX_W] = fw_xfer_rd_data_q[CSH_CTX_W-1:0];
-      fw_xfer_rdata_c[CSH_APB_FWDMA_RET_CHUNK_LSB+:CSH_CHUNK_W] =
-          fw_xfer_rd_data_q[CSH_CTX_W+:CSH_CHUNK_W];
+      fw_xfer_rdata_c[CSH_APB_FWDMA_RET_CHUNK_LSB+:CSH_CHUNK_W] = fw_xfer_rd_data_q[CSH_CTX_W+:CSH_CHUNK_W];
       fw_xfer_rdata_c[CSH_APB_FWDMA_RET_STATUS_LSB+:CSH_STATUS_W] =
           fw_xfer_rd_data_q[CSH_CTX_W+CSH_CHUNK_W+:CSH_STATUS_W];
     end

@@ -46,18 +46,18 @@ module csh_irq #(
   fw_agg_tick
 );
 
-`include "csh_params.vh"
-`include "csh_nvme_defs.vh"
-`include "csh_msg.vh"
-`include "csh_bar0_map.vh"
-`include "csh_ram_shapes.vh"
-`include "csh_irq_defs.vh"
+  `include "csh_params.vh"
+  `include "csh_nvme_defs.vh"
+  `include "csh_msg.vh"
+  `include "csh_bar0_map.vh"
+  `include "csh_ram_shapes.vh"
+  `include "csh_irq_defs.vh"
 
-  input  wire clk;
-  input  wire rst_n;
+  input wire clk;
+  input wire rst_n;
 
-  input  wire msix_enable;
-  input  wire msix_fn_mask;
+  input wire msix_enable;
+  input wire msix_fn_mask;
 
   output wire regs_msix_ready;
   output wire irq_msix_rsp_valid;
@@ -75,30 +75,30 @@ module csh_irq #(
   output wire [CSH_HADDR_W-1:0] irq_lookup_addr;
   output wire [CSH_DW_W-1:0] irq_lookup_data;
 
-  input  wire regs_msix_valid;
-  input  wire regs_msix_write;
-  input  wire [CSH_MSIX_AW-1:0] regs_msix_addr;
-  input  wire [CSH_DW_W-1:0] regs_msix_wdata;
-  input  wire [CSH_REG_W/8-1:0] regs_msix_wstrb;
-  input  wire fw_msixrd_valid;
-  input  wire [CSH_MSIX_AW-1:0] fw_msixrd_addr;
-  input  wire irq_qrd_ready;
-  input  wire qctx_irq_rd_valid;
-  input  wire [CSH_QROW_W-1:0] qctx_rd_row;
-  input  wire qctx_evt_valid;
-  input  wire [CSH_QOP_W-1:0] qctx_evt_op;
-  input  wire [CSH_QID_W-1:0] qctx_evt_qid;
-  input  wire cpl_irq_valid;
-  input  wire [CSH_QID_W-1:0] cpl_irq_cqid;
-  input  wire irq_token_ready;
-  input  wire dma_lookup_valid;
-  input  wire [CSH_IV_W-1:0] dma_lookup_vector;
-  input  wire [CSH_TICK_W-1:0] fw_agg_tick;
+  input wire regs_msix_valid;
+  input wire regs_msix_write;
+  input wire [CSH_MSIX_AW-1:0] regs_msix_addr;
+  input wire [CSH_DW_W-1:0] regs_msix_wdata;
+  input wire [CSH_REG_W/8-1:0] regs_msix_wstrb;
+  input wire fw_msixrd_valid;
+  input wire [CSH_MSIX_AW-1:0] fw_msixrd_addr;
+  input wire irq_qrd_ready;
+  input wire qctx_irq_rd_valid;
+  input wire [CSH_QROW_W-1:0] qctx_rd_row;
+  input wire qctx_evt_valid;
+  input wire [CSH_QOP_W-1:0] qctx_evt_op;
+  input wire [CSH_QID_W-1:0] qctx_evt_qid;
+  input wire cpl_irq_valid;
+  input wire [CSH_QID_W-1:0] cpl_irq_cqid;
+  input wire irq_token_ready;
+  input wire dma_lookup_valid;
+  input wire [CSH_IV_W-1:0] dma_lookup_vector;
+  input wire [CSH_TICK_W-1:0] fw_agg_tick;
 
   localparam NUM_VEC = CSH_MSIX_VECTORS;
 
   localparam [CSH_IRQ_ENTRY_W-1:0] ENTRY_LIMIT = NUM_VEC;
-  localparam [CSH_IV_W-1:0]        VEC_LIMIT   = NUM_VEC;
+  localparam [CSH_IV_W-1:0] VEC_LIMIT = NUM_VEC;
 
   // ----------------------------------------------------------------------------
   // Firmware window
@@ -112,11 +112,11 @@ module csh_irq #(
   // ----------------------------------------------------------------------------
   // State
   // ----------------------------------------------------------------------------
-  reg                  irq_run_q;
-  reg  [NUM_VEC-1:0]   irq_mask_q;
-  reg  [NUM_VEC-1:0]   irq_pba_q;
-  reg  [NUM_VEC-1:0]   irq_resend_q;
-  reg                  irq_fn_mask_q;
+  reg               irq_run_q;
+  reg [NUM_VEC-1:0] irq_mask_q;
+  reg [NUM_VEC-1:0] irq_pba_q;
+  reg [NUM_VEC-1:0] irq_resend_q;
+  reg               irq_fn_mask_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -133,18 +133,17 @@ module csh_irq #(
   // fixed latency.
   assign regs_msix_ready = irq_run_q && !dma_lookup_valid;
 
-  wire                       irq_acc_take  = regs_msix_valid && regs_msix_ready;
+  wire                       irq_acc_take = regs_msix_valid && regs_msix_ready;
   wire [CSH_IRQ_ENTRY_W-1:0] irq_acc_entry = regs_msix_addr[CSH_IRQ_ENTRY_LSB+:CSH_IRQ_ENTRY_W];
   wire [CSH_IRQ_DWSEL_W-1:0] irq_acc_dword = regs_msix_addr[CSH_IRQ_DWORD_LSB+:CSH_IRQ_DWSEL_W];
-  wire                       irq_acc_pba   = regs_msix_addr[CSH_IRQ_PBA_BIT];
+  wire                       irq_acc_pba = regs_msix_addr[CSH_IRQ_PBA_BIT];
   wire                       irq_acc_table = !irq_acc_pba && (irq_acc_entry < ENTRY_LIMIT);
-  wire [CSH_IV_W-1:0]        irq_acc_vec   = irq_acc_entry[CSH_IV_W-1:0];
-  wire                       irq_acc_full  = &regs_msix_wstrb;
-  wire                       irq_acc_wr    = irq_acc_take && regs_msix_write && irq_acc_full &&
-                                             irq_acc_table;
-  wire                       irq_acc_rd    = irq_acc_take && !regs_msix_write;
-  wire                       irq_vctrl_wr  = irq_acc_wr && (irq_acc_dword == CSH_IRQ_DWSEL_VCTRL);
-  wire                       irq_entry_wr  = irq_acc_wr && (irq_acc_dword != CSH_IRQ_DWSEL_VCTRL);
+  wire [       CSH_IV_W-1:0] irq_acc_vec = irq_acc_entry[CSH_IV_W-1:0];
+  wire                       irq_acc_full = &regs_msix_wstrb;
+  wire                       irq_acc_wr = irq_acc_take && regs_msix_write && irq_acc_full && irq_acc_table;
+  wire                       irq_acc_rd = irq_acc_take && !regs_msix_write;
+  wire                       irq_vctrl_wr = irq_acc_wr && (irq_acc_dword == CSH_IRQ_DWSEL_VCTRL);
+  wire                       irq_entry_wr = irq_acc_wr && (irq_acc_dword != CSH_IRQ_DWSEL_VCTRL);
 
   // ----------------------------------------------------------------------------
   // MSI-X table
@@ -152,38 +151,37 @@ module csh_irq #(
   reg  [CSH_IRQ_TABLE_W-1:0] irq_tbl_wmask;
   wire [CSH_IRQ_TABLE_W-1:0] irq_tbl_wdata;
   wire [CSH_IRQ_TABLE_W-1:0] irq_tbl_rdata;
-  wire [CSH_DW_W-1:0]        irq_wdata_lo = regs_msix_wdata & CSH_BAR0_MSIX_ADDR_LO_WMASK;
+  wire [       CSH_DW_W-1:0] irq_wdata_lo = regs_msix_wdata & CSH_BAR0_MSIX_ADDR_LO_WMASK;
 
   assign irq_tbl_wdata = {regs_msix_wdata, regs_msix_wdata, irq_wdata_lo};
 
   always @(*) begin
     irq_tbl_wmask = {CSH_IRQ_TABLE_W{1'b0}};
     case (irq_acc_dword)
-      CSH_IRQ_DWSEL_LO:   irq_tbl_wmask[CSH_IRQ_TABLE_LO_LSB+:CSH_DW_W]   = {CSH_DW_W{1'b1}};
-      CSH_IRQ_DWSEL_HI:   irq_tbl_wmask[CSH_IRQ_TABLE_HI_LSB+:CSH_DW_W]   = {CSH_DW_W{1'b1}};
+      CSH_IRQ_DWSEL_LO:   irq_tbl_wmask[CSH_IRQ_TABLE_LO_LSB+:CSH_DW_W] = {CSH_DW_W{1'b1}};
+      CSH_IRQ_DWSEL_HI:   irq_tbl_wmask[CSH_IRQ_TABLE_HI_LSB+:CSH_DW_W] = {CSH_DW_W{1'b1}};
       CSH_IRQ_DWSEL_DATA: irq_tbl_wmask[CSH_IRQ_TABLE_DATA_LSB+:CSH_DW_W] = {CSH_DW_W{1'b1}};
       default:            irq_tbl_wmask = {CSH_IRQ_TABLE_W{1'b0}};
     endcase
   end
 
   wire                irq_lk_vec_ok = (dma_lookup_vector < VEC_LIMIT);
-  wire                irq_tbl_ren   = (dma_lookup_valid && irq_lk_vec_ok) ||
-                                      (irq_acc_rd && irq_acc_table);
+  wire                irq_tbl_ren = (dma_lookup_valid && irq_lk_vec_ok) || (irq_acc_rd && irq_acc_table);
   wire [CSH_IV_W-1:0] irq_tbl_raddr = dma_lookup_valid ? dma_lookup_vector : irq_acc_vec;
 
   csh_ram_1r1w #(
-    .DEPTH (NUM_VEC),
-    .WIDTH (CSH_IRQ_TABLE_W),
-    .SHAPE (CSH_SHAPE_RF_64X64)
+    .DEPTH(NUM_VEC),
+    .WIDTH(CSH_IRQ_TABLE_W),
+    .SHAPE(CSH_SHAPE_RF_64X64)
   ) u_table (
-    .clk       (clk),
-    .ram_ren   (irq_tbl_ren),
-    .ram_raddr (irq_tbl_raddr),
-    .ram_rdata (irq_tbl_rdata),
-    .ram_wen   (irq_entry_wr),
-    .ram_waddr (irq_acc_vec),
-    .ram_wdata (irq_tbl_wdata),
-    .ram_wmask (irq_tbl_wmask)
+    .clk      (clk),
+    .ram_ren  (irq_tbl_ren),
+    .ram_raddr(irq_tbl_raddr),
+    .ram_rdata(irq_tbl_rdata),
+    .ram_wen  (irq_entry_wr),
+    .ram_waddr(irq_acc_vec),
+    .ram_wdata(irq_tbl_wdata),
+    .ram_wmask(irq_tbl_wmask)
   );
 
   // ----------------------------------------------------------------------------
@@ -192,11 +190,11 @@ module csh_irq #(
   reg                         irq_acc_valid_s1;
   reg                         irq_acc_table_s1;
   reg                         irq_acc_pba_s1;
-  reg  [CSH_IRQ_DWSEL_W-1:0]  irq_acc_dword_s1;
-  reg  [CSH_IV_W-1:0]         irq_acc_vec_s1;
-  reg  [CSH_IRQ_PBA_IDX_W-1:0] irq_acc_pidx_s1;
+  reg [  CSH_IRQ_DWSEL_W-1:0] irq_acc_dword_s1;
+  reg [         CSH_IV_W-1:0] irq_acc_vec_s1;
+  reg [CSH_IRQ_PBA_IDX_W-1:0] irq_acc_pidx_s1;
   reg                         irq_rsp_valid_s2;
-  reg  [CSH_DW_W-1:0]         irq_rsp_rdata_s2;
+  reg [         CSH_DW_W-1:0] irq_rsp_rdata_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -219,7 +217,7 @@ module csh_irq #(
   end
 
   wire [CSH_IRQ_PBA_W-1:0] irq_pba_wide = {{(CSH_IRQ_PBA_W - NUM_VEC) {1'b0}}, irq_pba_q};
-  reg  [CSH_DW_W-1:0]      irq_rdata_s1;
+  reg  [     CSH_DW_W-1:0] irq_rdata_s1;
 
   always @(*) begin
     irq_rdata_s1 = {CSH_DW_W{1'b0}};
@@ -257,13 +255,13 @@ module csh_irq #(
   // ----------------------------------------------------------------------------
   // Message lookup
   // ----------------------------------------------------------------------------
-  reg                      irq_lk_valid_s1;
-  reg                      irq_lk_ok_s1;
-  reg  [CSH_IV_W-1:0]      irq_lk_vec_s1;
-  reg                      irq_lk_valid_s2;
-  reg                      irq_lk_send_s2;
-  reg  [CSH_HADDR_W-1:0]   irq_lk_addr_s2;
-  reg  [CSH_DW_W-1:0]      irq_lk_data_s2;
+  reg                   irq_lk_valid_s1;
+  reg                   irq_lk_ok_s1;
+  reg [   CSH_IV_W-1:0] irq_lk_vec_s1;
+  reg                   irq_lk_valid_s2;
+  reg                   irq_lk_send_s2;
+  reg [CSH_HADDR_W-1:0] irq_lk_addr_s2;
+  reg [   CSH_DW_W-1:0] irq_lk_data_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -282,9 +280,9 @@ module csh_irq #(
   // Mask, function mask and enable are sampled here, in the cycle the table
   // row is read out.
   wire irq_lk_masked_s1 = irq_mask_q[irq_lk_vec_s1] || msix_fn_mask;
-  wire irq_lk_live_s1   = irq_lk_valid_s1 && irq_lk_ok_s1 && msix_enable;
-  wire irq_lk_send_s1   = irq_lk_live_s1 && !irq_lk_masked_s1;
-  wire irq_lk_hold_s1   = irq_lk_live_s1 && irq_lk_masked_s1;
+  wire irq_lk_live_s1 = irq_lk_valid_s1 && irq_lk_ok_s1 && msix_enable;
+  wire irq_lk_send_s1 = irq_lk_live_s1 && !irq_lk_masked_s1;
+  wire irq_lk_hold_s1 = irq_lk_live_s1 && irq_lk_masked_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -296,8 +294,9 @@ module csh_irq #(
       irq_lk_valid_s2 <= irq_lk_valid_s1;
       irq_lk_send_s2  <= irq_lk_send_s1;
       if (irq_lk_valid_s1) begin
-        irq_lk_addr_s2 <= {irq_tbl_rdata[CSH_IRQ_TABLE_HI_LSB+:CSH_DW_W],
-                           irq_tbl_rdata[CSH_IRQ_TABLE_LO_LSB+:CSH_DW_W]};
+        irq_lk_addr_s2 <= {
+          irq_tbl_rdata[CSH_IRQ_TABLE_HI_LSB+:CSH_DW_W], irq_tbl_rdata[CSH_IRQ_TABLE_LO_LSB+:CSH_DW_W]
+        };
         irq_lk_data_s2 <= irq_tbl_rdata[CSH_IRQ_TABLE_DATA_LSB+:CSH_DW_W];
       end
     end
@@ -311,28 +310,28 @@ module csh_irq #(
   // ----------------------------------------------------------------------------
   // Mask, pending and resend bits
   // ----------------------------------------------------------------------------
-  wire                 irq_resend_take;
-  wire                 irq_resend_found;
-  wire [NUM_VEC-1:0]   irq_resend_onehot;
-  wire [CSH_IV_W-1:0]  irq_resend_vector;
-  wire [NUM_VEC-1:0]   irq_resend_live = irq_resend_q & irq_pba_q;
-  wire                 irq_fn_fall     = irq_fn_mask_q && !msix_fn_mask;
+  wire                irq_resend_take;
+  wire                irq_resend_found;
+  wire [ NUM_VEC-1:0] irq_resend_onehot;
+  wire [CSH_IV_W-1:0] irq_resend_vector;
+  wire [ NUM_VEC-1:0] irq_resend_live = irq_resend_q & irq_pba_q;
+  wire                irq_fn_fall = irq_fn_mask_q && !msix_fn_mask;
 
   csh_ffs #(
-    .WIDTH (NUM_VEC)
+    .WIDTH(NUM_VEC)
   ) u_resend_ffs (
-    .ffs_in     (irq_resend_live),
-    .ffs_found  (irq_resend_found),
-    .ffs_onehot (irq_resend_onehot),
-    .ffs_index  (irq_resend_vector)
+    .ffs_in    (irq_resend_live),
+    .ffs_found (irq_resend_found),
+    .ffs_onehot(irq_resend_onehot),
+    .ffs_index (irq_resend_vector)
   );
 
   genvar v;
   generate
     for (v = 0; v < NUM_VEC; v = v + 1) begin : g_vec
-      wire irq_vc_hit   = irq_vctrl_wr && (irq_acc_vec == v);
-      wire irq_unmask   = irq_vc_hit && irq_mask_q[v] && !regs_msix_wdata[CSH_BAR0_MSIX_MASK_LSB];
-      wire irq_lk_hit   = (irq_lk_vec_s1 == v);
+      wire irq_vc_hit = irq_vctrl_wr && (irq_acc_vec == v);
+      wire irq_unmask = irq_vc_hit && irq_mask_q[v] && !regs_msix_wdata[CSH_BAR0_MSIX_MASK_LSB];
+      wire irq_lk_hit = (irq_lk_vec_s1 == v);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -372,28 +371,28 @@ module csh_irq #(
   // Aggregation
   // ----------------------------------------------------------------------------
   csh_irq_agg #(
-    .NUM_QUEUES (NUM_QUEUES)
+    .NUM_QUEUES(NUM_QUEUES)
   ) u_agg (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .cpl_irq_valid     (cpl_irq_valid),
-    .cpl_irq_ready     (cpl_irq_ready),
-    .cpl_irq_cqid      (cpl_irq_cqid),
-    .irq_qrd_valid     (irq_qrd_valid),
-    .irq_qrd_ready     (irq_qrd_ready),
-    .irq_qrd_qid       (irq_qrd_qid),
-    .qctx_irq_rd_valid (qctx_irq_rd_valid),
-    .qctx_rd_row       (qctx_rd_row),
-    .qctx_evt_valid    (qctx_evt_valid),
-    .qctx_evt_op       (qctx_evt_op),
-    .qctx_evt_qid      (qctx_evt_qid),
-    .fw_agg_tick       (fw_agg_tick),
-    .irq_resend_valid  (irq_resend_found),
-    .irq_resend_vector (irq_resend_vector),
-    .irq_resend_take   (irq_resend_take),
-    .irq_token_valid   (irq_token_valid),
-    .irq_token_ready   (irq_token_ready),
-    .irq_token_vector  (irq_token_vector)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .cpl_irq_valid    (cpl_irq_valid),
+    .cpl_irq_ready    (cpl_irq_ready),
+    .cpl_irq_cqid     (cpl_irq_cqid),
+    .irq_qrd_valid    (irq_qrd_valid),
+    .irq_qrd_ready    (irq_qrd_ready),
+    .irq_qrd_qid      (irq_qrd_qid),
+    .qctx_irq_rd_valid(qctx_irq_rd_valid),
+    .qctx_rd_row      (qctx_rd_row),
+    .qctx_evt_valid   (qctx_evt_valid),
+    .qctx_evt_op      (qctx_evt_op),
+    .qctx_evt_qid     (qctx_evt_qid),
+    .fw_agg_tick      (fw_agg_tick),
+    .irq_resend_valid (irq_resend_found),
+    .irq_resend_vector(irq_resend_vector),
+    .irq_resend_take  (irq_resend_take),
+    .irq_token_valid  (irq_token_valid),
+    .irq_token_ready  (irq_token_ready),
+    .irq_token_vector (irq_token_vector)
   );
 
 endmodule

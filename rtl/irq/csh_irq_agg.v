@@ -27,70 +27,70 @@ module csh_irq_agg (
 
   parameter NUM_QUEUES = 33;
 
-`include "csh_params.vh"
-`include "csh_msg.vh"
-`include "csh_ram_shapes.vh"
-`include "csh_irq_defs.vh"
+  `include "csh_params.vh"
+  `include "csh_msg.vh"
+  `include "csh_ram_shapes.vh"
+  `include "csh_irq_defs.vh"
 
-  localparam PEND_W  = 1 + CSH_QID_W;
-  localparam DL_W    = CSH_IRQ_DEADLINE_W;
+  localparam PEND_W = 1 + CSH_QID_W;
+  localparam DL_W = CSH_IRQ_DEADLINE_W;
   localparam [CSH_QID_W-1:0] LAST_QID = NUM_QUEUES - 1;
 
-  input  wire                   clk;
-  input  wire                   rst_n;
-  input  wire                   cpl_irq_valid;
-  output wire                   cpl_irq_ready;
-  input  wire [CSH_QID_W-1:0]   cpl_irq_cqid;
-  output wire                   irq_qrd_valid;
-  input  wire                   irq_qrd_ready;
-  output wire [CSH_QID_W-1:0]   irq_qrd_qid;
-  input  wire                   qctx_irq_rd_valid;
-  input  wire [CSH_QROW_W-1:0]  qctx_rd_row;
-  input  wire                   qctx_evt_valid;
-  input  wire [CSH_QOP_W-1:0]   qctx_evt_op;
-  input  wire [CSH_QID_W-1:0]   qctx_evt_qid;
-  input  wire [CSH_TICK_W-1:0]  fw_agg_tick;
-  input  wire                   irq_resend_valid;
-  input  wire [CSH_IV_W-1:0]    irq_resend_vector;
-  output wire                   irq_resend_take;
-  output wire                   irq_token_valid;
-  input  wire                   irq_token_ready;
-  output wire [CSH_IV_W-1:0]    irq_token_vector;
+  input wire clk;
+  input wire rst_n;
+  input wire cpl_irq_valid;
+  output wire cpl_irq_ready;
+  input wire [CSH_QID_W-1:0] cpl_irq_cqid;
+  output wire irq_qrd_valid;
+  input wire irq_qrd_ready;
+  output wire [CSH_QID_W-1:0] irq_qrd_qid;
+  input wire qctx_irq_rd_valid;
+  input wire [CSH_QROW_W-1:0] qctx_rd_row;
+  input wire qctx_evt_valid;
+  input wire [CSH_QOP_W-1:0] qctx_evt_op;
+  input wire [CSH_QID_W-1:0] qctx_evt_qid;
+  input wire [CSH_TICK_W-1:0] fw_agg_tick;
+  input wire irq_resend_valid;
+  input wire [CSH_IV_W-1:0] irq_resend_vector;
+  output wire irq_resend_take;
+  output wire irq_token_valid;
+  input wire irq_token_ready;
+  output wire [CSH_IV_W-1:0] irq_token_vector;
 
   // ----------------------------------------------------------------------------
   // State
   // ----------------------------------------------------------------------------
-  reg                          irq_run_q;
-  reg  [NUM_QUEUES-1:0]        irq_armed_q;
-  reg  [NUM_QUEUES-1:0]        irq_due_q;
-  reg                          irq_due_busy_q;
-  reg  [CSH_IRQ_TOKEN_CNT_W-1:0] irq_reserved_q;
+  reg                           irq_run_q;
+  reg [         NUM_QUEUES-1:0] irq_armed_q;
+  reg [         NUM_QUEUES-1:0] irq_due_q;
+  reg                           irq_due_busy_q;
+  reg [CSH_IRQ_TOKEN_CNT_W-1:0] irq_reserved_q;
 
-  reg                          irq_rq_valid_q;
-  reg                          irq_rq_kind_q;
-  reg  [CSH_QID_W-1:0]         irq_rq_qid_q;
+  reg                           irq_rq_valid_q;
+  reg                           irq_rq_kind_q;
+  reg [          CSH_QID_W-1:0] irq_rq_qid_q;
 
-  reg                          irq_valid_s1;
-  reg                          irq_kind_s1;
-  reg  [CSH_QID_W-1:0]         irq_qid_s1;
-  reg  [CSH_IV_W-1:0]          irq_iv_s1;
-  reg                          irq_ien_s1;
-  reg  [CSH_AGG_W-1:0]         irq_thr_s1;
-  reg  [CSH_AGG_W-1:0]         irq_time_s1;
-  reg                          irq_cd_s1;
+  reg                           irq_valid_s1;
+  reg                           irq_kind_s1;
+  reg [          CSH_QID_W-1:0] irq_qid_s1;
+  reg [           CSH_IV_W-1:0] irq_iv_s1;
+  reg                           irq_ien_s1;
+  reg [          CSH_AGG_W-1:0] irq_thr_s1;
+  reg [          CSH_AGG_W-1:0] irq_time_s1;
+  reg                           irq_cd_s1;
 
-  reg  [CSH_TICK_W-1:0]        irq_tick_set_q;
-  reg  [CSH_TICK_W-1:0]        irq_tick_cnt_q;
-  reg                          irq_tick_q;
-  reg  [DL_W-1:0]              irq_now_q;
+  reg [         CSH_TICK_W-1:0] irq_tick_set_q;
+  reg [         CSH_TICK_W-1:0] irq_tick_cnt_q;
+  reg                           irq_tick_q;
+  reg [               DL_W-1:0] irq_now_q;
 
-  reg  [CSH_QID_W-1:0]         irq_sweep_qid_q;
-  reg                          irq_sweep_valid_s1;
-  reg  [CSH_QID_W-1:0]         irq_sweep_qid_s1;
+  reg [          CSH_QID_W-1:0] irq_sweep_qid_q;
+  reg                           irq_sweep_valid_s1;
+  reg [          CSH_QID_W-1:0] irq_sweep_qid_s1;
 
-  reg                          irq_fwd_valid_q;
-  reg  [CSH_QID_W-1:0]         irq_fwd_qid_q;
-  reg  [CSH_AGG_W-1:0]         irq_fwd_count_q;
+  reg                           irq_fwd_valid_q;
+  reg [          CSH_QID_W-1:0] irq_fwd_qid_q;
+  reg [          CSH_AGG_W-1:0] irq_fwd_count_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -138,49 +138,49 @@ module csh_irq_agg (
   // Each row read in flight holds one FIFO entry, because its answer cannot be
   // stalled.
   wire                           irq_token_push;
-  wire [CSH_IV_W-1:0]            irq_token_push_vector;
+  wire [           CSH_IV_W-1:0] irq_token_push_vector;
   wire                           irq_token_in_ready;
   wire [CSH_IRQ_TOKEN_CNT_W-1:0] irq_token_count;
 
   csh_fifo #(
-    .WIDTH (CSH_IV_W),
-    .DEPTH (CSH_IRQ_TOKEN_DEPTH)
+    .WIDTH(CSH_IV_W),
+    .DEPTH(CSH_IRQ_TOKEN_DEPTH)
   ) u_token_fifo (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .in_valid   (irq_token_push),
-    .in_ready   (irq_token_in_ready),
-    .in_data    (irq_token_push_vector),
-    .out_valid  (irq_token_valid),
-    .out_ready  (irq_token_ready),
-    .out_data   (irq_token_vector),
-    .fifo_count (irq_token_count)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (irq_token_push),
+    .in_ready  (irq_token_in_ready),
+    .in_data   (irq_token_push_vector),
+    .out_valid (irq_token_valid),
+    .out_ready (irq_token_ready),
+    .out_data  (irq_token_vector),
+    .fifo_count(irq_token_count)
   );
 
   wire [CSH_IRQ_TOKEN_CNT_W:0] irq_credit_used = irq_reserved_q + irq_token_count;
-  wire                         irq_credit_ok   = (irq_credit_used < CSH_IRQ_TOKEN_DEPTH);
+  wire                         irq_credit_ok = (irq_credit_used < CSH_IRQ_TOKEN_DEPTH);
 
   // ----------------------------------------------------------------------------
   // Row request
   // ----------------------------------------------------------------------------
-  wire                  irq_due_found;
-  wire [NUM_QUEUES-1:0] irq_due_onehot;
-  wire [CSH_QID_W-1:0]  irq_due_index;
+  wire                         irq_due_found;
+  wire [       NUM_QUEUES-1:0] irq_due_onehot;
+  wire [        CSH_QID_W-1:0] irq_due_index;
 
   csh_ffs #(
-    .WIDTH (NUM_QUEUES)
+    .WIDTH(NUM_QUEUES)
   ) u_due_ffs (
-    .ffs_in     (irq_due_q),
-    .ffs_found  (irq_due_found),
-    .ffs_onehot (irq_due_onehot),
-    .ffs_index  (irq_due_index)
+    .ffs_in    (irq_due_q),
+    .ffs_found (irq_due_found),
+    .ffs_onehot(irq_due_onehot),
+    .ffs_index (irq_due_index)
   );
 
-  wire irq_rq_fire  = irq_rq_valid_q && irq_qrd_ready;
-  wire irq_rq_free  = !irq_rq_valid_q || irq_rq_fire;
-  wire irq_rq_open  = irq_run_q && irq_rq_free && irq_credit_ok;
-  wire irq_due_sel  = irq_due_found && !irq_due_busy_q;
-  wire irq_rq_load  = irq_rq_open && (irq_due_sel || cpl_irq_valid);
+  wire irq_rq_fire = irq_rq_valid_q && irq_qrd_ready;
+  wire irq_rq_free = !irq_rq_valid_q || irq_rq_fire;
+  wire irq_rq_open = irq_run_q && irq_rq_free && irq_credit_ok;
+  wire irq_due_sel = irq_due_found && !irq_due_busy_q;
+  wire irq_rq_load = irq_rq_open && (irq_due_sel || cpl_irq_valid);
 
   assign cpl_irq_ready = irq_rq_open && !irq_due_sel;
   assign irq_qrd_valid = irq_rq_valid_q;
@@ -206,21 +206,21 @@ module csh_irq_agg (
   wire              irq_pend_in_ready;
   wire              irq_pend_valid;
   wire [PEND_W-1:0] irq_pend_data;
-  wire [2:0]        irq_pend_count;
+  wire [       2:0] irq_pend_count;
 
   csh_fifo #(
-    .WIDTH (PEND_W),
-    .DEPTH (CSH_IRQ_PEND_DEPTH)
+    .WIDTH(PEND_W),
+    .DEPTH(CSH_IRQ_PEND_DEPTH)
   ) u_pend_fifo (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .in_valid   (irq_rq_fire),
-    .in_ready   (irq_pend_in_ready),
-    .in_data    ({irq_rq_kind_q, irq_rq_qid_q}),
-    .out_valid  (irq_pend_valid),
-    .out_ready  (qctx_irq_rd_valid),
-    .out_data   (irq_pend_data),
-    .fifo_count (irq_pend_count)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (irq_rq_fire),
+    .in_ready  (irq_pend_in_ready),
+    .in_data   ({irq_rq_kind_q, irq_rq_qid_q}),
+    .out_valid (irq_pend_valid),
+    .out_ready (qctx_irq_rd_valid),
+    .out_data  (irq_pend_data),
+    .fifo_count(irq_pend_count)
   );
 
   // ----------------------------------------------------------------------------
@@ -261,18 +261,18 @@ module csh_irq_agg (
   wire [CSH_AGG_W-1:0] irq_count_wdata;
 
   csh_ram_1r1w #(
-    .DEPTH (NUM_QUEUES),
-    .WIDTH (CSH_AGG_W),
-    .SHAPE (CSH_SHAPE_RF_64X64)
+    .DEPTH(NUM_QUEUES),
+    .WIDTH(CSH_AGG_W),
+    .SHAPE(CSH_SHAPE_RF_64X64)
   ) u_count_ram (
-    .clk       (clk),
-    .ram_ren   (qctx_irq_rd_valid),
-    .ram_raddr (irq_pend_qid),
-    .ram_rdata (irq_count_rdata),
-    .ram_wen   (irq_count_wen),
-    .ram_waddr (irq_qid_s1),
-    .ram_wdata (irq_count_wdata),
-    .ram_wmask ({CSH_AGG_W{1'b1}})
+    .clk      (clk),
+    .ram_ren  (qctx_irq_rd_valid),
+    .ram_raddr(irq_pend_qid),
+    .ram_rdata(irq_count_rdata),
+    .ram_wen  (irq_count_wen),
+    .ram_waddr(irq_qid_s1),
+    .ram_wdata(irq_count_wdata),
+    .ram_wmask({CSH_AGG_W{1'b1}})
   );
 
   // A row written in the cycle it was read comes from the forward register
@@ -296,25 +296,23 @@ module csh_irq_agg (
   // Decision
   // ----------------------------------------------------------------------------
   // The admin CQ, a CQ with CD set and a CQ with TIME 0 signal every entry.
-  wire                 irq_armed_s1 = irq_armed_q[irq_qid_s1];
+  wire irq_armed_s1 = irq_armed_q[irq_qid_s1];
   wire [CSH_AGG_W-1:0] irq_row_count_s1 = irq_fwd_hit_s1 ? irq_fwd_count_q : irq_count_rdata;
   wire [CSH_AGG_W-1:0] irq_count_s1 = irq_armed_s1 ? irq_row_count_s1 : {CSH_AGG_W{1'b0}};
-  wire                 irq_due_s1   = irq_due_q[irq_qid_s1];
-  wire                 irq_plain_s1 = (irq_qid_s1 == {CSH_QID_W{1'b0}}) || irq_cd_s1 ||
-                                      (irq_time_s1 == {CSH_AGG_W{1'b0}});
-  wire                 irq_notify_s1 = irq_valid_s1 && (irq_kind_s1 == CSH_IRQ_KIND_NOTIFY) &&
-                                       irq_ien_s1 && !irq_due_s1;
-  wire                 irq_full_s1   = (irq_count_s1 >= irq_thr_s1);
-  wire                 irq_send_s1   = irq_notify_s1 && (irq_plain_s1 || irq_full_s1);
-  wire                 irq_inc_s1    = irq_notify_s1 && !irq_plain_s1 && !irq_full_s1;
-  wire                 irq_arm_s1    = irq_inc_s1 && !irq_armed_s1;
-  wire                 irq_done_s1   = irq_valid_s1 && (irq_kind_s1 == CSH_IRQ_KIND_DUE);
-  wire                 irq_fire_s1   = irq_done_s1 && irq_due_s1 && irq_ien_s1;
+  wire irq_due_s1 = irq_due_q[irq_qid_s1];
+  wire irq_plain_s1 = (irq_qid_s1 == {CSH_QID_W{1'b0}}) || irq_cd_s1 || (irq_time_s1 == {CSH_AGG_W{1'b0}});
+  wire irq_notify_s1 = irq_valid_s1 && (irq_kind_s1 == CSH_IRQ_KIND_NOTIFY) && irq_ien_s1 && !irq_due_s1;
+  wire irq_full_s1 = (irq_count_s1 >= irq_thr_s1);
+  wire irq_send_s1 = irq_notify_s1 && (irq_plain_s1 || irq_full_s1);
+  wire irq_inc_s1 = irq_notify_s1 && !irq_plain_s1 && !irq_full_s1;
+  wire irq_arm_s1 = irq_inc_s1 && !irq_armed_s1;
+  wire irq_done_s1 = irq_valid_s1 && (irq_kind_s1 == CSH_IRQ_KIND_DUE);
+  wire irq_fire_s1 = irq_done_s1 && irq_due_s1 && irq_ien_s1;
 
-  assign irq_count_wen   = irq_inc_s1;
+  assign irq_count_wen = irq_inc_s1;
   assign irq_count_wdata = irq_count_s1 + 1'b1;
 
-  assign irq_token_push        = irq_send_s1 || irq_fire_s1 || irq_resend_take;
+  assign irq_token_push = irq_send_s1 || irq_fire_s1 || irq_resend_take;
   assign irq_token_push_vector = irq_resend_take ? irq_resend_vector : irq_iv_s1;
 
   // Resent vectors take the FIFO only in a cycle without a row answer or a new
@@ -349,25 +347,24 @@ module csh_irq_agg (
   // ----------------------------------------------------------------------------
   // A tick in the arming cycle is not counted, so the deadline starts from the
   // tick count after this cycle.
-  wire [DL_W-1:0] irq_now_next       = irq_now_q + {{(DL_W - 1) {1'b0}}, irq_tick_q};
-  wire [DL_W-1:0] irq_deadline_wdata = irq_now_next +
-                                       {{(DL_W - CSH_AGG_W) {1'b0}}, irq_time_s1};
+  wire [DL_W-1:0] irq_now_next = irq_now_q + {{(DL_W - 1) {1'b0}}, irq_tick_q};
+  wire [DL_W-1:0] irq_deadline_wdata = irq_now_next + {{(DL_W - CSH_AGG_W) {1'b0}}, irq_time_s1};
   wire [DL_W-1:0] irq_deadline_rdata;
   wire            irq_sweep_ren = irq_armed_q[irq_sweep_qid_q];
 
   csh_ram_1r1w #(
-    .DEPTH (NUM_QUEUES),
-    .WIDTH (DL_W),
-    .SHAPE (CSH_SHAPE_RF_64X64)
+    .DEPTH(NUM_QUEUES),
+    .WIDTH(DL_W),
+    .SHAPE(CSH_SHAPE_RF_64X64)
   ) u_deadline_ram (
-    .clk       (clk),
-    .ram_ren   (irq_sweep_ren),
-    .ram_raddr (irq_sweep_qid_q),
-    .ram_rdata (irq_deadline_rdata),
-    .ram_wen   (irq_arm_s1),
-    .ram_waddr (irq_qid_s1),
-    .ram_wdata (irq_deadline_wdata),
-    .ram_wmask ({DL_W{1'b1}})
+    .clk      (clk),
+    .ram_ren  (irq_sweep_ren),
+    .ram_raddr(irq_sweep_qid_q),
+    .ram_rdata(irq_deadline_rdata),
+    .ram_wen  (irq_arm_s1),
+    .ram_waddr(irq_qid_s1),
+    .ram_wdata(irq_deadline_wdata),
+    .ram_wmask({DL_W{1'b1}})
   );
 
   // ----------------------------------------------------------------------------
@@ -382,8 +379,7 @@ module csh_irq_agg (
       irq_sweep_valid_s1 <= 1'b0;
       irq_sweep_qid_s1   <= {CSH_QID_W{1'b0}};
     end else begin
-      irq_sweep_qid_q    <= (irq_sweep_qid_q == LAST_QID) ? {CSH_QID_W{1'b0}} :
-                                                            irq_sweep_qid_q + 1'b1;
+      irq_sweep_qid_q    <= (irq_sweep_qid_q == LAST_QID) ? {CSH_QID_W{1'b0}} : irq_sweep_qid_q + 1'b1;
       irq_sweep_valid_s1 <= irq_sweep_ren;
       irq_sweep_qid_s1   <= irq_sweep_qid_q;
     end
@@ -392,8 +388,8 @@ module csh_irq_agg (
   // The deadline is reached when the tick count is at or past it, modulo the
   // deadline width. The CQ must still be armed, and a send in the same cycle
   // takes precedence.
-  wire [DL_W-1:0] irq_sweep_late   = irq_now_q - irq_deadline_rdata;
-  wire            irq_sweep_hit_s1 = irq_valid_s1 && (irq_qid_s1 == irq_sweep_qid_s1);
+  wire [DL_W-1:0] irq_sweep_late = irq_now_q - irq_deadline_rdata;
+  wire irq_sweep_hit_s1 = irq_valid_s1 && (irq_qid_s1 == irq_sweep_qid_s1);
   wire            irq_expire_s1    = irq_sweep_valid_s1 && irq_armed_q[irq_sweep_qid_s1] &&
                                      !irq_sweep_late[DL_W-1] &&
                                      !(irq_sweep_hit_s1 && irq_send_s1);
@@ -402,15 +398,14 @@ module csh_irq_agg (
   // Per-CQ armed and due bits
   // ----------------------------------------------------------------------------
   wire irq_evt_all = qctx_evt_valid && (qctx_evt_op == CSH_QOP_INVALIDATE);
-  wire irq_evt_one = qctx_evt_valid && ((qctx_evt_op == CSH_QOP_CREATE_CQ) ||
-                                        (qctx_evt_op == CSH_QOP_DELETE_CQ));
+  wire irq_evt_one = qctx_evt_valid && ((qctx_evt_op == CSH_QOP_CREATE_CQ) || (qctx_evt_op == CSH_QOP_DELETE_CQ));
 
   genvar q;
   generate
     for (q = 0; q < NUM_QUEUES; q = q + 1) begin : g_cq
-      wire irq_hit    = (irq_qid_s1 == q);
+      wire irq_hit = (irq_qid_s1 == q);
       wire irq_expire = irq_expire_s1 && (irq_sweep_qid_s1 == q);
-      wire irq_clear  = irq_evt_all || (irq_evt_one && (qctx_evt_qid == q));
+      wire irq_clear = irq_evt_all || (irq_evt_one && (qctx_evt_qid == q));
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

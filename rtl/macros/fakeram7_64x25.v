@@ -4,12 +4,12 @@
 // ============================================================================
 
 module fakeram7_64x25 (
-    rd_out,
-    addr_in,
-    we_in,
-    wd_in,
-    clk,
-    ce_in
+  rd_out,
+  addr_in,
+  we_in,
+  wd_in,
+  clk,
+  ce_in
 );
 
   localparam BITS = 25;

@@ -4,12 +4,12 @@
 // ============================================================================
 
 module fakeram_256x128 (
-    rd_out,
-    addr_in,
-    we_in,
-    wd_in,
-    clk,
-    ce_in
+  rd_out,
+  addr_in,
+  we_in,
+  wd_in,
+  clk,
+  ce_in
 );
 
   localparam BITS = 128;

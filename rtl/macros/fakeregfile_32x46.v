@@ -4,15 +4,15 @@
 // ============================================================================
 
 module fakeregfile_32x46 (
-    rdata_out,
-    raddr_in,
-    ren_in,
-    wdata_in,
-    waddr_in,
-    wen_in,
-    wmask_in,
-    rclk,
-    wclk
+  rdata_out,
+  raddr_in,
+  ren_in,
+  wdata_in,
+  waddr_in,
+  wen_in,
+  wmask_in,
+  rclk,
+  wclk
 );
 
   localparam BITS = 46;

@@ -72,15 +72,15 @@ module csh_prp #(
   prp_chunk_ready
 );
 
-`include "csh_params.vh"
-`include "csh_nvme_defs.vh"
-`include "csh_msg.vh"
-`include "csh_prp_defs.vh"
-`include "csh_ram_shapes.vh"
-`include "csh_clog2.vh"
+  `include "csh_params.vh"
+  `include "csh_nvme_defs.vh"
+  `include "csh_msg.vh"
+  `include "csh_prp_defs.vh"
+  `include "csh_ram_shapes.vh"
+  `include "csh_clog2.vh"
 
-  input  wire clk;
-  input  wire rst_n;
+  input wire clk;
+  input wire rst_n;
 
   output wire prp_hrd_valid;
   output wire [CSH_HADDR_W-1:0] prp_hrd_addr;
@@ -117,103 +117,101 @@ module csh_prp #(
   output wire [CSH_CHUNK_LEN_W-1:0] prp_chunk_seg0_len;
   output wire [CSH_HADDR_W-1:0] prp_chunk_seg1_addr;
 
-  input  wire prp_hrd_ready;
-  input  wire dma_prp_rsp_valid;
-  input  wire [CSH_COOKIE_W-1:0] dma_rsp_cookie;
-  input  wire [CSH_BEAT_IDX_W-1:0] dma_rsp_beat;
-  input  wire [CSH_HDATA_W-1:0] dma_rsp_data;
-  input  wire dma_rsp_err;
-  input  wire dma_rsp_last;
-  input  wire cmd_disp_valid;
-  input  wire [CSH_CTX_W-1:0] cmd_disp_ctx;
-  input  wire [CSH_QID_W-1:0] cmd_disp_sqid;
-  input  wire [CSH_SEQ_W-1:0] cmd_disp_seq;
-  input  wire cmd_disp_fw;
-  input  wire [CSH_XFER_W-1:0] cmd_disp_len;
-  input  wire [CSH_SLOTCNT_W-1:0] cmd_disp_chunks;
-  input  wire [CSH_SQE_W-1:0] cmd_disp_sqe;
-  input  wire prp_bedesc_ready;
-  input  wire prp_mbox_ready;
-  input  wire cmd_chunk_valid;
-  input  wire [CSH_CTX_W-1:0] cmd_chunk_ctx;
-  input  wire [CSH_CHUNK_W-1:0] cmd_chunk_chunk;
-  input  wire cmd_chunk_dir;
-  input  wire [CSH_BUF_AW-1:0] cmd_chunk_buf_addr;
-  input  wire [CSH_CHUNK_LEN_W-1:0] cmd_chunk_nbytes;
-  input  wire [CSH_XFER_W-1:0] cmd_chunk_total_len;
-  input  wire cmd_chunk_skip;
-  input  wire cmd_chunk_fw;
-  input  wire prp_chunk_ready;
+  input wire prp_hrd_ready;
+  input wire dma_prp_rsp_valid;
+  input wire [CSH_COOKIE_W-1:0] dma_rsp_cookie;
+  input wire [CSH_BEAT_IDX_W-1:0] dma_rsp_beat;
+  input wire [CSH_HDATA_W-1:0] dma_rsp_data;
+  input wire dma_rsp_err;
+  input wire dma_rsp_last;
+  input wire cmd_disp_valid;
+  input wire [CSH_CTX_W-1:0] cmd_disp_ctx;
+  input wire [CSH_QID_W-1:0] cmd_disp_sqid;
+  input wire [CSH_SEQ_W-1:0] cmd_disp_seq;
+  input wire cmd_disp_fw;
+  input wire [CSH_XFER_W-1:0] cmd_disp_len;
+  input wire [CSH_SLOTCNT_W-1:0] cmd_disp_chunks;
+  input wire [CSH_SQE_W-1:0] cmd_disp_sqe;
+  input wire prp_bedesc_ready;
+  input wire prp_mbox_ready;
+  input wire cmd_chunk_valid;
+  input wire [CSH_CTX_W-1:0] cmd_chunk_ctx;
+  input wire [CSH_CHUNK_W-1:0] cmd_chunk_chunk;
+  input wire cmd_chunk_dir;
+  input wire [CSH_BUF_AW-1:0] cmd_chunk_buf_addr;
+  input wire [CSH_CHUNK_LEN_W-1:0] cmd_chunk_nbytes;
+  input wire [CSH_XFER_W-1:0] cmd_chunk_total_len;
+  input wire cmd_chunk_skip;
+  input wire cmd_chunk_fw;
+  input wire prp_chunk_ready;
 
   // ----------------------------------------------------------------------------
   // Sizes
   // ----------------------------------------------------------------------------
-  localparam IW     = CSH_PRP_PEND_W;
+  localparam IW = CSH_PRP_PEND_W;
   localparam CTX_AW = csh_clog2(NUM_CTX);
 
-  localparam PTR_SHAPE  = (NUM_CTX * CSH_PRP_PTR_W > CSH_FLOP_RAM_MAX_BITS) ?
-                          CSH_SHAPE_RAM_256X128 : CSH_SHAPE_FLOP;
-  localparam NEXT_SHAPE = (NUM_CTX * CSH_PRP_NEXT_W > CSH_FLOP_RAM_MAX_BITS) ?
-                          CSH_SHAPE_RAM_256X64 : CSH_SHAPE_FLOP;
-  localparam BANK_SHAPE = (NUM_CTX * CSH_PRP_BANK_W > CSH_FLOP_RAM_MAX_BITS) ?
-                          CSH_SHAPE_RAM7_256X256 : CSH_SHAPE_FLOP;
+  localparam PTR_SHAPE = (NUM_CTX * CSH_PRP_PTR_W > CSH_FLOP_RAM_MAX_BITS) ? CSH_SHAPE_RAM_256X128 : CSH_SHAPE_FLOP;
+  localparam NEXT_SHAPE = (NUM_CTX * CSH_PRP_NEXT_W > CSH_FLOP_RAM_MAX_BITS) ? CSH_SHAPE_RAM_256X64 : CSH_SHAPE_FLOP;
+  localparam BANK_SHAPE = (NUM_CTX * CSH_PRP_BANK_W > CSH_FLOP_RAM_MAX_BITS) ? CSH_SHAPE_RAM7_256X256 : CSH_SHAPE_FLOP;
 
   // ----------------------------------------------------------------------------
   // Internal nets
   // ----------------------------------------------------------------------------
-  wire                       prp_look_valid;
-  wire [CSH_CTX_W-1:0]       prp_look_ctx;
-  wire                       prp_look_take;
-  wire                       prp_eng_idle;
-  wire                       prp_ptr_free;
+  wire                                      prp_look_valid;
+  wire [                     CSH_CTX_W-1:0] prp_look_ctx;
+  wire                                      prp_look_take;
+  wire                                      prp_eng_idle;
+  wire                                      prp_ptr_free;
 
-  wire [IW-1:0]              prp_eng_index;
-  wire [CSH_CTX_W-1:0]       prp_eng_ctx;
-  wire [CSH_CHUNK_W-1:0]     prp_eng_chunk;
-  wire                       prp_eng_dir;
-  wire [CSH_BUF_AW-1:0]      prp_eng_buf_addr;
-  wire [CSH_CHUNK_LEN_W-1:0] prp_eng_nbytes;
-  wire [CSH_XFER_W-1:0]      prp_eng_total_len;
-  wire                       prp_eng_fw;
-  wire                       prp_eng_skip;
-  wire                       prp_eng_host_err;
-  wire                       prp_eng_blocked;
-  wire                       prp_eng_out;
-  wire                       prp_eng_fill;
-  wire                       prp_eng_wait;
-  wire [CSH_PRP_TAG_W-1:0]   prp_eng_fill_tag;
+  wire [                            IW-1:0] prp_eng_index;
+  wire [                     CSH_CTX_W-1:0] prp_eng_ctx;
+  wire [                   CSH_CHUNK_W-1:0] prp_eng_chunk;
+  wire                                      prp_eng_dir;
+  wire [                    CSH_BUF_AW-1:0] prp_eng_buf_addr;
+  wire [               CSH_CHUNK_LEN_W-1:0] prp_eng_nbytes;
+  wire [                    CSH_XFER_W-1:0] prp_eng_total_len;
+  wire                                      prp_eng_fw;
+  wire                                      prp_eng_skip;
+  wire                                      prp_eng_host_err;
+  wire                                      prp_eng_blocked;
+  wire                                      prp_eng_out;
+  wire                                      prp_eng_fill;
+  wire                                      prp_eng_wait;
+  wire [                 CSH_PRP_TAG_W-1:0] prp_eng_fill_tag;
 
-  wire [CSH_CTX_W-1:0]       prp_land_ctx_s1;
-  wire [CSH_PRP_TAG_W-1:0]   prp_land_tag_s1;
+  wire [                     CSH_CTX_W-1:0] prp_land_ctx_s1;
+  wire [                 CSH_PRP_TAG_W-1:0] prp_land_tag_s1;
 
   wire [CSH_PRP_PEND_NUM*CSH_PRP_PST_W-1:0] prp_pend_state_flat;
-  wire [CSH_PRP_PEND_NUM*CSH_CTX_W-1:0]     prp_pend_ctx_flat;
+  wire [    CSH_PRP_PEND_NUM*CSH_CTX_W-1:0] prp_pend_ctx_flat;
 
-  wire                       prp_win_read_s3;
-  wire [CSH_PRP_PTR_W-1:0]   prp_ptr_rdata;
-  wire [CSH_PRP_BANK_W-1:0]  prp_bank0_rdata;
-  wire [CSH_PRP_BANK_W-1:0]  prp_bank1_rdata;
-  wire [CSH_PRP_NEXT_W-1:0]  prp_next_rdata;
+  wire                                      prp_win_read_s3;
+  wire [                 CSH_PRP_PTR_W-1:0] prp_ptr_rdata;
+  wire [                CSH_PRP_BANK_W-1:0] prp_bank0_rdata;
+  wire [                CSH_PRP_BANK_W-1:0] prp_bank1_rdata;
+  wire [                CSH_PRP_NEXT_W-1:0] prp_next_rdata;
 
   // ----------------------------------------------------------------------------
   // List read landing
   // ----------------------------------------------------------------------------
-  reg                                    prp_land_valid_s1;
-  reg [IW-1:0]                           prp_land_index_s1;
-  reg [CSH_BEAT_IDX_W-1:0]               prp_land_beat_s1;
-  reg                                    prp_land_err_s1;
-  reg                                    prp_land_last_s1;
-  reg [CSH_PRP_LANES*CSH_PRP_ENT_W-1:0]  prp_land_ents_s1;
+  reg                                       prp_land_valid_s1;
+  reg  [                            IW-1:0] prp_land_index_s1;
+  reg  [                CSH_BEAT_IDX_W-1:0] prp_land_beat_s1;
+  reg                                       prp_land_err_s1;
+  reg                                       prp_land_last_s1;
+  reg  [   CSH_PRP_LANES*CSH_PRP_ENT_W-1:0] prp_land_ents_s1;
 
-  wire [CSH_PRP_LANES*CSH_PRP_ENT_W-1:0] prp_rsp_ents;
+  wire [   CSH_PRP_LANES*CSH_PRP_ENT_W-1:0] prp_rsp_ents;
 
   genvar lane;
   generate
     for (lane = 0; lane < CSH_PRP_LANES; lane = lane + 1) begin : g_lane
       wire [CSH_PRP_QWORD_W-1:0] qword = dma_rsp_data[lane*CSH_PRP_QWORD_W+:CSH_PRP_QWORD_W];
 
-      assign prp_rsp_ents[lane*CSH_PRP_ENT_W+:CSH_PRP_ENT_W] = {|qword[CSH_PAGE_OFS_W-1:0],
-                                                               qword[CSH_PRP_QWORD_W-1:CSH_PAGE_OFS_W]};
+      assign prp_rsp_ents[lane*CSH_PRP_ENT_W+:CSH_PRP_ENT_W] = {
+        |qword[CSH_PAGE_OFS_W-1:0], qword[CSH_PRP_QWORD_W-1:CSH_PAGE_OFS_W]
+      };
     end
   endgenerate
 
@@ -244,14 +242,14 @@ module csh_prp #(
   // Beat line, bank and chain pointer
   wire [CSH_PRP_LINE_W-1:0] prp_land_line = prp_land_tag_s1[CSH_PRP_LINE_W-1:0] +
                                             {{(CSH_PRP_LINE_W - CSH_BEAT_IDX_W) {1'b0}}, prp_land_beat_s1};
-  wire prp_land_list  = prp_land_tag_s1[CSH_PRP_TAG_LIST_BIT];
-  wire prp_land_busy  = prp_land_valid_s1;
+  wire prp_land_list = prp_land_tag_s1[CSH_PRP_TAG_LIST_BIT];
+  wire prp_land_busy = prp_land_valid_s1;
   wire prp_land_write = prp_land_valid_s1 && !prp_land_err_s1;
   wire prp_land_bank1 = prp_land_line[0];
   wire prp_land_chain = prp_land_write && !prp_land_list && (prp_land_line == CSH_PRP_LAST_LINE);
 
   wire [CSH_PRP_BANK_W-1:0] prp_land_row = {1'b1, prp_land_list, prp_land_line, prp_land_ents_s1};
-  wire [CSH_PRP_ENT_W-1:0]  prp_land_chain_ent = prp_land_ents_s1[CSH_PRP_CHAIN_LANE*CSH_PRP_ENT_W+:CSH_PRP_ENT_W];
+  wire [CSH_PRP_ENT_W-1:0] prp_land_chain_ent = prp_land_ents_s1[CSH_PRP_CHAIN_LANE*CSH_PRP_ENT_W+:CSH_PRP_ENT_W];
   wire [CSH_PRP_NEXT_W-1:0] prp_land_next_row = {1'b1, prp_land_chain_ent};
 
   // ----------------------------------------------------------------------------
@@ -265,8 +263,8 @@ module csh_prp #(
   reg prp_disp_mbox_q;
 
   wire prp_disp_offered = prp_disp_be_q || prp_disp_mbox_q;
-  wire prp_disp_want    = cmd_disp_valid && !prp_disp_offered;
-  wire prp_disp_write   = prp_disp_want && prp_ptr_free && !prp_land_busy;
+  wire prp_disp_want = cmd_disp_valid && !prp_disp_offered;
+  wire prp_disp_write = prp_disp_want && prp_ptr_free && !prp_land_busy;
 
   assign cmd_disp_ready = (prp_disp_be_q && prp_bedesc_ready) || (prp_disp_mbox_q && prp_mbox_ready);
 
@@ -299,32 +297,32 @@ module csh_prp #(
   assign prp_bedesc_cid    = cmd_disp_sqe[CSH_SQE_CID_LSB+:CSH_SQE_CID_W];
   assign prp_bedesc_seq    = cmd_disp_seq;
 
-  assign prp_mbox_valid = prp_disp_mbox_q;
-  assign prp_mbox_ctx   = cmd_disp_ctx;
-  assign prp_mbox_sqid  = cmd_disp_sqid;
-  assign prp_mbox_seq   = cmd_disp_seq;
-  assign prp_mbox_sqe   = cmd_disp_sqe;
+  assign prp_mbox_valid    = prp_disp_mbox_q;
+  assign prp_mbox_ctx      = cmd_disp_ctx;
+  assign prp_mbox_sqid     = cmd_disp_sqid;
+  assign prp_mbox_seq      = cmd_disp_seq;
+  assign prp_mbox_sqe      = cmd_disp_sqe;
 
   // ----------------------------------------------------------------------------
   // RAM port selection
   // ----------------------------------------------------------------------------
   // Landing beats cannot wait, so they own the window banks in their cycle.
   // Dispatch comes next and new lookups last.
-  assign prp_look_take = prp_look_valid && prp_eng_idle && !prp_disp_want;
+  assign prp_look_take     = prp_look_valid && prp_eng_idle && !prp_disp_want;
 
   wire [CTX_AW-1:0] prp_disp_addr = cmd_disp_ctx[CTX_AW-1:0];
   wire [CTX_AW-1:0] prp_look_addr = prp_look_ctx[CTX_AW-1:0];
   wire [CTX_AW-1:0] prp_land_addr = prp_land_ctx_s1[CTX_AW-1:0];
-  wire [CTX_AW-1:0] prp_eng_addr  = prp_eng_ctx[CTX_AW-1:0];
+  wire [CTX_AW-1:0] prp_eng_addr = prp_eng_ctx[CTX_AW-1:0];
 
-  wire [CTX_AW-1:0] prp_win_addr = prp_disp_write ? prp_disp_addr :
-                                   prp_land_busy ? prp_land_addr : prp_eng_addr;
+  wire [CTX_AW-1:0] prp_win_addr = prp_disp_write ? prp_disp_addr : prp_land_busy ? prp_land_addr : prp_eng_addr;
 
   wire prp_ptr_ce = prp_disp_write || prp_look_take;
   wire prp_ptr_we = prp_disp_write;
   wire [CTX_AW-1:0] prp_ptr_addr = prp_disp_write ? prp_disp_addr : prp_look_addr;
-  wire [CSH_PRP_PTR_W-1:0] prp_ptr_wdata = {cmd_disp_sqe[CSH_SQE_PRP2_LSB+:CSH_SQE_PRP2_W],
-                                            cmd_disp_sqe[CSH_SQE_PRP1_LSB+:CSH_SQE_PRP1_W]};
+  wire [CSH_PRP_PTR_W-1:0] prp_ptr_wdata = {
+    cmd_disp_sqe[CSH_SQE_PRP2_LSB+:CSH_SQE_PRP2_W], cmd_disp_sqe[CSH_SQE_PRP1_LSB+:CSH_SQE_PRP1_W]
+  };
 
   wire prp_bank0_land = prp_land_write && !prp_land_bank1;
   wire prp_bank1_land = prp_land_write && prp_land_bank1;
@@ -343,149 +341,149 @@ module csh_prp #(
   // PRP RAMs
   // ----------------------------------------------------------------------------
   csh_ram_sp #(
-      .DEPTH(NUM_CTX),
-      .WIDTH(CSH_PRP_PTR_W),
-      .SHAPE(PTR_SHAPE)
+    .DEPTH(NUM_CTX),
+    .WIDTH(CSH_PRP_PTR_W),
+    .SHAPE(PTR_SHAPE)
   ) u_ptr_ram (
-      .clk      (clk),
-      .ram_ce   (prp_ptr_ce),
-      .ram_we   (prp_ptr_we),
-      .ram_addr (prp_ptr_addr),
-      .ram_wdata(prp_ptr_wdata),
-      .ram_rdata(prp_ptr_rdata)
+    .clk      (clk),
+    .ram_ce   (prp_ptr_ce),
+    .ram_we   (prp_ptr_we),
+    .ram_addr (prp_ptr_addr),
+    .ram_wdata(prp_ptr_wdata),
+    .ram_rdata(prp_ptr_rdata)
   );
 
   csh_ram_sp #(
-      .DEPTH(NUM_CTX),
-      .WIDTH(CSH_PRP_NEXT_W),
-      .SHAPE(NEXT_SHAPE)
+    .DEPTH(NUM_CTX),
+    .WIDTH(CSH_PRP_NEXT_W),
+    .SHAPE(NEXT_SHAPE)
   ) u_next_ram (
-      .clk      (clk),
-      .ram_ce   (prp_next_ce),
-      .ram_we   (prp_next_we),
-      .ram_addr (prp_win_addr),
-      .ram_wdata(prp_next_wdata),
-      .ram_rdata(prp_next_rdata)
+    .clk      (clk),
+    .ram_ce   (prp_next_ce),
+    .ram_we   (prp_next_we),
+    .ram_addr (prp_win_addr),
+    .ram_wdata(prp_next_wdata),
+    .ram_rdata(prp_next_rdata)
   );
 
   csh_ram_sp #(
-      .DEPTH(NUM_CTX),
-      .WIDTH(CSH_PRP_BANK_W),
-      .SHAPE(BANK_SHAPE)
+    .DEPTH(NUM_CTX),
+    .WIDTH(CSH_PRP_BANK_W),
+    .SHAPE(BANK_SHAPE)
   ) u_bank0_ram (
-      .clk      (clk),
-      .ram_ce   (prp_bank0_ce),
-      .ram_we   (prp_bank0_we),
-      .ram_addr (prp_win_addr),
-      .ram_wdata(prp_bank_wdata),
-      .ram_rdata(prp_bank0_rdata)
+    .clk      (clk),
+    .ram_ce   (prp_bank0_ce),
+    .ram_we   (prp_bank0_we),
+    .ram_addr (prp_win_addr),
+    .ram_wdata(prp_bank_wdata),
+    .ram_rdata(prp_bank0_rdata)
   );
 
   csh_ram_sp #(
-      .DEPTH(NUM_CTX),
-      .WIDTH(CSH_PRP_BANK_W),
-      .SHAPE(BANK_SHAPE)
+    .DEPTH(NUM_CTX),
+    .WIDTH(CSH_PRP_BANK_W),
+    .SHAPE(BANK_SHAPE)
   ) u_bank1_ram (
-      .clk      (clk),
-      .ram_ce   (prp_bank1_ce),
-      .ram_we   (prp_bank1_we),
-      .ram_addr (prp_win_addr),
-      .ram_wdata(prp_bank_wdata),
-      .ram_rdata(prp_bank1_rdata)
+    .clk      (clk),
+    .ram_ce   (prp_bank1_ce),
+    .ram_we   (prp_bank1_we),
+    .ram_addr (prp_win_addr),
+    .ram_wdata(prp_bank_wdata),
+    .ram_rdata(prp_bank1_rdata)
   );
 
   // ----------------------------------------------------------------------------
   // Pending chunk table
   // ----------------------------------------------------------------------------
   csh_prp_pending u_pending (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .cmd_chunk_valid    (cmd_chunk_valid),
-      .cmd_chunk_ready    (cmd_chunk_ready),
-      .cmd_chunk_ctx      (cmd_chunk_ctx),
-      .cmd_chunk_chunk    (cmd_chunk_chunk),
-      .cmd_chunk_dir      (cmd_chunk_dir),
-      .cmd_chunk_buf_addr (cmd_chunk_buf_addr),
-      .cmd_chunk_nbytes   (cmd_chunk_nbytes),
-      .cmd_chunk_total_len(cmd_chunk_total_len),
-      .cmd_chunk_skip     (cmd_chunk_skip),
-      .cmd_chunk_fw       (cmd_chunk_fw),
-      .prp_look_valid     (prp_look_valid),
-      .prp_look_ctx       (prp_look_ctx),
-      .prp_look_take      (prp_look_take),
-      .prp_eng_index      (prp_eng_index),
-      .prp_eng_ctx        (prp_eng_ctx),
-      .prp_eng_chunk      (prp_eng_chunk),
-      .prp_eng_dir        (prp_eng_dir),
-      .prp_eng_buf_addr   (prp_eng_buf_addr),
-      .prp_eng_nbytes     (prp_eng_nbytes),
-      .prp_eng_total_len  (prp_eng_total_len),
-      .prp_eng_fw         (prp_eng_fw),
-      .prp_eng_skip       (prp_eng_skip),
-      .prp_eng_host_err   (prp_eng_host_err),
-      .prp_eng_blocked    (prp_eng_blocked),
-      .prp_eng_out        (prp_eng_out),
-      .prp_eng_fill       (prp_eng_fill),
-      .prp_eng_wait       (prp_eng_wait),
-      .prp_eng_fill_tag   (prp_eng_fill_tag),
-      .prp_land_valid_s1  (prp_land_valid_s1),
-      .prp_land_index_s1  (prp_land_index_s1),
-      .prp_land_err_s1    (prp_land_err_s1),
-      .prp_land_last_s1   (prp_land_last_s1),
-      .prp_land_ctx_s1    (prp_land_ctx_s1),
-      .prp_land_tag_s1    (prp_land_tag_s1),
-      .prp_pend_state_flat(prp_pend_state_flat),
-      .prp_pend_ctx_flat  (prp_pend_ctx_flat)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .cmd_chunk_valid    (cmd_chunk_valid),
+    .cmd_chunk_ready    (cmd_chunk_ready),
+    .cmd_chunk_ctx      (cmd_chunk_ctx),
+    .cmd_chunk_chunk    (cmd_chunk_chunk),
+    .cmd_chunk_dir      (cmd_chunk_dir),
+    .cmd_chunk_buf_addr (cmd_chunk_buf_addr),
+    .cmd_chunk_nbytes   (cmd_chunk_nbytes),
+    .cmd_chunk_total_len(cmd_chunk_total_len),
+    .cmd_chunk_skip     (cmd_chunk_skip),
+    .cmd_chunk_fw       (cmd_chunk_fw),
+    .prp_look_valid     (prp_look_valid),
+    .prp_look_ctx       (prp_look_ctx),
+    .prp_look_take      (prp_look_take),
+    .prp_eng_index      (prp_eng_index),
+    .prp_eng_ctx        (prp_eng_ctx),
+    .prp_eng_chunk      (prp_eng_chunk),
+    .prp_eng_dir        (prp_eng_dir),
+    .prp_eng_buf_addr   (prp_eng_buf_addr),
+    .prp_eng_nbytes     (prp_eng_nbytes),
+    .prp_eng_total_len  (prp_eng_total_len),
+    .prp_eng_fw         (prp_eng_fw),
+    .prp_eng_skip       (prp_eng_skip),
+    .prp_eng_host_err   (prp_eng_host_err),
+    .prp_eng_blocked    (prp_eng_blocked),
+    .prp_eng_out        (prp_eng_out),
+    .prp_eng_fill       (prp_eng_fill),
+    .prp_eng_wait       (prp_eng_wait),
+    .prp_eng_fill_tag   (prp_eng_fill_tag),
+    .prp_land_valid_s1  (prp_land_valid_s1),
+    .prp_land_index_s1  (prp_land_index_s1),
+    .prp_land_err_s1    (prp_land_err_s1),
+    .prp_land_last_s1   (prp_land_last_s1),
+    .prp_land_ctx_s1    (prp_land_ctx_s1),
+    .prp_land_tag_s1    (prp_land_tag_s1),
+    .prp_pend_state_flat(prp_pend_state_flat),
+    .prp_pend_ctx_flat  (prp_pend_ctx_flat)
   );
 
   // ----------------------------------------------------------------------------
   // Lookup engine
   // ----------------------------------------------------------------------------
   csh_prp_lookup u_lookup (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .prp_look_take      (prp_look_take),
-      .prp_eng_idle       (prp_eng_idle),
-      .prp_ptr_free       (prp_ptr_free),
-      .prp_ptr_rdata      (prp_ptr_rdata),
-      .prp_land_busy      (prp_land_busy),
-      .prp_win_read_s3    (prp_win_read_s3),
-      .prp_bank0_rdata    (prp_bank0_rdata),
-      .prp_bank1_rdata    (prp_bank1_rdata),
-      .prp_next_rdata     (prp_next_rdata),
-      .prp_eng_index      (prp_eng_index),
-      .prp_eng_ctx        (prp_eng_ctx),
-      .prp_eng_chunk      (prp_eng_chunk),
-      .prp_eng_dir        (prp_eng_dir),
-      .prp_eng_buf_addr   (prp_eng_buf_addr),
-      .prp_eng_nbytes     (prp_eng_nbytes),
-      .prp_eng_total_len  (prp_eng_total_len),
-      .prp_eng_fw         (prp_eng_fw),
-      .prp_eng_skip       (prp_eng_skip),
-      .prp_eng_host_err   (prp_eng_host_err),
-      .prp_eng_blocked    (prp_eng_blocked),
-      .prp_eng_out        (prp_eng_out),
-      .prp_eng_fill       (prp_eng_fill),
-      .prp_eng_wait       (prp_eng_wait),
-      .prp_eng_fill_tag   (prp_eng_fill_tag),
-      .prp_hrd_valid      (prp_hrd_valid),
-      .prp_hrd_ready      (prp_hrd_ready),
-      .prp_hrd_addr       (prp_hrd_addr),
-      .prp_hrd_beats      (prp_hrd_beats),
-      .prp_hrd_cookie     (prp_hrd_cookie),
-      .prp_chunk_valid    (prp_chunk_valid),
-      .prp_chunk_ready    (prp_chunk_ready),
-      .prp_chunk_ctx      (prp_chunk_ctx),
-      .prp_chunk_chunk    (prp_chunk_chunk),
-      .prp_chunk_dir      (prp_chunk_dir),
-      .prp_chunk_buf_addr (prp_chunk_buf_addr),
-      .prp_chunk_nbytes   (prp_chunk_nbytes),
-      .prp_chunk_fw       (prp_chunk_fw),
-      .prp_chunk_skip     (prp_chunk_skip),
-      .prp_chunk_status   (prp_chunk_status),
-      .prp_chunk_seg0_addr(prp_chunk_seg0_addr),
-      .prp_chunk_seg0_len (prp_chunk_seg0_len),
-      .prp_chunk_seg1_addr(prp_chunk_seg1_addr)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .prp_look_take      (prp_look_take),
+    .prp_eng_idle       (prp_eng_idle),
+    .prp_ptr_free       (prp_ptr_free),
+    .prp_ptr_rdata      (prp_ptr_rdata),
+    .prp_land_busy      (prp_land_busy),
+    .prp_win_read_s3    (prp_win_read_s3),
+    .prp_bank0_rdata    (prp_bank0_rdata),
+    .prp_bank1_rdata    (prp_bank1_rdata),
+    .prp_next_rdata     (prp_next_rdata),
+    .prp_eng_index      (prp_eng_index),
+    .prp_eng_ctx        (prp_eng_ctx),
+    .prp_eng_chunk      (prp_eng_chunk),
+    .prp_eng_dir        (prp_eng_dir),
+    .prp_eng_buf_addr   (prp_eng_buf_addr),
+    .prp_eng_nbytes     (prp_eng_nbytes),
+    .prp_eng_total_len  (prp_eng_total_len),
+    .prp_eng_fw         (prp_eng_fw),
+    .prp_eng_skip       (prp_eng_skip),
+    .prp_eng_host_err   (prp_eng_host_err),
+    .prp_eng_blocked    (prp_eng_blocked),
+    .prp_eng_out        (prp_eng_out),
+    .prp_eng_fill       (prp_eng_fill),
+    .prp_eng_wait       (prp_eng_wait),
+    .prp_eng_fill_tag   (prp_eng_fill_tag),
+    .prp_hrd_valid      (prp_hrd_valid),
+    .prp_hrd_ready      (prp_hrd_ready),
+    .prp_hrd_addr       (prp_hrd_addr),
+    .prp_hrd_beats      (prp_hrd_beats),
+    .prp_hrd_cookie     (prp_hrd_cookie),
+    .prp_chunk_valid    (prp_chunk_valid),
+    .prp_chunk_ready    (prp_chunk_ready),
+    .prp_chunk_ctx      (prp_chunk_ctx),
+    .prp_chunk_chunk    (prp_chunk_chunk),
+    .prp_chunk_dir      (prp_chunk_dir),
+    .prp_chunk_buf_addr (prp_chunk_buf_addr),
+    .prp_chunk_nbytes   (prp_chunk_nbytes),
+    .prp_chunk_fw       (prp_chunk_fw),
+    .prp_chunk_skip     (prp_chunk_skip),
+    .prp_chunk_status   (prp_chunk_status),
+    .prp_chunk_seg0_addr(prp_chunk_seg0_addr),
+    .prp_chunk_seg0_len (prp_chunk_seg0_len),
+    .prp_chunk_seg1_addr(prp_chunk_seg1_addr)
   );
 
 endmodule

@@ -4,131 +4,131 @@
 // ============================================================================
 
 module csh_prp_lookup (
-    clk,
-    rst_n,
-    prp_look_take,
-    prp_eng_idle,
-    prp_ptr_free,
-    prp_ptr_rdata,
-    prp_land_busy,
-    prp_win_read_s3,
-    prp_bank0_rdata,
-    prp_bank1_rdata,
-    prp_next_rdata,
-    prp_eng_index,
-    prp_eng_ctx,
-    prp_eng_chunk,
-    prp_eng_dir,
-    prp_eng_buf_addr,
-    prp_eng_nbytes,
-    prp_eng_total_len,
-    prp_eng_fw,
-    prp_eng_skip,
-    prp_eng_host_err,
-    prp_eng_blocked,
-    prp_eng_out,
-    prp_eng_fill,
-    prp_eng_wait,
-    prp_eng_fill_tag,
-    prp_hrd_valid,
-    prp_hrd_ready,
-    prp_hrd_addr,
-    prp_hrd_beats,
-    prp_hrd_cookie,
-    prp_chunk_valid,
-    prp_chunk_ready,
-    prp_chunk_ctx,
-    prp_chunk_chunk,
-    prp_chunk_dir,
-    prp_chunk_buf_addr,
-    prp_chunk_nbytes,
-    prp_chunk_fw,
-    prp_chunk_skip,
-    prp_chunk_status,
-    prp_chunk_seg0_addr,
-    prp_chunk_seg0_len,
-    prp_chunk_seg1_addr
+  clk,
+  rst_n,
+  prp_look_take,
+  prp_eng_idle,
+  prp_ptr_free,
+  prp_ptr_rdata,
+  prp_land_busy,
+  prp_win_read_s3,
+  prp_bank0_rdata,
+  prp_bank1_rdata,
+  prp_next_rdata,
+  prp_eng_index,
+  prp_eng_ctx,
+  prp_eng_chunk,
+  prp_eng_dir,
+  prp_eng_buf_addr,
+  prp_eng_nbytes,
+  prp_eng_total_len,
+  prp_eng_fw,
+  prp_eng_skip,
+  prp_eng_host_err,
+  prp_eng_blocked,
+  prp_eng_out,
+  prp_eng_fill,
+  prp_eng_wait,
+  prp_eng_fill_tag,
+  prp_hrd_valid,
+  prp_hrd_ready,
+  prp_hrd_addr,
+  prp_hrd_beats,
+  prp_hrd_cookie,
+  prp_chunk_valid,
+  prp_chunk_ready,
+  prp_chunk_ctx,
+  prp_chunk_chunk,
+  prp_chunk_dir,
+  prp_chunk_buf_addr,
+  prp_chunk_nbytes,
+  prp_chunk_fw,
+  prp_chunk_skip,
+  prp_chunk_status,
+  prp_chunk_seg0_addr,
+  prp_chunk_seg0_len,
+  prp_chunk_seg1_addr
 );
 
-`include "csh_params.vh"
-`include "csh_msg.vh"
-`include "csh_nvme_defs.vh"
-`include "csh_prp_defs.vh"
+  `include "csh_params.vh"
+  `include "csh_msg.vh"
+  `include "csh_nvme_defs.vh"
+  `include "csh_prp_defs.vh"
 
   localparam IW = CSH_PRP_PEND_W;
 
-  input  wire                        clk;
-  input  wire                        rst_n;
+  input wire clk;
+  input wire rst_n;
 
-  input  wire                        prp_look_take;
-  output wire                        prp_eng_idle;
-  output wire                        prp_ptr_free;
-  input  wire [CSH_PRP_PTR_W-1:0]    prp_ptr_rdata;
-  input  wire                        prp_land_busy;
-  output wire                        prp_win_read_s3;
-  input  wire [CSH_PRP_BANK_W-1:0]   prp_bank0_rdata;
-  input  wire [CSH_PRP_BANK_W-1:0]   prp_bank1_rdata;
-  input  wire [CSH_PRP_NEXT_W-1:0]   prp_next_rdata;
+  input wire prp_look_take;
+  output wire prp_eng_idle;
+  output wire prp_ptr_free;
+  input wire [CSH_PRP_PTR_W-1:0] prp_ptr_rdata;
+  input wire prp_land_busy;
+  output wire prp_win_read_s3;
+  input wire [CSH_PRP_BANK_W-1:0] prp_bank0_rdata;
+  input wire [CSH_PRP_BANK_W-1:0] prp_bank1_rdata;
+  input wire [CSH_PRP_NEXT_W-1:0] prp_next_rdata;
 
-  input  wire [IW-1:0]               prp_eng_index;
-  input  wire [CSH_CTX_W-1:0]        prp_eng_ctx;
-  input  wire [CSH_CHUNK_W-1:0]      prp_eng_chunk;
-  input  wire                        prp_eng_dir;
-  input  wire [CSH_BUF_AW-1:0]       prp_eng_buf_addr;
-  input  wire [CSH_CHUNK_LEN_W-1:0]  prp_eng_nbytes;
-  input  wire [CSH_XFER_W-1:0]       prp_eng_total_len;
-  input  wire                        prp_eng_fw;
-  input  wire                        prp_eng_skip;
-  input  wire                        prp_eng_host_err;
-  input  wire                        prp_eng_blocked;
-  output wire                        prp_eng_out;
-  output wire                        prp_eng_fill;
-  output wire                        prp_eng_wait;
-  output wire [CSH_PRP_TAG_W-1:0]    prp_eng_fill_tag;
+  input wire [IW-1:0] prp_eng_index;
+  input wire [CSH_CTX_W-1:0] prp_eng_ctx;
+  input wire [CSH_CHUNK_W-1:0] prp_eng_chunk;
+  input wire prp_eng_dir;
+  input wire [CSH_BUF_AW-1:0] prp_eng_buf_addr;
+  input wire [CSH_CHUNK_LEN_W-1:0] prp_eng_nbytes;
+  input wire [CSH_XFER_W-1:0] prp_eng_total_len;
+  input wire prp_eng_fw;
+  input wire prp_eng_skip;
+  input wire prp_eng_host_err;
+  input wire prp_eng_blocked;
+  output wire prp_eng_out;
+  output wire prp_eng_fill;
+  output wire prp_eng_wait;
+  output wire [CSH_PRP_TAG_W-1:0] prp_eng_fill_tag;
 
-  output wire                        prp_hrd_valid;
-  input  wire                        prp_hrd_ready;
-  output wire [CSH_HADDR_W-1:0]      prp_hrd_addr;
-  output wire [CSH_RD_BEATS_W-1:0]   prp_hrd_beats;
-  output wire [CSH_COOKIE_W-1:0]     prp_hrd_cookie;
+  output wire prp_hrd_valid;
+  input wire prp_hrd_ready;
+  output wire [CSH_HADDR_W-1:0] prp_hrd_addr;
+  output wire [CSH_RD_BEATS_W-1:0] prp_hrd_beats;
+  output wire [CSH_COOKIE_W-1:0] prp_hrd_cookie;
 
-  output wire                        prp_chunk_valid;
-  input  wire                        prp_chunk_ready;
-  output wire [CSH_CTX_W-1:0]        prp_chunk_ctx;
-  output wire [CSH_CHUNK_W-1:0]      prp_chunk_chunk;
-  output wire                        prp_chunk_dir;
-  output wire [CSH_BUF_AW-1:0]       prp_chunk_buf_addr;
-  output wire [CSH_CHUNK_LEN_W-1:0]  prp_chunk_nbytes;
-  output wire                        prp_chunk_fw;
-  output wire                        prp_chunk_skip;
-  output wire [CSH_STATUS_W-1:0]     prp_chunk_status;
-  output wire [CSH_HADDR_W-1:0]      prp_chunk_seg0_addr;
-  output wire [CSH_CHUNK_LEN_W-1:0]  prp_chunk_seg0_len;
-  output wire [CSH_HADDR_W-1:0]      prp_chunk_seg1_addr;
+  output wire prp_chunk_valid;
+  input wire prp_chunk_ready;
+  output wire [CSH_CTX_W-1:0] prp_chunk_ctx;
+  output wire [CSH_CHUNK_W-1:0] prp_chunk_chunk;
+  output wire prp_chunk_dir;
+  output wire [CSH_BUF_AW-1:0] prp_chunk_buf_addr;
+  output wire [CSH_CHUNK_LEN_W-1:0] prp_chunk_nbytes;
+  output wire prp_chunk_fw;
+  output wire prp_chunk_skip;
+  output wire [CSH_STATUS_W-1:0] prp_chunk_status;
+  output wire [CSH_HADDR_W-1:0] prp_chunk_seg0_addr;
+  output wire [CSH_CHUNK_LEN_W-1:0] prp_chunk_seg0_len;
+  output wire [CSH_HADDR_W-1:0] prp_chunk_seg1_addr;
 
-  reg [CSH_PRP_ENG_W-1:0] prp_eng_step_q;
+  reg  [ CSH_PRP_ENG_W-1:0] prp_eng_step_q;
 
-  wire prp_step_pointer = (prp_eng_step_q == CSH_PRP_ENG_POINTER);
-  wire prp_step_arith   = (prp_eng_step_q == CSH_PRP_ENG_ARITH);
-  wire prp_step_locate  = (prp_eng_step_q == CSH_PRP_ENG_LOCATE);
-  wire prp_step_select  = (prp_eng_step_q == CSH_PRP_ENG_SELECT);
-  wire prp_step_decide  = (prp_eng_step_q == CSH_PRP_ENG_DECIDE);
+  wire                      prp_step_pointer = (prp_eng_step_q == CSH_PRP_ENG_POINTER);
+  wire                      prp_step_arith = (prp_eng_step_q == CSH_PRP_ENG_ARITH);
+  wire                      prp_step_locate = (prp_eng_step_q == CSH_PRP_ENG_LOCATE);
+  wire                      prp_step_select = (prp_eng_step_q == CSH_PRP_ENG_SELECT);
+  wire                      prp_step_decide = (prp_eng_step_q == CSH_PRP_ENG_DECIDE);
 
   // The pointer row is read once per chunk and its macro output is held until
   // the select step, because nothing else reaches that RAM meanwhile. Only the
   // page fields are used that late, as mux inputs.
-  wire [CSH_HADDR_W-1:0]    prp_prp1      = prp_ptr_rdata[CSH_PRP_PTR_PRP1_LSB+:CSH_HADDR_W];
-  wire [CSH_HADDR_W-1:0]    prp_prp2      = prp_ptr_rdata[CSH_PRP_PTR_PRP2_LSB+:CSH_HADDR_W];
+  wire [   CSH_HADDR_W-1:0] prp_prp1 = prp_ptr_rdata[CSH_PRP_PTR_PRP1_LSB+:CSH_HADDR_W];
+  wire [   CSH_HADDR_W-1:0] prp_prp2 = prp_ptr_rdata[CSH_PRP_PTR_PRP2_LSB+:CSH_HADDR_W];
   wire [CSH_PRP_PAGE_W-1:0] prp_prp1_page = prp_prp1[CSH_HADDR_W-1:CSH_PAGE_OFS_W];
   wire [CSH_PRP_PAGE_W-1:0] prp_prp2_page = prp_prp2[CSH_HADDR_W-1:CSH_PAGE_OFS_W];
 
   // ----------------------------------------------------------------------------
   // Pointer fields
   // ----------------------------------------------------------------------------
-  reg [CSH_PAGE_OFS_W-1:0] prp_ofs_s2;
-  reg [CSH_PRP_POS_W-1:0]  prp_pos0_s2;
-  reg                      prp_p2_ofs_bad_s2;
-  reg                      prp_p2_qword_bad_s2;
+  reg  [CSH_PAGE_OFS_W-1:0] prp_ofs_s2;
+  reg  [ CSH_PRP_POS_W-1:0] prp_pos0_s2;
+  reg                       prp_p2_ofs_bad_s2;
+  reg                       prp_p2_qword_bad_s2;
 
   always @(posedge clk) begin
     if (prp_step_pointer) begin
@@ -150,11 +150,11 @@ module csh_prp_lookup (
   wire [CSH_PRP_POSX_W-1:0] prp_pos0_x = {1'b0, prp_pos0_s2};
 
   reg [CSH_PRP_NPAGES_W-1:0] prp_npages_s3;
-  reg                        prp_need_hi_s3;
-  reg [CSH_CHUNK_LEN_W-1:0]  prp_first_len_s3;
-  reg [CSH_PRP_POSX_W-1:0]   prp_pos_a_s3;
-  reg [CSH_PRP_POSX_W-1:0]   prp_pos_b_s3;
-  reg [CSH_PRP_POSX_W-1:0]   prp_pos_c_s3;
+  reg prp_need_hi_s3;
+  reg [CSH_CHUNK_LEN_W-1:0] prp_first_len_s3;
+  reg [CSH_PRP_POSX_W-1:0] prp_pos_a_s3;
+  reg [CSH_PRP_POSX_W-1:0] prp_pos_b_s3;
+  reg [CSH_PRP_POSX_W-1:0] prp_pos_c_s3;
 
   always @(posedge clk) begin
     if (prp_step_arith) begin
@@ -170,28 +170,28 @@ module csh_prp_lookup (
   // ----------------------------------------------------------------------------
   // Entry locations and window read
   // ----------------------------------------------------------------------------
-  wire prp_pass = !prp_eng_skip && !prp_eng_host_err;
-  wire prp_list_mode = (prp_npages_s3 > CSH_PRP_TWO_PAGES);
-  wire prp_direct_mode = (prp_npages_s3 == CSH_PRP_TWO_PAGES);
-  wire prp_chained = ({2'b00, prp_npages_s3} + prp_pos0_x) > CSH_PRP_CHAIN_SUM;
-  wire prp_chunk_zero = (prp_eng_chunk == {CSH_CHUNK_W{1'b0}});
+  wire                       prp_pass = !prp_eng_skip && !prp_eng_host_err;
+  wire                       prp_list_mode = (prp_npages_s3 > CSH_PRP_TWO_PAGES);
+  wire                       prp_direct_mode = (prp_npages_s3 == CSH_PRP_TWO_PAGES);
+  wire                       prp_chained = ({2'b00, prp_npages_s3} + prp_pos0_x) > CSH_PRP_CHAIN_SUM;
+  wire                       prp_chunk_zero = (prp_eng_chunk == {CSH_CHUNK_W{1'b0}});
 
   // List entry chunk-1 holds the page where the chunk starts and entry chunk
   // the page after it. A chained first list page keeps the pointer in its last
   // position, so an entry at or past that position lives on the second page.
-  wire prp_lo_second = prp_chained && (prp_pos_a_s3 >= CSH_PRP_CHAIN_POS);
-  wire prp_hi_second = prp_chained && (prp_pos_b_s3 >= CSH_PRP_CHAIN_POS);
+  wire                       prp_lo_second = prp_chained && (prp_pos_a_s3 >= CSH_PRP_CHAIN_POS);
+  wire                       prp_hi_second = prp_chained && (prp_pos_b_s3 >= CSH_PRP_CHAIN_POS);
 
-  reg                       prp_need_lo_s4;
-  reg                       prp_need_hi_s4;
-  reg                       prp_seg1_s4;
-  reg                       prp_direct_s4;
-  reg                       prp_use_direct_s4;
-  reg                       prp_lo_second_s4;
-  reg                       prp_hi_second_s4;
-  reg [CSH_PRP_POS_W-1:0]   prp_lo_pos_s4;
-  reg [CSH_PRP_POS_W-1:0]   prp_hi_pos_s4;
-  reg [CSH_CHUNK_LEN_W-1:0] prp_len0_s4;
+  reg                        prp_need_lo_s4;
+  reg                        prp_need_hi_s4;
+  reg                        prp_seg1_s4;
+  reg                        prp_direct_s4;
+  reg                        prp_use_direct_s4;
+  reg                        prp_lo_second_s4;
+  reg                        prp_hi_second_s4;
+  reg  [  CSH_PRP_POS_W-1:0] prp_lo_pos_s4;
+  reg  [  CSH_PRP_POS_W-1:0] prp_hi_pos_s4;
+  reg  [CSH_CHUNK_LEN_W-1:0] prp_len0_s4;
 
   assign prp_win_read_s3 = prp_step_locate && !prp_land_busy;
 
@@ -240,12 +240,12 @@ module csh_prp_lookup (
   wire [CSH_PRP_PAGE_W-1:0] prp_fill_page_s4 = (prp_fill_second_s4 && prp_next_valid_s4) ?
                                                prp_next_rdata[CSH_PRP_PAGE_W-1:0] : prp_prp2_page;
 
-  reg                      prp_lo_hit_s5;
-  reg                      prp_hi_hit_s5;
-  reg                      prp_lo_bad_s5;
-  reg                      prp_hi_bad_s5;
-  reg                      prp_next_valid_s5;
-  reg                      prp_next_bad_s5;
+  reg prp_lo_hit_s5;
+  reg prp_hi_hit_s5;
+  reg prp_lo_bad_s5;
+  reg prp_hi_bad_s5;
+  reg prp_next_valid_s5;
+  reg prp_next_bad_s5;
   reg [CSH_PRP_PAGE_W-1:0] prp_seg0_page_s5;
   reg [CSH_PRP_PAGE_W-1:0] prp_seg1_page_s5;
   reg [CSH_PRP_PAGE_W-1:0] prp_fill_page_s5;
@@ -279,8 +279,8 @@ module csh_prp_lookup (
   wire prp_hi_miss = prp_need_hi_s4 && !prp_hi_hit_s5;
   wire prp_miss = (prp_lo_miss || prp_hi_miss) && !prp_offset_bad && !prp_eng_host_err;
 
-  reg  prp_out_valid_q;
-  reg  prp_hrd_valid_q;
+  reg prp_out_valid_q;
+  reg prp_hrd_valid_q;
   wire prp_out_free = !prp_out_valid_q || prp_chunk_ready;
   wire prp_hrd_free = !prp_hrd_valid_q || prp_hrd_ready;
 
@@ -347,9 +347,9 @@ module csh_prp_lookup (
   wire [CSH_PRP_LINE_W-1:0] prp_fill_line = prp_fill_chain ? CSH_PRP_LAST_LINE : prp_fill_pos_line;
   wire prp_fill_one = (prp_fill_line == CSH_PRP_LAST_LINE) || (!prp_lo_miss && prp_need_lo_s4);
 
-  reg [CSH_HADDR_W-1:0]    prp_hrd_addr_q;
+  reg [CSH_HADDR_W-1:0] prp_hrd_addr_q;
   reg [CSH_RD_BEATS_W-1:0] prp_hrd_beats_q;
-  reg [CSH_COOKIE_W-1:0]   prp_hrd_cookie_q;
+  reg [CSH_COOKIE_W-1:0] prp_hrd_cookie_q;
 
   assign prp_eng_fill_tag = {prp_fill_list, prp_fill_line};
 
@@ -385,17 +385,17 @@ module csh_prp_lookup (
   wire [CSH_STATUS_W-1:0] prp_out_status = prp_eng_host_err ? CSH_STS_DATA_XFER_ERROR :
                                            prp_offset_bad ? CSH_STS_PRP_OFFSET : CSH_STS_SUCCESS;
 
-  reg [CSH_CTX_W-1:0]       prp_out_ctx_q;
-  reg [CSH_CHUNK_W-1:0]     prp_out_chunk_q;
-  reg                       prp_out_dir_q;
-  reg [CSH_BUF_AW-1:0]      prp_out_buf_addr_q;
+  reg [CSH_CTX_W-1:0] prp_out_ctx_q;
+  reg [CSH_CHUNK_W-1:0] prp_out_chunk_q;
+  reg prp_out_dir_q;
+  reg [CSH_BUF_AW-1:0] prp_out_buf_addr_q;
   reg [CSH_CHUNK_LEN_W-1:0] prp_out_nbytes_q;
-  reg                       prp_out_fw_q;
-  reg                       prp_out_skip_q;
-  reg [CSH_STATUS_W-1:0]    prp_out_status_q;
-  reg [CSH_HADDR_W-1:0]     prp_out_seg0_addr_q;
+  reg prp_out_fw_q;
+  reg prp_out_skip_q;
+  reg [CSH_STATUS_W-1:0] prp_out_status_q;
+  reg [CSH_HADDR_W-1:0] prp_out_seg0_addr_q;
   reg [CSH_CHUNK_LEN_W-1:0] prp_out_seg0_len_q;
-  reg [CSH_HADDR_W-1:0]     prp_out_seg1_addr_q;
+  reg [CSH_HADDR_W-1:0] prp_out_seg1_addr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -409,16 +409,16 @@ module csh_prp_lookup (
 
   always @(posedge clk) begin
     if (prp_eng_out) begin
-      prp_out_ctx_q       <= prp_eng_ctx;
-      prp_out_chunk_q     <= prp_eng_chunk;
-      prp_out_dir_q       <= prp_eng_dir;
-      prp_out_buf_addr_q  <= prp_eng_buf_addr;
-      prp_out_nbytes_q    <= prp_eng_nbytes;
-      prp_out_fw_q        <= prp_eng_fw;
-      prp_out_skip_q      <= prp_out_skip;
-      prp_out_status_q    <= prp_out_status;
+      prp_out_ctx_q <= prp_eng_ctx;
+      prp_out_chunk_q <= prp_eng_chunk;
+      prp_out_dir_q <= prp_eng_dir;
+      prp_out_buf_addr_q <= prp_eng_buf_addr;
+      prp_out_nbytes_q <= prp_eng_nbytes;
+      prp_out_fw_q <= prp_eng_fw;
+      prp_out_skip_q <= prp_out_skip;
+      prp_out_status_q <= prp_out_status;
       prp_out_seg0_addr_q <= prp_out_skip ? {CSH_HADDR_W{1'b0}} : {prp_seg0_page_s5, prp_ofs_s2};
-      prp_out_seg0_len_q  <= prp_out_skip ? prp_eng_nbytes : prp_len0_s4;
+      prp_out_seg0_len_q <= prp_out_skip ? prp_eng_nbytes : prp_len0_s4;
       prp_out_seg1_addr_q <= (prp_out_skip || !prp_seg1_s4) ? {CSH_HADDR_W{1'b0}} :
                              {prp_seg1_page_s5, {CSH_PAGE_OFS_W{1'b0}}};
     end

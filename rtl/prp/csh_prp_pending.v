@@ -4,119 +4,119 @@
 // ============================================================================
 
 module csh_prp_pending (
-    clk,
-    rst_n,
-    cmd_chunk_valid,
-    cmd_chunk_ready,
-    cmd_chunk_ctx,
-    cmd_chunk_chunk,
-    cmd_chunk_dir,
-    cmd_chunk_buf_addr,
-    cmd_chunk_nbytes,
-    cmd_chunk_total_len,
-    cmd_chunk_skip,
-    cmd_chunk_fw,
-    prp_look_valid,
-    prp_look_ctx,
-    prp_look_take,
-    prp_eng_index,
-    prp_eng_ctx,
-    prp_eng_chunk,
-    prp_eng_dir,
-    prp_eng_buf_addr,
-    prp_eng_nbytes,
-    prp_eng_total_len,
-    prp_eng_fw,
-    prp_eng_skip,
-    prp_eng_host_err,
-    prp_eng_blocked,
-    prp_eng_out,
-    prp_eng_fill,
-    prp_eng_wait,
-    prp_eng_fill_tag,
-    prp_land_valid_s1,
-    prp_land_index_s1,
-    prp_land_err_s1,
-    prp_land_last_s1,
-    prp_land_ctx_s1,
-    prp_land_tag_s1,
-    prp_pend_state_flat,
-    prp_pend_ctx_flat
+  clk,
+  rst_n,
+  cmd_chunk_valid,
+  cmd_chunk_ready,
+  cmd_chunk_ctx,
+  cmd_chunk_chunk,
+  cmd_chunk_dir,
+  cmd_chunk_buf_addr,
+  cmd_chunk_nbytes,
+  cmd_chunk_total_len,
+  cmd_chunk_skip,
+  cmd_chunk_fw,
+  prp_look_valid,
+  prp_look_ctx,
+  prp_look_take,
+  prp_eng_index,
+  prp_eng_ctx,
+  prp_eng_chunk,
+  prp_eng_dir,
+  prp_eng_buf_addr,
+  prp_eng_nbytes,
+  prp_eng_total_len,
+  prp_eng_fw,
+  prp_eng_skip,
+  prp_eng_host_err,
+  prp_eng_blocked,
+  prp_eng_out,
+  prp_eng_fill,
+  prp_eng_wait,
+  prp_eng_fill_tag,
+  prp_land_valid_s1,
+  prp_land_index_s1,
+  prp_land_err_s1,
+  prp_land_last_s1,
+  prp_land_ctx_s1,
+  prp_land_tag_s1,
+  prp_pend_state_flat,
+  prp_pend_ctx_flat
 );
 
-`include "csh_params.vh"
-`include "csh_prp_defs.vh"
+  `include "csh_params.vh"
+  `include "csh_prp_defs.vh"
 
   localparam NUM = CSH_PRP_PEND_NUM;
-  localparam IW  = CSH_PRP_PEND_W;
+  localparam IW = CSH_PRP_PEND_W;
 
-  input  wire                             clk;
-  input  wire                             rst_n;
+  input wire clk;
+  input wire rst_n;
 
-  input  wire                             cmd_chunk_valid;
-  output wire                             cmd_chunk_ready;
-  input  wire [CSH_CTX_W-1:0]             cmd_chunk_ctx;
-  input  wire [CSH_CHUNK_W-1:0]           cmd_chunk_chunk;
-  input  wire                             cmd_chunk_dir;
-  input  wire [CSH_BUF_AW-1:0]            cmd_chunk_buf_addr;
-  input  wire [CSH_CHUNK_LEN_W-1:0]       cmd_chunk_nbytes;
-  input  wire [CSH_XFER_W-1:0]            cmd_chunk_total_len;
-  input  wire                             cmd_chunk_skip;
-  input  wire                             cmd_chunk_fw;
+  input wire cmd_chunk_valid;
+  output wire cmd_chunk_ready;
+  input wire [CSH_CTX_W-1:0] cmd_chunk_ctx;
+  input wire [CSH_CHUNK_W-1:0] cmd_chunk_chunk;
+  input wire cmd_chunk_dir;
+  input wire [CSH_BUF_AW-1:0] cmd_chunk_buf_addr;
+  input wire [CSH_CHUNK_LEN_W-1:0] cmd_chunk_nbytes;
+  input wire [CSH_XFER_W-1:0] cmd_chunk_total_len;
+  input wire cmd_chunk_skip;
+  input wire cmd_chunk_fw;
 
-  output wire                             prp_look_valid;
-  output wire [CSH_CTX_W-1:0]             prp_look_ctx;
-  input  wire                             prp_look_take;
+  output wire prp_look_valid;
+  output wire [CSH_CTX_W-1:0] prp_look_ctx;
+  input wire prp_look_take;
 
-  output wire [IW-1:0]                    prp_eng_index;
-  output wire [CSH_CTX_W-1:0]             prp_eng_ctx;
-  output wire [CSH_CHUNK_W-1:0]           prp_eng_chunk;
-  output wire                             prp_eng_dir;
-  output wire [CSH_BUF_AW-1:0]            prp_eng_buf_addr;
-  output wire [CSH_CHUNK_LEN_W-1:0]       prp_eng_nbytes;
-  output wire [CSH_XFER_W-1:0]            prp_eng_total_len;
-  output wire                             prp_eng_fw;
-  output wire                             prp_eng_skip;
-  output wire                             prp_eng_host_err;
-  output wire                             prp_eng_blocked;
-  input  wire                             prp_eng_out;
-  input  wire                             prp_eng_fill;
-  input  wire                             prp_eng_wait;
-  input  wire [CSH_PRP_TAG_W-1:0]         prp_eng_fill_tag;
+  output wire [IW-1:0] prp_eng_index;
+  output wire [CSH_CTX_W-1:0] prp_eng_ctx;
+  output wire [CSH_CHUNK_W-1:0] prp_eng_chunk;
+  output wire prp_eng_dir;
+  output wire [CSH_BUF_AW-1:0] prp_eng_buf_addr;
+  output wire [CSH_CHUNK_LEN_W-1:0] prp_eng_nbytes;
+  output wire [CSH_XFER_W-1:0] prp_eng_total_len;
+  output wire prp_eng_fw;
+  output wire prp_eng_skip;
+  output wire prp_eng_host_err;
+  output wire prp_eng_blocked;
+  input wire prp_eng_out;
+  input wire prp_eng_fill;
+  input wire prp_eng_wait;
+  input wire [CSH_PRP_TAG_W-1:0] prp_eng_fill_tag;
 
-  input  wire                             prp_land_valid_s1;
-  input  wire [IW-1:0]                    prp_land_index_s1;
-  input  wire                             prp_land_err_s1;
-  input  wire                             prp_land_last_s1;
-  output wire [CSH_CTX_W-1:0]             prp_land_ctx_s1;
-  output wire [CSH_PRP_TAG_W-1:0]         prp_land_tag_s1;
+  input wire prp_land_valid_s1;
+  input wire [IW-1:0] prp_land_index_s1;
+  input wire prp_land_err_s1;
+  input wire prp_land_last_s1;
+  output wire [CSH_CTX_W-1:0] prp_land_ctx_s1;
+  output wire [CSH_PRP_TAG_W-1:0] prp_land_tag_s1;
 
-  output wire [NUM*CSH_PRP_PST_W-1:0]     prp_pend_state_flat;
-  output wire [NUM*CSH_CTX_W-1:0]         prp_pend_ctx_flat;
+  output wire [NUM*CSH_PRP_PST_W-1:0] prp_pend_state_flat;
+  output wire [NUM*CSH_CTX_W-1:0] prp_pend_ctx_flat;
 
   // ----------------------------------------------------------------------------
   // Table
   // ----------------------------------------------------------------------------
-  reg [CSH_PRP_PST_W-1:0]   prp_pend_state    [0:NUM-1];
-  reg                       prp_pend_owner    [0:NUM-1];
-  reg                       prp_pend_host_err [0:NUM-1];
-  reg [CSH_CTX_W-1:0]       prp_pend_ctx      [0:NUM-1];
-  reg [CSH_CHUNK_W-1:0]     prp_pend_chunk    [0:NUM-1];
-  reg                       prp_pend_dir      [0:NUM-1];
-  reg [CSH_BUF_AW-1:0]      prp_pend_buf_addr [0:NUM-1];
-  reg [CSH_CHUNK_LEN_W-1:0] prp_pend_nbytes   [0:NUM-1];
-  reg [CSH_XFER_W-1:0]      prp_pend_total    [0:NUM-1];
-  reg                       prp_pend_fw       [0:NUM-1];
-  reg                       prp_pend_skip     [0:NUM-1];
-  reg [CSH_PRP_TAG_W-1:0]   prp_pend_tag      [0:NUM-1];
+  reg [  CSH_PRP_PST_W-1:0] prp_pend_state   [0:NUM-1];
+  reg                       prp_pend_owner   [0:NUM-1];
+  reg                       prp_pend_host_err[0:NUM-1];
+  reg [      CSH_CTX_W-1:0] prp_pend_ctx     [0:NUM-1];
+  reg [    CSH_CHUNK_W-1:0] prp_pend_chunk   [0:NUM-1];
+  reg                       prp_pend_dir     [0:NUM-1];
+  reg [     CSH_BUF_AW-1:0] prp_pend_buf_addr[0:NUM-1];
+  reg [CSH_CHUNK_LEN_W-1:0] prp_pend_nbytes  [0:NUM-1];
+  reg [     CSH_XFER_W-1:0] prp_pend_total   [0:NUM-1];
+  reg                       prp_pend_fw      [0:NUM-1];
+  reg                       prp_pend_skip    [0:NUM-1];
+  reg [  CSH_PRP_TAG_W-1:0] prp_pend_tag     [0:NUM-1];
 
-  reg [IW-1:0]              prp_eng_index_q;
+  reg [             IW-1:0] prp_eng_index_q;
 
   // Lowest set bit of a request vector as an index
   function [IW-1:0] first_index;
     input [NUM-1:0] value;
-    integer         bit_pos;
-    reg             found;
+    integer bit_pos;
+    reg     found;
     begin
       first_index = {IW{1'b0}};
       found       = 1'b0;
@@ -155,7 +155,7 @@ module csh_prp_pending (
                                     (prp_pend_ctx[entry] == prp_pend_ctx[prp_eng_index_q]);
 
       assign prp_pend_state_flat[entry*CSH_PRP_PST_W+:CSH_PRP_PST_W] = prp_pend_state[entry];
-      assign prp_pend_ctx_flat[entry*CSH_CTX_W+:CSH_CTX_W]           = prp_pend_ctx[entry];
+      assign prp_pend_ctx_flat[entry*CSH_CTX_W+:CSH_CTX_W] = prp_pend_ctx[entry];
     end
   endgenerate
 
@@ -174,7 +174,7 @@ module csh_prp_pending (
     end
   end
 
-  wire          prp_alloc       = cmd_chunk_valid && cmd_chunk_ready;
+  wire          prp_alloc = cmd_chunk_valid && cmd_chunk_ready;
   wire [IW-1:0] prp_alloc_index = first_index(prp_pend_free);
 
   assign cmd_chunk_ready = prp_pend_run_q && (|prp_pend_free);
@@ -183,16 +183,16 @@ module csh_prp_pending (
   // Lookup selection
   // ----------------------------------------------------------------------------
   wire [NUM-1:0] prp_look_grant;
-  wire [IW-1:0]  prp_look_index = first_index(prp_look_grant);
+  wire [ IW-1:0] prp_look_index = first_index(prp_look_grant);
 
   csh_rr_arb #(
-      .NUM(NUM)
+    .NUM(NUM)
   ) u_look_arb (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .arb_req   (prp_pend_look),
-      .arb_grant (prp_look_grant),
-      .arb_accept(prp_look_take)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .arb_req   (prp_pend_look),
+    .arb_grant (prp_look_grant),
+    .arb_accept(prp_look_take)
   );
 
   assign prp_look_valid = |prp_pend_look;
@@ -224,8 +224,8 @@ module csh_prp_pending (
   // ----------------------------------------------------------------------------
   // Landing view of its entry
   // ----------------------------------------------------------------------------
-  assign prp_land_ctx_s1 = prp_pend_ctx[prp_land_index_s1];
-  assign prp_land_tag_s1 = prp_pend_tag[prp_land_index_s1];
+  assign prp_land_ctx_s1   = prp_pend_ctx[prp_land_index_s1];
+  assign prp_land_tag_s1   = prp_pend_tag[prp_land_index_s1];
 
   // ----------------------------------------------------------------------------
   // Entry control
@@ -235,9 +235,9 @@ module csh_prp_pending (
       localparam [IW-1:0] ENTRY_ID = entry;
 
       wire entry_alloc = prp_alloc && (prp_alloc_index == ENTRY_ID);
-      wire entry_take  = prp_look_take && (prp_look_index == ENTRY_ID);
-      wire entry_eng   = (prp_eng_index_q == ENTRY_ID);
-      wire entry_land  = prp_land_valid_s1 && (prp_land_index_s1 == ENTRY_ID);
+      wire entry_take = prp_look_take && (prp_look_index == ENTRY_ID);
+      wire entry_eng = (prp_eng_index_q == ENTRY_ID);
+      wire entry_land = prp_land_valid_s1 && (prp_land_index_s1 == ENTRY_ID);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

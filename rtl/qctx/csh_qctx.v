@@ -4,66 +4,66 @@
 // ============================================================================
 
 module csh_qctx #(
-    parameter NUM_QUEUES = 33,
-    parameter NUM_CTX    = 256
+  parameter NUM_QUEUES = 33,
+  parameter NUM_CTX    = 256
 ) (
-    clk,
-    rst_n,
-    regs_qctx_ready,
-    qctx_regs_done_valid,
-    qctx_regs_done_result,
-    fw_qctx_ready,
-    qctx_fw_done_valid,
-    qctx_fw_done_result,
-    regs_qrd_ready,
-    qctx_regs_rd_valid,
-    fetch_qrd_ready,
-    qctx_fetch_rd_valid,
-    cpl_qrd_ready,
-    qctx_cpl_rd_valid,
-    irq_qrd_ready,
-    qctx_irq_rd_valid,
-    qctx_rd_row,
-    qctx_sq_valid,
-    qctx_cq_valid,
-    qctx_sq_deleting,
-    qctx_evt_valid,
-    qctx_evt_op,
-    qctx_evt_qid,
-    qctx_evt_cqid,
-    regs_qctx_valid,
-    regs_qctx_op,
-    regs_qctx_qid,
-    regs_qctx_base,
-    regs_qctx_qsize,
-    regs_qctx_cqid,
-    regs_qctx_prio,
-    regs_qctx_iv,
-    regs_qctx_ien,
-    regs_qctx_thr,
-    regs_qctx_time,
-    regs_qctx_cd,
-    fw_qctx_valid,
-    fw_qctx_op,
-    fw_qctx_qid,
-    fw_qctx_base,
-    fw_qctx_qsize,
-    fw_qctx_cqid,
-    fw_qctx_prio,
-    fw_qctx_iv,
-    fw_qctx_ien,
-    fw_qctx_thr,
-    fw_qctx_time,
-    fw_qctx_cd,
-    regs_qrd_valid,
-    regs_qrd_qid,
-    fetch_qrd_valid,
-    fetch_qrd_qid,
-    cpl_qrd_valid,
-    cpl_qrd_qid,
-    irq_qrd_valid,
-    irq_qrd_qid,
-    fetch_sq_idle
+  clk,
+  rst_n,
+  regs_qctx_ready,
+  qctx_regs_done_valid,
+  qctx_regs_done_result,
+  fw_qctx_ready,
+  qctx_fw_done_valid,
+  qctx_fw_done_result,
+  regs_qrd_ready,
+  qctx_regs_rd_valid,
+  fetch_qrd_ready,
+  qctx_fetch_rd_valid,
+  cpl_qrd_ready,
+  qctx_cpl_rd_valid,
+  irq_qrd_ready,
+  qctx_irq_rd_valid,
+  qctx_rd_row,
+  qctx_sq_valid,
+  qctx_cq_valid,
+  qctx_sq_deleting,
+  qctx_evt_valid,
+  qctx_evt_op,
+  qctx_evt_qid,
+  qctx_evt_cqid,
+  regs_qctx_valid,
+  regs_qctx_op,
+  regs_qctx_qid,
+  regs_qctx_base,
+  regs_qctx_qsize,
+  regs_qctx_cqid,
+  regs_qctx_prio,
+  regs_qctx_iv,
+  regs_qctx_ien,
+  regs_qctx_thr,
+  regs_qctx_time,
+  regs_qctx_cd,
+  fw_qctx_valid,
+  fw_qctx_op,
+  fw_qctx_qid,
+  fw_qctx_base,
+  fw_qctx_qsize,
+  fw_qctx_cqid,
+  fw_qctx_prio,
+  fw_qctx_iv,
+  fw_qctx_ien,
+  fw_qctx_thr,
+  fw_qctx_time,
+  fw_qctx_cd,
+  regs_qrd_valid,
+  regs_qrd_qid,
+  fetch_qrd_valid,
+  fetch_qrd_qid,
+  cpl_qrd_valid,
+  cpl_qrd_qid,
+  irq_qrd_valid,
+  irq_qrd_qid,
+  fetch_sq_idle
 );
 
   `include "csh_params.vh"
@@ -136,10 +136,8 @@ module csh_qctx #(
   // ----------------------------------------------------------------------------
   // Sizes
   // ----------------------------------------------------------------------------
-  localparam RAM_DEPTH  = (NUM_QUEUES > CSH_QCTX_FLOP_QUEUES) ? CSH_QCTX_MACRO_DEPTH :
-                                                                CSH_QCTX_FLOP_DEPTH;
-  localparam RAM_SHAPE  = (NUM_QUEUES > CSH_QCTX_FLOP_QUEUES) ? CSH_SHAPE_RAM7_64X256 :
-                                                                CSH_SHAPE_FLOP;
+  localparam RAM_DEPTH = (NUM_QUEUES > CSH_QCTX_FLOP_QUEUES) ? CSH_QCTX_MACRO_DEPTH : CSH_QCTX_FLOP_DEPTH;
+  localparam RAM_SHAPE = (NUM_QUEUES > CSH_QCTX_FLOP_QUEUES) ? CSH_SHAPE_RAM7_64X256 : CSH_SHAPE_FLOP;
   localparam RAM_AW = csh_clog2(RAM_DEPTH);
   localparam BASE_SHIFT = CSH_HADDR_W - CSH_QROW_SQ_BASE_W;
   localparam PRIM_N = CSH_QCTX_PRIM_CLIENTS;
@@ -154,59 +152,59 @@ module csh_qctx #(
   // ----------------------------------------------------------------------------
   // State
   // ----------------------------------------------------------------------------
-  reg [CSH_QCTX_ST_W-1:0] qctx_state_q;
-  reg [CSH_QCTX_SETTLE_W-1:0] qctx_settle_q;
+  reg  [       CSH_QCTX_ST_W-1:0] qctx_state_q;
+  reg  [   CSH_QCTX_SETTLE_W-1:0] qctx_settle_q;
 
-  reg qctx_prim_client_q;
-  reg [CSH_QOP_W-1:0] qctx_prim_op_q;
-  reg [CSH_QID_W-1:0] qctx_prim_qid_q;
-  reg [CSH_QROW_SQ_BASE_W-1:0] qctx_prim_base_q;
-  reg [CSH_QPTR_W-1:0] qctx_prim_qsize_q;
-  reg [CSH_QID_W-1:0] qctx_prim_cqid_q;
-  reg [CSH_PRIO_W-1:0] qctx_prim_prio_q;
-  reg [CSH_IV_W-1:0] qctx_prim_iv_q;
-  reg qctx_prim_ien_q;
-  reg [CSH_AGG_W-1:0] qctx_prim_thr_q;
-  reg [CSH_AGG_W-1:0] qctx_prim_time_q;
-  reg qctx_prim_cd_q;
+  reg                             qctx_prim_client_q;
+  reg  [           CSH_QOP_W-1:0] qctx_prim_op_q;
+  reg  [           CSH_QID_W-1:0] qctx_prim_qid_q;
+  reg  [  CSH_QROW_SQ_BASE_W-1:0] qctx_prim_base_q;
+  reg  [          CSH_QPTR_W-1:0] qctx_prim_qsize_q;
+  reg  [           CSH_QID_W-1:0] qctx_prim_cqid_q;
+  reg  [          CSH_PRIO_W-1:0] qctx_prim_prio_q;
+  reg  [            CSH_IV_W-1:0] qctx_prim_iv_q;
+  reg                             qctx_prim_ien_q;
+  reg  [           CSH_AGG_W-1:0] qctx_prim_thr_q;
+  reg  [           CSH_AGG_W-1:0] qctx_prim_time_q;
+  reg                             qctx_prim_cd_q;
 
-  reg [NUM_QUEUES-1:0] qctx_sq_valid_q;
-  reg [NUM_QUEUES-1:0] qctx_cq_valid_q;
-  reg [NUM_QUEUES-1:0] qctx_deleting_q;
-  reg [NUM_QUEUES*CSH_QID_W-1:0] qctx_sq_cqid_q;
+  reg  [          NUM_QUEUES-1:0] qctx_sq_valid_q;
+  reg  [          NUM_QUEUES-1:0] qctx_cq_valid_q;
+  reg  [          NUM_QUEUES-1:0] qctx_deleting_q;
+  reg  [NUM_QUEUES*CSH_QID_W-1:0] qctx_sq_cqid_q;
 
-  reg qctx_done_valid_q;
-  reg qctx_done_client_q;
-  reg [CSH_QRES_W-1:0] qctx_done_result_q;
+  reg                             qctx_done_valid_q;
+  reg                             qctx_done_client_q;
+  reg  [          CSH_QRES_W-1:0] qctx_done_result_q;
 
-  reg qctx_evt_valid_q;
-  reg [CSH_QOP_W-1:0] qctx_evt_op_q;
-  reg [CSH_QID_W-1:0] qctx_evt_qid_q;
-  reg [CSH_QID_W-1:0] qctx_evt_cqid_q;
+  reg                             qctx_evt_valid_q;
+  reg  [           CSH_QOP_W-1:0] qctx_evt_op_q;
+  reg  [           CSH_QID_W-1:0] qctx_evt_qid_q;
+  reg  [           CSH_QID_W-1:0] qctx_evt_cqid_q;
 
-  reg [RD_N-1:0] qctx_rd_client_s1;
-  reg qctx_prim_rd_s1;
-  reg [RD_N-1:0] qctx_rd_valid_s2;
-  reg [CSH_QROW_W-1:0] qctx_rd_row_s2;
+  reg  [                RD_N-1:0] qctx_rd_client_s1;
+  reg                             qctx_prim_rd_s1;
+  reg  [                RD_N-1:0] qctx_rd_valid_s2;
+  reg  [          CSH_QROW_W-1:0] qctx_rd_row_s2;
 
-  wire [CSH_QROW_W-1:0] qctx_ram_rdata;
+  wire [          CSH_QROW_W-1:0] qctx_ram_rdata;
 
   // ----------------------------------------------------------------------------
   // Primitive arbitration
   // ----------------------------------------------------------------------------
-  wire qctx_idle = (qctx_state_q == CSH_QCTX_ST_IDLE);
-  wire [PRIM_N-1:0] qctx_prim_req = {fw_qctx_valid, regs_qctx_valid} & {PRIM_N{qctx_idle}};
-  wire [PRIM_N-1:0] qctx_prim_grant;
-  wire qctx_prim_take = |qctx_prim_req;
+  wire                            qctx_idle = (qctx_state_q == CSH_QCTX_ST_IDLE);
+  wire [              PRIM_N-1:0] qctx_prim_req = {fw_qctx_valid, regs_qctx_valid} & {PRIM_N{qctx_idle}};
+  wire [              PRIM_N-1:0] qctx_prim_grant;
+  wire                            qctx_prim_take = |qctx_prim_req;
 
   csh_rr_arb #(
-      .NUM(PRIM_N)
+    .NUM(PRIM_N)
   ) u_prim_arb (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .arb_req   (qctx_prim_req),
-      .arb_grant (qctx_prim_grant),
-      .arb_accept(qctx_prim_take)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .arb_req   (qctx_prim_req),
+    .arb_grant (qctx_prim_grant),
+    .arb_accept(qctx_prim_take)
   );
 
   assign regs_qctx_ready = qctx_prim_grant[CSH_QCTX_PRIM_REGS];
@@ -250,8 +248,7 @@ module csh_qctx #(
   // ----------------------------------------------------------------------------
   // Firmware never names the admin queues, which only csh_regs creates
   wire qctx_from_fw = qctx_prim_client_q;
-  wire qctx_qid_ok   = (qctx_prim_qid_q < QID_LIMIT) &&
-                       !(qctx_from_fw && (qctx_prim_qid_q == {CSH_QID_W{1'b0}}));
+  wire qctx_qid_ok = (qctx_prim_qid_q < QID_LIMIT) && !(qctx_from_fw && (qctx_prim_qid_q == {CSH_QID_W{1'b0}}));
   wire qctx_fw_op_ok = (qctx_prim_op_q == CSH_QOP_CREATE_SQ) ||
                        (qctx_prim_op_q == CSH_QOP_CREATE_CQ) ||
                        (qctx_prim_op_q == CSH_QOP_DELETE_SQ) ||
@@ -274,8 +271,7 @@ module csh_qctx #(
   integer user;
   always @(*) begin
     for (user = 0; user < NUM_QUEUES; user = user + 1) begin
-      qctx_cq_users[user] = qctx_sq_valid_q[user] &&
-                            (qctx_sq_cqid_q[user*CSH_QID_W+:CSH_QID_W] == qctx_prim_qid_q);
+      qctx_cq_users[user] = qctx_sq_valid_q[user] && (qctx_sq_cqid_q[user*CSH_QID_W+:CSH_QID_W] == qctx_prim_qid_q);
     end
   end
 
@@ -473,8 +469,7 @@ module csh_qctx #(
   // ----------------------------------------------------------------------------
   // CQ of each SQ
   // ----------------------------------------------------------------------------
-  wire qctx_map_write = (qctx_state_q == CSH_QCTX_ST_COMMIT) &&
-                        (qctx_prim_op_q == CSH_QOP_CREATE_SQ);
+  wire qctx_map_write = (qctx_state_q == CSH_QCTX_ST_COMMIT) && (qctx_prim_op_q == CSH_QOP_CREATE_SQ);
 
   genvar queue;
   generate
@@ -492,20 +487,20 @@ module csh_qctx #(
   // ----------------------------------------------------------------------------
   // Read arbitration
   // ----------------------------------------------------------------------------
-  wire qctx_port_prim = (qctx_state_q == CSH_QCTX_ST_READ) || (qctx_state_q == CSH_QCTX_ST_WRITE);
+  wire            qctx_port_prim = (qctx_state_q == CSH_QCTX_ST_READ) || (qctx_state_q == CSH_QCTX_ST_WRITE);
 
   wire [RD_N-1:0] qctx_rd_req = {irq_qrd_valid, cpl_qrd_valid, fetch_qrd_valid, regs_qrd_valid};
   wire [RD_N-1:0] qctx_rd_grant;
-  wire qctx_rd_take = (|qctx_rd_req) && !qctx_port_prim;
+  wire            qctx_rd_take = (|qctx_rd_req) && !qctx_port_prim;
 
   csh_rr_arb #(
-      .NUM(RD_N)
+    .NUM(RD_N)
   ) u_rd_arb (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .arb_req   (qctx_rd_req),
-      .arb_grant (qctx_rd_grant),
-      .arb_accept(qctx_rd_take)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .arb_req   (qctx_rd_req),
+    .arb_grant (qctx_rd_grant),
+    .arb_accept(qctx_rd_take)
   );
 
   wire [RD_N-1:0] qctx_rd_ready = qctx_rd_grant & {RD_N{!qctx_port_prim}};
@@ -526,20 +521,19 @@ module csh_qctx #(
   // ----------------------------------------------------------------------------
   wire qctx_ram_ce = qctx_rd_take || qctx_port_prim;
   wire qctx_ram_we = (qctx_state_q == CSH_QCTX_ST_WRITE);
-  wire [RAM_AW-1:0] qctx_ram_addr = qctx_port_prim ? qctx_prim_qid_q[RAM_AW-1:0] :
-                                                     qctx_rd_qid[RAM_AW-1:0];
+  wire [RAM_AW-1:0] qctx_ram_addr = qctx_port_prim ? qctx_prim_qid_q[RAM_AW-1:0] : qctx_rd_qid[RAM_AW-1:0];
 
   csh_ram_sp #(
-      .DEPTH(RAM_DEPTH),
-      .WIDTH(CSH_QROW_W),
-      .SHAPE(RAM_SHAPE)
+    .DEPTH(RAM_DEPTH),
+    .WIDTH(CSH_QROW_W),
+    .SHAPE(RAM_SHAPE)
   ) u_ram (
-      .clk      (clk),
-      .ram_ce   (qctx_ram_ce),
-      .ram_we   (qctx_ram_we),
-      .ram_addr (qctx_ram_addr),
-      .ram_wdata(qctx_rd_row_s2),
-      .ram_rdata(qctx_ram_rdata)
+    .clk      (clk),
+    .ram_ce   (qctx_ram_ce),
+    .ram_we   (qctx_ram_we),
+    .ram_addr (qctx_ram_addr),
+    .ram_wdata(qctx_rd_row_s2),
+    .ram_rdata(qctx_ram_rdata)
   );
 
   // ----------------------------------------------------------------------------

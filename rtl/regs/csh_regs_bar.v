@@ -4,45 +4,45 @@
 // ============================================================================
 
 module csh_regs_bar (
-    clk,
-    rst_n,
-    s_axil_awvalid,
-    s_axil_awready,
-    s_axil_awaddr,
-    s_axil_wvalid,
-    s_axil_wready,
-    s_axil_wdata,
-    s_axil_wstrb,
-    s_axil_bvalid,
-    s_axil_bready,
-    s_axil_bresp,
-    s_axil_arvalid,
-    s_axil_arready,
-    s_axil_araddr,
-    s_axil_rvalid,
-    s_axil_rready,
-    s_axil_rdata,
-    s_axil_rresp,
-    regs_msix_valid,
-    regs_msix_ready,
-    regs_msix_write,
-    regs_msix_addr,
-    regs_msix_wdata,
-    regs_msix_wstrb,
-    irq_msix_rsp_valid,
-    irq_msix_rsp_rdata,
-    dma_msix_issued,
-    dma_msix_done,
-    regs_wr_reg,
-    regs_wr_word,
-    regs_wr_data,
-    regs_rd_word,
-    regs_rd_value,
-    regs_db_start,
-    regs_db_is_sq,
-    regs_db_index,
-    regs_db_value,
-    regs_db_done
+  clk,
+  rst_n,
+  s_axil_awvalid,
+  s_axil_awready,
+  s_axil_awaddr,
+  s_axil_wvalid,
+  s_axil_wready,
+  s_axil_wdata,
+  s_axil_wstrb,
+  s_axil_bvalid,
+  s_axil_bready,
+  s_axil_bresp,
+  s_axil_arvalid,
+  s_axil_arready,
+  s_axil_araddr,
+  s_axil_rvalid,
+  s_axil_rready,
+  s_axil_rdata,
+  s_axil_rresp,
+  regs_msix_valid,
+  regs_msix_ready,
+  regs_msix_write,
+  regs_msix_addr,
+  regs_msix_wdata,
+  regs_msix_wstrb,
+  irq_msix_rsp_valid,
+  irq_msix_rsp_rdata,
+  dma_msix_issued,
+  dma_msix_done,
+  regs_wr_reg,
+  regs_wr_word,
+  regs_wr_data,
+  regs_rd_word,
+  regs_rd_value,
+  regs_db_start,
+  regs_db_is_sq,
+  regs_db_index,
+  regs_db_value,
+  regs_db_done
 );
 
   parameter NUM_QUEUES = 33;
@@ -142,17 +142,17 @@ module csh_regs_bar (
   // ----------------------------------------------------------------------------
   // Write address and data holding
   // ----------------------------------------------------------------------------
-  reg regs_aw_full_q;
-  reg [CSH_BAR0_AW-1:0] regs_aw_addr_q;
-  reg regs_w_full_q;
-  reg [CSH_REG_W-1:0] regs_w_data_q;
-  reg [STRB_W-1:0] regs_w_strb_q;
+  reg                      regs_aw_full_q;
+  reg  [  CSH_BAR0_AW-1:0] regs_aw_addr_q;
+  reg                      regs_w_full_q;
+  reg  [    CSH_REG_W-1:0] regs_w_data_q;
+  reg  [       STRB_W-1:0] regs_w_strb_q;
 
-  reg [CSH_REGS_WR_W-1:0] regs_wr_state_q;
+  reg  [CSH_REGS_WR_W-1:0] regs_wr_state_q;
 
-  wire regs_wr_start = (regs_wr_state_q == CSH_REGS_WR_IDLE) && regs_aw_full_q && regs_w_full_q;
-  wire regs_aw_take = s_axil_awvalid && s_axil_awready;
-  wire regs_w_take = s_axil_wvalid && s_axil_wready;
+  wire                     regs_wr_start = (regs_wr_state_q == CSH_REGS_WR_IDLE) && regs_aw_full_q && regs_w_full_q;
+  wire                     regs_aw_take = s_axil_awvalid && s_axil_awready;
+  wire                     regs_w_take = s_axil_wvalid && s_axil_wready;
 
   assign s_axil_awready = regs_run_q && !regs_aw_full_q;
   assign s_axil_wready  = regs_run_q && !regs_w_full_q;
@@ -189,38 +189,38 @@ module csh_regs_bar (
   // ----------------------------------------------------------------------------
   // Write decode
   // ----------------------------------------------------------------------------
-  wire regs_wr_full = (regs_w_strb_q == STRB_FULL);
-  wire regs_wr_msix = is_msix(regs_aw_addr_q);
-  wire regs_wr_db = is_doorbell(regs_aw_addr_q);
-  wire regs_wr_take_reg = regs_wr_start && regs_wr_full && !regs_wr_msix && !regs_wr_db;
-  wire regs_wr_take_db = regs_wr_start && regs_wr_full && regs_wr_db;
+  wire                     regs_wr_full = (regs_w_strb_q == STRB_FULL);
+  wire                     regs_wr_msix = is_msix(regs_aw_addr_q);
+  wire                     regs_wr_db = is_doorbell(regs_aw_addr_q);
+  wire                     regs_wr_take_reg = regs_wr_start && regs_wr_full && !regs_wr_msix && !regs_wr_db;
+  wire                     regs_wr_take_db = regs_wr_start && regs_wr_full && regs_wr_db;
 
-  reg [CSH_BAR0_AW-1:0] regs_rd_addr_q;
+  reg  [  CSH_BAR0_AW-1:0] regs_rd_addr_q;
 
   // ----------------------------------------------------------------------------
   // MSI-X forward
   // ----------------------------------------------------------------------------
   // One request is outstanding at a time, so each answer belongs to the
   // engine that issued the request.
-  reg [CSH_REGS_RD_W-1:0] regs_rd_state_q;
-  reg regs_mx_valid_q;
-  reg regs_mx_busy_q;
-  reg regs_mx_owner_wr_q;
-  reg regs_mx_write_q;
-  reg [CSH_MSIX_AW-1:0] regs_mx_addr_q;
-  reg [CSH_DW_W-1:0] regs_mx_wdata_q;
-  reg [STRB_W-1:0] regs_mx_wstrb_q;
+  reg  [CSH_REGS_RD_W-1:0] regs_rd_state_q;
+  reg                      regs_mx_valid_q;
+  reg                      regs_mx_busy_q;
+  reg                      regs_mx_owner_wr_q;
+  reg                      regs_mx_write_q;
+  reg  [  CSH_MSIX_AW-1:0] regs_mx_addr_q;
+  reg  [     CSH_DW_W-1:0] regs_mx_wdata_q;
+  reg  [       STRB_W-1:0] regs_mx_wstrb_q;
 
-  reg [CSH_MSIX_AW-1:0] regs_wr_addr_s1;
-  reg [CSH_REG_W-1:0] regs_wr_data_s1;
-  reg [STRB_W-1:0] regs_wr_strb_s1;
+  reg  [  CSH_MSIX_AW-1:0] regs_wr_addr_s1;
+  reg  [    CSH_REG_W-1:0] regs_wr_data_s1;
+  reg  [       STRB_W-1:0] regs_wr_strb_s1;
 
-  wire regs_mx_wr_req = (regs_wr_state_q == CSH_REGS_WR_MSIX_REQ);
-  wire regs_mx_rd_req = (regs_rd_state_q == CSH_REGS_RD_MSIX_REQ);
-  wire regs_mx_issue_wr = !regs_mx_busy_q && regs_mx_wr_req;
-  wire regs_mx_issue_rd = !regs_mx_busy_q && !regs_mx_wr_req && regs_mx_rd_req;
-  wire regs_mx_rsp_wr = irq_msix_rsp_valid && regs_mx_busy_q && regs_mx_owner_wr_q;
-  wire regs_mx_rsp_rd = irq_msix_rsp_valid && regs_mx_busy_q && !regs_mx_owner_wr_q;
+  wire                     regs_mx_wr_req = (regs_wr_state_q == CSH_REGS_WR_MSIX_REQ);
+  wire                     regs_mx_rd_req = (regs_rd_state_q == CSH_REGS_RD_MSIX_REQ);
+  wire                     regs_mx_issue_wr = !regs_mx_busy_q && regs_mx_wr_req;
+  wire                     regs_mx_issue_rd = !regs_mx_busy_q && !regs_mx_wr_req && regs_mx_rd_req;
+  wire                     regs_mx_rsp_wr = irq_msix_rsp_valid && regs_mx_busy_q && regs_mx_owner_wr_q;
+  wire                     regs_mx_rsp_rd = irq_msix_rsp_valid && regs_mx_busy_q && !regs_mx_owner_wr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -4,27 +4,27 @@
 // ============================================================================
 
 module csh_regs_cfg (
-    clk,
-    rst_n,
-    regs_wr_reg,
-    regs_wr_word,
-    regs_wr_data,
-    regs_rd_word,
-    regs_rd_value,
-    regs_csts_rdy,
-    regs_csts_cfs,
-    regs_csts_shst,
-    regs_cc_en,
-    regs_cc_css,
-    regs_cc_mps,
-    regs_cc_ams,
-    regs_cc_shn,
-    regs_aqa_asqs,
-    regs_aqa_acqs,
-    regs_asq_base,
-    regs_acq_base,
-    regs_cc,
-    regs_arb_wrr
+  clk,
+  rst_n,
+  regs_wr_reg,
+  regs_wr_word,
+  regs_wr_data,
+  regs_rd_word,
+  regs_rd_value,
+  regs_csts_rdy,
+  regs_csts_cfs,
+  regs_csts_shst,
+  regs_cc_en,
+  regs_cc_css,
+  regs_cc_mps,
+  regs_cc_ams,
+  regs_cc_shn,
+  regs_aqa_asqs,
+  regs_aqa_acqs,
+  regs_asq_base,
+  regs_acq_base,
+  regs_cc,
+  regs_arb_wrr
 );
 
   `include "csh_params.vh"
@@ -75,18 +75,18 @@ module csh_regs_cfg (
   // ----------------------------------------------------------------------------
   // Register state
   // ----------------------------------------------------------------------------
-  reg regs_cc_en_q;
-  reg [CSH_BAR0_CC_CSS_W-1:0] regs_cc_css_q;
-  reg [CSH_BAR0_CC_MPS_W-1:0] regs_cc_mps_q;
-  reg [CSH_BAR0_CC_AMS_W-1:0] regs_cc_ams_q;
-  reg [CSH_BAR0_CC_SHN_W-1:0] regs_cc_shn_q;
+  reg                            regs_cc_en_q;
+  reg [   CSH_BAR0_CC_CSS_W-1:0] regs_cc_css_q;
+  reg [   CSH_BAR0_CC_MPS_W-1:0] regs_cc_mps_q;
+  reg [   CSH_BAR0_CC_AMS_W-1:0] regs_cc_ams_q;
+  reg [   CSH_BAR0_CC_SHN_W-1:0] regs_cc_shn_q;
   reg [CSH_BAR0_CC_IOSQES_W-1:0] regs_cc_iosqes_q;
   reg [CSH_BAR0_CC_IOCQES_W-1:0] regs_cc_iocqes_q;
-  reg [CSH_BAR0_AQA_ASQS_W-1:0] regs_aqa_asqs_q;
-  reg [CSH_BAR0_AQA_ACQS_W-1:0] regs_aqa_acqs_q;
-  reg [CSH_BAR0_AQ_BASE_W-1:0] regs_asq_base_q;
-  reg [CSH_BAR0_AQ_BASE_W-1:0] regs_acq_base_q;
-  reg [CSH_REG_W-1:0] regs_intm_q;
+  reg [ CSH_BAR0_AQA_ASQS_W-1:0] regs_aqa_asqs_q;
+  reg [ CSH_BAR0_AQA_ACQS_W-1:0] regs_aqa_acqs_q;
+  reg [  CSH_BAR0_AQ_BASE_W-1:0] regs_asq_base_q;
+  reg [  CSH_BAR0_AQ_BASE_W-1:0] regs_acq_base_q;
+  reg [           CSH_REG_W-1:0] regs_intm_q;
 
   // ----------------------------------------------------------------------------
   // Register writes
@@ -174,25 +174,19 @@ module csh_regs_cfg (
   // ----------------------------------------------------------------------------
   always @(*) begin
     case (regs_rd_word)
-      W_CAP: regs_rd_value = CSH_BAR0_CAP_RESET[CSH_REG_W-1:0];
+      W_CAP:    regs_rd_value = CSH_BAR0_CAP_RESET[CSH_REG_W-1:0];
       W_CAP_HI: regs_rd_value = CSH_BAR0_CAP_RESET[2*CSH_REG_W-1:CSH_REG_W];
-      W_VS: regs_rd_value = CSH_BAR0_VS_RESET;
-      W_INTMS: regs_rd_value = regs_intm_q;
-      W_INTMC: regs_rd_value = regs_intm_q;
-      W_CC: regs_rd_value = regs_cc_value;
-      W_CSTS: regs_rd_value = regs_csts_value;
-      W_AQA: regs_rd_value = regs_aqa_value;
-      W_ASQ: regs_rd_value = {regs_asq_base_q[AQ_LO_W-1:0], {CSH_BAR0_AQ_BASE_LSB{1'b0}}};
-      W_ASQ_HI:
-      regs_rd_value = {
-        {(CSH_REG_W - AQ_HI_W) {1'b0}}, regs_asq_base_q[CSH_BAR0_AQ_BASE_W-1:AQ_LO_W]
-      };
-      W_ACQ: regs_rd_value = {regs_acq_base_q[AQ_LO_W-1:0], {CSH_BAR0_AQ_BASE_LSB{1'b0}}};
-      W_ACQ_HI:
-      regs_rd_value = {
-        {(CSH_REG_W - AQ_HI_W) {1'b0}}, regs_acq_base_q[CSH_BAR0_AQ_BASE_W-1:AQ_LO_W]
-      };
-      default: regs_rd_value = {CSH_REG_W{1'b0}};
+      W_VS:     regs_rd_value = CSH_BAR0_VS_RESET;
+      W_INTMS:  regs_rd_value = regs_intm_q;
+      W_INTMC:  regs_rd_value = regs_intm_q;
+      W_CC:     regs_rd_value = regs_cc_value;
+      W_CSTS:   regs_rd_value = regs_csts_value;
+      W_AQA:    regs_rd_value = regs_aqa_value;
+      W_ASQ:    regs_rd_value = {regs_asq_base_q[AQ_LO_W-1:0], {CSH_BAR0_AQ_BASE_LSB{1'b0}}};
+      W_ASQ_HI: regs_rd_value = {{(CSH_REG_W - AQ_HI_W) {1'b0}}, regs_asq_base_q[CSH_BAR0_AQ_BASE_W-1:AQ_LO_W]};
+      W_ACQ:    regs_rd_value = {regs_acq_base_q[AQ_LO_W-1:0], {CSH_BAR0_AQ_BASE_LSB{1'b0}}};
+      W_ACQ_HI: regs_rd_value = {{(CSH_REG_W - AQ_HI_W) {1'b0}}, regs_acq_base_q[CSH_BAR0_AQ_BASE_W-1:AQ_LO_W]};
+      default:  regs_rd_value = {CSH_REG_W{1'b0}};
     endcase
   end
 

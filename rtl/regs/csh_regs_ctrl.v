@@ -4,49 +4,49 @@
 // ============================================================================
 
 module csh_regs_ctrl (
-    clk,
-    rst_n,
-    regs_cc_en,
-    regs_cc_css,
-    regs_cc_mps,
-    regs_cc_ams,
-    regs_cc_shn,
-    regs_aqa_asqs,
-    regs_aqa_acqs,
-    regs_asq_base,
-    regs_acq_base,
-    regs_csts_rdy,
-    regs_csts_cfs,
-    regs_csts_shst,
-    regs_sq_db_ok,
-    regs_fetch_enable,
-    regs_ctrl_stop,
-    regs_fw_evt_valid,
-    regs_fw_evt_code,
-    regs_qctx_valid,
-    regs_qctx_op,
-    regs_qctx_qid,
-    regs_qctx_base,
-    regs_qctx_qsize,
-    regs_qctx_cqid,
-    regs_qctx_prio,
-    regs_qctx_iv,
-    regs_qctx_ien,
-    regs_qctx_thr,
-    regs_qctx_time,
-    regs_qctx_cd,
-    regs_qctx_ready,
-    qctx_regs_done_valid,
-    qctx_regs_done_result,
-    fw_shutdown_ack,
-    fetch_idle,
-    cmd_idle,
-    cmd_hw_idle,
-    dma_idle,
-    cpl_idle,
-    cmd_init_done,
-    fetch_fatal,
-    dma_fatal
+  clk,
+  rst_n,
+  regs_cc_en,
+  regs_cc_css,
+  regs_cc_mps,
+  regs_cc_ams,
+  regs_cc_shn,
+  regs_aqa_asqs,
+  regs_aqa_acqs,
+  regs_asq_base,
+  regs_acq_base,
+  regs_csts_rdy,
+  regs_csts_cfs,
+  regs_csts_shst,
+  regs_sq_db_ok,
+  regs_fetch_enable,
+  regs_ctrl_stop,
+  regs_fw_evt_valid,
+  regs_fw_evt_code,
+  regs_qctx_valid,
+  regs_qctx_op,
+  regs_qctx_qid,
+  regs_qctx_base,
+  regs_qctx_qsize,
+  regs_qctx_cqid,
+  regs_qctx_prio,
+  regs_qctx_iv,
+  regs_qctx_ien,
+  regs_qctx_thr,
+  regs_qctx_time,
+  regs_qctx_cd,
+  regs_qctx_ready,
+  qctx_regs_done_valid,
+  qctx_regs_done_result,
+  fw_shutdown_ack,
+  fetch_idle,
+  cmd_idle,
+  cmd_hw_idle,
+  dma_idle,
+  cpl_idle,
+  cmd_init_done,
+  fetch_fatal,
+  dma_fatal
 );
 
   `include "csh_params.vh"
@@ -147,8 +147,7 @@ module csh_regs_ctrl (
   // Admin queue attributes
   // ----------------------------------------------------------------------------
   wire regs_issue_cq = (regs_state_q == CSH_REGS_ST_CHECK) && regs_cfg_ok;
-  wire regs_issue_sq = (regs_state_q == CSH_REGS_ST_WAIT_CQ) && regs_prim_done && regs_prim_ok &&
-                       regs_cc_en;
+  wire regs_issue_sq = (regs_state_q == CSH_REGS_ST_WAIT_CQ) && regs_prim_done && regs_prim_ok && regs_cc_en;
 
   always @(posedge clk) begin
     if (regs_issue_cq) begin
@@ -169,8 +168,7 @@ module csh_regs_ctrl (
                         (regs_state_q == CSH_REGS_ST_DRAIN);
 
   // A normal shutdown leaves firmware-held commands to firmware
-  wire regs_idle_now  = fetch_idle && dma_idle && cpl_idle &&
-                        (regs_in_normal ? cmd_hw_idle : cmd_idle);
+  wire regs_idle_now = fetch_idle && dma_idle && cpl_idle && (regs_in_normal ? cmd_hw_idle : cmd_idle);
 
   reg [CSH_REGS_ST_W-1:0] regs_state_prev_q;
 
@@ -387,12 +385,12 @@ module csh_regs_ctrl (
   wire regs_evt_any;
 
   csh_ffs #(
-      .WIDTH(CSH_REGS_EVT_CODES)
+    .WIDTH(CSH_REGS_EVT_CODES)
   ) u_evt_ffs (
-      .ffs_in    (regs_evt_all),
-      .ffs_found (regs_evt_any),
-      .ffs_onehot(regs_evt_pick),
-      .ffs_index (regs_evt_index)
+    .ffs_in    (regs_evt_all),
+    .ffs_found (regs_evt_any),
+    .ffs_onehot(regs_evt_pick),
+    .ffs_index (regs_evt_index)
   );
 
   always @(posedge clk or negedge rst_n) begin

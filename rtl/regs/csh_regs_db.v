@@ -4,40 +4,40 @@
 // ============================================================================
 
 module csh_regs_db (
-    clk,
-    rst_n,
-    regs_db_start,
-    regs_db_is_sq,
-    regs_db_index,
-    regs_db_value,
-    regs_db_done,
-    regs_sq_db_ok,
-    regs_qrd_valid,
-    regs_qrd_qid,
-    regs_qrd_ready,
-    qctx_regs_rd_valid,
-    qctx_rd_row,
-    qctx_sq_valid,
-    qctx_cq_valid,
-    qctx_evt_valid,
-    qctx_evt_op,
-    qctx_evt_qid,
-    fetch_sqt_rd_valid,
-    fetch_sqt_rd_qid,
-    regs_sqt_rd_data,
-    regs_sq_db_valid,
-    regs_sq_db_qid,
-    regs_cq_db_valid,
-    regs_cq_db_ready,
-    regs_cq_db_qid,
-    regs_cq_db_value,
-    cpl_cq_db_done_valid,
-    cpl_cq_db_done_ok,
-    regs_fw_dberr_valid,
-    regs_fw_dberr_sq,
-    regs_fw_dberr_qid,
-    regs_fw_dberr_value,
-    regs_fw_dberr_reason
+  clk,
+  rst_n,
+  regs_db_start,
+  regs_db_is_sq,
+  regs_db_index,
+  regs_db_value,
+  regs_db_done,
+  regs_sq_db_ok,
+  regs_qrd_valid,
+  regs_qrd_qid,
+  regs_qrd_ready,
+  qctx_regs_rd_valid,
+  qctx_rd_row,
+  qctx_sq_valid,
+  qctx_cq_valid,
+  qctx_evt_valid,
+  qctx_evt_op,
+  qctx_evt_qid,
+  fetch_sqt_rd_valid,
+  fetch_sqt_rd_qid,
+  regs_sqt_rd_data,
+  regs_sq_db_valid,
+  regs_sq_db_qid,
+  regs_cq_db_valid,
+  regs_cq_db_ready,
+  regs_cq_db_qid,
+  regs_cq_db_value,
+  cpl_cq_db_done_valid,
+  cpl_cq_db_done_ok,
+  regs_fw_dberr_valid,
+  regs_fw_dberr_sq,
+  regs_fw_dberr_qid,
+  regs_fw_dberr_value,
+  regs_fw_dberr_reason
 );
 
   parameter NUM_QUEUES = 33;
@@ -270,18 +270,18 @@ module csh_regs_db (
   // SQ tail RAM
   // ----------------------------------------------------------------------------
   csh_ram_1r1w #(
-      .DEPTH(NUM_QUEUES),
-      .WIDTH(CSH_QPTR_W),
-      .SHAPE(CSH_SHAPE_RF_64X64)
+    .DEPTH(NUM_QUEUES),
+    .WIDTH(CSH_QPTR_W),
+    .SHAPE(CSH_SHAPE_RF_64X64)
   ) u_tail_ram (
-      .clk      (clk),
-      .ram_ren  (fetch_sqt_rd_valid),
-      .ram_raddr(fetch_sqt_rd_qid[TAIL_AW-1:0]),
-      .ram_rdata(regs_sqt_rd_data),
-      .ram_wen  (regs_tail_wen),
-      .ram_waddr(regs_tail_waddr[TAIL_AW-1:0]),
-      .ram_wdata(regs_tail_wdata),
-      .ram_wmask({CSH_QPTR_W{1'b1}})
+    .clk      (clk),
+    .ram_ren  (fetch_sqt_rd_valid),
+    .ram_raddr(fetch_sqt_rd_qid[TAIL_AW-1:0]),
+    .ram_rdata(regs_sqt_rd_data),
+    .ram_wen  (regs_tail_wen),
+    .ram_waddr(regs_tail_waddr[TAIL_AW-1:0]),
+    .ram_wdata(regs_tail_wdata),
+    .ram_wmask({CSH_QPTR_W{1'b1}})
   );
 
   // ----------------------------------------------------------------------------
