@@ -308,6 +308,11 @@ def main():
                 missing.note = "%s missing" % args.tb_flist
                 tests.append(missing)
 
+    # A run that finds nothing to run has checked nothing
+    if not tests:
+        print("ERROR no tests selected")
+        return 1
+
     labels = [test.label for test in tests]
     duplicates = sorted({label for label in labels if labels.count(label) > 1})
     if duplicates:

@@ -82,6 +82,8 @@ Icarus Verilog. None of these is part of CI.
 | synth      | ASAP7 synthesis through the OpenROAD flow scripts (outside CI)       |
 | gl-test    | Top-level tests read_one and write_basic on the synthesized netlist in Verilator (outside CI) |
 | gl-reset   | Netlist started from unknown state in Icarus, every control output known after reset (outside CI) |
+| pnr        | Layout of each unit through the OpenROAD flow, then `pnr-report` (outside CI) |
+| regress    | `random_mixed` on `SEEDS` further seeds from `SEED0`, each failing seed listed (outside CI) |
 
 At gate level the reference model and the port checkers bound on `csh_nvme`
 (dv/tb/csh_tb_binds.sv) still run. The unit checkers and the checkers of the
@@ -92,27 +94,30 @@ results.
 
 ## Features
 
-The following work today and are exercised by the tests named in
-doc/design_review.rst and dv/tests/top_tests.txt:
+Every feature below works in the RTL of this revision and is exercised at the
+top level by the tests named beside it (dv/tests/top_tests.txt). The
+reference model of dv/tb checks every data byte, CQ entry and MSI-X message
+of each test, and `random_mixed` mixes all of them on random queues, sizes,
+PRP layouts, latencies and backpressure.
 
-- BAR0 registers (CAP, VS, CC, CSTS, AQA, ASQ, ACQ), enable, disable, normal
-  and abrupt shutdown sequencing, doorbell checks with firmware events.
-- 33 queue pairs, queue primitives for firmware, admin pair creation on enable.
-- Round-robin and weighted round-robin arbitration with admin and urgent
-  classes and arbitration burst, SQ reads of up to eight entries.
-- Read, Write and Flush parsed in hardware with namespace, LBA range, MDTS,
-  PSDT and PRP offset checks. Every other command goes to the firmware
-  mailbox, and firmware moves its data with DMA requests and completes it.
-- 256 contexts with an admin reserve of eight, PRP1 and PRP2, PRP lists read
-  eight entries at a time, chained lists.
-- One shared host DMA engine: 32 read tags, read data landing by tag through a
-  per-tag residue store, a realigner for dword offsets, bursts of at most
-  512 bytes that never cross 4 KiB.
-- Completion engine with per-SQ pending lists, phase tags, SQ head reporting
-  and CQ-full backpressure, implicit completion on SQ deletion and disable.
-- MSI-X table and PBA in BAR0, per-CQ aggregation, masking, message lookup
-  at the head of the write queue.
-- Aborts by SQID and CID with fetch sequence numbers, error capture.
+| Feature | Top-level tests |
+|---------|-----------------|
+| BAR0 registers, enable, disable, normal and abrupt shutdown | `read_one`, `cc_en_clear_mid_transfer`, `shutdown_normal`, `shutdown_abrupt` |
+| Reset in mid-traffic, first access after reset, stale responses | `reset_mid_traffic`, `dr11_mask_reset`, `reset_block_stale`, `dr16_stale_response`, `random_init` |
+| Doorbells in pointer RAMs, invalid doorbells with firmware events | `doorbell_errors`, `doorbell_sq_size`, `dr17_sq_head_lag` |
+| 33 queue pairs, queue primitives, deletion under traffic | `queue_primitives`, `delete_sq_in_flight`, `dr07_delete_sq_fetch_race` |
+| Round robin, weighted round robin, urgent class, arbitration burst | `arb_rr`, `arb_wrr` |
+| SQ reads of up to eight entries within wrap, page and tail | `fetch_width`, `read_qsize2_wrap` |
+| Read, Write and Flush parsing with its checks, FUA, both LBA sizes, MDTS | `parse_errors`, `write_basic`, `cmd_flush_fua`, `cmd_lba_formats`, `cmd_mdts_limit` |
+| Admin and other commands to firmware, firmware DMA both ways | `identify_fw_dma`, `fw_dma_identify`, `fw_dma_to_buffer`, `fw_stray_completion` |
+| 256 contexts with an admin reserve of eight | `dr08_admin_reserve`, `aer_admin_reserve` |
+| PRP1, PRP2, lists at offsets, chained lists, offset errors | `prp_chain_across_page`, `prp_list_offset_chain`, `prp_entry_offset` |
+| Host DMA engine with read tags, residue store and realigner | `read_many`, `perf_seq_read`, `perf_seq_write`, `perf_seq_write_dword` |
+| Completion engine with per-SQ lists, phase tags, SQ head, CQ-full backpressure | `cq_full_pending`, `dr18_cq_release_burst`, `chunk_return_held` |
+| MSI-X table and PBA, aggregation, masking, Function Mask, MSI-X disabled | `agg_threshold`, `agg_time`, `msix_mask_pba`, `msix_fn_mask`, `msix_disabled`, `cq_ien_clear`, `msix_mask_queued` |
+| Aborts by SQID and CID | `abort_cid_reuse`, `abort_hit` |
+| Host and buffer error handling with error capture | `slverr_mid_write`, `sq_fetch_error`, `prp_list_read_error`, `host_b_error_read_data`, `host_b_error_cq_write`, `buf_read_error`, `buf_write_error`, `dr05_chunk_error_after_pass` |
+| Everything above, mixed at random | `random_mixed` on six seeds in CI, `make regress` on further seeds |
 
 ## Measured results
 
