@@ -169,9 +169,9 @@ entry accepted on each SQ in a 1R1W RAM, and writes the row with
 completion record, whether from a parser failure, the back end or firmware,
 passes one output stage behind the tracker. That stage reads the row of the
 record's SQ and drives it on ``cmd_cpl_head_slot``. A write to the row in the
-cycle of the read, or while the record waits for ``cmd_cpl_ready``, is
-forwarded into the stamp, so the stamp equals the row as it stood at the end
-of the previous cycle. When ``csh_cpl`` links a record, it sets the head copy
+cycle of the read is forwarded into the stamp, so the stamp equals the row as
+it stood at the end of the load cycle, and it stays with the record until
+``cmd_cpl_ready``. When ``csh_cpl`` links a record, it sets the head copy
 of the SQ to (``cmd_cpl_head_slot`` + 1) modulo the SQ size without any
 comparison, and a CQ entry reports the head copy at posting time.
 

@@ -685,9 +685,18 @@ module csh_cmd_chk (
     end
   end
 
+  // The stamp is taken when the record loads and held while it waits, as the
+  // handshake requires, so it is checked in the first cycle it is offered
+  logic stamp_offered_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stamp_offered_q <= 1'b0;
+    else stamp_offered_q <= cmd_cpl_valid && !cmd_cpl_ready;
+  end
+
   a_stamp_newest :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   cmd_cpl_valid |->
+                   cmd_cpl_valid && !stamp_offered_q |->
                    newest_known_q[cmd_cpl_sqid] &&
                    cmd_cpl_head_slot == newest_slot_q[cmd_cpl_sqid])
   else $error("csh_cmd_chk: record of SQ %0d stamped with slot %0d, newest allocated slot is %0d",
@@ -700,18 +709,12 @@ module csh_cmd_chk (
 
   a_stamp_steady :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   cmd_cpl_valid && !cmd_cpl_ready &&
-                   !(cmd_pop_s0 && fetch_cmd_sqid == cmd_cpl_sqid) |=>
-                   $stable(cmd_cpl_head_slot))
-  else $error("csh_cmd_chk: stamp of a held record changed without an allocation of its SQ");
+                   cmd_cpl_valid && !cmd_cpl_ready |=> $stable(cmd_cpl_head_slot))
+  else $error("csh_cmd_chk: stamp of a held record changed");
 
   c_stamp_load_forward :
   cover property (@(posedge clk) disable iff (!rst_n) cmd_stamp_load && cmd_stamp_load_hit);
 
-  c_stamp_held_forward :
-  cover property (@(posedge clk) disable iff (!rst_n)
-                  cmd_cpl_valid && !cmd_cpl_ready && cmd_pop_s0 &&
-                  fetch_cmd_sqid == cmd_cpl_sqid);
 
   c_stamp_failure_forward :
   cover property (@(posedge clk) disable iff (!rst_n)

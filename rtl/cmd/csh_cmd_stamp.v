@@ -77,12 +77,10 @@ module csh_cmd_stamp #(
   // ----------------------------------------------------------------------------
   // Output stage
   // ----------------------------------------------------------------------------
-  // A read in the cycle its row is written returns the old slot, and the row
-  // keeps moving while the record waits for cmd_cpl_ready. Both cases take the
-  // write data instead, so the stamp always equals the row as of the previous
-  // cycle.
+  // A read in the cycle its row is written returns the old slot, so that case
+  // takes the write data. The stamp is then held with the record until
+  // cmd_cpl_ready, as the handshake requires.
   wire cmd_load_hit = cmd_alloc_valid && (cmd_alloc_sqid == cmd_rec_sqid);
-  wire cmd_held_hit = cmd_alloc_valid && (cmd_alloc_sqid == cmd_out_sqid_q);
 
   assign cmd_rec_ready     = !cmd_out_valid_q || cmd_cpl_ready;
   assign cmd_cpl_head_slot = cmd_head_from_ram_q ? cmd_head_rdata : cmd_head_q;
@@ -101,7 +99,7 @@ module csh_cmd_stamp #(
     end else begin
       cmd_out_valid_q     <= cmd_out_valid_q && !cmd_cpl_ready;
       cmd_head_from_ram_q <= 1'b0;
-      cmd_head_q          <= cmd_held_hit ? cmd_alloc_slot : cmd_cpl_head_slot;
+      cmd_head_q          <= cmd_cpl_head_slot;
     end
   end
 

@@ -425,6 +425,21 @@ module tb_csh_cmd;
   int       sq_newest_slot[1 << CSH_QID_W];
   bit       sq_newest_known[1 << CSH_QID_W];
 
+  // A record keeps the stamp it had when first offered until it is taken
+  int       stamp_held;
+  bit       stamp_held_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stamp_held_valid <= 1'b0;
+    end else if (cmd_cpl_valid && !cmd_cpl_ready && !stamp_held_valid) begin
+      stamp_held       <= sq_newest_slot[cmd_cpl_sqid];
+      stamp_held_valid <= 1'b1;
+    end else if (cmd_cpl_valid && cmd_cpl_ready) begin
+      stamp_held_valid <= 1'b0;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int q = 0; q < (1 << CSH_QID_W); q++) sq_newest_known[q] <= 1'b0;
@@ -1089,9 +1104,10 @@ module tb_csh_cmd;
         cid = int'(cmd_cpl_cid);
         ctx = int'(cmd_cpl_ctx);
         if (!sq_newest_known[cmd_cpl_sqid] ||
-            int'(cmd_cpl_head_slot) != sq_newest_slot[cmd_cpl_sqid])
-          fail($sformatf("CID %0d record of SQ %0d stamped with slot %0d, newest accepted slot is %0d",
-                         cid, cmd_cpl_sqid, cmd_cpl_head_slot, sq_newest_slot[cmd_cpl_sqid]));
+            int'(cmd_cpl_head_slot) != (stamp_held_valid ? stamp_held : sq_newest_slot[cmd_cpl_sqid]))
+          fail($sformatf("CID %0d record of SQ %0d stamped with slot %0d, newest accepted slot when offered is %0d",
+                         cid, cmd_cpl_sqid, cmd_cpl_head_slot,
+                         stamp_held_valid ? stamp_held : sq_newest_slot[cmd_cpl_sqid]));
         count_stamp++;
         if (entries.exists(cid) &&
             (int'(cmd_cpl_slot) != entries[cid].slot || int'(cmd_cpl_seq) != entries[cid].seq)) begin
