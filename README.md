@@ -136,26 +136,51 @@ figures by `make synth` (doc/synthesis.rst).
 | Random 4 KiB reads, 32 queues, back end after 640 cycles | one completion per 160 cycles or better | one per 132 cycles | `make test` (`perf_rand_read`) |
 | Setup slack at the slow corner after synthesis, 320 MHz | not negative | +1000 ps (ideal clocks, before placement) | `make synth` |
 
-Place and route (`make pnr`) has not been run, so timing after placement and
-routing and hold after clock tree synthesis are not known yet. The netlist
-from `make synth` passes the top-level tests read_one and write_basic
-(`make gl-test`), and started from unknown values in Icarus it leaves reset
-with every control output known (`make gl-reset`).
+The throughput figures come from the top-level tests of this revision, with
+every unit's per-queue state in RAM rows. The area figures come from the
+last `make synth` named in doc/synthesis.rst.
+
+## Layout
+
+Synthesis of the full block gives about 140,000 cells, and one run of the
+OpenROAD flow on these machines (24 GB) fits about 60,000 ASAP7 cells. The
+block is therefore laid out unit by unit (`make pnr`), each unit as its own
+top from the one configuration (syn/config.mk, `PNR_UNIT`) and the one SDC
+(syn/constraint.sdc). csh_dma is laid out as its read and write movers, so
+every run stays below about 30,000 cells. Each unit's ports get the same
+third-of-period budgets as the top's ports, with separate minimum and
+maximum delays, counted from the clock as it reaches a flop of the unit
+because every partner sits on the same clock tree. `make pnr-report` reads
+the routed reports of each unit and fails when a figure is missing or cannot
+be read. The units routed so far are given in the following table.
+
+| Unit | Cells | Area (um2) | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | DRC | Unrouted | Measured by |
+|------|-------|------------|---------------|---------------|--------------|--------------|-----|----------|-------------|
+| csh_be | 3,507 | 391.7 | +859.0 | +999.4 | +26.1 | +1.8 | 0 | 0 | `make pnr PNR_UNITS=csh_be` |
+
+The netlist from `make synth` passes the top-level tests read_one and
+write_basic (`make gl-test`), and started from unknown values in Icarus it
+leaves reset with every control output known (`make gl-reset`). Both were
+run on the netlist of the revision before the per-queue state rework.
 
 ## Known issues
 
 Each entry is a missed target, a check not yet run, or a weakness found while
-building the block, with its reason. No test is known to fail.
+building the block, with its reason. No test of dv/tests/top_tests.txt or of
+the unit makefiles is known to fail, and dv/tests/known_issues.txt lists no
+test.
 
 | Item | Status and reason |
 |------|-------------------|
-| `make pnr` | Not run. Timing after placement and routing and hold after clock tree synthesis are not known. The gate-level checks ran on the netlist before placement only. Synthesis shows ready outputs that depend on `rst_n` through gates only, and `m_axi_host_rready` behind a chain of about nine gates, as the first paths to watch. |
-| Formal depth | Of the seven proofs in `make formal`, two are unbounded (k-induction) and five are bounded at depths 10 to 28, because the abc pdr engine did not finish on any unit within 15 minutes. The fetch proofs at depth 10 never see an entry completing or the consumed head wrapping (doc/formal.rst). |
-| Formal scope | Two properties of the requirements are proved only in their single-unit pieces: every fetched entry yields exactly one completion end to end, and PRP ranges cover the transfer exactly with no overlap. End to end they are checked by the reference model in simulation only. |
-| Formal properties in simulation | The new properties of csh_fetch, csh_cmd, csh_cpl and csh_dma_rd are bound only in the formal wrappers (formal/*_props.sv), not yet in the units' checkers, so they do not run in Verilator. |
+| `make pnr` | Run for csh_be only, which met every figure. csh_dma_rd was still in detailed routing when this revision was made, and the other units have not been run, because one layout takes one to two hours on these machines. The glue of csh_dma between its two movers (return and error arbiters) is laid out in neither mover. Gate-level checks ran on the netlist before placement only. |
+| Gate-level checks | `make gl-test` and `make gl-reset` passed on the netlist of the revision before the per-queue state rework and have not been rerun on this RTL. |
+| Formal depth | Three proofs are unbounded (dma_rd_tags, dma_rd_split, prp_segments) and the others are bounded: cmd_owner at 28 cycles, where a freed context is reused only at step 31, so the proof does not see a reuse; prp_map at 16; the fetch proofs at 10 and the cpl proofs at 18 and 14, which see no SQ slot wrap, no CQ wrap and no full CQ. abc pdr did not finish within 20 minutes on csh_cmd. doc/formal.rst gives each depth and the step at which each cover is reached. |
+| Formal scope | Property 4 (PRP ranges) is proved as an assume-guarantee chain with bounded links and several links checked in simulation only. Property 1 (exactly one completion per fetched entry) is proved per unit only, and end to end it is checked by the reference model in simulation. No proof covers all 32 read tags busy or a chained PRP list. |
+| Formal properties in simulation | The proof properties of csh_cmd, csh_prp and csh_dma_rd are bound in every unit and top-level test. Those of csh_fetch and csh_cpl are instantiated in their formal wrappers only and do not run in Verilator. |
 | Mutant m05 | Waived: it changes the write strobe of an MSI-X read, which no port can observe. The eqy proof of equivalence has not been run. |
-| Design-review coverage | DR-3 (firmware data from host to buffer at the top level), DR-5 (a chunk that passed the tracker before its read failed), DR-7 (deletion racing a fetch of the same SQ) and DR-16 (an injected stale response) are only partly covered; doc/design_review.rst says what is missing. |
+| Design-review coverage | DR-16 is covered for a stale R beat and a stale `be_done` but not for a stale B response, which the block never takes with no write outstanding. DR-25 (an armed CQ deleted) is covered by a unit test only. |
+| Staging ring and fairness | A pick is not charged a staging slot, so when the ring is the limit a pick can find no room, fetch nothing and lose its turn. Shares are exact whenever contexts, not ring slots, are the limit. |
 | PRP lookup | The list-window lookup handles one chunk at a time in six steps. It sustains one chunk per 6 cycles, far above the one per 128 cycles the targets need, but it is not a full pipeline. |
-| Flip-flops | 22,815 meets the limit of 24,000 but exceeds the design aim of 20,000; csh_cpl, csh_fetch and csh_dma are above their planned shares. |
-| Formatting | Not every RTL file has been through `verible-verilog-format`, because its default settings remove the column alignment the team uses. |
+| Deleted CQ doorbell | A CQ head doorbell for a CQ deleted after csh_regs checked it is answered as accepted and changes nothing. |
+| Queue events | The queue events still carry the CQ ID of a created SQ, which no unit reads since csh_cpl takes it from the attribute row. It is waived in lint and checked by the queue context checker. |
 | CI time | `.ci/run` takes about half an hour on an 8-core machine; on 2 cores it would take roughly three times as long. |
