@@ -299,10 +299,11 @@ figure, the table reports no results.
        RAM row, written at every acceptance, and stamps every completion
        record with it. Stamps of one SQ never go backwards, so ``csh_cpl``
        sets its head copy to the slot after the stamp without a compare.
-     - Unit test ``cmd_stamp`` and the csh_cmd_chk assertions that every
-       stamp equals the newest accepted slot of its SQ. Unit tests of
-       csh_cpl with an old record that arrives after its SQ has wrapped, and
-       the csh_cpl_chk assertion that the head copy never moves backwards.
+     - Unit test ``cmd_stamp`` and the csh_cmd_chk assertion
+       ``a_stamp_newest``. Unit test ``cpl_head_laps`` (one record held while
+       its SQ wraps four times) and the csh_cpl_chk assertions
+       ``a_sqhd_is_copy`` and ``a_head_forward``. Top-level test
+       ``random_mixed`` on 500 seeds (``make regress``).
    * - DR-20
      - Without a starting value for the last-mover sequence number after
        Create SQ, the first record of a new SQ can compare as older and leave
