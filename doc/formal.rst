@@ -396,8 +396,13 @@ The cmd_owner proof ran on Yices in that run and reached the limit on its
 last step. Its task was then moved to Bitwuzla, and a separate run of
 ``owner_bmc`` on the same host passed at depth 28 in 357 seconds. The
 prp_map proof found no counterexample up to step 16 and reached the limit
-while checking step 17. Its depth stays at 18 because the first chunk
-resolved from a list entry leaves at step 17. Yices was slower than
+while checking step 17, so its depth was then set to 16, where it finishes.
+The first chunk resolved from a list entry leaves at step 17, so at depth 16
+prp_map checks direct PRP1 and PRP2 chunks only, and list chunks are checked
+by the unit and top-level tests. The completion record stage that csh_cmd
+gained for the SQ head stamp delays records by one cycle, and cmd_cover at
+depth 31 then missed ``c_reuse``, so its depth was raised to 34. Neither
+change has been through a full ``make formal`` run that is recorded here. Yices was slower than
 Bitwuzla on this proof past step 12. The cpl_records proof reached its
 420-second limit under this load. The dma_rd_cover task was stopped at step
 55 of 64 once it was clear that 64 steps are too few, because the tag unit

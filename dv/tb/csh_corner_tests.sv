@@ -1488,10 +1488,12 @@ module csh_corner_tests;
       tb_error($sformatf("aer_admin_reserve: %0d I/O commands reached the back end and %0d were posted, expected %0d and 15",
                          reached, csh_tb_top.u_ref.cqs[1].entries, 15 + NUM_CTX - ADMIN_RESERVE));
 
-    // Abort and Delete I/O SQ complete on the admin queue
+    // Abort and Delete I/O SQ complete on the admin queue. The target has its
+    // done and every slot back, so no checkpoint of the abort can still meet it.
     target = 0;
     foreach (io[i])
       if (target == 0 && csh_tb_top.u_ref.commands[io[i]].sqid == 2 && csh_tb_top.u_ref.commands[io[i]].done_seen &&
+          csh_tb_top.u_ref.commands[io[i]].chunks_returned == csh_tb_top.u_ref.commands[io[i]].done_slots &&
           !csh_tb_top.u_ref.commands[io[i]].completed)
         target = io[i];
     sqe = csh_tb_top.u_drv.admin_sqe(ADM_ABORT, 0);
