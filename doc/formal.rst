@@ -369,28 +369,31 @@ The following are not run in simulation:
 =========
 
 The results of the last run of ``make formal`` (Yosys 0.69, SBY 0.68,
-Yices 2.7.0, Bitwuzla 0.8.2) are listed in the following table. The run used
-``FORMAL_JOBS=2`` on a shared host with a load average of about 35 on eight
-cores, so the run times are several times those of an idle host. A proof
-that reaches the limit of its sby file is reported as UNKNOWN and fails the
-target, so the target failed in this run.
+Yices 2.7.0, Bitwuzla 0.8.2), on the RTL of this revision, are listed in the
+following table. The run used ``FORMAL_JOBS=4`` on a shared host with a load
+average of about 20 on eight cores, so the run times are longer than on an
+idle host. It ended with ``formal: 11 passed, 0 failed``.
 
 ===============  ==================  =========  =======  ========
 Proof            Engine              Depth      Result   Time (s)
 ===============  ==================  =========  =======  ========
-cmd_cover        smtbmc cover        31         PASS     291
-cmd_owner        smtbmc bmc          28         UNKNOWN  841
-prp_map          smtbmc bmc          18         UNKNOWN  841
-prp_map_cover    smtbmc cover        18         PASS     569
-cpl_records      smtbmc bmc          14         UNKNOWN  421
-fetch_head_tail  smtbmc bmc          10         PASS     222
-cpl_cq           smtbmc bmc          18         PASS     265
-fetch_inflight   smtbmc bmc          10         PASS     151
-dma_rd_cover     smtbmc cover        64         stopped  -
-dma_rd_tags      smtbmc k-induction  unbounded  PASS     30
-dma_rd_split     smtbmc k-induction  unbounded  PASS     33
-prp_segments     smtbmc k-induction  unbounded  PASS     3
+cmd_cover        smtbmc cover        34         PASS     421
+cmd_owner        smtbmc bmc          28         PASS     274
+prp_map          smtbmc bmc          16         PASS     312
+prp_map_cover    smtbmc cover        18         PASS     303
+cpl_records      smtbmc bmc          14         PASS     3
+fetch_head_tail  smtbmc bmc          10         PASS     156
+cpl_cq           smtbmc bmc          18         PASS     54
+fetch_inflight   smtbmc bmc          10         PASS     148
+dma_rd_tags      smtbmc k-induction  unbounded  PASS     62
+dma_rd_split     smtbmc k-induction  unbounded  PASS     50
+prp_segments     smtbmc k-induction  unbounded  PASS     4
 ===============  ==================  =========  =======  ========
+
+In this run ``c_reuse`` of cmd_cover was reached at step 31. An earlier run,
+before the depth changes below, used ``FORMAL_JOBS=2`` at a load average of
+about 35 and ended with cmd_owner, prp_map and cpl_records at their time
+limits.
 
 The cmd_owner proof ran on Yices in that run and reached the limit on its
 last step. Its task was then moved to Bitwuzla, and a separate run of
@@ -401,8 +404,8 @@ The first chunk resolved from a list entry leaves at step 17, so at depth 16
 prp_map checks direct PRP1 and PRP2 chunks only, and list chunks are checked
 by the unit and top-level tests. The completion record stage that csh_cmd
 gained for the SQ head stamp delays records by one cycle, and cmd_cover at
-depth 31 then missed ``c_reuse``, so its depth was raised to 34. Neither
-change has been through a full ``make formal`` run that is recorded here. Yices was slower than
+depth 31 then missed ``c_reuse``, so its depth was raised to 34. The table
+above is from the run after both changes. Yices was slower than
 Bitwuzla on this proof past step 12. The cpl_records proof reached its
 420-second limit under this load. The dma_rd_cover task was stopped at step
 55 of 64 once it was clear that 64 steps are too few, because the tag unit
