@@ -310,7 +310,7 @@ Cover                      Task            Case                                 
 ``c_free``                 cmd_cover       Context freed by ``cpl_free``                        22
 ``c_fw_completion``        cmd_cover       Record of a firmware context taken                   24
 ``c_chunk``                cmd_cover       Chunk of a dispatched hardware command offered       24
-``c_reuse``                cmd_cover       Freed context allocated again                        30
+``c_reuse``                cmd_cover       Freed context allocated again                        31
 ``c_data_limit``           dma_rd cover    28 tags hold data reads                              none
 ``c_all_busy``             dma_rd cover    All 32 read tags busy                                none
 ``c_map_direct``           prp_map_cover   Chunk with segment 1 on PRP2                         11
