@@ -174,7 +174,7 @@ test.
 |------|-------------------|
 | `make pnr` | Run for csh_be only, which met every figure. csh_dma_rd was still in detailed routing when this revision was made, and the other units have not been run, because one layout takes one to two hours on these machines. The glue of csh_dma between its two movers (return and error arbiters) is laid out in neither mover. Gate-level checks ran on the netlist before placement only. |
 | Gate-level checks | `make gl-test` and `make gl-reset` passed on the netlist of the revision before the per-queue state rework and have not been rerun on this RTL. |
-| Formal depth | Three proofs are unbounded (dma_rd_tags, dma_rd_split, prp_segments) and the others are bounded: cmd_owner at 28 cycles, where a freed context is reused only at step 31, so the proof does not see a reuse; prp_map at 16; the fetch proofs at 10 and the cpl proofs at 18 and 14, which see no SQ slot wrap, no CQ wrap and no full CQ. abc pdr did not finish within 20 minutes on csh_cmd. doc/formal.rst gives each depth and the step at which each cover is reached. |
+| Formal depth | `make formal` passes all eleven proofs (doc/formal.rst). Three are unbounded (dma_rd_tags, dma_rd_split, prp_segments) and the others are bounded: cmd_owner at 28 cycles, where a freed context is reused only at step 31, so the proof does not see a reuse; prp_map at 16, which stops one step before the first chunk resolved from a list entry; the fetch proofs at 10 and the cpl proofs at 18 and 14, which see no SQ slot wrap, no CQ wrap and no full CQ. abc pdr did not finish within 20 minutes on csh_cmd. doc/formal.rst gives each depth and the step at which each cover is reached. |
 | Formal scope | Property 4 (PRP ranges) is proved as an assume-guarantee chain with bounded links and several links checked in simulation only. Property 1 (exactly one completion per fetched entry) is proved per unit only, and end to end it is checked by the reference model in simulation. No proof covers all 32 read tags busy or a chained PRP list. |
 | Formal properties in simulation | The proof properties of csh_cmd, csh_prp and csh_dma_rd are bound in every unit and top-level test. Those of csh_fetch and csh_cpl are instantiated in their formal wrappers only and do not run in Verilator. |
 | Mutant m05 | Waived: it changes the write strobe of an MSI-X read, which no port can observe. The eqy proof of equivalence has not been run. |
