@@ -326,7 +326,8 @@ def apply_change(path, row):
 def trial(directory, name, row, timeout, args):
     # Runs in a worker process, because the build must start in the copy
     shutil.rmtree(directory, ignore_errors=True)
-    for tree in ("rtl", "dv"):
+    # The checkers bind the proof properties of formal/, so the copy needs it
+    for tree in ("rtl", "dv", "formal"):
         shutil.copytree(os.path.join(args.root, tree), os.path.join(directory, tree))
     moved = ""
     if row:
