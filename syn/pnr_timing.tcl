@@ -12,8 +12,8 @@ set path_count  10
 # ----------------------------------------------------------------------------
 # Parasitics
 # ----------------------------------------------------------------------------
-# Routed nets take their parasitics from the global-route estimate, as the
-# flow's own final report does when no SPEF extraction is configured.
+# Parasitics come from the global-route estimate, not from an extraction of
+# the detailed routes, so the slack figures are estimates of the routed design.
 estimate_parasitics -global_routing
 
 # ----------------------------------------------------------------------------
