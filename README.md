@@ -152,7 +152,8 @@ third-of-period budgets as the top's ports, with separate minimum and
 maximum delays, counted from the clock as it reaches a flop of the unit
 because every partner sits on the same clock tree. `make pnr-report` reads
 the routed reports of each unit and fails when a figure is missing or cannot
-be read. The units routed so far are given in the following table.
+be read. Its slack figures use parasitics estimated from global routing,
+not extracted from the detailed routes. The units routed so far are given in the following table.
 
 | Unit | Cells | Area (um2) | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | DRC | Unrouted | Measured by |
 |------|-------|------------|---------------|---------------|--------------|--------------|-----|----------|-------------|
