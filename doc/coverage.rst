@@ -99,38 +99,26 @@ besides the macro models and the constant functions.
 =========
 
 The figures below were measured by ``make coverage`` on the tree with all
-118 tests in place, every one of which passed and left data.
+171 tests in place, every one of which passed and left data. The run was
+made on the RTL of this revision.
 
 The overall figures are given in the following table.
 
 ============  ===========  ======  =====================================
 Metric        Measured     Target  Result
 ============  ===========  ======  =====================================
-Line          591/596      90%     PASS
+Line          601/606      90%     PASS
               (99.2%)
-Branch        1187/1194    90%     PASS
-              (99.4%)
-Cover points  95/97        100%    MISSED, both unhit points listed as
-              (97.9%)              known misses
+Branch        1313/1320    90%     PASS
+              (99.5%)
+Cover points  114/116      100%    MISSED, both unhit points listed as
+              (98.3%)              known misses
 ============  ===========  ======  =====================================
 
-The figures per unit are given in the following table.
-
-========  ===============  ================
-Unit      Line             Branch
-========  ===============  ================
-be        3/3 (100%)       10/10 (100%)
-cmd       39/39 (100%)     154/154 (100%)
-common    25/25 (100%)     42/42 (100%)
-cpl       35/35 (100%)     66/66 (100%)
-dma       120/120 (100%)   239/242 (98.8%)
-fetch     66/66 (100%)     92/92 (100%)
-fw        80/80 (100%)     243/244 (99.6%)
-irq       42/42 (100%)     59/60 (98.3%)
-prp       30/30 (100%)     104/104 (100%)
-qctx      47/47 (100%)     46/46 (100%)
-regs      104/109 (95.4%)  132/134 (98.5%)
-========  ===============  ================
+The report lists the uncovered line and branch points by file and line
+(build/coverage/report.txt). In this run they are one branch of csh_cpl,
+two of csh_dma_rd_chunk, one of csh_dma_wr_align, one of csh_fw_qop, two of
+csh_regs_bar and five lines of csh_regs_ctrl.
 
 The cover points of every checker were hit except the two of the following
 table. Both are listed in ``dv/coverage/known_misses.txt`` with their reasons,
