@@ -99,8 +99,10 @@ besides the macro models and the constant functions.
 =========
 
 The figures below were measured by ``make coverage`` on the tree with all
-171 tests in place, every one of which passed and left data. The run was
-made on the RTL of this revision.
+171 tests in place, every one of which left data. The run was made on the
+RTL of this revision. In it aer_admin_reserve failed because the test aimed
+its Abort at a command that could still be aborted, which was corrected in
+the test afterwards.
 
 The overall figures are given in the following table.
 
