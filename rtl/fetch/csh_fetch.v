@@ -318,6 +318,11 @@ module csh_fetch #(
   // arbiter may see it. The lookup takes the row read port only in cycles
   // without a pick.
   reg                      fetch_lookup_valid_q;
+
+  // The index feeds its own next value through the want mask, so Yosys
+  // takes it for a state machine and enumerates every input of the
+  // priority encoder. The attribute keeps the register as written.
+  (* fsm_encoding = "none" *)
   reg     [ CSH_QID_W-1:0] fetch_lookup_qid_q;
   reg     [NUM_QUEUES-1:0] fetch_lookup_want;
   integer                  lookup_index;
