@@ -12,14 +12,12 @@ import re
 import subprocess
 import sys
 
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import run_tests  # noqa: E402
+
 TARGETS = {"line": 90.0, "branch": 90.0, "user": 100.0}
 LABELS  = {"line": "Line", "branch": "Branch", "user": "Cover points"}
 COVER   = r"(\w+)\s*:\s*cover\s+property\b"
-
-
-def read_lines(path):
-    with open(path, encoding="utf-8") as handle:
-        return [line.split("#", 1)[0].strip() for line in handle if line.split("#", 1)[0].strip()]
 
 
 def read_points(path):
@@ -57,7 +55,7 @@ def main():
 
     # Exclusions and known misses
     exclusions = []
-    for line in read_lines(args.exclusions):
+    for line in run_tests.read_lines(args.exclusions):
         fields = line.split(None, 2)
         span = re.fullmatch(r"all|(\d+)(?:-(\d+))?", fields[1] if len(fields) > 1 else "")
         if len(fields) < 3 or not span or not glob.glob(fields[0]):
@@ -67,7 +65,7 @@ def main():
         last = int(span.group(2) or span.group(1) or sys.maxsize)
         exclusions.append([fields[0], first, last, fields[2], 0])
     known = {}
-    for line in read_lines(args.known_misses):
+    for line in run_tests.read_lines(args.known_misses):
         fields = line.split(None, 2)
         if len(fields) < 3:
             sys.exit("ERROR %s: needs checker, cover point and reason: %s" % (args.known_misses, line))
@@ -83,13 +81,9 @@ def main():
                    stdout=subprocess.DEVNULL, check=True)
     points = read_points(merged)
 
-    # Tests without data
-    names = [line.split("|")[0].strip() for line in read_lines(args.unit)]
-    # A test listed with several seeds writes one data file per seed
-    rows = [line.split() for line in read_lines(args.top_tests)]
-    listed = [row[0] for row in rows]
-    names += ["%s.%s" % (row[0], row[1] if len(row) > 1 else "1") if listed.count(row[0]) > 1 else row[0]
-              for row in rows]
+    # Tests without data, each named as the runner names its data file
+    unit_tests, _ = run_tests.read_unit_manifest(args.unit, args.out)
+    names = [test.label for test in unit_tests + run_tests.read_top_list(args.top_tests)]
     missing = [name for name in names if not os.path.exists(os.path.join(args.data, name + ".dat"))]
     out("Coverage data from %d of %d tests" % (len(names) - len(missing), len(names)))
     for name in missing:

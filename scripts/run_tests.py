@@ -107,11 +107,7 @@ def flist_top(path, default):
     return default, False
 
 
-def read_top_tests(path, tb_flist, tb_top, build_root, seed_labels=False):
-    key = ("top", tb_flist)
-    top, named_in_flist = flist_top(tb_flist, tb_top)
-    build = Build(key, top, [tb_flist], [], os.path.join(build_root, "tb"))
-    build.top_in_flist = named_in_flist
+def read_top_list(path, key=None, seed_labels=False):
     tests = []
     for line in read_lines(path):
         parts = line.split()
@@ -122,7 +118,15 @@ def read_top_tests(path, tb_flist, tb_top, build_root, seed_labels=False):
     for test in tests:
         if seed_labels or names.count(test.name) > 1:
             test.label = "%s.%s" % (test.name, test.seed)
-    return tests, {key: build}
+    return tests
+
+
+def read_top_tests(path, tb_flist, tb_top, build_root, seed_labels=False):
+    key = ("top", tb_flist)
+    top, named_in_flist = flist_top(tb_flist, tb_top)
+    build = Build(key, top, [tb_flist], [], os.path.join(build_root, "tb"))
+    build.top_in_flist = named_in_flist
+    return read_top_list(path, key, seed_labels), {key: build}
 
 
 # ----------------------------------------------------------------------------
