@@ -135,7 +135,7 @@ module tb_csh_cpl;
   int          sq_out     [NQ];
 
   // host view of each CQ
-  bit          slot_live  [NQ][MAXQ];
+  bit [MAXQ-1:0] slot_live [NQ];
   logic [127:0] slot_entry [NQ][MAXQ];
   int          exp_tail   [NQ];
   bit          exp_phase  [NQ];
@@ -502,7 +502,7 @@ module tb_csh_cpl;
     exp_phase[q]  = 1'b1;
     host_head[q]  = 0;
     host_phase[q] = 1'b1;
-    for (int i = 0; i < MAXQ; i++) slot_live[q][i] = 1'b0;
+    slot_live[q]  = '0;
     qctx_cq_valid[q] = 1'b1;
     event_op(CSH_QOP_CREATE_CQ, q);
   endtask
@@ -618,7 +618,7 @@ module tb_csh_cpl;
     bit live;
     do begin
       live = 1'b0;
-      for (int q = 0; q < NQ; q++) for (int i = 0; i < MAXQ; i++) live |= slot_live[q][i];
+      for (int q = 0; q < NQ; q++) live |= |slot_live[q];
       live |= (db_q_qid.size() > 0) || (verdict_ok.size() > 0);
       idle(1);
       n++;
@@ -652,7 +652,7 @@ module tb_csh_cpl;
       sq_size[q]   = 2;
       sq_out[q]    = 0;
       clear_head(q);
-      for (int i = 0; i < MAXQ; i++) slot_live[q][i] = 1'b0;
+      slot_live[q] = '0;
     end
     outstanding    = 0;
     implicit_frees = 0;
