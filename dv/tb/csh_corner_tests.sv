@@ -458,11 +458,8 @@ module csh_corner_tests;
                              input longint unsigned slba, input int unsigned nlb, input int prp1_offset,
                              input int list_offset, input string what);
     int unsigned uid;
-    bit ok;
     submit(qid, opcode, nsid, slba, nlb, prp1_offset, list_offset, uid);
-    csh_tb_top.u_drv.ring(qid);
-    csh_tb_top.u_drv.wait_done(uid, 200000, ok);
-    if (ok) expect_status(uid, ST_SUCCESS, what);
+    ring_and_check(qid, uid, 200000, ST_SUCCESS, what);
   endtask
 
   task automatic wait_be_seen(input int unsigned uid, input int unsigned limit, input string what);
@@ -592,6 +589,14 @@ module csh_corner_tests;
       tb_error($sformatf("%s: event bit %0d not raised within %0d cycles", what, bit_index, limit));
   endtask
 
+  // CQ 1 on vector 1, for SQs that the test creates
+  task automatic start_shared_cq(input int unsigned size);
+    bit [14:0] status;
+    setup_request(REQ_BRING_UP, 16);
+    csh_tb_top.u_drv.program_vector(1, 1'b0);
+    create_cq(1, size, 1, 1'b1, status);
+  endtask
+
   // --------------------------------------------------------------------------
   // write_basic
   // --------------------------------------------------------------------------
@@ -599,7 +604,6 @@ module csh_corner_tests;
     longint unsigned flash_before;
     longint unsigned expected_bytes;
     int unsigned uids[$];
-    bit ok;
 
     setup_request(REQ_BRING_UP, 16);
     make_pair(1, 64, 0);
@@ -630,10 +634,7 @@ module csh_corner_tests;
       expected_bytes += ((n % 2) ? 32 : 4) * 4096;
     end
     csh_tb_top.u_drv.ring(1);
-    foreach (uids[i]) begin
-      csh_tb_top.u_drv.wait_done(uids[i], 200000, ok);
-      if (ok) expect_status(uids[i], ST_SUCCESS, $sformatf("overlapping write %0d", i));
-    end
+    foreach (uids[i]) wait_status(uids[i], 200000, ST_SUCCESS, $sformatf("overlapping write %0d", i));
     if (csh_tb_top.u_ref.flash_bytes_checked - flash_before != expected_bytes)
       tb_error($sformatf("write_basic: %0d flash bytes checked, expected %0d",
                          csh_tb_top.u_ref.flash_bytes_checked - flash_before, expected_bytes));
@@ -658,19 +659,14 @@ module csh_corner_tests;
   task automatic chain_case(input bit [7:0] opcode, input longint unsigned slba, input int unsigned nlb,
                             input int unsigned prp1_offset, input int unsigned list_offset,
                             input bit chains, input string what);
-    int unsigned uid;
     int unsigned pages;
     int unsigned length;
-    bit ok;
     length = (nlb + 1) * 4096;
     pages = 1 + (length - (length < 4096 - prp1_offset ? length : 4096 - prp1_offset) + 4095) / 4096;
     if ((list_offset + 8 * (pages - 1) > 4096) != chains)
       tb_error($sformatf("%s: layout of %0d list entries at %h does not give the intended chain", what,
                          pages - 1, list_offset));
-    submit(1, opcode, 2, slba, nlb, prp1_offset, list_offset, uid);
-    csh_tb_top.u_drv.ring(1);
-    csh_tb_top.u_drv.wait_done(uid, 200000, ok);
-    if (ok) expect_status(uid, ST_SUCCESS, what);
+    io_and_wait(1, opcode, 2, slba, nlb, prp1_offset, list_offset, what);
   endtask
 
   task automatic test_prp_chain_across_page();
@@ -726,11 +722,8 @@ module csh_corner_tests;
     int unsigned other[$];
     longint unsigned start;
     longint unsigned other_before;
-    bit ok;
 
-    setup_request(REQ_BRING_UP, 16);
-    csh_tb_top.u_drv.program_vector(1, 1'b0);
-    create_cq(1, 8, 1, 1'b1, status);
+    start_shared_cq(8);
     create_sq(2, 32, 1, 0, status);
     create_sq(3, 32, 1, 0, status);
     make_pair(4, 32, 0);
@@ -745,8 +738,7 @@ module csh_corner_tests;
       submit(2 + n % 2, OPC_READ, 2, 64'(n) * 4, n % 3, 0, 0, uid);
       held.push_back(uid);
     end
-    csh_tb_top.u_drv.ring(2);
-    csh_tb_top.u_drv.ring(3);
+    ring_pair(2, 3);
 
     start = cycle;
     while (csh_tb_top.u_ref.cqs[1].entries < 7 && cycle - start < 100000) @(posedge csh_tb_top.clk);
@@ -766,10 +758,7 @@ module csh_corner_tests;
       other.push_back(uid);
       if (n % 5 == 4) csh_tb_top.u_drv.ring(4);
     end
-    foreach (other[i]) begin
-      csh_tb_top.u_drv.wait_done(other[i], 50000, ok);
-      if (ok) expect_status(other[i], ST_SUCCESS, "CQ 4 read while CQ 1 is full");
-    end
+    wait_all(other, 50000, ST_SUCCESS, "CQ 4 read while CQ 1 is full");
     if (csh_tb_top.u_ref.cqs[4].entries - other_before != 20)
       tb_error($sformatf("cq_full_pending: %0d entries on CQ 4, expected 20",
                          csh_tb_top.u_ref.cqs[4].entries - other_before));
@@ -779,10 +768,7 @@ module csh_corner_tests;
 
     // The host reaps, and every pending completion arrives once across three wraps
     csh_tb_top.u_drv.hold_cq(1, 1'b0);
-    foreach (held[i]) begin
-      csh_tb_top.u_drv.wait_done(held[i], 50000, ok);
-      if (ok) expect_status(held[i], ST_SUCCESS, "pending completion");
-    end
+    wait_all(held, 50000, ST_SUCCESS, "pending completion");
     wait_cycles(2000);
     if (csh_tb_top.u_ref.cqs[1].entries != 24)
       tb_error($sformatf("cq_full_pending: %0d entries on CQ 1, expected 24", csh_tb_top.u_ref.cqs[1].entries));
@@ -796,8 +782,7 @@ module csh_corner_tests;
       int unsigned uid;
       submit(2 + n % 2, OPC_READ, 2, 64'h100 + 64'(n), 0, 0, 0, uid);
     end
-    csh_tb_top.u_drv.ring(2);
-    csh_tb_top.u_drv.ring(3);
+    ring_pair(2, 3);
     wait_cycles(8000);
     if (csh_tb_top.u_ref.cqs[1].entries != 31)
       tb_error($sformatf("cq_full_pending: %0d entries on CQ 1 during the second fill, expected 31",
@@ -822,11 +807,8 @@ module csh_corner_tests;
     int unsigned posted;
     int unsigned clean_late;
     int unsigned flagged;
-    bit ok;
 
-    setup_request(REQ_BRING_UP, 16);
-    csh_tb_top.u_drv.program_vector(1, 1'b0);
-    create_cq(1, 4, 1, 1'b1, status);
+    start_shared_cq(4);
     create_sq(1, 64, 1, 0, status);
     make_pair(2, 32, 0);
     sq_base = csh_tb_top.u_drv.sqs[1].base;
@@ -1134,7 +1116,6 @@ module csh_corner_tests;
     bit [31:0] addr_low;
     bit [31:0] addr_high;
     longint unsigned errors_before;
-    bit ok;
 
     submit(1, OPC_WRITE, 2, slba, 31, prp1_offset, 0, uid);
     prp2 = {csh_tb_top.u_ref.commands[uid].sqe[9], csh_tb_top.u_ref.commands[uid].sqe[8]};
@@ -1142,9 +1123,7 @@ module csh_corner_tests;
     csh_tb_top.u_host_mem.add_error(page, page + 4095, 2'b10, 1'b1, 1'b0);
     csh_tb_top.u_ref.expect_status(uid, ST_DATA_XFER_ERROR);
     errors_before = csh_tb_top.u_fw.events_seen[EVT_XFER_ERR];
-    csh_tb_top.u_drv.ring(1);
-    csh_tb_top.u_drv.wait_done(uid, 200000, ok);
-    if (ok) expect_status(uid, ST_DATA_XFER_ERROR, what);
+    ring_and_check(1, uid, 200000, ST_DATA_XFER_ERROR, what);
     ctx = csh_tb_top.u_ref.commands[uid].be_ctx;
 
     // The failed chunks are flagged and stay out of flash
@@ -1187,7 +1166,6 @@ module csh_corner_tests;
 
   task automatic test_slverr_mid_write();
     int unsigned good;
-    bit ok;
 
     setup_request(REQ_BRING_UP, 16);
     make_pair(1, 64, 0);
@@ -1206,8 +1184,7 @@ module csh_corner_tests;
     // A clean Write next to a failing one
     submit(1, OPC_WRITE, 2, 64'h1200, 15, 0, 0, good);
     faulty_write(64'h1300, 0, 5, 5, "slverr beside a clean write");
-    csh_tb_top.u_drv.wait_done(good, 100000, ok);
-    if (ok) expect_status(good, ST_SUCCESS, "clean write beside a failing one");
+    wait_status(good, 100000, ST_SUCCESS, "clean write beside a failing one");
 
     // The same LBAs written cleanly and read back
     io_and_wait(1, OPC_WRITE, 2, 64'h1000, 31, 0, 0, "rewrite after slverr");
@@ -1342,9 +1319,7 @@ module csh_corner_tests;
     // Read CID 5 completes
     csh_tb_top.u_drv.sqs[1].next_cid = 16'd5;
     submit(1, OPC_READ, 2, 64'h100, 0, 0, 0, read_uid);
-    csh_tb_top.u_drv.ring(1);
-    csh_tb_top.u_drv.wait_done(read_uid, 50000, ok);
-    if (ok) expect_status(read_uid, ST_SUCCESS, "read CID 5");
+    ring_and_check(1, read_uid, 50000, ST_SUCCESS, "read CID 5");
 
     // The Abort for it waits in the mailbox while firmware is held
     csh_tb_top.u_fw.stop();
@@ -1368,8 +1343,7 @@ module csh_corner_tests;
 
     // Firmware arms the slot with the Abort's own sequence number
     restart_firmware();
-    csh_tb_top.u_drv.wait_done(write_uid, 60000, ok);
-    if (ok) expect_status(write_uid, ST_SUCCESS, "write reusing CID 5 while an abort for CID 5 is armed");
+    wait_status(write_uid, 60000, ST_SUCCESS, "write reusing CID 5 while an abort for CID 5 is armed");
     csh_tb_top.u_apb.read(FW_ABT_STATE0, value);
     if (value[2:0] != ABT_ARMED)
       tb_error($sformatf("abort_cid_reuse: slot 0 in state %0d after the younger Write completed, expected ARMED",
@@ -1407,7 +1381,6 @@ module csh_corner_tests;
     bit [14:0] status;
     bit [31:0] dw0;
     sqe_t sqe;
-    bit ok;
 
     setup_request(REQ_BRING_UP, 16);
     make_pair(1, 64, 0);
@@ -1424,8 +1397,7 @@ module csh_corner_tests;
     admin(sqe, status, dw0);
     if (status != ST_SUCCESS) tb_error($sformatf("abort_hit: Abort completed with %s", status_name(status)));
     if (dw0[0] != 1'b0) tb_error($sformatf("abort_hit: Abort DW0 %h, the command was not aborted", dw0));
-    csh_tb_top.u_drv.wait_done(uid, 20000, ok);
-    if (ok) expect_status(uid, ST_ABORT_REQUESTED, "aborted read");
+    wait_status(uid, 20000, ST_ABORT_REQUESTED, "aborted read");
 
     // The same CID afterwards is not hit
     csh_tb_top.u_be.latency = 50;
@@ -1446,11 +1418,8 @@ module csh_corner_tests;
     int unsigned target;
     longint unsigned start;
     sqe_t sqe;
-    bit ok;
 
-    setup_request(REQ_BRING_UP, 16);
-    csh_tb_top.u_drv.program_vector(1, 1'b0);
-    create_cq(1, 16, 1, 1'b1, status);
+    start_shared_cq(16);
     create_sq(2, 512, 1, 0, status);
     create_sq(3, 512, 1, 0, status);
     stats_begin();
@@ -1474,13 +1443,9 @@ module csh_corner_tests;
       int unsigned uid;
       submit(2 + n % 2, OPC_READ, 2, 64'(n) * 4, 0, 0, 0, uid);
       io.push_back(uid);
-      if (n % 20 == 19) begin
-        csh_tb_top.u_drv.ring(2);
-        csh_tb_top.u_drv.ring(3);
-      end
+      if (n % 20 == 19) ring_pair(2, 3);
     end
-    csh_tb_top.u_drv.ring(2);
-    csh_tb_top.u_drv.ring(3);
+    ring_pair(2, 3);
     wait_cycles(30000);
     reached = 0;
     foreach (io[i]) if (csh_tb_top.u_ref.commands[io[i]].be_seen) reached++;
@@ -1513,12 +1478,9 @@ module csh_corner_tests;
 
     // The host reaps, and SQ 2 finishes
     csh_tb_top.u_drv.hold_cq(1, 1'b0);
-    foreach (io[i]) begin
-      if (csh_tb_top.u_ref.commands[io[i]].sqid == 2) begin
-        csh_tb_top.u_drv.wait_done(io[i], 100000, ok);
-        if (ok) expect_status(io[i], ST_SUCCESS, "SQ 2 read after the CQ was released");
-      end
-    end
+    foreach (io[i])
+      if (csh_tb_top.u_ref.commands[io[i]].sqid == 2)
+        wait_status(io[i], 100000, ST_SUCCESS, "SQ 2 read after the CQ was released");
 
     // The AERs stay with firmware until a disable
     foreach (aers[i]) forget_command(aers[i]);

@@ -71,26 +71,24 @@ module csh_error_tests;
     return count;
   endfunction
 
+  function automatic slot_event_t slot_event(int unsigned ctx, int unsigned chunk, bit [31:0] addr, bit err);
+    slot_event_t record;
+    record.ctx = ctx;
+    record.chunk = chunk;
+    record.addr = addr;
+    record.err = err;
+    record.at = cycle;
+    return record;
+  endfunction
+
   always @(posedge csh_tb_top.clk) begin
     if (watch && csh_tb_top.rst_n) begin
-      if (csh_tb_top.be_slot_valid && csh_tb_top.be_slot_ready) begin
-        slot_event_t slot_record;
-        slot_record.ctx = csh_tb_top.be_slot_ctx;
-        slot_record.chunk = csh_tb_top.be_slot_chunk;
-        slot_record.addr = csh_tb_top.be_slot_addr;
-        slot_record.err = csh_tb_top.be_slot_err;
-        slot_record.at = cycle;
-        slots_taken.push_back(slot_record);
-      end
-      if (csh_tb_top.be_chunk_valid && csh_tb_top.be_chunk_ready) begin
-        slot_event_t chunk_record;
-        chunk_record.ctx = csh_tb_top.be_chunk_ctx;
-        chunk_record.chunk = csh_tb_top.be_chunk_chunk;
-        chunk_record.addr = csh_tb_top.be_chunk_addr;
-        chunk_record.err = csh_tb_top.be_chunk_err;
-        chunk_record.at = cycle;
-        chunks_back.push_back(chunk_record);
-      end
+      if (csh_tb_top.be_slot_valid && csh_tb_top.be_slot_ready)
+        slots_taken.push_back(slot_event(csh_tb_top.be_slot_ctx, csh_tb_top.be_slot_chunk, csh_tb_top.be_slot_addr,
+                                         csh_tb_top.be_slot_err));
+      if (csh_tb_top.be_chunk_valid && csh_tb_top.be_chunk_ready)
+        chunks_back.push_back(slot_event(csh_tb_top.be_chunk_ctx, csh_tb_top.be_chunk_chunk,
+                                         csh_tb_top.be_chunk_addr, csh_tb_top.be_chunk_err));
       if (csh_tb_top.be_cmd_valid && csh_tb_top.be_cmd_ready) begin
         descriptor_t descriptor;
         descriptor.ctx = csh_tb_top.be_cmd_ctx;
@@ -353,11 +351,14 @@ module csh_error_tests;
                              input longint unsigned slba, input int unsigned nlb, input int prp1_offset,
                              input int list_offset, input string what);
     int unsigned uid;
-    bit ok;
     submit(qid, opcode, nsid, slba, nlb, prp1_offset, list_offset, uid);
-    csh_tb_top.u_drv.ring(qid);
-    csh_tb_top.u_drv.wait_done(uid, 200000, ok);
-    if (ok) expect_status(uid, ST_SUCCESS, what);
+    ring_and_check(qid, uid, 200000, ST_SUCCESS, what);
+  endtask
+
+  // The model is told the status before the entry is rung
+  task automatic post_failing(input entry_request_t request, input bit [14:0] status, output entry_reply_t reply);
+    post_entry(request, reply);
+    csh_tb_top.u_ref.expect_status(reply.uid, status);
   endtask
 
   // --------------------------------------------------------------------------
@@ -470,19 +471,52 @@ module csh_error_tests;
   endfunction
 
   task automatic wait_tracked();
-    bit ok;
-    foreach (tracked_uid[i]) begin
-      csh_tb_top.u_drv.wait_done(tracked_uid[i], 300000, ok);
-      if (ok) expect_status(tracked_uid[i], tracked_status[i], tracked_name[i]);
-    end
+    foreach (tracked_uid[i]) wait_status(tracked_uid[i], 300000, tracked_status[i], tracked_name[i]);
     tracked_uid.delete();
     tracked_status.delete();
     tracked_name.delete();
   endtask
 
+  task automatic tracked_entry(input entry_request_t request, input bit [14:0] status, input string name,
+                               output int unsigned uid);
+    entry(request, uid);
+    track(uid, status, name);
+  endtask
+
+  task automatic tracked_io(input int unsigned qid, input bit [7:0] opcode, input int unsigned nsid,
+                            input longint unsigned slba, input int unsigned nlb, input int prp1_offset,
+                            input int list_offset, input bit [14:0] status, input string name);
+    int unsigned uid;
+    submit(qid, opcode, nsid, slba, nlb, prp1_offset, list_offset, uid);
+    track(uid, status, name);
+  endtask
+
+  task automatic tracked_flush(input int unsigned qid, input bit [31:0] nsid, input bit [14:0] status,
+                               input string name, output int unsigned uid);
+    tracked_entry(io_request(qid, OPC_FLUSH, nsid, 64'h0, 0, 0, 0), status, name, uid);
+  endtask
+
+  // Entries laid out on one page whatever their length
+  task automatic one_page_entry(input bit [7:0] opcode, input bit [31:0] nsid, input longint unsigned slba,
+                                input int unsigned nlb, input int unsigned prp1_offset, input bit [14:0] status,
+                                input string name);
+    entry_request_t request;
+    int unsigned uid;
+    request = io_request(1, opcode, nsid, slba, nlb, prp1_offset, 0);
+    request.data_bytes = PAGE_BYTES;
+    tracked_entry(request, status, name, uid);
+  endtask
+
   task automatic start_test(input int unsigned admin_size);
     watch = 1'b1;
     setup(REQ_BRING_UP, admin_size);
+  endtask
+
+  // I/O queue pairs 1 and up of 64 entries, with gaps on every channel
+  task automatic start_pairs(input int unsigned pairs, input int unsigned gap_pct);
+    start_test(16);
+    for (int unsigned qid = 1; qid <= pairs; qid++) make_pair(qid, 64, 0);
+    backpressure(gap_pct);
   endtask
 
   // Gaps on every channel the environment drives
@@ -567,6 +601,12 @@ module csh_error_tests;
     csh_tb_top.u_apb.write(CSH_APB_EVT_STATUS, 32'h1 << bit_index);
   endtask
 
+  task automatic clear_injected();
+    csh_tb_top.u_host_mem.clear_errors();
+    csh_tb_top.u_buf_mem.clear_errors();
+    clear_event(CSH_APB_EVT_XFER_ERR);
+  endtask
+
   // ctx < 0 skips the context field
   task automatic check_capture(input string what, input bit [2:0] kind, input bit buffer_port, input bit [1:0] resp,
                                input int ctx, input longint unsigned low, input longint unsigned high);
@@ -642,48 +682,30 @@ module csh_error_tests;
     int unsigned fua_seen;
     bit [15:0]   cid;
 
-    start_test(16);
-    make_pair(1, 64, 0);
-    make_pair(2, 64, 0);
-    backpressure(20);
+    start_pairs(2, 20);
     csh_tb_top.u_be.latency = 150;
     csh_tb_top.u_be.latency_jitter = 150;
     stats_begin();
 
     // Flushes of each namespace and of all, and of namespaces that fail the check
-    request = io_request(1, OPC_FLUSH, 1, 64'h0, 0, 0, 0);
-    entry(request, uid);
-    track(uid, ST_SUCCESS, "flush of namespace 1");
+    tracked_flush(1, 1, ST_SUCCESS, "flush of namespace 1", uid);
     flushes.push_back(uid);
-    request = io_request(2, OPC_FLUSH, 2, 64'h0, 0, 0, 0);
-    entry(request, uid);
-    track(uid, ST_SUCCESS, "flush of namespace 2");
+    tracked_flush(2, 2, ST_SUCCESS, "flush of namespace 2", uid);
     flushes.push_back(uid);
-    request = io_request(2, OPC_FLUSH, 32'hFFFF_FFFF, 64'h0, 0, 0, 0);
-    entry(request, uid);
-    track(uid, ST_SUCCESS, "flush of all namespaces");
+    tracked_flush(2, 32'hFFFF_FFFF, ST_SUCCESS, "flush of all namespaces", uid);
     flushes.push_back(uid);
-    request = io_request(1, OPC_FLUSH, 4, 64'h0, 0, 0, 0);
-    entry(request, uid);
-    track(uid, ST_SUCCESS, "flush of namespace 4");
+    tracked_flush(1, 4, ST_SUCCESS, "flush of namespace 4", uid);
     flushes.push_back(uid);
-    request = io_request(1, OPC_FLUSH, 3, 64'h0, 0, 0, 0);
-    entry(request, uid);
-    track(uid, ST_INVALID_NS, "flush of inactive namespace 3");
-    request = io_request(2, OPC_FLUSH, 5, 64'h0, 0, 0, 0);
-    entry(request, uid);
-    track(uid, ST_INVALID_NS, "flush of namespace 5");
+    tracked_flush(1, 3, ST_INVALID_NS, "flush of inactive namespace 3", uid);
+    tracked_flush(2, 5, ST_INVALID_NS, "flush of namespace 5", uid);
 
     // A Flush that the back end fails
     cid = 16'h0280;
     csh_tb_top.u_drv.sqs[2].next_cid = cid;
     csh_tb_top.u_be.inject_status[(2 << 16) | cid] = ST_INTERNAL_ERROR;
-    request = io_request(2, OPC_FLUSH, 1, 64'h0, 0, 0, 0);
-    entry(request, uid);
+    tracked_flush(2, 1, ST_INTERNAL_ERROR, "flush failed by the back end", uid);
     csh_tb_top.u_ref.expect_status(uid, ST_INTERNAL_ERROR);
-    track(uid, ST_INTERNAL_ERROR, "flush failed by the back end");
-    csh_tb_top.u_drv.ring(1);
-    csh_tb_top.u_drv.ring(2);
+    ring_pair(1, 2);
 
     // Writes and Reads with and without FUA on both formats, with Flushes among them
     for (int n = 0; n < 16; n++) begin
@@ -696,21 +718,17 @@ module csh_error_tests;
       request = io_request(qid, opcode, nsid, (nsid == 1) ? 64'h8_0000 + 64'(n) * 64 : 64'h3_8000 + 64'(n) * 8,
                            (nsid == 1) ? 15 + n : 3, (n % 5 == 0) ? 12'h204 : 0, 0);
       request.fua = (n % 2 == 0);
-      entry(request, uid);
-      track(uid, ST_SUCCESS, $sformatf("%s %0d with FUA %0d", (opcode == OPC_WRITE) ? "write" : "read", n, request.fua));
+      tracked_entry(request, ST_SUCCESS, $sformatf("%s %0d with FUA %0d", (opcode == OPC_WRITE) ? "write" : "read", n,
+                                                   request.fua), uid);
       fua_uids.push_back(uid);
       fua_want.push_back(request.fua);
       if (n % 4 == 3) begin
-        request = io_request(qid, OPC_FLUSH, nsid, 64'h0, 0, 0, 0);
-        entry(request, uid);
-        track(uid, ST_SUCCESS, $sformatf("flush among writes %0d", n));
+        tracked_flush(qid, nsid, ST_SUCCESS, $sformatf("flush among writes %0d", n), uid);
         flushes.push_back(uid);
-        csh_tb_top.u_drv.ring(1);
-        csh_tb_top.u_drv.ring(2);
+        ring_pair(1, 2);
       end
     end
-    csh_tb_top.u_drv.ring(1);
-    csh_tb_top.u_drv.ring(2);
+    ring_pair(1, 2);
     wait_tracked();
 
     check_flushes(flushes, "cmd_flush_fua");
@@ -750,24 +768,19 @@ module csh_error_tests;
     int unsigned uid;
     int unsigned flushes[$];
 
-    start_test(16);
-    make_pair(1, 64, 0);
-    backpressure(20);
+    start_pairs(1, 20);
     csh_tb_top.u_be.latency = 100;
     stats_begin();
 
     // Entries whose SLBA and NLB dwords are not 0
     request = io_request(1, OPC_FLUSH, 1, 64'h0123_4567_89AB, 16'h00FF, 0, 0);
-    entry(request, uid);
-    track(uid, ST_SUCCESS, "flush with SLBA and NLB set");
+    tracked_entry(request, ST_SUCCESS, "flush with SLBA and NLB set", uid);
     flushes.push_back(uid);
     request = io_request(1, OPC_FLUSH, 32'hFFFF_FFFF, 64'hFFFF_FFFF_FFFF_FFFF, 16'hFFFF, 0, 0);
-    entry(request, uid);
-    track(uid, ST_SUCCESS, "flush of all namespaces with every SLBA and NLB bit set");
+    tracked_entry(request, ST_SUCCESS, "flush of all namespaces with every SLBA and NLB bit set", uid);
     flushes.push_back(uid);
     request = io_request(1, OPC_FLUSH, 2, 64'h7, 3, 0, 0);
-    entry(request, uid);
-    track(uid, ST_SUCCESS, "flush of namespace 2 with a small SLBA and NLB");
+    tracked_entry(request, ST_SUCCESS, "flush of namespace 2 with a small SLBA and NLB", uid);
     flushes.push_back(uid);
     csh_tb_top.u_drv.ring(1);
     wait_tracked();
@@ -782,12 +795,8 @@ module csh_error_tests;
     int unsigned     nsids[$];
     longint unsigned starts[$];
     int unsigned     counts[$];
-    int unsigned     uid;
 
-    start_test(16);
-    make_pair(1, 64, 0);
-    make_pair(2, 64, 0);
-    backpressure(20);
+    start_pairs(2, 20);
     csh_tb_top.u_drv.prp1_dword_pct = 30;
     csh_tb_top.u_drv.list_offset_pct = 30;
     csh_tb_top.u_host_mem.read_latency = 80;
@@ -809,18 +818,14 @@ module csh_error_tests;
         slba = 64'h1_0000 + 64'(n) * 64'h80;
         nlb = (n * 7) % 64;
       end
-      submit(1 + n % 2, OPC_WRITE, nsid, slba, nlb, -1, -1, uid);
-      track(uid, ST_SUCCESS, $sformatf("write %0d on namespace %0d", n, nsid));
+      tracked_io(1 + n % 2, OPC_WRITE, nsid, slba, nlb, -1, -1, ST_SUCCESS,
+                 $sformatf("write %0d on namespace %0d", n, nsid));
       nsids.push_back(nsid);
       starts.push_back(slba);
       counts.push_back(nlb + 1);
-      if (n % 4 == 3) begin
-        csh_tb_top.u_drv.ring(1);
-        csh_tb_top.u_drv.ring(2);
-      end
+      if (n % 4 == 3) ring_pair(1, 2);
     end
-    csh_tb_top.u_drv.ring(1);
-    csh_tb_top.u_drv.ring(2);
+    ring_pair(1, 2);
     wait_tracked();
 
     // Read back in pieces that start and end inside the written ranges
@@ -829,25 +834,18 @@ module csh_error_tests;
       int unsigned nlb;
       slba = starts[i] + 64'(counts[i] / 3);
       nlb = (counts[i] - counts[i] / 3 > 1) ? counts[i] - counts[i] / 3 - 1 : 0;
-      submit(2 - i % 2, OPC_READ, nsids[i], slba, nlb, -1, -1, uid);
-      track(uid, ST_SUCCESS, $sformatf("read back %0d on namespace %0d", i, nsids[i]));
-      submit(1 + i % 2, OPC_READ, nsids[i], starts[i], counts[i] - 1, -1, -1, uid);
-      track(uid, ST_SUCCESS, $sformatf("read back all of %0d on namespace %0d", i, nsids[i]));
-      if (i % 3 == 2) begin
-        csh_tb_top.u_drv.ring(1);
-        csh_tb_top.u_drv.ring(2);
-      end
+      tracked_io(2 - i % 2, OPC_READ, nsids[i], slba, nlb, -1, -1, ST_SUCCESS,
+                 $sformatf("read back %0d on namespace %0d", i, nsids[i]));
+      tracked_io(1 + i % 2, OPC_READ, nsids[i], starts[i], counts[i] - 1, -1, -1, ST_SUCCESS,
+                 $sformatf("read back all of %0d on namespace %0d", i, nsids[i]));
+      if (i % 3 == 2) ring_pair(1, 2);
     end
 
     // Last LBAs of namespaces 1 and 4, and single 512 B LBAs
-    submit(1, OPC_READ, 1, 64'hF_FFFF, 0, 12'h1F0, 0, uid);
-    track(uid, ST_SUCCESS, "last LBA of namespace 1");
-    submit(2, OPC_READ, 4, 64'd1020, 3, 0, 0, uid);
-    track(uid, ST_SUCCESS, "last LBAs of namespace 4");
-    submit(1, OPC_WRITE, 1, 64'h4_0001, 0, 12'hE00, 0, uid);
-    track(uid, ST_SUCCESS, "one 512 B LBA at page offset E00h");
-    csh_tb_top.u_drv.ring(1);
-    csh_tb_top.u_drv.ring(2);
+    tracked_io(1, OPC_READ, 1, 64'hF_FFFF, 0, 12'h1F0, 0, ST_SUCCESS, "last LBA of namespace 1");
+    tracked_io(2, OPC_READ, 4, 64'd1020, 3, 0, 0, ST_SUCCESS, "last LBAs of namespace 4");
+    tracked_io(1, OPC_WRITE, 1, 64'h4_0001, 0, 12'hE00, 0, ST_SUCCESS, "one 512 B LBA at page offset E00h");
+    ring_pair(1, 2);
     wait_tracked();
     io_and_wait(2, OPC_READ, 1, 64'h4_0000, 8, 12'hFFC, 0, "read over the single LBA");
     end_test(1'b1);
@@ -857,61 +855,34 @@ module csh_error_tests;
   // cmd_mdts_limit
   // ==========================================================================
   task automatic test_cmd_mdts_limit();
-    entry_request_t request;
-    int unsigned uid;
-
-    start_test(16);
-    make_pair(1, 64, 0);
-    backpressure(20);
+    start_pairs(1, 20);
     csh_tb_top.u_host_mem.read_latency = 60;
     csh_tb_top.u_be.latency = 80;
     stats_begin();
 
     // Exactly 256 KiB on both formats, in both directions
-    submit(1, OPC_WRITE, 1, 64'h6_0000, 511, 0, 0, uid);
-    track(uid, ST_SUCCESS, "256 KiB write of 512 B LBAs");
-    submit(1, OPC_WRITE, 2, 64'h3_0000, 63, 12'h10, 12'hE08, uid);
-    track(uid, ST_SUCCESS, "256 KiB write of 4 KiB LBAs at offset 10h");
+    tracked_io(1, OPC_WRITE, 1, 64'h6_0000, 511, 0, 0, ST_SUCCESS, "256 KiB write of 512 B LBAs");
+    tracked_io(1, OPC_WRITE, 2, 64'h3_0000, 63, 12'h10, 12'hE08, ST_SUCCESS,
+               "256 KiB write of 4 KiB LBAs at offset 10h");
     csh_tb_top.u_drv.ring(1);
     wait_tracked();
-    submit(1, OPC_READ, 1, 64'h6_0000, 511, 4, 8, uid);
-    track(uid, ST_SUCCESS, "256 KiB read of 512 B LBAs");
-    submit(1, OPC_READ, 2, 64'h3_0000, 63, 0, 0, uid);
-    track(uid, ST_SUCCESS, "256 KiB read of 4 KiB LBAs");
+    tracked_io(1, OPC_READ, 1, 64'h6_0000, 511, 4, 8, ST_SUCCESS, "256 KiB read of 512 B LBAs");
+    tracked_io(1, OPC_READ, 2, 64'h3_0000, 63, 0, 0, ST_SUCCESS, "256 KiB read of 4 KiB LBAs");
 
     // One LBA more fails, however the host laid out the pages
-    submit(1, OPC_READ, 1, 64'h6_1000, 512, 0, 0, uid);
-    track(uid, ST_INVALID_FIELD, "read of 256 KiB plus 512 B");
-    submit(1, OPC_WRITE, 1, 64'h6_1000, 512, 12'h80, 0, uid);
-    track(uid, ST_INVALID_FIELD, "write of 256 KiB plus 512 B");
-    submit(1, OPC_READ, 2, 64'h3_1000, 64, 0, 0, uid);
-    track(uid, ST_INVALID_FIELD, "read of 260 KiB");
-    submit(1, OPC_WRITE, 2, 64'h3_1000, 64, 0, 0, uid);
-    track(uid, ST_INVALID_FIELD, "write of 260 KiB");
+    tracked_io(1, OPC_READ, 1, 64'h6_1000, 512, 0, 0, ST_INVALID_FIELD, "read of 256 KiB plus 512 B");
+    tracked_io(1, OPC_WRITE, 1, 64'h6_1000, 512, 12'h80, 0, ST_INVALID_FIELD, "write of 256 KiB plus 512 B");
+    tracked_io(1, OPC_READ, 2, 64'h3_1000, 64, 0, 0, ST_INVALID_FIELD, "read of 260 KiB");
+    tracked_io(1, OPC_WRITE, 2, 64'h3_1000, 64, 0, 0, ST_INVALID_FIELD, "write of 260 KiB");
 
     // The largest NLB, with a one-page layout
-    request = io_request(1, OPC_READ, 2, 64'h0, 16'hFFFF, 0, 0);
-    request.data_bytes = PAGE_BYTES;
-    entry(request, uid);
-    track(uid, ST_INVALID_FIELD, "read with NLB FFFFh");
+    one_page_entry(OPC_READ, 2, 64'h0, 16'hFFFF, 0, ST_INVALID_FIELD, "read with NLB FFFFh");
 
     // Check order: namespace before length, length before range and PRP offset
-    request = io_request(1, OPC_READ, 3, 64'h0, 512, 0, 0);
-    request.data_bytes = PAGE_BYTES;
-    entry(request, uid);
-    track(uid, ST_INVALID_NS, "over-long read of inactive namespace 3");
-    request = io_request(1, OPC_READ, 4, 64'd1000, 64, 0, 0);
-    request.data_bytes = PAGE_BYTES;
-    entry(request, uid);
-    track(uid, ST_INVALID_FIELD, "over-long read past the end of namespace 4");
-    request = io_request(1, OPC_READ, 4, 64'd1000, 63, 0, 0);
-    request.data_bytes = PAGE_BYTES;
-    entry(request, uid);
-    track(uid, ST_LBA_RANGE, "256 KiB read past the end of namespace 4");
-    request = io_request(1, OPC_WRITE, 1, 64'h6_2000, 512, 2, 0);
-    request.data_bytes = PAGE_BYTES;
-    entry(request, uid);
-    track(uid, ST_INVALID_FIELD, "over-long write with PRP1 at byte offset 2");
+    one_page_entry(OPC_READ, 3, 64'h0, 512, 0, ST_INVALID_NS, "over-long read of inactive namespace 3");
+    one_page_entry(OPC_READ, 4, 64'd1000, 64, 0, ST_INVALID_FIELD, "over-long read past the end of namespace 4");
+    one_page_entry(OPC_READ, 4, 64'd1000, 63, 0, ST_LBA_RANGE, "256 KiB read past the end of namespace 4");
+    one_page_entry(OPC_WRITE, 1, 64'h6_2000, 512, 2, ST_INVALID_FIELD, "over-long write with PRP1 at byte offset 2");
     csh_tb_top.u_drv.ring(1);
     wait_tracked();
 
@@ -931,10 +902,7 @@ module csh_error_tests;
     int unsigned nlbs[10];
     int unsigned uid;
 
-    start_test(16);
-    make_pair(1, 64, 0);
-    make_pair(2, 64, 0);
-    backpressure(25);
+    start_pairs(2, 25);
     csh_tb_top.u_host_mem.read_latency = 100;
     csh_tb_top.u_host_mem.read_jitter = 100;
     csh_tb_top.u_be.latency = 40;
@@ -952,25 +920,19 @@ module csh_error_tests;
     for (int n = 0; n < 10; n++) begin
       request = io_request(1 + n % 2, opcodes[n], 2, 64'h2_8000 + 64'(n) * 64, nlbs[n], prp1_offsets[n],
                            list_offsets[n]);
-      entry(request, uid);
-      track(uid, ST_SUCCESS, $sformatf("%s of %0d KiB, PRP1 offset %h, list at %h",
-                                       (opcodes[n] == OPC_READ) ? "read" : "write", 4 * (nlbs[n] + 1),
-                                       prp1_offsets[n], list_offsets[n]));
-      if (n % 3 == 2) begin
-        csh_tb_top.u_drv.ring(1);
-        csh_tb_top.u_drv.ring(2);
-      end
+      tracked_entry(request, ST_SUCCESS, $sformatf("%s of %0d KiB, PRP1 offset %h, list at %h",
+                                                   (opcodes[n] == OPC_READ) ? "read" : "write",
+                                                   4 * (nlbs[n] + 1), prp1_offsets[n], list_offsets[n]), uid);
+      if (n % 3 == 2) ring_pair(1, 2);
     end
-    csh_tb_top.u_drv.ring(1);
-    csh_tb_top.u_drv.ring(2);
+    ring_pair(1, 2);
     wait_tracked();
 
     // The writes read back through the same shapes
     for (int n = 1; n < 10; n += 2) begin
       request = io_request(2, OPC_READ, 2, 64'h2_8000 + 64'(n) * 64, nlbs[n], prp1_offsets[n - 1],
                            list_offsets[n - 1]);
-      entry(request, uid);
-      track(uid, ST_SUCCESS, $sformatf("read back write %0d", n));
+      tracked_entry(request, ST_SUCCESS, $sformatf("read back write %0d", n), uid);
     end
     csh_tb_top.u_drv.ring(2);
     wait_tracked();
@@ -990,10 +952,7 @@ module csh_error_tests;
     int unsigned     bad_last[$];
     int unsigned     uid;
 
-    start_test(16);
-    make_pair(1, 64, 0);
-    make_pair(2, 64, 0);
-    backpressure(20);
+    start_pairs(2, 20);
     csh_tb_top.u_host_mem.read_latency = 80;
     csh_tb_top.u_host_mem.read_jitter = 60;
     csh_tb_top.u_be.latency = 30;
@@ -1067,8 +1026,7 @@ module csh_error_tests;
                                 12'h80, uid);
       track(uid, ST_SUCCESS, $sformatf("clean command %0d", n));
     end
-    csh_tb_top.u_drv.ring(1);
-    csh_tb_top.u_drv.ring(2);
+    ring_pair(1, 2);
     wait_tracked();
 
     foreach (bad_uids[i]) begin
@@ -1097,11 +1055,8 @@ module csh_error_tests;
     longint unsigned list_page;
     longint unsigned second_page;
     int unsigned    logged;
-    bit ok;
 
-    start_test(16);
-    make_pair(1, 64, 0);
-    backpressure(20);
+    start_pairs(1, 20);
     csh_tb_top.u_host_mem.read_latency = 80;
     csh_tb_top.u_be.latency = 30;
     stats_begin();
@@ -1112,49 +1067,38 @@ module csh_error_tests;
 
     // SLVERR on the only list page of a Read
     request = io_request(1, OPC_READ, 2, 64'h200, 15, 0, 12'h30);
-    post_entry(request, reply);
-    csh_tb_top.u_ref.expect_status(reply.uid, ST_DATA_XFER_ERROR);
+    post_failing(request, ST_DATA_XFER_ERROR, reply);
     list_page = reply.prp2 & ~64'hFFF;
     csh_tb_top.u_host_mem.add_error(list_page, list_page + 4095, RESP_SLVERR, 1'b1, 1'b0);
-    csh_tb_top.u_drv.ring(1);
-    csh_tb_top.u_drv.wait_done(reply.uid, 100000, ok);
-    if (ok) expect_status(reply.uid, ST_DATA_XFER_ERROR, "SLVERR on the list of a read");
+    ring_and_check(1, reply.uid, 100000, ST_DATA_XFER_ERROR, "SLVERR on the list of a read");
     wait_event_bit(CSH_APB_EVT_XFER_ERR, 5000, "prp_list_read_error SLVERR");
     check_capture("SLVERR on a list read", CSH_APB_ERR_PRP_LIST, 1'b0, RESP_SLVERR,
                   csh_tb_top.u_ref.commands[reply.uid].be_seen ? int'(ctx_of(reply.uid)) : -1,
                   list_page, list_page + 4095);
     if (csh_tb_top.u_ref.commands[reply.uid].be_seen) expect_chunk_err(reply.uid, 1, 15, "SLVERR on the list of a read");
-    csh_tb_top.u_host_mem.clear_errors();
-    clear_event(CSH_APB_EVT_XFER_ERR);
+    clear_injected();
 
     // DECERR on the chained second list page of a Write only
     request = io_request(1, OPC_WRITE, 1, 64'h9_0000, 255, 0, 12'hFE0);
-    post_entry(request, reply);
-    csh_tb_top.u_ref.expect_status(reply.uid, ST_DATA_XFER_ERROR);
+    post_failing(request, ST_DATA_XFER_ERROR, reply);
     second_page = csh_tb_top.u_host_mem.read_qword((reply.prp2 & ~64'hFFF) + 12'hFF8) & ~64'hFFF;
     csh_tb_top.u_host_mem.add_error(second_page, second_page + 4095, RESP_DECERR, 1'b1, 1'b0);
-    csh_tb_top.u_drv.ring(1);
-    csh_tb_top.u_drv.wait_done(reply.uid, 100000, ok);
-    if (ok) expect_status(reply.uid, ST_DATA_XFER_ERROR, "DECERR on the chained list of a write");
+    ring_and_check(1, reply.uid, 100000, ST_DATA_XFER_ERROR, "DECERR on the chained list of a write");
     wait_event_bit(CSH_APB_EVT_XFER_ERR, 5000, "prp_list_read_error DECERR");
     check_capture("DECERR on a chained list read", CSH_APB_ERR_PRP_LIST, 1'b0, RESP_DECERR,
                   int'(ctx_of(reply.uid)), second_page, second_page + 4095);
     expect_chunk_err(reply.uid, 4, 31, "DECERR on the chained list of a write");
     expect_flash_untouched(1, 64'h9_0000 + 32, 224, "DECERR on the chained list");
-    csh_tb_top.u_host_mem.clear_errors();
-    clear_event(CSH_APB_EVT_XFER_ERR);
+    clear_injected();
 
     // With firmware running, it sees the event and reads the capture
     restart_firmware();
     logged = csh_tb_top.u_fw.err_log.size();
     request = io_request(1, OPC_READ, 2, 64'h300, 31, 12'h100, 12'h200);
-    post_entry(request, reply);
-    csh_tb_top.u_ref.expect_status(reply.uid, ST_DATA_XFER_ERROR);
+    post_failing(request, ST_DATA_XFER_ERROR, reply);
     list_page = reply.prp2 & ~64'hFFF;
     csh_tb_top.u_host_mem.add_error(list_page, list_page + 4095, RESP_SLVERR, 1'b1, 1'b0);
-    csh_tb_top.u_drv.ring(1);
-    csh_tb_top.u_drv.wait_done(reply.uid, 100000, ok);
-    if (ok) expect_status(reply.uid, ST_DATA_XFER_ERROR, "list error seen by firmware");
+    ring_and_check(1, reply.uid, 100000, ST_DATA_XFER_ERROR, "list error seen by firmware");
     wait_cycles(2000);
     if (csh_tb_top.u_fw.err_log.size() == logged) begin
       tb_error("prp_list_read_error: firmware saw no XFER_ERR for the list error");
@@ -1178,11 +1122,8 @@ module csh_error_tests;
     entry_request_t request;
     entry_reply_t   reply;
     longint unsigned page;
-    bit ok;
 
-    start_test(16);
-    make_pair(1, 64, 0);
-    backpressure(20);
+    start_pairs(1, 20);
     csh_tb_top.u_host_mem.write_latency = 40;
     csh_tb_top.u_be.latency = 40;
     stats_begin();
@@ -1191,34 +1132,26 @@ module csh_error_tests;
 
     // SLVERR on the host page of chunk 3
     request = io_request(1, OPC_READ, 2, 64'h400, 7, 0, 0);
-    post_entry(request, reply);
-    csh_tb_top.u_ref.expect_status(reply.uid, ST_DATA_XFER_ERROR);
+    post_failing(request, ST_DATA_XFER_ERROR, reply);
     page = list_entry_page(reply.uid, 2);
     csh_tb_top.u_host_mem.add_error(page, page + 4095, RESP_SLVERR, 1'b0, 1'b1);
-    csh_tb_top.u_drv.ring(1);
-    csh_tb_top.u_drv.wait_done(reply.uid, 100000, ok);
-    if (ok) expect_status(reply.uid, ST_DATA_XFER_ERROR, "SLVERR on a read's data write");
+    ring_and_check(1, reply.uid, 100000, ST_DATA_XFER_ERROR, "SLVERR on a read's data write");
     wait_event_bit(CSH_APB_EVT_XFER_ERR, 5000, "host_b_error_read_data SLVERR");
     check_capture("SLVERR on a data write", CSH_APB_ERR_DATA_WRITE, 1'b0, RESP_SLVERR, int'(ctx_of(reply.uid)), page,
                   page + 4095);
     expect_chunk_err(reply.uid, 3, 3, "SLVERR on a read's data write");
-    csh_tb_top.u_host_mem.clear_errors();
-    clear_event(CSH_APB_EVT_XFER_ERR);
+    clear_injected();
 
     // DECERR on the PRP2 page of a Read of 512 B LBAs at offset 800h
     request = io_request(1, OPC_READ, 1, 64'h1000, 7, 12'h800, 0);
-    post_entry(request, reply);
-    csh_tb_top.u_ref.expect_status(reply.uid, ST_DATA_XFER_ERROR);
+    post_failing(request, ST_DATA_XFER_ERROR, reply);
     page = reply.prp2 & ~64'hFFF;
     csh_tb_top.u_host_mem.add_error(page, page + 4095, RESP_DECERR, 1'b0, 1'b1);
-    csh_tb_top.u_drv.ring(1);
-    csh_tb_top.u_drv.wait_done(reply.uid, 100000, ok);
-    if (ok) expect_status(reply.uid, ST_DATA_XFER_ERROR, "DECERR on a read's data write");
+    ring_and_check(1, reply.uid, 100000, ST_DATA_XFER_ERROR, "DECERR on a read's data write");
     wait_event_bit(CSH_APB_EVT_XFER_ERR, 5000, "host_b_error_read_data DECERR");
     check_capture("DECERR on a data write", CSH_APB_ERR_DATA_WRITE, 1'b0, RESP_DECERR, int'(ctx_of(reply.uid)), page,
                   page + 4095);
-    csh_tb_top.u_host_mem.clear_errors();
-    clear_event(CSH_APB_EVT_XFER_ERR);
+    clear_injected();
 
     // Clean reads afterwards
     restart_firmware();
@@ -1268,8 +1201,7 @@ module csh_error_tests;
                          csh_tb_top.u_ref.sqs[1].fetch));
 
     // A disable clears CFS, and the controller is enabled again
-    csh_tb_top.u_host_mem.clear_errors();
-    clear_event(CSH_APB_EVT_XFER_ERR);
+    clear_injected();
     restart_firmware();
     csh_tb_top.u_ref.allow_implicit_all();
     clear_enable(what, csts);
@@ -1318,19 +1250,20 @@ module csh_error_tests;
                          (kind == CSH_APB_ERR_BUF_WRITE) ? "the address of" : "inside", ctx_of(uid)));
   endtask
 
-  task automatic test_buf_read_error();
-    entry_request_t request;
-    entry_reply_t   reply;
-    bit ok;
-
-    start_test(16);
-    make_pair(1, 64, 0);
-    make_pair(2, 64, 0);
-    backpressure(20);
+  // Firmware is held, so each capture is read as the error left it
+  task automatic start_buffer_test();
+    start_pairs(2, 20);
     csh_tb_top.u_be.latency = 40;
     csh_tb_top.u_be.latency_jitter = 60;
     stats_begin();
     csh_tb_top.u_fw.stop();
+  endtask
+
+  task automatic test_buf_read_error();
+    entry_request_t request;
+    entry_reply_t   reply;
+
+    start_buffer_test();
 
     // Writes on SQ 2 only write the buffer, so they run clean beside the failing Reads
     start_bystander(2, 8, 100, 15);
@@ -1340,16 +1273,12 @@ module csh_error_tests;
       resp = n ? RESP_DECERR : RESP_SLVERR;
       csh_tb_top.u_buf_mem.add_error(BUF_SLOT_BASE, BUF_SLOT_BASE + SLOT_SPAN - 1, resp, 1'b1, 1'b0);
       request = io_request(1, OPC_READ, n ? 1 : 2, 64'h800, n ? 31 : 3, n ? 12'h1C : 0, 0);
-      post_entry(request, reply);
-      csh_tb_top.u_ref.expect_status(reply.uid, ST_INTERNAL_ERROR);
-      csh_tb_top.u_drv.ring(1);
-      csh_tb_top.u_drv.wait_done(reply.uid, 100000, ok);
-      if (ok) expect_status(reply.uid, ST_INTERNAL_ERROR, $sformatf("buffer read response %b", resp));
+      post_failing(request, ST_INTERNAL_ERROR, reply);
+      ring_and_check(1, reply.uid, 100000, ST_INTERNAL_ERROR, $sformatf("buffer read response %b", resp));
       wait_event_bit(CSH_APB_EVT_XFER_ERR, 5000, "buf_read_error");
       check_buffer_capture(reply.uid, CSH_APB_ERR_BUF_READ, resp, $sformatf("buffer read response %b", resp));
       expect_chunk_err(reply.uid, 0, 3, $sformatf("buffer read response %b", resp));
-      csh_tb_top.u_buf_mem.clear_errors();
-      clear_event(CSH_APB_EVT_XFER_ERR);
+      clear_injected();
     end
 
     stop_traffic();
@@ -1362,16 +1291,8 @@ module csh_error_tests;
     entry_request_t  request;
     entry_reply_t    reply;
     longint unsigned page;
-    bit ok;
 
-    start_test(16);
-    make_pair(1, 64, 0);
-    make_pair(2, 64, 0);
-    backpressure(20);
-    csh_tb_top.u_be.latency = 40;
-    csh_tb_top.u_be.latency_jitter = 60;
-    stats_begin();
-    csh_tb_top.u_fw.stop();
+    start_buffer_test();
 
     // Reads on SQ 2 only read the buffer, so they run clean beside the failing Writes
     start_bystander(2, 8, 0, 15);
@@ -1383,33 +1304,24 @@ module csh_error_tests;
       slba = 64'hA_0000 + 64'(n) * 64'h100;
       csh_tb_top.u_buf_mem.add_error(BUF_SLOT_BASE, BUF_SLOT_BASE + SLOT_SPAN - 1, resp, 1'b0, 1'b1);
       request = io_request(1, OPC_WRITE, 1, slba, 31, n ? 12'h404 : 0, 0);
-      post_entry(request, reply);
-      csh_tb_top.u_ref.expect_status(reply.uid, ST_INTERNAL_ERROR);
-      csh_tb_top.u_drv.ring(1);
-      csh_tb_top.u_drv.wait_done(reply.uid, 100000, ok);
-      if (ok) expect_status(reply.uid, ST_INTERNAL_ERROR, $sformatf("buffer write response %b", resp));
+      post_failing(request, ST_INTERNAL_ERROR, reply);
+      ring_and_check(1, reply.uid, 100000, ST_INTERNAL_ERROR, $sformatf("buffer write response %b", resp));
       wait_event_bit(CSH_APB_EVT_XFER_ERR, 5000, "buf_write_error");
       check_buffer_capture(reply.uid, CSH_APB_ERR_BUF_WRITE, resp, $sformatf("buffer write response %b", resp));
       expect_chunk_err(reply.uid, 0, 4, $sformatf("buffer write response %b", resp));
       expect_flash_untouched(1, slba, 32, $sformatf("buffer write response %b", resp));
-      csh_tb_top.u_buf_mem.clear_errors();
-      clear_event(CSH_APB_EVT_XFER_ERR);
+      clear_injected();
     end
 
     // A host read error outranks a buffer write error of the same chunk
     csh_tb_top.u_buf_mem.add_error(BUF_SLOT_BASE, BUF_SLOT_BASE + SLOT_SPAN - 1, RESP_SLVERR, 1'b0, 1'b1);
     request = io_request(1, OPC_WRITE, 2, 64'h3_C000, 0, 0, 0);
-    post_entry(request, reply);
-    csh_tb_top.u_ref.expect_status(reply.uid, ST_DATA_XFER_ERROR);
+    post_failing(request, ST_DATA_XFER_ERROR, reply);
     page = reply.prp1 & ~64'hFFF;
     csh_tb_top.u_host_mem.add_error(page, page + 4095, RESP_SLVERR, 1'b1, 1'b0);
-    csh_tb_top.u_drv.ring(1);
-    csh_tb_top.u_drv.wait_done(reply.uid, 100000, ok);
-    if (ok) expect_status(reply.uid, ST_DATA_XFER_ERROR, "host and buffer errors on one write chunk");
+    ring_and_check(1, reply.uid, 100000, ST_DATA_XFER_ERROR, "host and buffer errors on one write chunk");
     expect_flash_untouched(2, 64'h3_C000, 1, "host and buffer errors on one write chunk");
-    csh_tb_top.u_buf_mem.clear_errors();
-    csh_tb_top.u_host_mem.clear_errors();
-    clear_event(CSH_APB_EVT_XFER_ERR);
+    clear_injected();
 
     stop_traffic();
     restart_firmware();
@@ -1427,7 +1339,6 @@ module csh_error_tests;
     entry_reply_t   reply;
     longint unsigned start;
     int unsigned missing;
-    bit ok;
 
     request = io_request(0, ADM_IDENTIFY, nsid, 0, 0, offset, 0);
     request.data_bytes = PAGE_BYTES;
@@ -1449,14 +1360,11 @@ module csh_error_tests;
       if (csh_tb_top.u_host_mem.read_byte(addr) != identify_byte(cns, nsid, i)) missing++;
     end
     if (missing != 0) tb_error($sformatf("%s: %0d data bytes not in host memory when the CQ entry landed", what, missing));
-    csh_tb_top.u_drv.wait_done(reply.uid, 20000, ok);
-    if (ok) expect_status(reply.uid, ST_SUCCESS, what);
+    wait_status(reply.uid, 20000, ST_SUCCESS, what);
   endtask
 
   task automatic test_fw_dma_identify();
-    start_test(16);
-    make_pair(1, 64, 0);
-    backpressure(30);
+    start_pairs(1, 30);
     csh_tb_top.u_host_mem.write_latency = 80;
     csh_tb_top.u_host_mem.read_latency = 100;
     csh_tb_top.u_be.latency = 40;
@@ -1544,9 +1452,7 @@ module csh_error_tests;
   endtask
 
   task automatic test_fw_dma_to_buffer();
-    start_test(16);
-    make_pair(1, 64, 0);
-    backpressure(30);
+    start_pairs(1, 30);
     csh_tb_top.u_host_mem.read_latency = 120;
     csh_tb_top.u_host_mem.read_jitter = 80;
     csh_tb_top.u_be.latency = 40;
@@ -1580,18 +1486,14 @@ module csh_error_tests;
     int unsigned     ctx;
     int unsigned     lbas;
     bit              returned;
-    bit ok;
 
     request = io_request(1, OPC_WRITE, nsid, slba, nlb, 0, 0);
-    post_entry(request, reply);
-    csh_tb_top.u_ref.expect_status(reply.uid, ST_DATA_XFER_ERROR);
+    post_failing(request, ST_DATA_XFER_ERROR, reply);
     page = list_entry_page(reply.uid, chunk - 1);
     csh_tb_top.u_host_mem.add_error(page + low, page + high, resp, 1'b1, 1'b0);
     csh_tb_top.u_host_mem.add_delay(page + low, page + high, 4000);
     errors_before = read_errors.size();
-    csh_tb_top.u_drv.ring(1);
-    csh_tb_top.u_drv.wait_done(reply.uid, 200000, ok);
-    if (ok) expect_status(reply.uid, ST_DATA_XFER_ERROR, what);
+    ring_and_check(1, reply.uid, 200000, ST_DATA_XFER_ERROR, what);
     csh_tb_top.u_host_mem.clear_errors();
     csh_tb_top.u_host_mem.clear_delays();
 
@@ -1623,9 +1525,7 @@ module csh_error_tests;
   endtask
 
   task automatic test_dr05();
-    start_test(16);
-    make_pair(1, 64, 0);
-    backpressure(20);
+    start_pairs(1, 20);
     csh_tb_top.u_host_mem.read_latency = 60;
     csh_tb_top.u_be.latency = 0;
     csh_tb_top.u_be.shuffle = 1'b0;
@@ -1785,7 +1685,6 @@ module csh_error_tests;
     int unsigned index;
     int unsigned uid;
     int unsigned uids[$];
-    bit ok;
 
     start_test(16);
     csh_tb_top.u_drv.program_vector(1, 1'b0);
@@ -1813,10 +1712,7 @@ module csh_error_tests;
       uids.push_back(uid);
       if (n % 5 == 4) csh_tb_top.u_drv.ring(1);
     end
-    foreach (uids[i]) begin
-      csh_tb_top.u_drv.wait_done(uids[i], 100000, ok);
-      if (ok) expect_status(uids[i], ST_SUCCESS, "read on the re-created SQ");
-    end
+    wait_all(uids, 100000, ST_SUCCESS, "read on the re-created SQ");
     sq_low = 0;
     sq_high = 0;
     restart_firmware();
@@ -1892,9 +1788,7 @@ module csh_error_tests;
   task automatic test_dr16();
     csh_ref_model ref_model;
 
-    start_test(16);
-    make_pair(1, 64, 0);
-    backpressure(20);
+    start_pairs(1, 20);
     csh_tb_top.u_host_mem.read_latency = 200;
     csh_tb_top.u_be.latency = 100;
     stats_begin();
@@ -1946,24 +1840,26 @@ module csh_error_tests;
     endcase
   endfunction
 
+  // Each test runs in a process of its own, so its code is built as a separate
+  // function rather than one function holding every test
   task automatic run_test(input string name);
     case (name)
-      "cmd_flush_fua":               test_cmd_flush_fua();
-      "cmd_flush_descriptor":        test_cmd_flush_descriptor();
-      "cmd_lba_formats":             test_cmd_lba_formats();
-      "cmd_mdts_limit":              test_cmd_mdts_limit();
-      "prp_list_offset_chain":       test_prp_list_offset_chain();
-      "prp_entry_offset":            test_prp_entry_offset();
-      "prp_list_read_error":         test_prp_list_read_error();
-      "host_b_error_read_data":      test_host_b_error_read_data();
-      "host_b_error_cq_write":       test_host_b_error_cq_write();
-      "buf_read_error":              test_buf_read_error();
-      "buf_write_error":             test_buf_write_error();
-      "fw_dma_identify":             test_fw_dma_identify();
-      "fw_dma_to_buffer":            test_fw_dma_to_buffer();
-      "dr05_chunk_error_after_pass": test_dr05();
-      "dr07_delete_sq_fetch_race":   test_dr07();
-      "dr16_stale_response":         test_dr16();
+      "cmd_flush_fua":               fork test_cmd_flush_fua(); join
+      "cmd_flush_descriptor":        fork test_cmd_flush_descriptor(); join
+      "cmd_lba_formats":             fork test_cmd_lba_formats(); join
+      "cmd_mdts_limit":              fork test_cmd_mdts_limit(); join
+      "prp_list_offset_chain":       fork test_prp_list_offset_chain(); join
+      "prp_entry_offset":            fork test_prp_entry_offset(); join
+      "prp_list_read_error":         fork test_prp_list_read_error(); join
+      "host_b_error_read_data":      fork test_host_b_error_read_data(); join
+      "host_b_error_cq_write":       fork test_host_b_error_cq_write(); join
+      "buf_read_error":              fork test_buf_read_error(); join
+      "buf_write_error":             fork test_buf_write_error(); join
+      "fw_dma_identify":             fork test_fw_dma_identify(); join
+      "fw_dma_to_buffer":            fork test_fw_dma_to_buffer(); join
+      "dr05_chunk_error_after_pass": fork test_dr05(); join
+      "dr07_delete_sq_fetch_race":   fork test_dr07(); join
+      "dr16_stale_response":         fork test_dr16(); join
       default: tb_error($sformatf("error test %s has no body", name));
     endcase
   endtask

@@ -166,6 +166,31 @@
                          status_name(status)));
   endtask
 
+  // The status is checked only if the command completed in time, as
+  // wait_done has already reported the time-out
+  task automatic wait_status(input int unsigned uid, input int unsigned limit, input bit [14:0] status,
+                             input string what);
+    bit ok;
+    csh_tb_top.u_drv.wait_done(uid, limit, ok);
+    if (ok) expect_status(uid, status, what);
+  endtask
+
+  task automatic ring_and_check(input int unsigned qid, input int unsigned uid, input int unsigned limit,
+                                input bit [14:0] status, input string what);
+    csh_tb_top.u_drv.ring(qid);
+    wait_status(uid, limit, status, what);
+  endtask
+
+  task automatic ring_pair(input int unsigned first, input int unsigned second);
+    csh_tb_top.u_drv.ring(first);
+    csh_tb_top.u_drv.ring(second);
+  endtask
+
+  task automatic wait_all(input int unsigned uids[$], input int unsigned limit, input bit [14:0] status,
+                          input string what);
+    foreach (uids[i]) wait_status(uids[i], limit, status, what);
+  endtask
+
   // A random Read with its length drawn from the given range of LBAs
   task automatic random_read(input int unsigned qid, input int unsigned nsid, input int unsigned max_nlb,
                              output int unsigned uid);
