@@ -184,4 +184,4 @@ test.
 | PRP lookup | The list-window lookup handles one chunk at a time in six steps. It sustains one chunk per 6 cycles, far above the one per 128 cycles the targets need, but it is not a full pipeline. |
 | Deleted CQ doorbell | A CQ head doorbell for a CQ deleted after csh_regs checked it is answered as accepted and changes nothing. |
 | Queue events | The queue events still carry the CQ ID of a created SQ, which no unit reads since csh_cpl takes it from the attribute row. It is waived in lint and checked by the queue context checker. |
-| CI time | A whole `.ci/run` of this revision was not timed. Its stages were run separately on a shared, loaded 8-core machine, where `make test` alone took 27 minutes, because the csh_cpl unit testbench needs over 10 minutes of C++ compile for one file and the mutant and coverage stages build it again. On 2 cores it would take roughly three times as long. |
+| CI time | A whole `.ci/run` was not timed, and neither was `make test` as a whole on this revision. Each generated C++ file of a testbench was compiled alone with the flags of `make test` on a shared, loaded 8-core machine. The largest file of the csh_regs unit testbench takes 214 s there (70 s of CPU time) and that of csh_fetch 120 s (34 s). The largest files of the csh_cpl, csh_fw, csh_irq and csh_qctx unit testbenches and of the top-level testbench take at most 92 s. The files of the cmd, dma_rd, dma_wr, prp and common unit testbenches are smaller and were not timed. |
