@@ -96,18 +96,18 @@ net of the top level is counted as top level.
 =========  ============  ==========
 Unit       Instance      Flip-flops
 =========  ============  ==========
-csh_regs   ``u_regs``    1,393
-csh_qctx   ``u_qctx``    703
-csh_fetch  ``u_fetch``   3,231
-csh_cmd    ``u_cmd``     2,032
-csh_prp    ``u_prp``     1,141
+csh_regs   ``u_regs``    578
+csh_qctx   ``u_qctx``    697
+csh_fetch  ``u_fetch``   2,548
+csh_cmd    ``u_cmd``     2,214
+csh_prp    ``u_prp``     1,149
 csh_dma    ``u_dma``     7,738
 csh_be     ``u_be``      434
-csh_cpl    ``u_cpl``     3,966
-csh_irq    ``u_irq``     961
+csh_cpl    ``u_cpl``     3,165
+csh_irq    ``u_irq``     504
 csh_fw     ``u_fw``      1,213
 Top level                3
-Total                    22,815
+Total                    20,243
 =========  ============  ==========
 
 The macros in the netlist are given in the following table.
@@ -119,10 +119,13 @@ fakeram7_256x256    3      8,255.6
 fakeram7_64x256     3      4,552.2
 fakeram_256x128     2      2,751.9
 fakeram_256x64      1      688.0
-fakeram_512x8       1      172.0
-fakeregfile_32x46   12     989.0
-fakeregfile_64x64   2      458.6
+fakeram_512x8       2      344.0
+fakeregfile_32x46   13     1,071.4
+fakeregfile_64x64   11     2,522.6
 ==================  =====  ==========
+
+The per-queue state held in RAM rows accounts for the extra register-file
+macros and for most of the 2,572 flip-flops fewer than before that rework.
 
 The figures and their targets are given in the following table. Slack is taken with ideal clocks and no wire load, so it
 measures logic depth only.
@@ -130,17 +133,18 @@ measures logic depth only.
 =========================  ===========  ============  ===========
 Figure                     Result       Target        Status
 =========================  ===========  ============  ===========
-Flip-flops                 22,815       < 24,000      MET
-Standard-cell area         19,222 um²   < 30,000 um²  MET
-Worst setup slack, WC      +1,000 ps    ≥ 0 ps        MET
+Flip-flops                 20,243       < 24,000      MET
+Standard-cell area         16,673 um²   < 30,000 um²  MET
+Worst setup slack, WC      +1,304 ps    ≥ 0 ps        MET
 Worst hold slack, BC       -2 ps        none          not checked
 =========================  ===========  ============  ===========
 
-The worst setup path runs from ``rst_n`` to ``s_axil_arready``, because the
-ready outputs are gated by ``rst_n`` combinationally and so carry both port
-budgets. The worst path between flops has about 1.6 ns of slack. The hold
-result is from flops that drive macro write-data pins directly, with ideal
-clocks, and is left to hold repair after clock tree synthesis.
+The worst setup path runs from a flush flag of the read landing stage in
+csh_dma to ``m_axi_host_rready`` and carries the output budget. The worst
+path between flops has 1,552 ps of slack, from a CQ row read of csh_cpl to
+its fresh-entry register. The hold result is from flops that drive macro
+write-data pins directly, with ideal clocks, and is left to hold repair
+after clock tree synthesis.
 
 5 Gate-level checks
 ===================
