@@ -325,7 +325,6 @@ module csh_nvme #(
   wire                                 qctx_evt_valid;
   wire [                CSH_QOP_W-1:0] qctx_evt_op;
   wire [                CSH_QID_W-1:0] qctx_evt_qid;
-  wire [                CSH_QID_W-1:0] qctx_evt_cqid;
   wire [               NUM_QUEUES-1:0] fetch_sq_idle;
   wire [               CSH_QPTR_W-1:0] regs_sqt_rd_data;
   wire                                 regs_sq_db_valid;
@@ -659,7 +658,6 @@ module csh_nvme #(
     .qctx_evt_valid       (qctx_evt_valid),
     .qctx_evt_op          (qctx_evt_op),
     .qctx_evt_qid         (qctx_evt_qid),
-    .qctx_evt_cqid        (qctx_evt_cqid),
     .regs_qctx_valid      (regs_qctx_valid),
     .regs_qctx_op         (regs_qctx_op),
     .regs_qctx_qid        (regs_qctx_qid),

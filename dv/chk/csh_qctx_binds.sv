@@ -32,7 +32,6 @@ bind csh_qctx csh_qctx_chk #(
     .evt_valid(qctx_evt_valid),
     .evt_op(qctx_evt_op),
     .evt_qid(qctx_evt_qid),
-    .evt_cqid(qctx_evt_cqid),
     .state(qctx_state_q),
     .ram_ce(qctx_ram_ce),
     .ram_we(qctx_ram_we)

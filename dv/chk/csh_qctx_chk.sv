@@ -35,7 +35,6 @@ module csh_qctx_chk #(
     input logic                        evt_valid,
     input logic [           QOP_W-1:0] evt_op,
     input logic [           QID_W-1:0] evt_qid,
-    input logic [           QID_W-1:0] evt_cqid,
     // Internal
     input logic [            ST_W-1:0] state,
     input logic                        ram_ce,
@@ -248,8 +247,7 @@ module csh_qctx_chk #(
   // ----------------------------------------------------------------------------
   a_evt_create_sq :
   assert property (@(posedge clk) disable iff (!rst_n)
-      evt_valid && (evt_op == CSH_QOP_CREATE_SQ) |->
-      sq_valid_all[evt_qid] && (sq_cqid[32'(evt_qid)*QID_W+:QID_W] == evt_cqid))
+      evt_valid && (evt_op == CSH_QOP_CREATE_SQ) |-> sq_valid_all[evt_qid])
   else $error("csh_qctx_chk: CREATE_SQ event before the SQ is valid");
 
   a_evt_delete_start :
@@ -265,7 +263,7 @@ module csh_qctx_chk #(
 
   a_evt_known :
   assert property (@(posedge clk) disable iff (!rst_n) evt_valid |-> !$isunknown(
-      {evt_op, evt_qid, evt_cqid}
+      {evt_op, evt_qid}
   ))
   else $error("csh_qctx_chk: event fields unknown");
 

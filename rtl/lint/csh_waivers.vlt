@@ -15,6 +15,3 @@ lint_off -rule UNUSEDPARAM -file "*" -match "*'CSH_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/csh_ram_sp.v" -match "*'ram_rdata_pad'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/csh_ram_1r1w.v" -match "*'ram_rdata_pad'*"
 
-// Queue events still carry the CQ of a created SQ, which the bound queue
-// context checker checks; csh_cpl now takes the CQ from the attribute row
-lint_off -rule UNUSEDSIGNAL -file "*rtl/csh_nvme.v" -match "*'qctx_evt_cqid'*"

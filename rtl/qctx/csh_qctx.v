@@ -30,7 +30,6 @@ module csh_qctx #(
   qctx_evt_valid,
   qctx_evt_op,
   qctx_evt_qid,
-  qctx_evt_cqid,
   regs_qctx_valid,
   regs_qctx_op,
   regs_qctx_qid,
@@ -97,7 +96,6 @@ module csh_qctx #(
   output wire qctx_evt_valid;
   output wire [CSH_QOP_W-1:0] qctx_evt_op;
   output wire [CSH_QID_W-1:0] qctx_evt_qid;
-  output wire [CSH_QID_W-1:0] qctx_evt_cqid;
 
   input wire regs_qctx_valid;
   input wire [CSH_QOP_W-1:0] regs_qctx_op;
@@ -180,7 +178,6 @@ module csh_qctx #(
   reg                             qctx_evt_valid_q;
   reg  [           CSH_QOP_W-1:0] qctx_evt_op_q;
   reg  [           CSH_QID_W-1:0] qctx_evt_qid_q;
-  reg  [           CSH_QID_W-1:0] qctx_evt_cqid_q;
 
   reg  [                RD_N-1:0] qctx_rd_client_s1;
   reg                             qctx_prim_rd_s1;
@@ -295,7 +292,6 @@ module csh_qctx #(
       qctx_evt_valid_q   <= 1'b0;
       qctx_evt_op_q      <= CSH_QOP_INVALIDATE;
       qctx_evt_qid_q     <= {CSH_QID_W{1'b0}};
-      qctx_evt_cqid_q    <= {CSH_QID_W{1'b0}};
     end else begin
       qctx_done_valid_q <= 1'b0;
       qctx_evt_valid_q  <= 1'b0;
@@ -310,7 +306,6 @@ module csh_qctx #(
         CSH_QCTX_ST_CHECK: begin
           qctx_done_client_q <= qctx_prim_client_q;
           qctx_evt_qid_q     <= qctx_prim_qid_q;
-          qctx_evt_cqid_q    <= {CSH_QID_W{1'b0}};
           qctx_evt_op_q      <= qctx_prim_op_q;
 
           if (qctx_from_fw && !qctx_fw_op_ok) begin
@@ -433,7 +428,6 @@ module csh_qctx #(
           if (qctx_prim_op_q == CSH_QOP_CREATE_SQ) begin
             qctx_sq_valid_q  <= qctx_sq_valid_q | qctx_qid_onehot;
             qctx_evt_valid_q <= 1'b1;
-            qctx_evt_cqid_q  <= qctx_prim_cqid_q;
           end else if (qctx_prim_op_q == CSH_QOP_CREATE_CQ) begin
             qctx_cq_valid_q  <= qctx_cq_valid_q | qctx_qid_onehot;
             qctx_evt_valid_q <= 1'b1;
@@ -615,6 +609,5 @@ module csh_qctx #(
   assign qctx_evt_valid        = qctx_evt_valid_q;
   assign qctx_evt_op           = qctx_evt_op_q;
   assign qctx_evt_qid          = qctx_evt_qid_q;
-  assign qctx_evt_cqid         = qctx_evt_cqid_q;
 
 endmodule

@@ -100,7 +100,6 @@ module csh_qctx_tb #(
   logic                evt_valid;
   logic  [        2:0] evt_op;
   logic  [        5:0] evt_qid;
-  logic  [        5:0] evt_cqid;
   logic  [     NQ-1:0] fetch_sq_idle;
 
   csh_qctx #(
@@ -130,7 +129,6 @@ module csh_qctx_tb #(
       .qctx_evt_valid       (evt_valid),
       .qctx_evt_op          (evt_op),
       .qctx_evt_qid         (evt_qid),
-      .qctx_evt_cqid        (evt_cqid),
       .regs_qctx_valid      (prim_valid[0]),
       .regs_qctx_op         (prim_payload[0].op),
       .regs_qctx_qid        (prim_payload[0].qid),
@@ -207,7 +205,6 @@ module csh_qctx_tb #(
   typedef struct {
     bit [2:0] op;
     bit [5:0] qid;
-    bit [5:0] cqid;
   } evt_t;
 
   evt_t        events_seen[      $];
@@ -243,23 +240,15 @@ module csh_qctx_tb #(
     endcase
   endfunction
 
-  task automatic expect_event(bit [2:0] op, bit [5:0] qid, bit [5:0] cqid, bit check_qid);
+  task automatic expect_event(bit [2:0] op, bit [5:0] qid, bit check_qid);
     evt_t e;
     if (events_seen.size() == 0) begin
       fail($sformatf("missing event op %0d qid %0d", op, qid));
       return;
     end
     e = events_seen.pop_front();
-    if (e.op != op || (check_qid && e.qid != qid) || (op == OP_CREATE_SQ && e.cqid != cqid)) begin
-      fail($sformatf(
-           "event op %0d qid %0d cqid %0d, expected op %0d qid %0d cqid %0d",
-           e.op,
-           e.qid,
-           e.cqid,
-           op,
-           qid,
-           cqid
-           ));
+    if (e.op != op || (check_qid && e.qid != qid)) begin
+      fail($sformatf("event op %0d qid %0d, expected op %0d qid %0d", e.op, e.qid, op, qid));
     end
   endtask
 
@@ -285,18 +274,18 @@ module csh_qctx_tb #(
     end
     case (p.op)
       OP_CREATE_SQ: begin
-        expect_event(OP_CREATE_SQ, p.qid, p.cqid, 1'b1);
+        expect_event(OP_CREATE_SQ, p.qid, 1'b1);
       end
       OP_CREATE_CQ: begin
-        expect_event(OP_CREATE_CQ, p.qid, 6'd0, 1'b1);
+        expect_event(OP_CREATE_CQ, p.qid, 1'b1);
       end
       OP_DELETE_SQ: begin
-        expect_event(OP_DEL_START, p.qid, 6'd0, 1'b1);
-        expect_event(OP_DELETE_SQ, p.qid, 6'd0, 1'b1);
+        expect_event(OP_DEL_START, p.qid, 1'b1);
+        expect_event(OP_DELETE_SQ, p.qid, 1'b1);
         model_sq_valid[q] = 1'b0;
       end
       OP_DELETE_CQ: begin
-        expect_event(OP_DELETE_CQ, p.qid, 6'd0, 1'b1);
+        expect_event(OP_DELETE_CQ, p.qid, 1'b1);
         model_cq_valid[q] = 1'b0;
       end
       OP_SET_AGG: begin
@@ -306,7 +295,7 @@ module csh_qctx_tb #(
         agg_pending[q]    = 1'b0;
       end
       OP_INVALIDATE: begin
-        expect_event(OP_INVALIDATE, 6'd0, 6'd0, 1'b0);
+        expect_event(OP_INVALIDATE, 6'd0, 1'b0);
         for (int i = 0; i < NQ; i++) begin
           model_sq_valid[i] = 1'b0;
           model_cq_valid[i] = 1'b0;
@@ -502,7 +491,6 @@ module csh_qctx_tb #(
       evt_t e;
       e.op   = evt_op;
       e.qid  = evt_qid;
-      e.cqid = evt_cqid;
       events_seen.push_back(e);
       if (evt_op == OP_CREATE_SQ) begin
         model_sq_valid[int'(evt_qid)] = 1'b1;

@@ -148,7 +148,6 @@ module csh_regs_tb;
   logic                qevt_valid;
   logic [         2:0] qevt_op;
   logic [         5:0] qevt_qid;
-  logic [         5:0] qevt_cqid;
 
   logic                sqt_rd_valid;
   logic [         5:0] sqt_rd_qid;
@@ -309,7 +308,6 @@ module csh_regs_tb;
       .qctx_evt_valid       (qevt_valid),
       .qctx_evt_op          (qevt_op),
       .qctx_evt_qid         (qevt_qid),
-      .qctx_evt_cqid        (qevt_cqid),
       .regs_qctx_valid      (rq_valid),
       .regs_qctx_op         (rq_op),
       .regs_qctx_qid        (rq_qid),
