@@ -65,6 +65,7 @@ bind csh_fetch csh_fetch_chk #(
     .wrr             (regs_arb_wrr),
     .pend            (fetch_pend_q),
     .ring_free       (fetch_ring_free),
+    .ring_held       (fetch_ring_held_q),
     .io_left         (fetch_io_left),
     .c2_queue_n      (fetch_c2_queue_n),
     .c2_allowed      (fetch_c2_allowed),

@@ -65,6 +65,7 @@ module csh_fetch_chk #(
     input logic                        wrr,
     input logic [PEND_W-1:0]           pend,
     input logic [RING_W-1:0]           ring_free,
+    input logic [CNT_W-1:0]            ring_held,
     input logic [CNT_W-1:0]            io_left,
     input logic [N_W-1:0]              c2_queue_n,
     input logic                        c2_allowed,
@@ -319,10 +320,19 @@ module csh_fetch_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) 32'(credits) >= 32'(pend))
   else $error("csh_fetch_chk: %0d picks in flight hold %0d contexts", pend, credits);
 
-  // Only a full ring, or an admin pick taking the last I/O credit, leaves a pick empty
+  // Picks in flight hold ring slots for a burst each, so the ring never cuts a read
+  a_ring_held :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(ring_free) >= 32'(ring_held))
+  else $error("csh_fetch_chk: picks in flight hold %0d ring slots with %0d free", ring_held, ring_free);
+
+  a_ring_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) c2_pick |-> 32'(c2_n) <= 32'(ring_free))
+  else $error("csh_fetch_chk: read of %0d entries with %0d ring slots free", c2_n, ring_free);
+
+  // Only an admin pick taking the last I/O credit leaves a pick empty
   a_pick_fetches :
   assert property (@(posedge clk) disable iff (!rst_n)
-      c2_pick && c2_allowed && (c2_queue_n != '0) && (ring_free != '0) &&
+      c2_pick && c2_allowed && (c2_queue_n != '0) &&
       ((c2_qid == '0) || (32'(io_left) >= 32'(pend) + 32'(pick)))
       |-> (c2_n != '0))
   else $error("csh_fetch_chk: pick of SQ %0d with entries reaches C2 and fetches none", c2_qid);

@@ -183,16 +183,30 @@ module csh_fetch #(
 
   // Every pick between the arbiter and C2 holds one context and one I/O
   // credit, so no pick reaches C2 with nothing left to fetch. A pick that
-  // fetched nothing would still have moved the arbiter on. Ring slots are
-  // not held, because a nearly full ring would then be refilled one entry
-  // per read.
+  // fetched nothing would still have moved the arbiter on and lost its turn.
+  // Each pick also holds ring slots for a whole burst at its own burst
+  // limit, so the ring never cuts a read. Holding a single slot instead
+  // would refill a nearly full ring one entry per read.
   wire [CSH_FETCH_CNT_W-1:0] fetch_pend_cnt = {{(CSH_FETCH_CNT_W - CSH_FETCH_PEND_W) {1'b0}}, fetch_pend_q};
   wire [CSH_FETCH_CNT_W-1:0] fetch_io_left = CSH_FETCH_IO_LIMIT[CSH_FETCH_CNT_W-1:0] - fetch_io_q;
   wire [CSH_FETCH_CNT_W-1:0] fetch_ring_cnt = {{(CSH_FETCH_CNT_W - CSH_FETCH_RING_PTR_W) {1'b0}}, fetch_ring_free};
 
   wire fetch_io_room = (fetch_io_left > fetch_pend_cnt);
   wire fetch_ctx_room = (fetch_credits_q > fetch_pend_cnt);
-  wire fetch_ring_room = (fetch_ring_cnt != {CSH_FETCH_CNT_W{1'b0}});
+  reg  [CSH_FETCH_N_W-1:0] fetch_burst_limit;
+
+  always @(*) begin
+    case (fw_arb_burst)
+      3'd0:    fetch_burst_limit = 4'd1;
+      3'd1:    fetch_burst_limit = 4'd2;
+      3'd2:    fetch_burst_limit = 4'd4;
+      default: fetch_burst_limit = CSH_FETCH_N_MAX;
+    endcase
+  end
+
+  reg  [CSH_FETCH_CNT_W-1:0] fetch_ring_held_q;
+  wire [CSH_FETCH_CNT_W-1:0] fetch_burst_cnt = {{(CSH_FETCH_CNT_W - CSH_FETCH_N_W) {1'b0}}, fetch_burst_limit};
+  wire fetch_ring_room = (fetch_ring_cnt >= fetch_ring_held_q + fetch_burst_cnt);
 
   reg [NUM_QUEUES-1:0] fetch_active;
   reg [NUM_QUEUES-1:0] fetch_cand;
@@ -291,20 +305,24 @@ module csh_fetch #(
   assign fetch_qrd_qid   = fetch_qrd_qid_q;
 
   // Rows come back in request order, so a FIFO of requests names each one
-  wire                 fetch_pickq_out_valid;
-  wire [  CSH_QID_W:0] fetch_pickq_out_data;
-  wire                 fetch_row_kind = fetch_pickq_out_data[CSH_QID_W];
-  wire [CSH_QID_W-1:0] fetch_row_qid = fetch_pickq_out_data[CSH_QID_W-1:0];
+  localparam PICKQ_W = CSH_FETCH_N_W + CSH_QID_W + 1;
+
+  wire                     fetch_pickq_out_valid;
+  wire [      PICKQ_W-1:0] fetch_pickq_out_data;
+  wire                     fetch_row_kind = fetch_pickq_out_data[CSH_QID_W];
+  wire [    CSH_QID_W-1:0] fetch_row_qid = fetch_pickq_out_data[CSH_QID_W-1:0];
+  wire [CSH_FETCH_N_W-1:0] fetch_row_burst = fetch_pickq_out_data[CSH_QID_W+1+:CSH_FETCH_N_W];
 
   csh_fifo #(
-    .WIDTH(CSH_QID_W + 1),
+    .WIDTH(PICKQ_W),
     .DEPTH(CSH_FETCH_PICKQ_DEPTH)
   ) u_pickq (
     .clk       (clk),
     .rst_n     (rst_n),
     .in_valid  (fetch_pick || fetch_create_rd_req),
     .in_ready  (fetch_pickq_in_ready),
-    .in_data   (fetch_create_rd_req ? {CSH_FETCH_RD_CREATE, fetch_create_qid} : {CSH_FETCH_RD_PICK, fetch_arb_qid}),
+    .in_data   (fetch_create_rd_req ? {fetch_burst_limit, CSH_FETCH_RD_CREATE, fetch_create_qid} :
+                                      {fetch_burst_limit, CSH_FETCH_RD_PICK, fetch_arb_qid}),
     .out_valid (fetch_pickq_out_valid),
     .out_ready (qctx_fetch_rd_valid),
     .out_data  (fetch_pickq_out_data),
@@ -460,17 +478,6 @@ module csh_fetch #(
   wire [CSH_FETCH_ENTRY_SHIFT:0] fetch_row_to_page = CSH_FETCH_PAGE_ENTRIES[CSH_FETCH_ENTRY_SHIFT:0] -
                                                      {1'b0, fetch_row_ptr[CSH_FETCH_ENTRY_SHIFT-1:0]};
 
-  reg [CSH_FETCH_N_W-1:0] fetch_burst_limit;
-
-  always @(*) begin
-    case (fw_arb_burst)
-      3'd0:    fetch_burst_limit = 4'd1;
-      3'd1:    fetch_burst_limit = 4'd2;
-      3'd2:    fetch_burst_limit = 4'd4;
-      default: fetch_burst_limit = CSH_FETCH_N_MAX;
-    endcase
-  end
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_c1_pick_q   <= 1'b0;
@@ -483,12 +490,23 @@ module csh_fetch #(
     end
   end
 
-  // Picks between the arbiter and C2
+  // Picks between the arbiter and C2, and the ring slots they hold
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_pend_q <= {CSH_FETCH_PEND_W{1'b0}};
     end else if (fetch_pick != fetch_c1_pick_q) begin
       fetch_pend_q <= fetch_pick ? (fetch_pend_q + 1'b1) : (fetch_pend_q - 1'b1);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_ring_held_q <= {CSH_FETCH_CNT_W{1'b0}};
+    end else if (fetch_pick || fetch_c1_pick_q) begin
+      fetch_ring_held_q <= fetch_ring_held_q +
+                           (fetch_pick ? fetch_burst_cnt : {CSH_FETCH_CNT_W{1'b0}}) -
+                           (fetch_c1_pick_q ? {{(CSH_FETCH_CNT_W - CSH_FETCH_N_W) {1'b0}}, fetch_c1_burst_q} :
+                                              {CSH_FETCH_CNT_W{1'b0}});
     end
   end
 
@@ -499,7 +517,7 @@ module csh_fetch #(
       fetch_c1_diff_q <= fetch_row_diff;
       fetch_c1_diff_wrap_q <= fetch_row_diff + {1'b0, fetch_row_size} + 1'b1;
       fetch_c1_to_wrap_q <= fetch_row_to_wrap;
-      fetch_c1_burst_q <= fetch_burst_limit;
+      fetch_c1_burst_q <= fetch_row_burst;
       fetch_c1_to_page_q   <= (fetch_row_to_page > {3'd0, CSH_FETCH_N_MAX}) ? CSH_FETCH_N_MAX :
                               fetch_row_to_page[CSH_FETCH_N_W-1:0];
       fetch_c1_base_q <= qctx_rd_row[CSH_QROW_SQ_BASE_LSB+:CSH_QROW_SQ_BASE_W];
@@ -530,8 +548,9 @@ module csh_fetch #(
   endfunction
 
   wire [CSH_QPTR_W:0] fetch_c2_avail = fetch_c1_diff_q[CSH_QPTR_W] ? fetch_c1_diff_wrap_q : fetch_c1_diff_q;
-  // Resources left once the other picks in flight keep one of each. Both
-  // results are formed from flops, and the pick of this cycle only selects.
+  // Contexts left once the other picks in flight keep one each. Both results
+  // are formed from flops, and the pick of this cycle only selects. The ring
+  // needs no limit here, because this pick holds slots for its whole burst.
   function [CSH_FETCH_CNT_W-1:0] left_after;
     input [CSH_FETCH_CNT_W-1:0] total;
     input [CSH_FETCH_CNT_W-1:0] held;
@@ -545,24 +564,23 @@ module csh_fetch #(
     input [CSH_FETCH_CNT_W-1:0] held;
     input [CSH_FETCH_CNT_W-1:0] credits;
     input [CSH_FETCH_CNT_W-1:0] io_left;
-    input [CSH_FETCH_CNT_W-1:0] ring_free;
     reg [CSH_FETCH_N_W-1:0] ctx_n;
     begin
       ctx_n = sat_n({{(CSH_QPTR_W + 1 - CSH_FETCH_CNT_W) {1'b0}}, left_after(credits, held)});
       if (io) begin
         ctx_n = min_n(ctx_n, sat_n({{(CSH_QPTR_W + 1 - CSH_FETCH_CNT_W) {1'b0}}, left_after(io_left, held)}));
       end
-      res_limit = min_n(ctx_n, sat_n({{(CSH_QPTR_W + 1 - CSH_FETCH_CNT_W) {1'b0}}, ring_free}));
+      res_limit = ctx_n;
     end
   endfunction
 
   wire fetch_c1_io = (fetch_c1_qid_q != {CSH_QID_W{1'b0}});
   wire [CSH_FETCH_CNT_W-1:0] fetch_held_others = fetch_pend_cnt - 1'b1;
   wire [CSH_FETCH_N_W-1:0] fetch_c2_res_alone = res_limit(
-      fetch_c1_io, fetch_held_others, fetch_credits_q, fetch_io_left, fetch_ring_cnt
+      fetch_c1_io, fetch_held_others, fetch_credits_q, fetch_io_left
   );
   wire [CSH_FETCH_N_W-1:0] fetch_c2_res_pick = res_limit(
-      fetch_c1_io, fetch_pend_cnt, fetch_credits_q, fetch_io_left, fetch_ring_cnt
+      fetch_c1_io, fetch_pend_cnt, fetch_credits_q, fetch_io_left
   );
   wire [CSH_FETCH_N_W-1:0] fetch_c2_queue_n = min_n(
       min_n(sat_n(fetch_c2_avail), sat_n(fetch_c1_to_wrap_q)), min_n(fetch_c1_burst_q, fetch_c1_to_page_q)

@@ -1642,7 +1642,9 @@ module tb_csh_fetch;
     int run;
     int longest;
     int run_reads;
+    int run_entries;
     int reads_during;
+    int entries_during;
     create_sq(0, 64, 0);
     for (int q = 1; q <= 8; q++) create_sq(q, 256, $urandom_range(3));
     pct_cmd_ready = 100;
@@ -1661,23 +1663,34 @@ module tb_csh_fetch;
     run          = 0;
     longest      = 0;
     reads_during = 0;
+    entries_during = 0;
     repeat (3000) begin
       @(posedge clk);
       if (cpl_free_valid === 1'b1) begin
-        if (run == 0) run_reads = reads_issued;
+        if (run == 0) begin
+          run_reads   = reads_issued;
+          run_entries = entries_issued;
+        end
         run++;
       end else begin
         run = 0;
       end
       if (run > longest) begin
-        longest      = run;
-        reads_during = reads_issued - run_reads;
+        longest        = run;
+        reads_during   = reads_issued - run_reads;
+        entries_during = entries_issued - run_entries;
       end
     end
-    $display("free burst: longest run of frees %0d cycles, %0d reads during it", longest, reads_during);
+    $display("free burst: longest run of frees %0d cycles, %0d reads of %0d entries during it", longest,
+             reads_during, entries_during);
     if (longest < IO_LIMIT)
       fail($sformatf("longest run of frees was %0d cycles, expected at least %0d", longest, IO_LIMIT));
-    if (reads_during < 20) fail($sformatf("only %0d reads issued during the free burst", reads_during));
+
+    // Fetching goes on during the burst. Reads are counted in entries,
+    // because each pick holds ring room for a whole burst and reads come
+    // out full, and the ring must turn over at least twice.
+    if (entries_during < 2 * CSH_SQE_SLOTS)
+      fail($sformatf("only %0d entries in %0d reads issued during the free burst", entries_during, reads_during));
     drain("free burst");
     idle_check("free burst");
   endtask
