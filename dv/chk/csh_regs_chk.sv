@@ -398,10 +398,34 @@ module csh_regs_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> !cq_owed && !cq_db_valid)
   else $error("csh_regs_chk: BAR0 write answered before the CQ doorbell verdict");
 
+  // CQ seen invalid between the send of its doorbell and the verdict
+  logic             cq_gone_q;
+  logic [QID_W-1:0] cq_qid_q;
+  wire  [QID_W-1:0] cq_qid_now = cq_db_valid ? cq_db_qid : cq_qid_q;
+  wire              cq_gone_now = (cq_db_valid || cq_owed) && !cq_valid[cq_qid_now];
+  wire              cq_verdict_gone = cq_done_valid && (cq_gone_q || cq_gone_now);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cq_gone_q <= 1'b0;
+      cq_qid_q  <= '0;
+    end else begin
+      if (cq_db_valid) cq_qid_q <= cq_db_qid;
+      if (cq_done_valid) cq_gone_q <= 1'b0;
+      else if (cq_gone_now) cq_gone_q <= 1'b1;
+    end
+  end
+
+  a_gone_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(cq_verdict_gone, 2) |-> dberr_valid && (dberr_reason == CSH_DBERR_ABSENT))
+  else $error("csh_regs_chk: doorbell of a CQ deleted before its verdict not reported as ABSENT");
+
   // A refusal is reported two cycles later as BEYOND, and BEYOND has no other cause
   a_refusal_reported :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $past(cq_done_valid && !cq_done_ok, 2) |-> dberr_valid && (dberr_reason == CSH_DBERR_BEYOND))
+      $past(cq_done_valid && !cq_done_ok && !cq_verdict_gone, 2) |->
+      dberr_valid && (dberr_reason == CSH_DBERR_BEYOND))
   else $error("csh_regs_chk: refused CQ doorbell not reported as BEYOND");
 
   a_beyond_from_refusal :
@@ -426,6 +450,9 @@ module csh_regs_chk #(
 
   c_dberr :
   cover property (@(posedge clk) disable iff (!rst_n) dberr_valid);
+
+  c_cq_gone :
+  cover property (@(posedge clk) disable iff (!rst_n) cq_verdict_gone);
 
   c_cq_refused :
   cover property (@(posedge clk) disable iff (!rst_n) cq_done_valid && !cq_done_ok);

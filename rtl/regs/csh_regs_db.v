@@ -157,6 +157,29 @@ module csh_regs_db (
   wire [CSH_QPTR_W-1:0] regs_tail_wdata = regs_tail_clear ? {CSH_QPTR_W{1'b0}} : regs_db_ptr;
 
   // ----------------------------------------------------------------------------
+  // CQ deleted under its doorbell
+  // ----------------------------------------------------------------------------
+  // A CQ that is deleted or invalidated after its doorbell passed the valid
+  // check and before the completion engine answers fails the doorbell with
+  // ABSENT, whatever the answer. The completion engine leaves the row of a CQ
+  // that is no longer valid alone and answers ok, so the verdict is made here.
+  reg  regs_db_gone_q;
+  wire regs_db_gone_evt = qctx_evt_valid && !regs_db_sq_s1 &&
+                          ((qctx_evt_op == CSH_QOP_INVALIDATE) ||
+                           ((qctx_evt_op == CSH_QOP_DELETE_CQ) && regs_db_same_row));
+  wire regs_db_gone = regs_db_gone_q || regs_db_gone_evt;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_db_gone_q <= 1'b0;
+    end else if (regs_db_state_q == CSH_REGS_DB_IDLE) begin
+      regs_db_gone_q <= 1'b0;
+    end else if (regs_db_gone_evt) begin
+      regs_db_gone_q <= 1'b1;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
   // Doorbell sequence
   // ----------------------------------------------------------------------------
   wire regs_db_sent = (regs_db_state_q == CSH_REGS_DB_SEND) && regs_cq_db_ready;
@@ -213,8 +236,8 @@ module csh_regs_db (
         CSH_REGS_DB_SEND: begin
           if (regs_db_sent) begin
             if (cpl_cq_db_done_valid) begin
-              regs_db_ok_s3     <= cpl_cq_db_done_ok;
-              regs_db_reason_s3 <= CSH_DBERR_BEYOND;
+              regs_db_ok_s3     <= cpl_cq_db_done_ok && !regs_db_gone;
+              regs_db_reason_s3 <= regs_db_gone ? CSH_DBERR_ABSENT : CSH_DBERR_BEYOND;
               regs_db_state_q   <= CSH_REGS_DB_APPLY;
             end else begin
               regs_db_state_q <= CSH_REGS_DB_VERDICT;
@@ -224,8 +247,8 @@ module csh_regs_db (
 
         CSH_REGS_DB_VERDICT: begin
           if (cpl_cq_db_done_valid) begin
-            regs_db_ok_s3     <= cpl_cq_db_done_ok;
-            regs_db_reason_s3 <= CSH_DBERR_BEYOND;
+            regs_db_ok_s3     <= cpl_cq_db_done_ok && !regs_db_gone;
+            regs_db_reason_s3 <= regs_db_gone ? CSH_DBERR_ABSENT : CSH_DBERR_BEYOND;
             regs_db_state_q   <= CSH_REGS_DB_APPLY;
           end
         end
