@@ -1332,12 +1332,146 @@ module csh_feature_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // arb_rr_ring_limit, arb_wrr_ring_limit
+  // --------------------------------------------------------------------------
+  // The back end takes about one descriptor in ten cycles and answers within
+  // a few hundred, so the parser waits on its output and the staging ring,
+  // not the contexts, decides when a pick may go. The commands in flight are
+  // sampled to show that contexts never become the limit.
+  task automatic ring_limit_setup();
+    set_backpressure(10);
+    csh_tb_top.u_be.cmd_gap_pct = 90;
+    csh_tb_top.u_be.latency = 200;
+    csh_tb_top.u_be.latency_jitter = 100;
+    stats_begin();
+  endtask
+
+  task automatic ring_limit_window(input int unsigned qids[$], input int unsigned weights[$],
+                                   input int unsigned window, input int unsigned tolerance_pct,
+                                   input string what);
+    longint unsigned counts[$];
+    longint unsigned total;
+    int unsigned most;
+    most = 0;
+    fork
+      measure(qids, window, counts);
+      repeat (window / 50) begin
+        wait_cycles(50);
+        if (csh_tb_top.u_ref.outstanding() > most) most = csh_tb_top.u_ref.outstanding();
+      end
+    join
+    total = 0;
+    foreach (counts[i]) total += counts[i];
+    tb_info($sformatf("%s: %0d entries fetched in %0d cycles, at most %0d commands in flight", what, total,
+                      window, most));
+    if (most >= 200)
+      tb_error($sformatf("%s: %0d commands in flight, so contexts and not the ring were the limit", what, most));
+    check_shares(what, qids, weights, counts, tolerance_pct);
+  endtask
+
+  task automatic test_arb_rr_ring_limit();
+    int unsigned qids[$];
+    int unsigned weights[$];
+
+    for (int unsigned q = 1; q <= 4; q++) begin
+      csh_tb_top.u_corner_tests.make_pair(q, 256, 0);
+      qids.push_back(q);
+      weights.push_back(1);
+    end
+    ring_limit_setup();
+    start_feeders(1, 4, 20);
+
+    wait_cycles(8000);
+    ring_limit_window(qids, weights, 30000, 10, "arb_rr_ring_limit burst 1");
+
+    set_arbitration(2, 0, 0, 0);
+    wait_cycles(4000);
+    ring_limit_window(qids, weights, 30000, 10, "arb_rr_ring_limit burst 4");
+
+    set_arbitration(AB_NO_LIMIT, 0, 0, 0);
+    wait_cycles(4000);
+    ring_limit_window(qids, weights, 30000, 10, "arb_rr_ring_limit burst 8");
+    tb_info($sformatf("arb_rr_ring_limit: fetch sizes 1:%0d 2:%0d 4:%0d 8:%0d", fetch_sizes[1], fetch_sizes[2],
+                      fetch_sizes[4], fetch_sizes[8]));
+
+    stop_feeders();
+    end_test(1'b1);
+  endtask
+
+  task automatic test_arb_wrr_ring_limit();
+    int unsigned qids[$];
+    int unsigned weights[$];
+
+    csh_tb_top.u_corner_tests.make_pair(1, 256, CSH_APB_QPRIO_HIGH);
+    csh_tb_top.u_corner_tests.make_pair(2, 256, CSH_APB_QPRIO_HIGH);
+    csh_tb_top.u_corner_tests.make_pair(3, 256, CSH_APB_QPRIO_MEDIUM);
+    csh_tb_top.u_corner_tests.make_pair(4, 256, CSH_APB_QPRIO_LOW);
+    qids = '{1, 2, 3, 4};
+    ring_limit_setup();
+
+    // Weights 6, 3 and 1 with bursts of one entry
+    set_arbitration(0, 5, 2, 0);
+    start_feeders(1, 4, 20);
+    wait_cycles(8000);
+    weights = '{3, 3, 3, 1};
+    ring_limit_window(qids, weights, 40000, 20, "arb_wrr_ring_limit weights 6:3:1");
+
+    // Weights 2, 4 and 8 with bursts of up to eight entries
+    set_arbitration(AB_NO_LIMIT, 1, 3, 7);
+    wait_cycles(6000);
+    weights = '{1, 1, 4, 8};
+    ring_limit_window(qids, weights, 40000, 20, "arb_wrr_ring_limit weights 2:4:8 burst 8");
+    tb_info($sformatf("arb_wrr_ring_limit: fetch sizes 1:%0d 2:%0d 4:%0d 8:%0d", fetch_sizes[1], fetch_sizes[2],
+                      fetch_sizes[4], fetch_sizes[8]));
+
+    stop_feeders();
+    end_test(1'b1);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // doorbell_reserved_bits
+  // --------------------------------------------------------------------------
+  // Bits 31:16 of a doorbell value are reserved and ignored. Bits 15:0 are
+  // the value, so one with bits 15:12 set lies outside every queue.
+  task automatic test_doorbell_reserved_bits();
+    int unsigned mark;
+
+    csh_tb_top.u_corner_tests.make_pair(1, 16, 0);
+    program_vector(2, 1'b0);
+    create_pair(2, 8, 16, 2, 2, 1'b1, 0);
+    set_backpressure(10);
+    stats_begin();
+
+    // Every tail and head doorbell of the host carries reserved bits
+    mark = dberr_mark();
+    csh_tb_top.u_drv.doorbell_reserved = 16'hA5C3;
+    ios(1, 40, "doorbell_reserved_bits A5C3h");
+    ios(2, 20, "doorbell_reserved_bits A5C3h");
+    csh_tb_top.u_drv.doorbell_reserved = 16'hFFFF;
+    ios(1, 20, "doorbell_reserved_bits FFFFh");
+    ios(2, 20, "doorbell_reserved_bits FFFFh");
+    expect_no_dberr(mark, "doorbells with reserved bits set");
+    csh_tb_top.u_drv.doorbell_reserved = 16'h0;
+
+    // Bits 15:12 belong to the value
+    bad_doorbell(sq_tail_doorbell(1), 32'hFFFF_1000 | csh_tb_top.u_drv.sqs[1].tail, 1, CSH_APB_DBERR_SIZE,
+                 "SQ 1 tail with bit 12 set");
+    bad_doorbell(cq_head_doorbell(1), 32'h0000_8000 | csh_tb_top.u_drv.cqs[1].head, 1, CSH_APB_DBERR_SIZE,
+                 "CQ 1 head with bit 15 set");
+    bad_doorbell(sq_tail_doorbell(2), 32'h8000_0010, 2, CSH_APB_DBERR_SIZE, "SQ 2 tail 16 with bit 31 set");
+    ios(1, 6, "doorbell_reserved_bits after SIZE");
+    ios(2, 6, "doorbell_reserved_bits after SIZE");
+    end_test(1'b1);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Test selection
   // --------------------------------------------------------------------------
   function automatic bit owns(input string name);
     case (name)
       "arb_rr", "arb_wrr", "fetch_width", "agg_threshold", "agg_time", "msix_mask_pba", "msix_fn_mask",
-      "msix_disabled", "cq_ien_clear", "doorbell_errors", "doorbell_sq_size", "queue_primitives":
+      "msix_disabled", "cq_ien_clear", "doorbell_errors", "doorbell_sq_size", "queue_primitives",
+      "arb_rr_ring_limit", "arb_wrr_ring_limit", "doorbell_reserved_bits":
         return 1'b1;
       default: return 1'b0;
     endcase
@@ -1345,7 +1479,7 @@ module csh_feature_tests;
 
   task automatic run_test(input string name);
     monitor_on = 1'b1;
-    bring_up_ams(16, (name == "arb_wrr") ? 3'b001 : 3'b000);
+    bring_up_ams(16, (name == "arb_wrr" || name == "arb_wrr_ring_limit") ? 3'b001 : 3'b000);
     case (name)
       "arb_rr":           fork test_arb_rr(); join
       "arb_wrr":          fork test_arb_wrr(); join
@@ -1359,6 +1493,9 @@ module csh_feature_tests;
       "doorbell_errors":  fork test_doorbell_errors(); join
       "doorbell_sq_size": fork test_doorbell_sq_size(); join
       "queue_primitives": fork test_queue_primitives(); join
+      "arb_rr_ring_limit":      fork test_arb_rr_ring_limit(); join
+      "arb_wrr_ring_limit":     fork test_arb_wrr_ring_limit(); join
+      "doorbell_reserved_bits": fork test_doorbell_reserved_bits(); join
       default: tb_error($sformatf("feature test %s has no body", name));
     endcase
   endtask

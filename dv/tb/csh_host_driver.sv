@@ -72,6 +72,8 @@ module csh_host_driver
   // Knobs for the shape of data pointers
   int unsigned     prp1_dword_pct = 0;
   int unsigned     list_offset_pct = 0;
+  // Written into bits 31:16 of every doorbell value, which the block ignores
+  bit [15:0]       doorbell_reserved = 16'h0;
 
   // --------------------------------------------------------------------------
   // Memory allocation
@@ -231,7 +233,7 @@ module csh_host_driver
     if (sqs[qid].tail == sqs[qid].rung_tail) return;
     sqs[qid].rung_tail = sqs[qid].tail;
     csh_tb_top.u_ref.sq_doorbell(qid, sqs[qid].tail);
-    bar_write(sq_tail_doorbell(qid), sqs[qid].tail);
+    bar_write(sq_tail_doorbell(qid), {doorbell_reserved, 16'(sqs[qid].tail)});
   endtask
 
   // --------------------------------------------------------------------------
@@ -517,7 +519,7 @@ module csh_host_driver
     end
     if (count != 0) begin
       csh_tb_top.u_ref.cq_doorbell(qid, cqs[qid].head);
-      bar_write(cq_head_doorbell(qid), cqs[qid].head);
+      bar_write(cq_head_doorbell(qid), {doorbell_reserved, 16'(cqs[qid].head)});
     end
   endtask
 

@@ -9,6 +9,7 @@ module csh_review_tests;
   import csh_tb_pkg::*;
 
   `include "dv/tb/csh_tb_steps.svh"
+  `include "csh_apb_map.vh"
 
   // --------------------------------------------------------------------------
   // Helpers
@@ -137,12 +138,169 @@ module csh_review_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // doorbell_cq_delete_race
+  // --------------------------------------------------------------------------
+  // A head doorbell of 3 for an empty CQ races DELETE_CQ of that CQ, with the
+  // GO write from 16 cycles before to 16 cycles after the BAR0 write. The
+  // value lies beyond the posted entries, so the doorbell fails in every
+  // case: BEYOND while the CQ is still there at the verdict, ABSENT once it
+  // is deleted. A doorbell accepted without a report is the fault.
+  localparam int unsigned RACE_CQ    = 3;
+  localparam int unsigned RACE_HEAD  = 3;
+  localparam int unsigned RACE_SPAN  = 16;
+
+  task automatic wait_cycles(input int unsigned count);
+    repeat (count) @(posedge csh_tb_top.clk);
+  endtask
+
+  task automatic clear_event(input int bit_index);
+    csh_tb_top.u_apb.write(CSH_APB_EVT_STATUS, 32'h1 << bit_index);
+  endtask
+
+  task automatic apb_primitive(input bit [2:0] op, input int unsigned qid, input longint unsigned base,
+                               input int unsigned size0, input bit [31:0] attr, output bit [1:0] result);
+    bit [31:0] status;
+    longint unsigned start;
+    csh_tb_top.u_apb.write(CSH_APB_QOP_BASE_LO, base[31:0]);
+    csh_tb_top.u_apb.write(CSH_APB_QOP_BASE_HI, base[63:32]);
+    csh_tb_top.u_apb.write(CSH_APB_QOP_SIZE, size0);
+    csh_tb_top.u_apb.write(CSH_APB_QOP_ATTR, attr);
+    csh_tb_top.u_apb.write(CSH_APB_QOP_AGG, 32'h0);
+    csh_tb_top.u_apb.write(CSH_APB_QOP_CTRL, (32'(op) << CSH_APB_QOP_OP_LSB) | (32'(qid) << CSH_APB_QOP_QID_LSB) |
+                                             (32'h1 << CSH_APB_QOP_GO_LSB));
+    start = cycle;
+    do csh_tb_top.u_apb.read(CSH_APB_QOP_STATUS, status);
+    while (status[CSH_APB_QOP_BUSY_LSB] && cycle - start < 10000);
+    if (status[CSH_APB_QOP_BUSY_LSB]) tb_error($sformatf("queue primitive %0d on QID %0d still busy", op, qid));
+    result = status[CSH_APB_QOP_RESULT_LSB+:CSH_APB_QOP_RESULT_W];
+    clear_event(CSH_APB_EVT_QOP_DONE);
+  endtask
+
+  task automatic cq_delete_race(input longint unsigned base, input int offset, output bit [1:0] reason);
+    bit [1:0] result;
+    bit [31:0] status;
+    bit [31:0] events;
+    bit [31:0] info;
+    bit [31:0] value;
+    bit [31:0] go;
+    int unsigned go_ticket;
+    int unsigned db_ticket;
+    longint unsigned start;
+    string what;
+
+    what = $sformatf("doorbell_cq_delete_race, GO %0d cycles after the doorbell", offset);
+    reason = CSH_APB_DBERR_ABSENT;
+    apb_primitive(CSH_APB_QOP_CREATE_CQ, RACE_CQ, base, 15,
+                  (32'(RACE_CQ) << CSH_APB_QOP_IV_LSB) | (32'h1 << CSH_APB_QOP_IEN_LSB), result);
+    if (result != CSH_APB_QOP_OK) tb_error($sformatf("%s: CREATE_CQ returned %0d", what, result));
+    clear_event(CSH_APB_EVT_DB_ERR);
+
+    go = (32'(CSH_APB_QOP_DELETE_CQ) << CSH_APB_QOP_OP_LSB) | (32'(RACE_CQ) << CSH_APB_QOP_QID_LSB) |
+         (32'h1 << CSH_APB_QOP_GO_LSB);
+    if (offset >= 0) begin
+      db_ticket = csh_tb_top.u_axil.post(1'b1, cq_head_doorbell(RACE_CQ), RACE_HEAD);
+      wait_cycles(offset);
+      go_ticket = csh_tb_top.u_apb.post(1'b1, CSH_APB_QOP_CTRL, go);
+    end else begin
+      go_ticket = csh_tb_top.u_apb.post(1'b1, CSH_APB_QOP_CTRL, go);
+      wait_cycles(-offset);
+      db_ticket = csh_tb_top.u_axil.post(1'b1, cq_head_doorbell(RACE_CQ), RACE_HEAD);
+    end
+    while (!csh_tb_top.u_apb.port.done(go_ticket) || !csh_tb_top.u_axil.port.done(db_ticket))
+      @(posedge csh_tb_top.clk);
+    csh_tb_top.u_apb.port.resp_data.delete(go_ticket);
+    csh_tb_top.u_apb.port.resp_code.delete(go_ticket);
+    csh_tb_top.u_axil.port.resp_data.delete(db_ticket);
+    csh_tb_top.u_axil.port.resp_code.delete(db_ticket);
+
+    start = cycle;
+    do csh_tb_top.u_apb.read(CSH_APB_QOP_STATUS, status);
+    while (status[CSH_APB_QOP_BUSY_LSB] && cycle - start < 10000);
+    if (status[CSH_APB_QOP_BUSY_LSB] ||
+        status[CSH_APB_QOP_RESULT_LSB+:CSH_APB_QOP_RESULT_W] != CSH_APB_QOP_OK)
+      tb_error($sformatf("%s: DELETE_CQ status %h", what, status));
+    clear_event(CSH_APB_EVT_QOP_DONE);
+
+    // Exactly one capture, for this doorbell
+    start = cycle;
+    do begin
+      csh_tb_top.u_apb.read(CSH_APB_EVT_STATUS, events);
+      if (!events[CSH_APB_EVT_DB_ERR]) wait_cycles(10);
+    end while (!events[CSH_APB_EVT_DB_ERR] && cycle - start < 2000);
+    if (!events[CSH_APB_EVT_DB_ERR]) begin
+      tb_error($sformatf("%s: head %0d beyond the posted entries was accepted without DB_ERR", what, RACE_HEAD));
+      return;
+    end
+    csh_tb_top.u_apb.read(CSH_APB_DBERR_INFO, info);
+    csh_tb_top.u_apb.read(CSH_APB_DBERR_VALUE, value);
+    reason = info[CSH_APB_DBERR_REASON_LSB+:CSH_APB_DBERR_REASON_W];
+    if (info[CSH_APB_DBERR_QID_LSB+:CSH_APB_DBERR_QID_W] != RACE_CQ || info[CSH_APB_DBERR_SQ_LSB] ||
+        info[CSH_APB_DBERR_OVERFLOW_LSB] ||
+        (reason != CSH_APB_DBERR_BEYOND && reason != CSH_APB_DBERR_ABSENT))
+      tb_error($sformatf("%s: DBERR_INFO %h, expected CQ %0d with BEYOND or ABSENT", what, info, RACE_CQ));
+    if (value != RACE_HEAD) tb_error($sformatf("%s: DBERR_VALUE %h", what, value));
+    clear_event(CSH_APB_EVT_DB_ERR);
+    tb_info($sformatf("%s: %s", what, (reason == CSH_APB_DBERR_BEYOND) ? "BEYOND" : "ABSENT"));
+  endtask
+
+  task automatic test_cq_delete_race();
+    longint unsigned base;
+    int unsigned beyond;
+    int unsigned absent;
+    int unsigned uids[$];
+    bit [1:0] reason;
+    bit ok;
+
+    bring_up(16);
+    csh_tb_top.u_axil.resp_gap_pct = 0;
+    csh_tb_top.u_apb.idle_gap_pct = 0;
+    base = csh_tb_top.u_drv.alloc_queue_pages(16 * 16);
+
+    // Queue primitives come from the test, so both writes keep their offset
+    csh_tb_top.u_fw.stop();
+    beyond = 0;
+    absent = 0;
+    for (int offset = -RACE_SPAN; offset <= RACE_SPAN; offset++) begin
+      cq_delete_race(base, offset, reason);
+      if (reason == CSH_APB_DBERR_BEYOND) beyond++;
+      else absent++;
+    end
+    tb_info($sformatf("doorbell_cq_delete_race: %0d BEYOND, %0d ABSENT", beyond, absent));
+    if (beyond == 0 || absent == 0)
+      tb_error("doorbell_cq_delete_race: the sweep did not reach both outcomes");
+
+    // The CQ created again through the host starts clean
+    csh_tb_top.u_fw.halted = 1'b0;
+    fork
+      csh_tb_top.u_fw.run();
+    join_none
+    csh_tb_top.u_drv.make_pair(RACE_CQ, 16, 0);
+    for (int n = 0; n < 40; n++) begin
+      int unsigned uid;
+      csh_tb_top.u_drv.submit_io(RACE_CQ, OPC_READ, 2, 64'(n) * 8, n % 4, 0, 0, uid);
+      uids.push_back(uid);
+      if (n % 4 == 3) csh_tb_top.u_drv.ring(RACE_CQ);
+    end
+    csh_tb_top.u_drv.ring(RACE_CQ);
+    foreach (uids[i]) begin
+      csh_tb_top.u_drv.wait_done(uids[i], 100000, ok);
+      if (!ok) begin
+        tb_error($sformatf("doorbell_cq_delete_race: read %0d on the re-created pair did not complete", i));
+        break;
+      end
+      expect_status(uids[i], ST_SUCCESS, "doorbell_cq_delete_race read on the re-created pair");
+    end
+    end_test(1'b1);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Test selection
   // --------------------------------------------------------------------------
   function automatic bit owns(input string name);
     case (name)
       "dr17_sq_head_lag":      return 1'b1;
       "dr18_cq_release_burst": return 1'b1;
+      "doorbell_cq_delete_race": return 1'b1;
       default:                 return 1'b0;
     endcase
   endfunction
@@ -151,6 +309,7 @@ module csh_review_tests;
     case (name)
       "dr17_sq_head_lag":      test_dr17();
       "dr18_cq_release_burst": test_dr18();
+      "doorbell_cq_delete_race": test_cq_delete_race();
       default:                 tb_error($sformatf("review test %s has no body", name));
     endcase
   endtask
