@@ -158,7 +158,14 @@ CQ head doorbells that pass the valid and size checks go to ``csh_cpl`` on
 entries it has posted, writes it into the CQ row, wakes a parked CQ and
 answers on ``cpl_cq_db_done_*``. ``csh_regs`` waits for that answer before
 it completes the BAR0 write, and reports a refused value through the same
-firmware event as its own checks.
+firmware event as its own checks. A CQ can be deleted, or every queue
+invalidated, between the valid check and the answer. ``csh_cpl`` leaves the
+row of a CQ that is not valid when the doorbell enters its pipeline and
+answers ok, and ``csh_regs``, which watches ``qctx_evt_*`` from the check to
+the answer, fails the doorbell with ABSENT. The doorbell is sent within a few
+cycles of the check, because a waiting doorbell stops new posts, while a
+Create CQ of the same QID takes several APB writes, so a doorbell cannot
+reach a CQ created again after its check.
 
 Each entry carries its SQ slot index from ``csh_fetch`` (``fetch_cmd_slot``)
 through the context row to the completion record (``cmd_cpl_slot``), beside
@@ -309,9 +316,15 @@ deleting bit is sampled.
 
 Each pick holds one context credit and one I/O credit from the arbiter until
 its read is issued, and the issue stage takes only what the other picks in
-flight leave. A pick of an SQ with entries therefore never spends a
-round-robin turn without fetching while contexts run short. Staging slots are
-not held, so a pick can still find the ring full at issue and fetch nothing.
+flight leave. Each pick also holds staging slots for a whole read at the
+arbitration burst in force when it was picked (1, 2, 4 or 8 entries). The
+burst travels with the pick, so the slots it releases at issue are the slots
+it took. A pick is made only while the free slots cover the slots already
+held plus one more burst. A pick of an SQ with entries therefore never spends
+a round-robin turn without fetching, whether contexts or the ring run short,
+and the ring never cuts a read. Holding a single slot per pick would also
+give every pick an entry, but a nearly full ring would then be refilled one
+entry per read.
 In weighted round robin the high, medium and low classes each keep a credit in
 entries, charged at issue. A class is picked only while its credit is
 positive, and each class gets its weight again once no backlogged class has

@@ -16,8 +16,9 @@ failed under the plan, with its severity and the fix now in the design. Rows
 DR-1 to DR-11 come from the first review and rows DR-12 to DR-16 from the
 second. Rows DR-17 to DR-26 come from two reviews of the change that moved
 per-queue state into RAM rows, one of the plan before the change and one of
-the plan as the change was being built. No finding eased a requirement or a
-target.
+the plan as the change was being built. Rows DR-27 and DR-28 record
+weaknesses found while the block was built and tested, after those reviews.
+No finding eased a requirement or a target.
 
 The last column names the tests, bound checker assertions, proofs and runs
 that exercise the failing case. Top-level tests are those of the top-level
@@ -370,3 +371,37 @@ figure, the table reports no results.
      - A post whose CQ is full, busy or parked sets a wait bit on its SQ,
        which keeps the SQ out of the scheduler until a CQ is released.
      - Top-level test ``cq_full_pending``. Unit tests of csh_cpl.
+   * - DR-27
+     - The parser waits on a slow back end and the staging ring stays full.
+       One slot frees, and four picks leave the arbiter in consecutive
+       cycles. The first takes the slot at issue, and the other three find
+       the ring full, fetch nothing and lose their round-robin turn. Shares
+       within a class then follow the timing of the ring, not the weights.
+     - Medium, fairness
+     - Each pick holds ring slots for a whole read at its own burst limit
+       from the arbiter to issue, and a pick is made only while the free
+       slots cover those held plus one more burst. A pick never fetches
+       nothing for lack of ring space, and the ring never cuts a read.
+     - Top-level tests ``arb_rr_ring_limit`` and ``arb_wrr_ring_limit``
+       (back end taking one descriptor in about ten cycles, fewer than 200
+       commands in flight, shares within 10% and 20% of the weights at
+       bursts of 1, 4 and 8). The csh_fetch_chk assertions ``a_ring_held``,
+       ``a_ring_fits`` and ``a_pick_fetches``, in every fetch unit test and
+       top-level test.
+   * - DR-28
+     - The host writes a CQ head doorbell while firmware deletes that CQ.
+       ``csh_regs`` finds the CQ valid, the deletion follows, and
+       ``csh_cpl`` finds the CQ gone, leaves its row and answers ok. The
+       write is accepted with no report, although the CQ no longer exists
+       when the write takes effect, and a value beyond the posted entries is
+       not reported either.
+     - Low, missed error report
+     - ``csh_regs`` watches the queue events from the valid check until the
+       answer of ``csh_cpl`` and fails a doorbell whose CQ was deleted or
+       invalidated in between with ABSENT.
+     - Top-level test ``doorbell_cq_delete_race`` (a head doorbell beyond
+       the posted entries against DELETE_CQ, the GO write swept from 16
+       cycles before to 16 after the BAR0 write, one DB_ERR with BEYOND or
+       ABSENT required each time and both outcomes reached, then the pair
+       created again and used). The csh_regs_chk assertions
+       ``a_gone_reported`` and ``a_refusal_reported``.

@@ -811,9 +811,20 @@ order of the following table. Doorbell addresses above the 33 queue pairs (from
      - With head h, new value n and tail t (the next slot the block will
        write), (n - h) mod size is at most (t - h) mod size (reason BEYOND)
 
+A doorbell value is held in bits 15:0 of the written dword, as the NVM Express
+Base Specification defines the SQ y Tail Doorbell and CQ y Head Doorbell
+registers. Bits 31:16 are reserved. They are ignored, so they take part in no
+check and change nothing, and DBERR_VALUE still captures the whole dword. Bits
+15:12 belong to the value, so a value with any of them set fails with SIZE. A
+write that fails any check leaves the stored value and every other state as it
+was.
+
 An SQ that is being deleted stays valid for doorbells until its deletion ends.
 A tail value written during the deletion is stored but starts no fetch. Once
 the deletion has ended the SQ is invalid, and a tail write fails with ABSENT.
+A CQ head write takes effect when the completion engine has checked it. If the
+CQ is deleted, or the controller is disabled, after the valid check and
+before that point, the write fails with ABSENT and changes nothing.
 A stored SQ tail value that leaves the fetch pointer behind makes (tail - fetch
 pointer) mod size new entries available. The block does not check whether the
 host overran entries it had not yet fetched. A stored CQ head value frees the
@@ -1244,7 +1255,7 @@ listed below. DBERR_VALUE holds the 32-bit value that was written.
      - Meaning
    * - 0
      - ABSENT
-     - The queue is not valid
+     - The queue is not valid, or a CQ was deleted before its head write took effect
    * - 1
      - SIZE
      - The value is not below the queue size
@@ -1464,10 +1475,17 @@ within these rules.
 One pick issues one host read of n entries at SQ base + 64 x fetch pointer, with
 ARLEN = 2n - 1. n is at least 1 and at most the smallest of 8, 2^AB (no limit
 for AB = 111b), the entries available, the entries left before the queue wraps,
-and the free staging slots and context credits. An I/O SQ is not picked while
-248 I/O commands are in flight. The read does not cross a 4 KiB boundary or the
-end of the queue. A later pick of the same SQ continues from the advanced fetch
-pointer, so each submitted entry is read once and in SQ order.
+and the context credits. An I/O SQ is not picked while 248 I/O commands are in
+flight. The read does not cross a 4 KiB boundary or the end of the queue. A
+later pick of the same SQ continues from the advanced fetch pointer, so each
+submitted entry is read once and in SQ order.
+
+The staging ring never limits n. A pick is made only while the free staging
+slots, less those held by earlier picks whose reads have not been issued,
+cover one read at the burst limit of 2^AB entries (8 for AB of 011b and
+above). When the parser falls behind and the ring fills, picks wait for room,
+and every pick that is made fetches. The shares of the rules above therefore
+hold whether contexts, the ring or the host limit the fetch rate.
 
 5.2 Sequence numbers
 --------------------
@@ -1960,7 +1978,8 @@ later with the same QID.
 
 DELETE_CQ is refused while a valid SQ, including one being deleted, maps to the
 CQ. Otherwise the CQ becomes invalid at once, and later head doorbells for it
-fail with ABSENT.
+fail with ABSENT. So does a head doorbell that passed its valid check and had
+not taken effect when the CQ became invalid (section 3.7).
 
 10.7 Aborts and sequence numbers
 --------------------------------
@@ -2144,6 +2163,11 @@ in the following table.
    * - SQ tail doorbell during a deletion of that SQ
      - The value is stored and starts no fetch. After the deletion has ended
        the write fails with ABSENT.
+   * - CQ head doorbell against DELETE_CQ of that CQ
+     - A doorbell that took effect before the CQ became invalid is accepted or
+       refused on its value. Any later one fails with ABSENT, also one that
+       was already past its valid check. No doorbell reaches a CQ created
+       again with the same QID.
    * - DELETE_CQ against CREATE_SQ naming it
      - Primitives run one at a time, so the first started decides.
    * - Firmware primitive against the enable or disable sequence

@@ -104,9 +104,9 @@ PRP layouts, latencies and backpressure.
 |---------|-----------------|
 | BAR0 registers, enable, disable, normal and abrupt shutdown | `read_one`, `cc_en_clear_mid_transfer`, `shutdown_normal`, `shutdown_abrupt` |
 | Reset in mid-traffic, first access after reset, stale responses | `reset_mid_traffic`, `dr11_mask_reset`, `reset_block_stale`, `dr16_stale_response`, `random_init` |
-| Doorbells in pointer RAMs, invalid doorbells with firmware events | `doorbell_errors`, `doorbell_sq_size`, `dr17_sq_head_lag` |
+| Doorbells in pointer RAMs, invalid doorbells with firmware events, reserved bits | `doorbell_errors`, `doorbell_sq_size`, `doorbell_reserved_bits`, `doorbell_cq_delete_race`, `dr17_sq_head_lag` |
 | 33 queue pairs, queue primitives, deletion under traffic | `queue_primitives`, `delete_sq_in_flight`, `dr07_delete_sq_fetch_race` |
-| Round robin, weighted round robin, urgent class, arbitration burst | `arb_rr`, `arb_wrr` |
+| Round robin, weighted round robin, urgent class, arbitration burst | `arb_rr`, `arb_wrr`, `arb_rr_ring_limit`, `arb_wrr_ring_limit` |
 | SQ reads of up to eight entries within wrap, page and tail | `fetch_width`, `read_qsize2_wrap` |
 | Read, Write and Flush parsing with its checks, FUA, both LBA sizes, MDTS | `parse_errors`, `write_basic`, `cmd_flush_fua`, `cmd_lba_formats`, `cmd_mdts_limit` |
 | Admin and other commands to firmware, firmware DMA both ways | `identify_fw_dma`, `fw_dma_identify`, `fw_dma_to_buffer`, `fw_stray_completion` |
@@ -180,8 +180,5 @@ test.
 | Formal properties in simulation | The proof properties of csh_cmd, csh_prp and csh_dma_rd are bound in every unit and top-level test. Those of csh_fetch and csh_cpl are instantiated in their formal wrappers only and do not run in Verilator. |
 | Mutant m05 | Waived: it changes the write strobe of an MSI-X read, which no port can observe. The eqy proof of equivalence has not been run. |
 | Design-review coverage | DR-16 is covered for a stale R beat and a stale `be_done` but not for a stale B response, which the block never takes with no write outstanding. DR-25 (an armed CQ deleted) is covered by a unit test only. |
-| Staging ring and fairness | A pick is not charged a staging slot, so when the ring is the limit a pick can find no room, fetch nothing and lose its turn. Shares are exact whenever contexts, not ring slots, are the limit. |
 | PRP lookup | The list-window lookup handles one chunk at a time in six steps. It sustains one chunk per 6 cycles, far above the one per 128 cycles the targets need, but it is not a full pipeline. |
-| Deleted CQ doorbell | A CQ head doorbell for a CQ deleted after csh_regs checked it is answered as accepted and changes nothing. |
-| Queue events | The queue events still carry the CQ ID of a created SQ, which no unit reads since csh_cpl takes it from the attribute row. It is waived in lint and checked by the queue context checker. |
 | CI time | A whole `.ci/run` of this revision was not timed. Its stages were run separately on a shared, loaded 8-core machine, where `make test` alone took 27 minutes, because the csh_cpl unit testbench needs over 10 minutes of C++ compile for one file and the mutant and coverage stages build it again. On 2 cores it would take roughly three times as long. |
