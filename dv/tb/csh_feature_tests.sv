@@ -1334,10 +1334,11 @@ module csh_feature_tests;
   // --------------------------------------------------------------------------
   // arb_rr_ring_limit, arb_wrr_ring_limit
   // --------------------------------------------------------------------------
-  // The back end takes about one descriptor in ten cycles and answers within
-  // a few hundred, so the parser waits on its output and the staging ring,
-  // not the contexts, decides when a pick may go. The commands in flight are
-  // sampled to show that contexts never become the limit.
+  // The SQs hold Flushes only, and the back end takes about one descriptor in
+  // ten cycles and answers within a few hundred. The parser then waits on its
+  // output, and the staging ring, not the contexts, decides when a pick may
+  // go. Entries fetched and not yet completed are sampled at the ports to
+  // show that contexts never become the limit.
   task automatic ring_limit_setup();
     set_backpressure(10);
     csh_tb_top.u_be.cmd_gap_pct = 90;
@@ -1351,21 +1352,24 @@ module csh_feature_tests;
                                    input string what);
     longint unsigned counts[$];
     longint unsigned total;
-    int unsigned most;
+    longint unsigned most;
     most = 0;
     fork
       measure(qids, window, counts);
       repeat (window / 50) begin
+        longint unsigned open;
         wait_cycles(50);
-        if (csh_tb_top.u_ref.outstanding() > most) most = csh_tb_top.u_ref.outstanding();
+        open = 0;
+        foreach (qids[i]) open += fetched[qids[i]] - entries[qids[i]];
+        if (open > most) most = open;
       end
     join
     total = 0;
     foreach (counts[i]) total += counts[i];
-    tb_info($sformatf("%s: %0d entries fetched in %0d cycles, at most %0d commands in flight", what, total,
+    tb_info($sformatf("%s: %0d entries fetched in %0d cycles, at most %0d in flight", what, total,
                       window, most));
     if (most >= 200)
-      tb_error($sformatf("%s: %0d commands in flight, so contexts and not the ring were the limit", what, most));
+      tb_error($sformatf("%s: %0d entries in flight, so contexts and not the ring were the limit", what, most));
     check_shares(what, qids, weights, counts, tolerance_pct);
   endtask
 
@@ -1379,7 +1383,7 @@ module csh_feature_tests;
       weights.push_back(1);
     end
     ring_limit_setup();
-    start_feeders(1, 4, 20);
+    start_feeders(1, 4, 0);
 
     wait_cycles(8000);
     ring_limit_window(qids, weights, 30000, 10, "arb_rr_ring_limit burst 1");
@@ -1411,7 +1415,7 @@ module csh_feature_tests;
 
     // Weights 6, 3 and 1 with bursts of one entry
     set_arbitration(0, 5, 2, 0);
-    start_feeders(1, 4, 20);
+    start_feeders(1, 4, 0);
     wait_cycles(8000);
     weights = '{3, 3, 3, 1};
     ring_limit_window(qids, weights, 40000, 20, "arb_wrr_ring_limit weights 6:3:1");

@@ -145,9 +145,9 @@ module csh_review_tests;
   // value lies beyond the posted entries, so the doorbell fails in every
   // case: BEYOND while the CQ is still there at the verdict, ABSENT once it
   // is deleted. A doorbell accepted without a report is the fault.
-  localparam int unsigned RACE_CQ    = 3;
-  localparam int unsigned RACE_HEAD  = 3;
-  localparam int unsigned RACE_SPAN  = 16;
+  localparam int unsigned RACE_CQ   = 3;
+  localparam int unsigned RACE_HEAD = 3;
+  localparam int          RACE_SPAN = 16;
 
   task automatic wait_cycles(input int unsigned count);
     repeat (count) @(posedge csh_tb_top.clk);
