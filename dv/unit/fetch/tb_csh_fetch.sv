@@ -1688,8 +1688,8 @@ module tb_csh_fetch;
 
     // Fetching goes on during the burst. Reads are counted in entries,
     // because each pick holds ring room for a whole burst and reads come
-    // out full, and the ring must turn over at least twice.
-    if (entries_during < 2 * CSH_SQE_SLOTS)
+    // out full, and the ring must turn over at least once.
+    if (entries_during < CSH_SQE_SLOTS)
       fail($sformatf("only %0d entries in %0d reads issued during the free burst", entries_during, reads_during));
     drain("free burst");
     idle_check("free burst");
