@@ -1338,7 +1338,10 @@ module csh_feature_tests;
   // ten cycles and answers within a few hundred. The parser then waits on its
   // output, and the staging ring, not the contexts, decides when a pick may
   // go. Entries fetched and not yet completed are sampled at the ports to
-  // show that contexts never become the limit.
+  // show that contexts never become the limit. Every pick fetches, so the
+  // shares are exact but for the reads cut by the window edges, a few
+  // entries per SQ, and the tolerance is 2%.
+  localparam int unsigned RING_SHARE_PCT = 2;
   task automatic ring_limit_setup();
     set_backpressure(10);
     csh_tb_top.u_be.cmd_gap_pct = 90;
@@ -1386,15 +1389,15 @@ module csh_feature_tests;
     start_feeders(1, 4, 0);
 
     wait_cycles(8000);
-    ring_limit_window(qids, weights, 30000, 10, "arb_rr_ring_limit burst 1");
+    ring_limit_window(qids, weights, 30000, RING_SHARE_PCT, "arb_rr_ring_limit burst 1");
 
     set_arbitration(2, 0, 0, 0);
     wait_cycles(4000);
-    ring_limit_window(qids, weights, 30000, 10, "arb_rr_ring_limit burst 4");
+    ring_limit_window(qids, weights, 30000, RING_SHARE_PCT, "arb_rr_ring_limit burst 4");
 
     set_arbitration(AB_NO_LIMIT, 0, 0, 0);
     wait_cycles(4000);
-    ring_limit_window(qids, weights, 30000, 10, "arb_rr_ring_limit burst 8");
+    ring_limit_window(qids, weights, 30000, RING_SHARE_PCT, "arb_rr_ring_limit burst 8");
     tb_info($sformatf("arb_rr_ring_limit: fetch sizes 1:%0d 2:%0d 4:%0d 8:%0d", fetch_sizes[1], fetch_sizes[2],
                       fetch_sizes[4], fetch_sizes[8]));
 
@@ -1418,13 +1421,13 @@ module csh_feature_tests;
     start_feeders(1, 4, 0);
     wait_cycles(8000);
     weights = '{3, 3, 3, 1};
-    ring_limit_window(qids, weights, 40000, 20, "arb_wrr_ring_limit weights 6:3:1");
+    ring_limit_window(qids, weights, 40000, RING_SHARE_PCT, "arb_wrr_ring_limit weights 6:3:1");
 
     // Weights 2, 4 and 8 with bursts of up to eight entries
     set_arbitration(AB_NO_LIMIT, 1, 3, 7);
     wait_cycles(6000);
     weights = '{1, 1, 4, 8};
-    ring_limit_window(qids, weights, 40000, 20, "arb_wrr_ring_limit weights 2:4:8 burst 8");
+    ring_limit_window(qids, weights, 40000, RING_SHARE_PCT, "arb_wrr_ring_limit weights 2:4:8 burst 8");
     tb_info($sformatf("arb_wrr_ring_limit: fetch sizes 1:%0d 2:%0d 4:%0d 8:%0d", fetch_sizes[1], fetch_sizes[2],
                       fetch_sizes[4], fetch_sizes[8]));
 
