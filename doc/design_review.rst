@@ -383,8 +383,8 @@ figure, the table reports no results.
        slots cover those held plus one more burst. A pick never fetches
        nothing for lack of ring space, and the ring never cuts a read.
      - Top-level tests ``arb_rr_ring_limit`` and ``arb_wrr_ring_limit``
-       (back end taking one descriptor in about ten cycles, fewer than 200
-       commands in flight, shares within 10% and 20% of the weights at
+       (Flushes only, back end taking one descriptor in about ten cycles,
+       fewer than 200 entries in flight, shares within 2% of the weights at
        bursts of 1, 4 and 8). The csh_fetch_chk assertions ``a_ring_held``,
        ``a_ring_fits`` and ``a_pick_fetches``, in every fetch unit test and
        top-level test.
