@@ -811,9 +811,9 @@ order of the following table. Doorbell addresses above the 33 queue pairs (from
      - With head h, new value n and tail t (the next slot the block will
        write), (n - h) mod size is at most (t - h) mod size (reason BEYOND)
 
-A doorbell value is held in bits 15:0 of the written dword, as the NVM Express
-Base Specification defines the SQ y Tail Doorbell and CQ y Head Doorbell
-registers. Bits 31:16 are reserved. They are ignored, so they take part in no
+A doorbell value is held in bits 15:0 of the written dword (NVM Express Base
+Specification, sections Submission Queue y Tail Doorbell and Completion Queue y
+Head Doorbell). Bits 31:16 are reserved. They are ignored, so they take part in no
 check and change nothing, and DBERR_VALUE still captures the whole dword. Bits
 15:12 belong to the value, so a value with any of them set fails with SIZE. A
 write that fails any check leaves the stored value and every other state as it
@@ -824,7 +824,10 @@ A tail value written during the deletion is stored but starts no fetch. Once
 the deletion has ended the SQ is invalid, and a tail write fails with ABSENT.
 A CQ head write takes effect when the completion engine has checked it. If the
 CQ is deleted, or the controller is disabled, after the valid check and
-before that point, the write fails with ABSENT and changes nothing.
+before that point, the write fails with ABSENT and changes nothing. The reasons
+map onto the error events of the Asynchronous Event Request command of that
+specification, so firmware can report ABSENT as a write to an invalid doorbell
+register and SIZE and BEYOND as an invalid doorbell write value.
 A stored SQ tail value that leaves the fetch pointer behind makes (tail - fetch
 pointer) mod size new entries available. The block does not check whether the
 host overran entries it had not yet fetched. A stored CQ head value frees the
