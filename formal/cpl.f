@@ -9,5 +9,5 @@ csh_formal_ram_1r1w_cpl.v
 csh_cpl_attr.v
 csh_cpl.v
 csh_cpl_props.sv
-csh_cpl_props_bind.sv
+csh_cpl_formal_binds.sv
 csh_cpl_formal.sv

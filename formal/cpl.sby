@@ -5,6 +5,8 @@
 
 [tasks]
 cover
+cq_prove     cq prove
+records_prove records prove
 cq_pdr       cq pdr
 records_pdr  records pdr
 cq_bmc       cq bmc
@@ -12,27 +14,34 @@ records_bmc  records bmc
 
 [options]
 cover: mode cover
-cover: depth 30
+cover: depth 40
+prove: mode prove
+prove: depth 4
 pdr: mode prove
 bmc: mode bmc
 cq_bmc: depth 18
 records_bmc: depth 14
-timeout 420
+timeout 900
 
 [engines]
 cover: smtbmc yices
 pdr: abc pdr
 bmc: smtbmc yices
+prove: smtbmc yices
 
 [script]
 cq:      read_slang -I include -f cpl.f csh_formal_ram_sp.v --top csh_cpl_formal
 records: read_slang -I include -f cpl.f csh_formal_ram_sp_exact.v --top csh_cpl_formal
-cover:   read_slang -I include -f cpl.f csh_formal_ram_sp_exact.v --top csh_cpl_formal
+cover:   read_slang -D CPL_COVER_GUIDE -I include -f cpl.f csh_formal_ram_sp.v --top csh_cpl_formal
 prep -top csh_cpl_formal
 flatten
-cq:      chformal -remove c:*a_free_* c:*a_entry_*
-records: chformal -remove c:*a_cq_*
+cq:      chformal -remove c:*a_rec_*
+records: chformal -remove c:*a_cq_* c:*a_sq_*
 pdr: memory_map -formal
+cover: memory_map -formal
+prove: memory_map -formal
+prove: opt_clean
+cover: opt_clean
 pdr: opt_clean
 pdr: techmap
 pdr: opt -fast
@@ -50,5 +59,5 @@ rtl/cpl/csh_cpl.v
 formal/csh_formal_ram_sp.v
 formal/csh_formal_ram_sp_exact.v
 formal/csh_cpl_props.sv
-formal/csh_cpl_props_bind.sv
+dv/chk/csh_cpl_formal_binds.sv
 formal/csh_cpl_formal.sv

@@ -147,8 +147,9 @@ module csh_cpl_formal (
   // ----------------------------------------------------------------------------
   // Queue sizes and attribute rows
   // ----------------------------------------------------------------------------
-  // Sizes up to 16 entries keep the proof small and still wrap every path
-  logic [NQ*QPTR_W-1:0] size_q;
+  // Queues of 2 to 4 entries wrap within a few posts, so every wrap and full
+  // case falls inside the proof depth.
+  logic [NQ*QPTR_W-1:0] size_q = {NQ{12'd1}};
 
   always_ff @(posedge clk) begin
     for (int q = 0; q < NQ; q++) begin
@@ -159,13 +160,13 @@ module csh_cpl_formal (
   end
 
   always_comb begin
-    assume (size_next >= 4'd1);
+    assume (size_next >= 4'd1 && size_next <= 4'd3);
     if (qctx_cpl_rd_valid) begin
       assume (rst_n);
       assume (u_cpl.u_attr.cpl_arq_wait_q);
       assume (qctx_rd_row[124+:QPTR_W] == size_q[u_cpl.u_attr.cpl_arq_qid_q[1:0]*QPTR_W+:QPTR_W]);
       assume (qctx_rd_row[64+:6] < NQ);
-      assume (qctx_rd_row[52+:QPTR_W] >= 12'd1 && qctx_rd_row[52+:QPTR_W] <= 12'd15);
+      assume (qctx_rd_row[52+:QPTR_W] >= 12'd1 && qctx_rd_row[52+:QPTR_W] <= 12'd3);
     end
   end
 
@@ -183,26 +184,146 @@ module csh_cpl_formal (
   end
 
   // ----------------------------------------------------------------------------
-  // Records from the command unit
+  // Induction lemmas
   // ----------------------------------------------------------------------------
-  // A context is handed over again only after its free
+  // Rows held in the RAM models agree with the reference of csh_cpl_props
+  // whenever no operation is between their read and their write.
+  function automatic logic [QPTR_W-1:0] past(input logic [QPTR_W-1:0] slot, input logic [QPTR_W-1:0] size);
+    past = (slot == size) ? '0 : slot + 1'b1;
+  endfunction
+
+  logic [NQ-1:0] lemma_attr;
+  logic [NQ-1:0] lemma_cq;
+  logic [NQ-1:0] lemma_sq;
+
   always_comb begin
-    if (cmd_cpl_valid) begin
-      assume (rst_n);
-      assume (!u_cpl.u_csh_cpl_props.held_q[cmd_cpl_ctx[2:0]]);
+    for (int q = 0; q < NQ; q++) begin
+      lemma_attr[q] = (!u_cpl.cpl_attr_ok[q] ||
+                       (u_cpl.u_csh_cpl_props.cq_known_q[q] &&
+                        (u_cpl.u_attr.u_attr.mem[q][52+:QPTR_W] == u_cpl.u_csh_cpl_props.cq_size_q[q*QPTR_W+:QPTR_W]) &&
+                        (u_cpl.u_attr.u_attr.mem[q][0+:52] == u_cpl.u_csh_cpl_props.cq_base_q[q*52+:52]))) &&
+                      (u_cpl.u_csh_cpl_props.cq_known_q[q] ||
+                       (u_cpl.cpl_cq_fresh_q[q] && !u_cpl.cpl_cq_parked_q[q] &&
+                        (u_cpl.u_csh_cpl_props.cq_tail_q[q*QPTR_W+:QPTR_W] == '0) &&
+                        (u_cpl.u_csh_cpl_props.cq_head_q[q*QPTR_W+:QPTR_W] == '0))) &&
+                      (size_q[q*QPTR_W+:QPTR_W] >= 12'd1) && (size_q[q*QPTR_W+:QPTR_W] <= 12'd3) &&
+                      (!u_cpl.u_csh_cpl_props.cq_known_q[q] ||
+                       ((u_cpl.u_csh_cpl_props.cq_size_q[q*QPTR_W+:QPTR_W] == size_q[q*QPTR_W+:QPTR_W]) &&
+                        (u_cpl.u_csh_cpl_props.cq_tail_q[q*QPTR_W+:QPTR_W] <= size_q[q*QPTR_W+:QPTR_W]) &&
+                        (u_cpl.u_csh_cpl_props.cq_head_q[q*QPTR_W+:QPTR_W] <= size_q[q*QPTR_W+:QPTR_W])));
+      lemma_cq[q] = u_cpl.cpl_cq_fresh_q[q] ?
+                    ((u_cpl.u_csh_cpl_props.cq_tail_q[q*QPTR_W+:QPTR_W] == '0) && (u_cpl.u_csh_cpl_props.cq_head_q[q*QPTR_W+:QPTR_W] == '0) &&
+                     u_cpl.u_csh_cpl_props.cq_phase_q[q]) :
+                    ((u_cpl.u_cq_rows.mem[q][0+:QPTR_W] == u_cpl.u_csh_cpl_props.cq_tail_q[q*QPTR_W+:QPTR_W]) &&
+                     (u_cpl.u_cq_rows.mem[q][12] == u_cpl.u_csh_cpl_props.cq_phase_q[q]) &&
+                     (u_cpl.u_cq_rows.mem[q][13+:QPTR_W] == u_cpl.u_csh_cpl_props.cq_head_q[q*QPTR_W+:QPTR_W]));
+      lemma_sq[q] = (!u_cpl.cpl_sq_ready_q[q] || u_cpl.u_csh_cpl_props.sq_known_q[q]) &&
+                    (!u_cpl.u_csh_cpl_props.sq_known_q[q] ||
+                     ((u_cpl.u_csh_cpl_props.sq_size_q[q*QPTR_W+:QPTR_W] >= 12'd1) && (u_cpl.u_csh_cpl_props.sq_size_q[q*QPTR_W+:QPTR_W] <= 12'd3) &&
+                      (u_cpl.u_csh_cpl_props.sq_cqid_q[q*6+:6] < NQ) &&
+                      (u_cpl.u_csh_cpl_props.sq_head_q[q*QPTR_W+:QPTR_W] <= u_cpl.u_csh_cpl_props.sq_size_q[q*QPTR_W+:QPTR_W]))) &&
+                    (!u_cpl.u_csh_cpl_props.sq_known_q[q] || u_cpl.cpl_sq_setup[q] || u_cpl.cpl_sq_busy_q[q] ||
+                     ((u_cpl.u_sq_rows.mem[q][16+:QPTR_W] == u_cpl.u_csh_cpl_props.sq_head_q[q*QPTR_W+:QPTR_W]) &&
+                      (u_cpl.u_sq_rows.mem[q][28+:6] == u_cpl.u_csh_cpl_props.sq_cqid_q[q*6+:6]) &&
+                      (u_cpl.u_sq_rows.mem[q][34+:QPTR_W] == u_cpl.u_csh_cpl_props.sq_size_q[q*QPTR_W+:QPTR_W])));
     end
   end
 
-  // ----------------------------------------------------------------------------
-  // Reachability
-  // ----------------------------------------------------------------------------
-  c_second_lap :
-  cover property (@(posedge clk) rst_n && cpl_cqe_valid && cpl_cqe_ready && !cpl_cqe_data[112]);
+  a_lemma_attr :
+  assert property (@(posedge clk) !rst_n || &lemma_attr);
 
-  c_full :
-  cover property (@(posedge clk) rst_n && u_cpl.cpl_park_s2);
+  a_lemma_cq :
+  assert property (@(posedge clk) !rst_n || &lemma_cq);
 
-  c_refused :
-  cover property (@(posedge clk) rst_n && cpl_cq_db_done_valid && !cpl_cq_db_done_ok);
+  a_lemma_sq :
+  assert property (@(posedge clk) !rst_n || &lemma_sq);
+
+  // A pending or running attribute read is for a CQ whose copy is not valid
+  a_lemma_attr_read :
+  assert property (@(posedge clk) !rst_n || !(u_cpl.u_attr.cpl_arq_valid_q || u_cpl.u_attr.cpl_arq_wait_q) ||
+      u_cpl.u_attr.cpl_arq_sq_q || !u_cpl.cpl_attr_ok[u_cpl.u_attr.cpl_arq_qid_q[1:0]]);
+
+  a_lemma_attr_one :
+  assert property (@(posedge clk) !rst_n || !(u_cpl.u_attr.cpl_arq_valid_q && u_cpl.u_attr.cpl_arq_wait_q));
+
+  a_lemma_attr_pend :
+  assert property (@(posedge clk) !rst_n || ((u_cpl.u_attr.cpl_attr_pend_q & u_cpl.cpl_attr_ok) == '0));
+
+  a_lemma_ids :
+  assert property (@(posedge clk) !rst_n ||
+      ((u_cpl.u_attr.cpl_arq_qid_q < NQ) && (u_cpl.u_attr.cpl_setup_qid_q < NQ) && (u_cpl.cpl_sq_s1 < NQ) &&
+       (u_cpl.cpl_qid_s1 < NQ) && (u_cpl.cpl_sq_s2 < NQ)));
+
+  // A set-up waiting or in the pipeline carries the reference row, unless a
+  // later Create SQ of the same queue has already replaced it
+  wire [1:0] setup_sq = u_cpl.u_attr.cpl_setup_qid_q[1:0];
+
+  a_lemma_setup_wait :
+  assert property (@(posedge clk) !rst_n || !u_cpl.u_attr.cpl_setup_valid_q ||
+      (u_cpl.u_csh_cpl_props.sq_known_q[setup_sq] && (u_cpl.u_csh_cpl_props.sq_head_q[setup_sq*QPTR_W+:QPTR_W] == '0) &&
+       (u_cpl.u_attr.cpl_setup_cqid_q == u_cpl.u_csh_cpl_props.sq_cqid_q[setup_sq*6+:6]) &&
+       (u_cpl.u_attr.cpl_setup_size_q == u_cpl.u_csh_cpl_props.sq_size_q[setup_sq*QPTR_W+:QPTR_W])));
+
+  wire [1:0]        s1_sq    = u_cpl.cpl_sq_s1[1:0];
+  wire [1:0]        s2_sq    = u_cpl.cpl_sq_s2[1:0];
+  wire [1:0]        s1_qid   = u_cpl.cpl_qid_s1[1:0];
+  wire [1:0]        s2_cq    = u_cpl.cpl_cq_s2[1:0];
+  wire [QPTR_W-1:0] s1_size  = u_cpl.u_csh_cpl_props.sq_size_q[s1_sq*QPTR_W+:QPTR_W];
+  wire [1:0]        s1_op    = u_cpl.cpl_op_s1;
+  wire [1:0]        s2_op    = u_cpl.cpl_op_s2;
+  wire [45:0]       s1_row   = u_cpl.cpl_sqrow_rdata;
+  wire [45:0]       s2_row   = u_cpl.cpl_row_s2;
+
+  a_lemma_s1 :
+  assert property (@(posedge clk) !rst_n || !u_cpl.cpl_valid_s1 ||
+      ((s1_op == 2'd0) ?
+       (u_cpl.u_csh_cpl_props.sq_known_q[s1_sq] && (s1_row[28+:6] == u_cpl.u_csh_cpl_props.sq_cqid_q[s1_sq*6+:6]) &&
+        (s1_row[34+:QPTR_W] == s1_size) && (u_cpl.cpl_value_s1 <= s1_size) &&
+        (past(u_cpl.cpl_value_s1, s1_size) == u_cpl.u_csh_cpl_props.sq_head_q[s1_sq*QPTR_W+:QPTR_W])) :
+       (s1_op == 2'd1) ?
+       (u_cpl.u_csh_cpl_props.sq_known_q[s1_sq] && u_cpl.cpl_sq_ready_q[s1_sq]) :
+       (s1_op == 2'd2) ?
+       (!u_cpl.cpl_gone_s1 && u_cpl.u_csh_cpl_props.cq_known_q[s1_qid] &&
+        (u_cpl.cpl_value_s1 <= u_cpl.u_csh_cpl_props.cq_size_q[s1_qid*QPTR_W+:QPTR_W])) :
+       (u_cpl.cpl_sq_setup[s1_sq] ||
+        u_cpl.u_csh_cpl_props.sq_known_q[s1_sq] && (u_cpl.u_csh_cpl_props.sq_head_q[s1_sq*QPTR_W+:QPTR_W] == '0) &&
+        (u_cpl.cpl_qid_s1 == u_cpl.u_csh_cpl_props.sq_cqid_q[s1_sq*6+:6]) && (u_cpl.cpl_value_s1 == s1_size))));
+
+  a_lemma_s2 :
+  assert property (@(posedge clk) !rst_n || !u_cpl.cpl_valid_s2 ||
+      ((s2_op == 2'd2) ?
+       (!u_cpl.cpl_gone_s2 && (u_cpl.cpl_cq_s2 < NQ) && u_cpl.u_csh_cpl_props.cq_known_q[s2_cq] &&
+        (u_cpl.cpl_value_s2 <= u_cpl.u_csh_cpl_props.cq_size_q[s2_cq*QPTR_W+:QPTR_W]) &&
+        (u_cpl.cpl_fresh_s2 == u_cpl.cpl_cq_fresh_q[s2_cq])) :
+       (((s2_op == 2'd3) && u_cpl.cpl_sq_setup[s2_sq]) ||
+        u_cpl.u_csh_cpl_props.sq_known_q[s2_sq] &&
+        (s2_row[16+:QPTR_W] == u_cpl.u_csh_cpl_props.sq_head_q[s2_sq*QPTR_W+:QPTR_W]) &&
+        (s2_row[28+:6] == u_cpl.u_csh_cpl_props.sq_cqid_q[s2_sq*6+:6]) &&
+        (s2_row[34+:QPTR_W] == u_cpl.u_csh_cpl_props.sq_size_q[s2_sq*QPTR_W+:QPTR_W]) &&
+        (!u_cpl.cpl_impl_s2 || (s2_op == 2'd1)) &&
+        (!u_cpl.cpl_held_s2 ||
+         ((u_cpl.cpl_cq_s2 == u_cpl.u_csh_cpl_props.sq_cqid_q[s2_sq*6+:6]) && u_cpl.u_csh_cpl_props.cq_known_q[s2_cq] &&
+          (u_cpl.cpl_fresh_s2 == u_cpl.cpl_cq_fresh_q[s2_cq]))))));
+
+  // ----------------------------------------------------------------------------
+  // Cover guide
+  // ----------------------------------------------------------------------------
+  // The cover task keeps to SQs 0 and 1 and CQ 0 with 2-entry queues and
+  // fixed record contents, so that a second wrap of the CQ falls within reach
+  // of the solver. A cover reached under
+  // these extra rules is also reachable without them.
+`ifdef CPL_COVER_GUIDE
+  always_comb begin
+    assume (regs_cq_db_qid == '0);
+    assume (cmd_cpl_sqid < 6'd2);
+    assume (qctx_evt_qid < 6'd2);
+    assume (size_next == 4'd1);
+    assume (qctx_rd_row == ((256'd1 << 124) | (256'd1 << 52)));
+    assume (cmd_cpl_cid == '0 && cmd_cpl_status == '0 && cmd_cpl_dw0 == '0 && cmd_cpl_dw1 == '0);
+    assume (cmd_cpl_head_slot <= 12'd1);
+    assume (cpl_qrd_ready && cpl_cqe_ready && cpl_irq_ready);
+    assume (!regs_ctrl_stop);
+  end
+`endif
 
 endmodule

@@ -27,6 +27,8 @@ dv/chk/csh_dma_wr_chk.sv
 dv/chk/csh_dma_wr_binds.sv
 dv/chk/csh_cpl_chk.sv
 dv/chk/csh_cpl_binds.sv
+formal/csh_cpl_props.sv
+dv/chk/csh_cpl_formal_binds.sv
 dv/chk/csh_irq_agg_chk.sv
 dv/chk/csh_irq_chk.sv
 dv/chk/csh_irq_binds.sv

@@ -14,4 +14,6 @@ dv/chk/csh_ram_chk.sv
 dv/chk/csh_common_binds.sv
 dv/chk/csh_cpl_chk.sv
 dv/chk/csh_cpl_binds.sv
+formal/csh_cpl_props.sv
+dv/chk/csh_cpl_formal_binds.sv
 dv/unit/cpl/tb_csh_cpl.sv
