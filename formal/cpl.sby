@@ -17,11 +17,12 @@ cover: mode cover
 cover: depth 40
 prove: mode prove
 prove: depth 4
+records_prove: depth 2
 pdr: mode prove
 bmc: mode bmc
 cq_bmc: depth 18
 records_bmc: depth 14
-timeout 900
+timeout 840
 
 [engines]
 cover: smtbmc yices
@@ -31,17 +32,17 @@ prove: smtbmc yices
 
 [script]
 cq:      read_slang -I include -f cpl.f csh_formal_ram_sp.v --top csh_cpl_formal
-records: read_slang -I include -f cpl.f csh_formal_ram_sp_exact.v --top csh_cpl_formal
+records: read_slang -D CPL_RECORD_LEMMAS -I include -f cpl.f csh_formal_ram_sp_exact.v --top csh_cpl_formal
 cover:   read_slang -D CPL_COVER_GUIDE -I include -f cpl.f csh_formal_ram_sp.v --top csh_cpl_formal
 prep -top csh_cpl_formal
 flatten
 cq:      chformal -remove c:*a_rec_*
-records: chformal -remove c:*a_cq_* c:*a_sq_*
 pdr: memory_map -formal
 cover: memory_map -formal
 prove: memory_map -formal
 prove: opt_clean
 cover: opt_clean
+cover: chformal -assert -remove
 pdr: opt_clean
 pdr: techmap
 pdr: opt -fast

@@ -306,6 +306,201 @@ module csh_cpl_formal (
           (u_cpl.cpl_fresh_s2 == u_cpl.cpl_cq_fresh_q[s2_cq]))))));
 
   // ----------------------------------------------------------------------------
+  // Record lemmas
+  // ----------------------------------------------------------------------------
+  // A shadow of each SQ list numbers its records in the order they were taken,
+  // so that the list rows, the link RAM and the output queue can be tied to
+  // the reference lists of csh_cpl_props. They need the record and link RAMs
+  // held in flops, so only the records task reads them.
+`ifdef CPL_RECORD_LEMMAS
+  localparam int SEQ_W = 4;
+
+  wire [NCTX-1:0]      p_held    = u_cpl.u_csh_cpl_props.held_q;
+  wire [NCTX-1:0]      p_posted  = u_cpl.u_csh_cpl_props.posted_q;
+  wire [NCTX-1:0]      p_excused = u_cpl.u_csh_cpl_props.excused_q;
+  wire [NCTX*6-1:0]    p_sqid    = u_cpl.u_csh_cpl_props.sqid_q;
+  wire [NCTX*16-1:0]   p_cid     = u_cpl.u_csh_cpl_props.cid_q;
+  wire [NCTX*15-1:0]   p_status  = u_cpl.u_csh_cpl_props.status_q;
+  wire [NCTX*64-1:0]   p_dw      = u_cpl.u_csh_cpl_props.dw_q;
+  wire [NCTX*8-1:0]    p_next    = u_cpl.u_csh_cpl_props.next_q;
+  wire [NQ*8-1:0]      p_lhead   = u_cpl.u_csh_cpl_props.lhead_q;
+  wire [NQ*8-1:0]      p_ltail   = u_cpl.u_csh_cpl_props.ltail_q;
+  wire [NQ*9-1:0]      p_count   = u_cpl.u_csh_cpl_props.count_q;
+
+  logic [NCTX-1:0]       listed_q;
+  logic [NCTX*SEQ_W-1:0] lseq_q;
+  logic [NQ*SEQ_W-1:0]   hseq_q;
+  logic [NQ*SEQ_W-1:0]   tseq_q;
+
+  wire       take      = cmd_cpl_valid && cmd_cpl_ready;
+  wire       push      = u_cpl.cpl_out_push;
+  wire [1:0] push_sq   = u_cpl.cpl_sq_s2[1:0];
+  wire [2:0] push_ctx  = u_cpl.cpl_ctx_s2[2:0];
+  wire [1:0] take_sq   = cmd_cpl_sqid[1:0];
+  wire [2:0] take_ctx  = cmd_cpl_ctx[2:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      listed_q <= '0;
+      lseq_q   <= '0;
+      hseq_q   <= '0;
+      tseq_q   <= '0;
+    end else begin
+      if (take) begin
+        listed_q[take_ctx]              <= 1'b1;
+        lseq_q[take_ctx*SEQ_W+:SEQ_W]   <= tseq_q[take_sq*SEQ_W+:SEQ_W];
+        tseq_q[take_sq*SEQ_W+:SEQ_W]    <= tseq_q[take_sq*SEQ_W+:SEQ_W] + 1'b1;
+      end
+      if (push) begin
+        listed_q[push_ctx]              <= 1'b0;
+        hseq_q[push_sq*SEQ_W+:SEQ_W]    <= hseq_q[push_sq*SEQ_W+:SEQ_W] + 1'b1;
+      end
+    end
+  end
+
+  function automatic logic [SEQ_W-1:0] seq_of(input int c);
+    seq_of = lseq_q[c*SEQ_W+:SEQ_W];
+  endfunction
+
+  function automatic logic [8:0] seq_gap(input logic [SEQ_W-1:0] later, input logic [SEQ_W-1:0] earlier);
+    logic [SEQ_W-1:0] gap;
+    gap     = later - earlier;
+    seq_gap = {{(9 - SEQ_W) {1'b0}}, gap};
+  endfunction
+
+  function automatic logic [1:0] sq_of(input int c);
+    sq_of = p_sqid[c*6+:2];
+  endfunction
+
+  function automatic logic [94:0] rec_of(input int c);
+    rec_of = {p_status[c*15+:15], p_cid[c*16+:16], p_dw[c*64+:64]};
+  endfunction
+
+  // Output queue slots
+  wire [1:0]   out_count = u_cpl.u_out_fifo.fifo_count_q;
+  wire         out_rd    = u_cpl.u_out_fifo.fifo_rd_ptr;
+  wire [212:0] out_slot0 = u_cpl.u_out_fifo.fifo_mem[0];
+  wire [212:0] out_slot1 = u_cpl.u_out_fifo.fifo_mem[1];
+  wire         out_used0 = (out_count == 2'd2) || ((out_count == 2'd1) && (out_rd == 1'b0));
+  wire         out_used1 = (out_count == 2'd2) || ((out_count == 2'd1) && (out_rd == 1'b1));
+  wire [2:0]   out_ctx0  = out_slot0[192+:3];
+  wire [2:0]   out_ctx1  = out_slot1[192+:3];
+
+  function automatic logic slot_ok(input logic [212:0] slot);
+    int c;
+    c = slot[192+:3];
+    slot_ok = (slot[192+:8] < NCTX) && p_held[c] && !listed_q[c] && !p_posted[c] &&
+              (slot[200+:6] == p_sqid[c*6+:6]) && (slot[80+:16] == 16'(p_sqid[c*6+:6])) &&
+              (slot[96+:16] == p_cid[c*16+:16]) && (slot[113+:15] == p_status[c*15+:15]) &&
+              (slot[63:0] == p_dw[c*64+:64]) && (!slot[212] || p_excused[c]);
+  endfunction
+
+  a_rec_lemma_out_fifo :
+  assert property (@(posedge clk) !rst_n ||
+      ((out_count <= 2'd2) && (u_cpl.u_out_fifo.fifo_nonempty_q == (out_count != 2'd0)) &&
+       (u_cpl.u_out_fifo.fifo_full_q == (out_count == 2'd2)) &&
+       (u_cpl.u_out_fifo.fifo_wr_ptr == (out_rd ^ (out_count == 2'd1)))));
+
+  a_rec_lemma_out_slots :
+  assert property (@(posedge clk) !rst_n ||
+      ((!out_used0 || slot_ok(out_slot0)) && (!out_used1 || slot_ok(out_slot1)) &&
+       !(out_used0 && out_used1 && (out_ctx0 == out_ctx1))));
+
+  // Free register
+  wire [2:0] free_ctx = u_cpl.cpl_free_ctx_q[2:0];
+
+  a_rec_lemma_free :
+  assert property (@(posedge clk) !rst_n || !u_cpl.cpl_free_valid_q ||
+      ((u_cpl.cpl_free_ctx_q < NCTX) && p_held[free_ctx] && !listed_q[free_ctx] &&
+       (p_posted[free_ctx] || p_excused[free_ctx]) && (u_cpl.cpl_free_sqid_q == p_sqid[free_ctx*6+:6]) &&
+       !(out_used0 && (out_ctx0 == free_ctx)) && !(out_used1 && (out_ctx1 == free_ctx))));
+
+  // Per-context records and list links
+  logic [NCTX-1:0] lemma_ctx;
+
+  always_comb begin
+    for (int c = 0; c < NCTX; c++) begin
+      lemma_ctx[c] = (!p_posted[c] || !p_held[c] || (u_cpl.cpl_free_valid_q && (free_ctx == 3'(c)))) &&
+                     (!p_held[c] || (u_cpl.u_rec.mem[c] == rec_of(c))) &&
+                     (!listed_q[c] ||
+                      (p_held[c] && !p_posted[c] && (p_sqid[c*6+:6] < NQ) &&
+                       (seq_gap(seq_of(c), hseq_q[sq_of(c)*SEQ_W+:SEQ_W]) < p_count[sq_of(c)*9+:9]) &&
+                       ((p_ltail[sq_of(c)*8+:8] == 8'(c)) ||
+                        (listed_q[p_next[c*8+:3]] && (p_next[c*8+:8] < NCTX) &&
+                         (sq_of(p_next[c*8+:3]) == sq_of(c)) && (p_sqid[p_next[c*8+:3]*6+:6] == p_sqid[c*6+:6]) &&
+                         (seq_of(p_next[c*8+:3]) == seq_of(c) + 1'b1) &&
+                         ((u_cpl.u_link.mem[c] == p_next[c*8+:8]) ||
+                          (u_cpl.cpl_valid_s1 && (u_cpl.cpl_op_s1 == 2'd0) && u_cpl.cpl_join_s1 &&
+                           (u_cpl.cpl_ltail_s1 == 8'(c))))))));
+      for (int d = 0; d < NCTX; d++) begin
+        if (d != c) begin
+          lemma_ctx[c] = lemma_ctx[c] &&
+                         !(listed_q[c] && listed_q[d] && (sq_of(c) == sq_of(d)) && (seq_of(c) == seq_of(d)));
+        end
+      end
+    end
+  end
+
+  a_rec_lemma_ctx :
+  assert property (@(posedge clk) !rst_n || &lemma_ctx);
+
+  // Per-SQ lists
+  logic [NQ-1:0] lemma_list;
+
+  always_comb begin
+    for (int s = 0; s < NQ; s++) begin
+      lemma_list[s] = (p_count[s*9+:9] == seq_gap(tseq_q[s*SEQ_W+:SEQ_W], hseq_q[s*SEQ_W+:SEQ_W])) &&
+                      (p_count[s*9+:9] <= NCTX) &&
+                      ((p_count[s*9+:9] == '0) ||
+                       ((p_lhead[s*8+:8] < NCTX) && (p_ltail[s*8+:8] < NCTX) &&
+                        listed_q[p_lhead[s*8+:3]] && (p_sqid[p_lhead[s*8+:3]*6+:6] == 6'(s)) &&
+                        (seq_of(p_lhead[s*8+:3]) == hseq_q[s*SEQ_W+:SEQ_W]) &&
+                        listed_q[p_ltail[s*8+:3]] && (p_sqid[p_ltail[s*8+:3]*6+:6] == 6'(s)) &&
+                        (seq_of(p_ltail[s*8+:3]) == tseq_q[s*SEQ_W+:SEQ_W] - 1'b1) &&
+                        (u_cpl.cpl_sq_busy_q[s] ||
+                         ((u_cpl.u_sq_rows.mem[s][0+:8] == p_lhead[s*8+:8]) &&
+                          (u_cpl.u_sq_rows.mem[s][8+:8] == p_ltail[s*8+:8])))));
+    end
+  end
+
+  a_rec_lemma_list :
+  assert property (@(posedge clk) !rst_n || &lemma_list);
+
+  // Lists in the pipeline
+  wire [8:0] s1_count = p_count[s1_sq*9+:9];
+  wire [8:0] s2_count = p_count[s2_sq*9+:9];
+
+  // The list valid bit of an SQ in the pipeline is set at the end of a link
+  a_rec_lemma_list_valid :
+  assert property (@(posedge clk) !rst_n ||
+      ((!u_cpl.cpl_valid_s1 || u_cpl.cpl_db_s1 ||
+        (u_cpl.cpl_list_valid_q[s1_sq] == ((s1_op == 2'd0) ? (s1_count > 9'd1) : (s1_count != '0)))) &&
+       (!u_cpl.cpl_valid_s2 || u_cpl.cpl_db_s2 ||
+        (u_cpl.cpl_list_valid_q[s2_sq] == ((s2_op == 2'd0) ? (s2_count > 9'd1) : (s2_count != '0))))));
+
+  a_rec_lemma_list_s1 :
+  assert property (@(posedge clk) !rst_n || !u_cpl.cpl_valid_s1 || (s1_op != 2'd0) ||
+      ((u_cpl.cpl_ctx_s1 < NCTX) && (u_cpl.cpl_ctx_s1 == p_ltail[s1_sq*8+:8]) && (s1_count != '0) &&
+       (u_cpl.cpl_join_s1 == (s1_count > 9'd1)) &&
+       (!u_cpl.cpl_join_s1 ||
+        ((u_cpl.cpl_lhead_s1 == p_lhead[s1_sq*8+:8]) && (u_cpl.cpl_ltail_s1 < NCTX) &&
+         listed_q[u_cpl.cpl_ltail_s1[2:0]] && (sq_of(u_cpl.cpl_ltail_s1[2:0]) == s1_sq) &&
+         (p_next[u_cpl.cpl_ltail_s1[2:0]*8+:8] == u_cpl.cpl_ctx_s1) &&
+         (seq_of(u_cpl.cpl_ltail_s1[2:0]) == tseq_q[s1_sq*SEQ_W+:SEQ_W] - 4'd2)))));
+
+  a_rec_lemma_list_s2 :
+  assert property (@(posedge clk) !rst_n || !u_cpl.cpl_valid_s2 ||
+      ((s2_op == 2'd0) ?
+       ((s2_row[0+:8] == p_lhead[s2_sq*8+:8]) && (s2_row[8+:8] == p_ltail[s2_sq*8+:8]) && (s2_count != '0)) :
+       (s2_op == 2'd1) ?
+       ((s2_count != '0) && (u_cpl.cpl_ctx_s2 == p_lhead[s2_sq*8+:8]) &&
+        (s2_row[0+:8] == p_lhead[s2_sq*8+:8]) && (s2_row[8+:8] == p_ltail[s2_sq*8+:8]) &&
+        (u_cpl.cpl_rec_rdata == rec_of(u_cpl.cpl_ctx_s2[2:0])) &&
+        (!u_cpl.cpl_impl_s2 || p_excused[u_cpl.cpl_ctx_s2[2:0]])) :
+       1'b1));
+`endif
+
+  // ----------------------------------------------------------------------------
   // Cover guide
   // ----------------------------------------------------------------------------
   // The cover task keeps to SQs 0 and 1 and CQ 0 with 2-entry queues and

@@ -336,24 +336,15 @@ module csh_cpl_props #(
       held_q    <= '0;
       posted_q  <= '0;
       excused_q <= '0;
-      sqid_q    <= '0;
-      cid_q     <= '0;
-      status_q  <= '0;
-      dw_q      <= '0;
-      next_q    <= '0;
       lhead_q   <= '0;
       ltail_q   <= '0;
       count_q   <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
         if (take && (rec_ctx == CTX_W'(c))) begin
-          held_q[c]              <= 1'b1;
-          posted_q[c]            <= 1'b0;
-          excused_q[c]           <= sq_deleting[rec_sqid] || ctrl_stop;
-          sqid_q[c*QID_W+:QID_W] <= rec_sqid;
-          cid_q[c*16+:16]        <= rec_cid;
-          status_q[c*15+:15]     <= rec_status;
-          dw_q[c*64+:64]         <= rec_dw;
+          held_q[c]    <= 1'b1;
+          posted_q[c]  <= 1'b0;
+          excused_q[c] <= sq_deleting[rec_sqid] || ctrl_stop;
         end else begin
           if (free_valid && (free_ctx == CTX_W'(c))) begin
             held_q[c] <= 1'b0;
@@ -372,14 +363,25 @@ module csh_cpl_props #(
           ltail_q[s*CTX_W+:CTX_W] <= rec_ctx;
           if (count_q[s*CNT_W+:CNT_W] == '0) begin
             lhead_q[s*CTX_W+:CTX_W] <= rec_ctx;
-          end else begin
-            next_q[ltail_q[s*CTX_W+:CTX_W]*CTX_W+:CTX_W] <= rec_ctx;
           end
           count_q[s*CNT_W+:CNT_W] <= count_q[s*CNT_W+:CNT_W] + 1'b1;
         end else if (push && (sq_s2 == QID_W'(s))) begin
           lhead_q[s*CTX_W+:CTX_W] <= next_q[lhead_q[s*CTX_W+:CTX_W]*CTX_W+:CTX_W];
           count_q[s*CNT_W+:CNT_W] <= count_q[s*CNT_W+:CNT_W] - 1'b1;
         end
+      end
+    end
+  end
+
+  // Record contents and list links are read only while the record is held
+  always_ff @(posedge clk) begin
+    if (take) begin
+      sqid_q[rec_ctx*QID_W+:QID_W] <= rec_sqid;
+      cid_q[rec_ctx*16+:16]        <= rec_cid;
+      status_q[rec_ctx*15+:15]     <= rec_status;
+      dw_q[rec_ctx*64+:64]         <= rec_dw;
+      if (count_q[rec_sqid*CNT_W+:CNT_W] != '0) begin
+        next_q[ltail_q[rec_sqid*CTX_W+:CTX_W]*CTX_W+:CTX_W] <= rec_ctx;
       end
     end
   end

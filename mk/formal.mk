@@ -40,11 +40,17 @@ prp_map_cover_TASK   := cover
 prp_map_cover_ENGINE := smtbmc_cover
 prp_map_cover_DEPTH  := 18
 
+FORMAL_PROOFS += cpl_cover
+cpl_cover_SBY    := cpl.sby
+cpl_cover_TASK   := cover
+cpl_cover_ENGINE := smtbmc_cover
+cpl_cover_DEPTH  := 40
+
 FORMAL_PROOFS += cpl_records
 cpl_records_SBY    := cpl.sby
-cpl_records_TASK   := records_bmc
-cpl_records_ENGINE := smtbmc_bmc
-cpl_records_DEPTH  := 14
+cpl_records_TASK   := records_prove
+cpl_records_ENGINE := smtbmc_k-induction
+cpl_records_DEPTH  := unbounded
 
 FORMAL_PROOFS += fetch_head_tail
 fetch_head_tail_SBY    := fetch.sby
@@ -54,9 +60,9 @@ fetch_head_tail_DEPTH  := 10
 
 FORMAL_PROOFS += cpl_cq
 cpl_cq_SBY    := cpl.sby
-cpl_cq_TASK   := cq_bmc
-cpl_cq_ENGINE := smtbmc_bmc
-cpl_cq_DEPTH  := 18
+cpl_cq_TASK   := cq_prove
+cpl_cq_ENGINE := smtbmc_k-induction
+cpl_cq_DEPTH  := unbounded
 
 FORMAL_PROOFS += fetch_inflight
 fetch_inflight_SBY    := fetch.sby
@@ -105,7 +111,7 @@ formal-tools:
 
 formal-proofs: $(FORMAL_RESULTS)
 
-# Each sby file stops its engines after 420 s (840 s for cmd and prp_map), and
+# Each sby file stops its engines after 420 s (840 s for cmd, prp_map and cpl), and
 # the outer timeout only catches a hung tool. An ERROR means the proof could
 # not run, so it fails.
 $(FORMAL_BUILD)/%.result:
