@@ -18,7 +18,7 @@ specification (section Handshakes) and by the channel rules of section 3.
 
 The properties sit in property modules (``formal/csh_<unit>_props.sv`` and
 ``formal/csh_dma_rd_split_props.sv``). For ``csh_cmd``, ``csh_prp_lookup``,
-``csh_dma_rd_tag`` and ``csh_dma_rd_chunk`` they are bound by the bind files
+``csh_dma_rd_tag``, ``csh_dma_rd_chunk`` and ``csh_cpl`` they are bound by the bind files
 ``dv/chk/csh_<unit>_formal_binds.sv``, which the proofs and the simulations
 both read, so a proof and a test check the same text. Every property is a
 clocked ``assert property``, ``assume property`` or ``cover property`` of one
@@ -42,13 +42,14 @@ free value on the read port in a write cycle.
 =============================  ==========================================  ========================
 Model                          Contents                                    Used by
 =============================  ==========================================  ========================
-``csh_formal_ram_sp.v``        None, every read returns a free value       fetch proofs, cpl_cq
+``csh_formal_ram_sp.v``        None, every read returns a free value       fetch proofs, cpl_cq,
+                                                                           cpl_cover
 ``csh_formal_ram_sp_exact.v``  Every row in flops                          cmd_owner, cpl_records
 ``csh_formal_ram_sp_watch.v``  One row at a symbolic address in flops,     prp_map
                                every other row reads a free value
 =============================  ==========================================  ========================
 
-``csh_ram_1r1w`` is used unchanged.
+``csh_ram_1r1w`` is used unchanged, except in the cpl proofs (section 2.1).
 
 2 Proofs
 ========
@@ -109,19 +110,21 @@ requirement each one covers.
      - 28
    * - cpl_cq
      - csh_cpl
-     - A CQ entry is offered only when (tail + 1) mod size differs from the
-       head, at the slot of the reference tail, with the reference phase,
-       which starts at 1 and inverts at each wrap (``a_cq_known``,
-       ``a_cq_not_full``, ``a_cq_phase``, ``a_cq_slot``)
-     - smtbmc bmc
-     - 18
+     - A CQ entry is written only when (tail + 1) mod size differs from the
+       head of the last accepted doorbell, at the slot of the reference
+       tail, with the reference phase, which starts at 1 and inverts at each
+       wrap. The SQ head in the entry is one past the newest stamp, and the
+       rows agree with the reference (``a_cq_*``, ``a_sq_*``, section 2.1)
+     - smtbmc k-induction
+     - unbounded
    * - cpl_records
      - csh_cpl
-     - Each record is freed once, with its own SQ, and its CQ entry carries
-       its own SQID and CID (``a_free_once``, ``a_free_sqid``,
-       ``a_entry_held``, ``a_entry_ids``)
-     - smtbmc bmc
-     - 14
+     - Each record is freed once, with its own SQ, leaves as at most one CQ
+       entry carrying its own SQID, CID, status and dwords, in the order of
+       its SQ, and is dropped only for a deleting SQ or a stopping
+       controller (``a_rec_*``, section 2.1)
+     - smtbmc k-induction
+     - unbounded
    * - prp_segments
      - csh_prp_lookup
      - Segment 0 of a resolved chunk is not longer than the chunk, is not
@@ -140,12 +143,12 @@ requirement each one covers.
        bad offset never reaches a resolved chunk (``a_map_*``)
      - smtbmc bmc, bitwuzla
      - 18
-   * - cmd_cover, prp_map_cover
+   * - cmd_cover, prp_map_cover, cpl_cover
      - as above
      - Every cover point of the wrapper is reached within the depth (section
        5)
-     - smtbmc cover, bitwuzla
-     - 31, 18
+     - smtbmc cover, bitwuzla (cpl: yices)
+     - 31, 18, 40
 
 A bounded proof shows that no counterexample exists within the stated
 number of cycles after reset and is not a proof for longer runs. The
@@ -159,6 +162,176 @@ The abc bmc3 engine was slower than smtbmc with bitwuzla past step 28 on
 ``csh_cmd`` and past step 16 on ``csh_prp``, and the cost of each further
 step roughly doubles on both, which sets the depths of cmd_owner and
 prp_map.
+
+2.1 Completion engine proofs
+----------------------------
+
+The cpl proofs check ``csh_cpl`` at four queues and eight contexts against a
+reference kept in ``csh_cpl_props``. For every CQ the reference holds the
+size and base from the accepted attribute row, a tail and phase that count
+the entries written since creation, and the head of the last doorbell that
+was accepted. For every SQ it holds the size and CQ ID of the row that was
+set up and a head copy that is one past the stamp of the newest record
+taken. For every record it holds the SQ ID, CID, status and both dwords,
+and every SQ has a reference list of its records in the order they were
+taken. The wrapper gives CQs and SQs 2 to 4 entries, so wraps and full
+queues occur within a few entries. All three tasks replace ``csh_ram_1r1w``
+by ``csh_formal_ram_1r1w_cpl.v``, which holds the rows in flops with the
+timing of the wrapper.
+
+The properties are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 64 12
+
+   * - Assertion
+     - Property
+     - Proof
+   * - ``a_cq_not_full``, ``a_cq_known``
+     - An entry is written only to a CQ with an accepted attribute row and
+       only when (tail + 1) mod size differs from the head, so never to a
+       slot that the host has not released
+     - cpl_cq
+   * - ``a_cq_slot``, ``a_cq_phase``
+     - The entry goes to base + 16 x tail, and its phase tag is the
+       reference phase, which starts at 1 and inverts at each wrap. The
+       tail moves by one per entry
+     - cpl_cq
+   * - ``a_cq_db_done``, ``a_cq_db_verdict``
+     - Each head doorbell gets one answer. It is accepted exactly when the
+       value lies on the ring from the head to the tail, tail included, or
+       the CQ was invalid when the doorbell was taken
+     - cpl_cq
+   * - ``a_cq_row``, ``a_cq_fresh``, ``a_cq_attr``, ``a_cq_parked``
+     - The CQ row and attribute copy read for a post or doorbell equal the
+       reference, a CQ without a row is empty in the reference, and a
+       parked CQ is full in the reference
+     - cpl_cq
+   * - ``a_cq_owner``, ``a_sq_owner``
+     - Between its read and its write a CQ or SQ row belongs to one
+       operation, and the busy bits name exactly the rows in flight
+     - cpl_cq
+   * - ``a_sq_row``, ``a_sq_head``, ``a_sq_cq``
+     - The SQ row read for a post equals the reference. An entry goes to the
+       CQ of its SQ and reports as SQ head (stamp + 1) mod size of the
+       newest record taken for that SQ
+     - cpl_cq
+   * - ``a_rec_free_once``, ``a_rec_free_sqid``
+     - Each record is freed once, while held, with its own SQ ID
+     - cpl_records
+   * - ``a_rec_entry_once``, ``a_rec_entry_ids``, ``a_rec_entry_status``
+     - A record leaves as at most one CQ entry, which carries its own SQ
+       ID, CID, status and dwords
+     - cpl_records
+   * - ``a_rec_free_entry``
+     - A record freed without a CQ entry belongs to an SQ that was deleting,
+       or to a controller that was stopping, while the unit held it. A full
+       CQ never drops a record
+     - cpl_records
+   * - ``a_rec_order``, ``a_rec_list_row``, ``a_rec_link``,
+       ``a_rec_list_valid``
+     - Records of one SQ are posted in the order taken. The list head and
+       tail in the SQ row, the link RAM and the list valid bit agree with
+       the reference list
+     - cpl_records
+
+Both proofs are k-induction at depth 4 (smtbmc with Yices). Induction
+closes with lemmas that are asserted and proved with the properties. The
+``a_lemma_*`` lemmas in ``csh_cpl_formal.sv`` tie the rows of the CQ, SQ
+and attribute RAM models to the reference whenever no operation holds them,
+keep the pending attribute read away from a valid copy, and give the
+contents of each pipeline stage. The ``a_rec_lemma_*`` lemmas, read only by
+cpl_records, number the records of each SQ list in a shadow of the wrapper
+and tie the record RAM, the link RAM, the list fields of the SQ rows, the
+output queue and the free register to the reference. cpl_cq uses the free
+model of ``csh_ram_sp`` for the record and link RAMs and drops the
+``a_rec_*`` assertions. cpl_records uses the model that holds every row and
+checks every assertion.
+
+The rules assumed by both proofs are listed in section 3. Two of them are
+written in ``csh_cpl_props`` and so also run in simulation:
+``m_rec_free`` (a record names a context that the unit does not hold) and
+``m_rec_stamp`` (the SQ of a record has been set up, and its head stamp is
+not above the SQ size). The links of the requirement that every fetched
+entry yields exactly one completion with its own IDs are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 26 20 16
+
+   * - Link
+     - Unit
+     - Assertion proved
+     - Assumption it discharges
+     - Proof
+   * - A record is handed over only for a context that ``csh_cpl`` does
+       not hold
+     - csh_cmd
+     - ``a_record_once`` with ``a_pop_free``
+     - ``m_rec_free`` of cpl_cq and cpl_records
+     - cmd_owner, bounded at 28. The step from the two assertions to the
+       rule is argued, not proved
+   * - A context is freed only after its record was taken and before it
+       was freed
+     - csh_cpl
+     - ``a_rec_free_once``
+     - ``m_free_recorded`` of cmd_owner
+     - cpl_records
+   * - A free names the SQ of its record
+     - csh_cpl
+     - ``a_rec_free_sqid``
+     - the ``cpl_free`` rule of fetch_head_tail and fetch_inflight, for the
+       SQ ID only
+     - cpl_records
+   * - One CQ entry per record with its own SQ ID and CID, never dropped
+       while the CQ is full
+     - csh_cpl
+     - ``a_rec_entry_once``, ``a_rec_entry_ids``, ``a_rec_free_entry``
+     - requirement
+     - cpl_records
+   * - Head stamps lie inside the SQ and do not pass its tail
+     - csh_cmd
+     - none
+     - ``m_rec_stamp``
+     - unproved
+   * - Records carry the SQ ID and CID of the fetched entry
+     - csh_cmd
+     - none
+     - requirement
+     - unproved
+
+``csh_dma_wr`` has no proof, so no rule of it is discharged here. The rules
+on the queue events, attribute rows and doorbells (driven by ``csh_qctx``
+and ``csh_regs``) are assumptions of these proofs and are not proved on
+those units.
+
+The cover task cpl_cover reads the same wrapper with the cover guide, which
+keeps the traces to SQs 0 and 1 and CQ 0 with 2-entry queues and fixed
+record contents, and drops the assertions. A cover reached under the guide
+is reachable without it. The covers and the step at which each was reached
+are listed in the following table.
+
+==========================  =============================================  ======
+Cover                       Case                                           Step
+==========================  =============================================  ======
+``c_cq_refused``            CQ head doorbell refused                       9
+``c_sq_head_wrap``          Entry after a head stamp at the last SQ slot   14
+``c_rec_dropped``           Record freed without an entry                  16
+``c_cq_full``               CQ found full and the entry held back          18
+``c_cq_released``           Entry written to that CQ after a doorbell      23
+``c_cq_second_wrap``        Entry that wraps the CQ tail a second time     30
+==========================  =============================================  ======
+
+The first entry is written at step 15, because the CQ and SQ must first be
+created and their rows read and set up. The second wrap of a 2-entry CQ
+needs four entries and three accepted doorbells, so it is reached at step
+30, and the first entry of the third lap, with phase 1 again, would need
+about five steps more. The phase of that entry is covered by the
+unbounded proof, not by a cover.
+
+RUNTABLE
 
 3 Assumptions
 =============
@@ -205,18 +378,19 @@ The further rules of each proof are listed in the following table. Section
        completion record was taken and before it was freed. Slots, dones,
        chunk returns, firmware DMA requests and firmware completions are
        free, so stray and repeated ones reach the owner checks.
-   * - cpl_cq, cpl_records
-     - A CQ has 2 to 16 entries and is created only while it is invalid and
-       the unit holds no record. An SQ is created only while it holds no
-       record. Attribute rows come back one per accepted request with the
-       size of the CQ read, an SQ size of 2 to 16 entries and a valid CQ ID.
-       A head doorbell names a valid CQ and a value below its size, as the
-       register file checks, and is otherwise free, so values beyond the
-       posted entries reach the unit's own check. A record names a context
-       that the unit does not hold, with any slot, sequence number and
-       head stamp. Deleting bits and stop are free. Neither proof reads the
-       SQ head, so ``cmd_cpl_head_slot`` is left free and no assumption
-       stands for the stamp rule of ``csh_cmd``.
+   * - cpl_cq, cpl_records, cpl_cover
+     - A CQ has 2 to 4 entries and is created only while it is invalid, the
+       unit holds no record and its pipeline is empty. An SQ is created only
+       while it holds no record and is not in the pipeline. Attribute rows
+       come back one per accepted request with the size of the CQ read, an
+       SQ size of 2 to 4 entries and a valid CQ ID, and with free bases.
+       A head doorbell names a valid CQ and a value not above its size
+       field, as the register file checks, and is otherwise free, so values
+       beyond the posted entries reach the unit's own check.
+       ``m_rec_free``: a record names a context that the unit does not
+       hold. ``m_rec_stamp``: its SQ has been set up and its head stamp is
+       not above the SQ size. Slot and sequence number are free. Deleting
+       bits, stop, the CQ valid bits and the ready inputs are free.
    * - prp_segments
      - ``m_nbytes_max``, ``m_take_idle``, ``m_chunk_held``: a chunk is taken
        only while the engine is idle, is at most 4096 bytes long, and keeps
@@ -322,8 +496,12 @@ Cover                      Task            Case                                 
 ``c_split_full_page``      dma_rd_split    4096-byte chunk split into reads ends                10
 ``c_two_segments``         prp             Chunk resolved into two segments                     8
 ``c_free``                 fetch           Last entry of SQ 0 in flight is freed                14
-``c_second_lap``           cpl             CQ entry written with phase 0 after a wrap           16
-``c_full``                 cpl             CQ found full and parked                             10
+``c_cq_refused``           cpl_cover       CQ head doorbell refused                             9
+``c_sq_head_wrap``         cpl_cover       Entry after a head stamp at the last SQ slot         14
+``c_rec_dropped``          cpl_cover       Record freed without an entry                        16
+``c_cq_full``              cpl_cover       CQ found full and the entry held back                18
+``c_cq_released``          cpl_cover       Entry written to a CQ after it was held back         23
+``c_cq_second_wrap``       cpl_cover       Entry that wraps the CQ tail a second time           30
 ``c_head_wrap``            fetch           Consumed head of an SQ wraps to 0                    none
 =========================  ==============  ===================================================  ======
 
@@ -343,16 +521,17 @@ three lookups and two list reads and was not reached by the ``chain_cover``
 task of prp_map within 18 steps in 8 minutes, so chained lists are proved by
 none of these runs. The unit test ``prp_chain`` and the top-level test
 ``prp_chain_across_page`` cover them in simulation. The cover steps of the
-dma_rd_split, prp, cpl and fetch tasks come from separate runs of their
-cover tasks, which are not part of ``make formal``.
+dma_rd_split, prp and fetch tasks come from separate runs of their cover
+tasks, which are not part of ``make formal``. The cpl_cover task is part of
+``make formal`` and runs under the cover guide of section 2.1.
 
 6 Assertions in simulation
 ==========================
 
 The bind files of section 1 are listed in ``dv/chk/csh_units.f`` and in the
-file lists of the cmd, prp and dma_rd unit tests, so the properties of
-``csh_cmd``, ``csh_prp_lookup``, ``csh_dma_rd_tag`` and
-``csh_dma_rd_chunk`` run in every unit test of those units and in every
+file lists of the cmd, prp, dma_rd and cpl unit tests, so the properties of
+``csh_cmd``, ``csh_prp_lookup``, ``csh_dma_rd_tag``, ``csh_dma_rd_chunk``
+and ``csh_cpl`` run in every unit test of those units and in every
 top-level test. The property modules use no sequence operator, so nothing
 in them is beyond what Verilator checks.
 
@@ -362,8 +541,10 @@ The following are not run in simulation:
   whose qwords are a fixed function of their address, which holds only in
   the proof.
 * The cover points and rules written in the wrappers themselves.
-* ``csh_fetch_props`` and ``csh_cpl_props``. They are not yet bound in
-  simulation.
+* ``csh_fetch_props``. It is not yet bound in simulation.
+* The ``a_lemma_*`` and ``a_rec_lemma_*`` lemmas of the cpl proofs. They
+  name rows of the RAM models and the shadow lists of the wrapper, which
+  exist only in the proof.
 
 7 Results
 =========
@@ -421,9 +602,10 @@ The following parts of the requirement list are not proved by these runs:
 
 * Every fetched entry yields exactly one completion with its own command
   and queue IDs. The proofs cover the pieces inside single units
-  (``a_record_once`` in ``csh_cmd``, ``a_free_once`` and ``a_entry_ids`` in
+  (``a_record_once`` in ``csh_cmd``, the ``a_rec_*`` assertions in
   ``csh_cpl``). The link from a fetched entry to its record through the
-  tracker is left to simulation against the reference model.
+  tracker, and the head stamp rule of ``csh_cmd`` (``m_rec_stamp``), are
+  left to simulation against the reference model.
 * The links listed in section 4 as covered by simulation only.
 * The fetch, completion, context and PRP map proofs are bounded at the
   depths in section 2. They say nothing about states first reached later,

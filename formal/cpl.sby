@@ -21,7 +21,7 @@ records_prove: depth 2
 pdr: mode prove
 bmc: mode bmc
 cq_bmc: depth 18
-records_bmc: depth 14
+records_bmc: depth 16
 timeout 840
 
 [engines]
@@ -37,9 +37,11 @@ cover:   read_slang -D CPL_COVER_GUIDE -I include -f cpl.f csh_formal_ram_sp.v -
 prep -top csh_cpl_formal
 flatten
 cq:      chformal -remove c:*a_rec_*
+records: chformal -assert2assume c:*a_cq_* c:*a_sq_* c:*a_lemma_*
 pdr: memory_map -formal
 cover: memory_map -formal
 prove: memory_map -formal
+bmc: memory_map -formal
 prove: opt_clean
 cover: opt_clean
 cover: chformal -assert -remove

@@ -206,7 +206,6 @@ module csh_cpl_formal (
                        (u_cpl.cpl_cq_fresh_q[q] && !u_cpl.cpl_cq_parked_q[q] &&
                         (u_cpl.u_csh_cpl_props.cq_tail_q[q*QPTR_W+:QPTR_W] == '0) &&
                         (u_cpl.u_csh_cpl_props.cq_head_q[q*QPTR_W+:QPTR_W] == '0))) &&
-                      (size_q[q*QPTR_W+:QPTR_W] >= 12'd1) && (size_q[q*QPTR_W+:QPTR_W] <= 12'd3) &&
                       (!u_cpl.u_csh_cpl_props.cq_known_q[q] ||
                        ((u_cpl.u_csh_cpl_props.cq_size_q[q*QPTR_W+:QPTR_W] == size_q[q*QPTR_W+:QPTR_W]) &&
                         (u_cpl.u_csh_cpl_props.cq_tail_q[q*QPTR_W+:QPTR_W] <= size_q[q*QPTR_W+:QPTR_W]) &&
@@ -229,6 +228,18 @@ module csh_cpl_formal (
     end
   end
 
+  // Checked in reset too, because the sizes are not reset
+  logic [NQ-1:0] lemma_size;
+
+  always_comb begin
+    for (int q = 0; q < NQ; q++) begin
+      lemma_size[q] = (size_q[q*QPTR_W+:QPTR_W] >= 12'd1) && (size_q[q*QPTR_W+:QPTR_W] <= 12'd3);
+    end
+  end
+
+  a_lemma_size :
+  assert property (@(posedge clk) &lemma_size);
+
   a_lemma_attr :
   assert property (@(posedge clk) !rst_n || &lemma_attr);
 
@@ -244,7 +255,9 @@ module csh_cpl_formal (
       u_cpl.u_attr.cpl_arq_sq_q || !u_cpl.cpl_attr_ok[u_cpl.u_attr.cpl_arq_qid_q[1:0]]);
 
   a_lemma_attr_one :
-  assert property (@(posedge clk) !rst_n || !(u_cpl.u_attr.cpl_arq_valid_q && u_cpl.u_attr.cpl_arq_wait_q));
+  assert property (@(posedge clk) !rst_n || (!(u_cpl.u_attr.cpl_arq_valid_q && u_cpl.u_attr.cpl_arq_wait_q) &&
+      !((u_cpl.u_attr.cpl_arq_valid_q || u_cpl.u_attr.cpl_arq_wait_q) && u_cpl.u_attr.cpl_arq_sq_q &&
+        u_cpl.u_attr.cpl_setup_valid_q)));
 
   a_lemma_attr_pend :
   assert property (@(posedge clk) !rst_n || ((u_cpl.u_attr.cpl_attr_pend_q & u_cpl.cpl_attr_ok) == '0));
@@ -264,6 +277,10 @@ module csh_cpl_formal (
        (u_cpl.u_attr.cpl_setup_cqid_q == u_cpl.u_csh_cpl_props.sq_cqid_q[setup_sq*6+:6]) &&
        (u_cpl.u_attr.cpl_setup_size_q == u_cpl.u_csh_cpl_props.sq_size_q[setup_sq*QPTR_W+:QPTR_W])));
 
+  wire [NQ*64-1:0]  attr_rows = {u_cpl.u_attr.u_attr.mem[3], u_cpl.u_attr.u_attr.mem[2],
+                                 u_cpl.u_attr.u_attr.mem[1], u_cpl.u_attr.u_attr.mem[0]};
+  wire [NQ*46-1:0]  sq_rows   = {u_cpl.u_sq_rows.mem[3], u_cpl.u_sq_rows.mem[2],
+                                 u_cpl.u_sq_rows.mem[1], u_cpl.u_sq_rows.mem[0]};
   wire [1:0]        s1_sq    = u_cpl.cpl_sq_s1[1:0];
   wire [1:0]        s2_sq    = u_cpl.cpl_sq_s2[1:0];
   wire [1:0]        s1_qid   = u_cpl.cpl_qid_s1[1:0];
@@ -273,6 +290,11 @@ module csh_cpl_formal (
   wire [1:0]        s2_op    = u_cpl.cpl_op_s2;
   wire [45:0]       s1_row   = u_cpl.cpl_sqrow_rdata;
   wire [45:0]       s2_row   = u_cpl.cpl_row_s2;
+  wire [29:0]       s1_ref   = {s1_size, u_cpl.u_csh_cpl_props.sq_cqid_q[s1_sq*6+:6],
+                               u_cpl.u_csh_cpl_props.sq_head_q[s1_sq*QPTR_W+:QPTR_W]};
+  wire [29:0]       s2_ref   = {u_cpl.u_csh_cpl_props.sq_size_q[s2_sq*QPTR_W+:QPTR_W],
+                               u_cpl.u_csh_cpl_props.sq_cqid_q[s2_sq*6+:6],
+                               u_cpl.u_csh_cpl_props.sq_head_q[s2_sq*QPTR_W+:QPTR_W]};
 
   a_lemma_s1 :
   assert property (@(posedge clk) !rst_n || !u_cpl.cpl_valid_s1 ||
@@ -281,11 +303,14 @@ module csh_cpl_formal (
         (s1_row[34+:QPTR_W] == s1_size) && (u_cpl.cpl_value_s1 <= s1_size) &&
         (past(u_cpl.cpl_value_s1, s1_size) == u_cpl.u_csh_cpl_props.sq_head_q[s1_sq*QPTR_W+:QPTR_W])) :
        (s1_op == 2'd1) ?
-       (u_cpl.u_csh_cpl_props.sq_known_q[s1_sq] && u_cpl.cpl_sq_ready_q[s1_sq]) :
+       (u_cpl.u_csh_cpl_props.sq_known_q[s1_sq] && u_cpl.cpl_sq_ready_q[s1_sq] && !u_cpl.cpl_sq_setup[s1_sq] &&
+        (sq_rows[s1_sq*46+16+:30] == s1_ref)) :
        (s1_op == 2'd2) ?
        (!u_cpl.cpl_gone_s1 && u_cpl.u_csh_cpl_props.cq_known_q[s1_qid] &&
-        (u_cpl.cpl_value_s1 <= u_cpl.u_csh_cpl_props.cq_size_q[s1_qid*QPTR_W+:QPTR_W])) :
-       (u_cpl.cpl_sq_setup[s1_sq] ||
+        (u_cpl.cpl_value_s1 <= u_cpl.u_csh_cpl_props.cq_size_q[s1_qid*QPTR_W+:QPTR_W]) &&
+        (attr_rows[s1_qid*64+52+:QPTR_W] == u_cpl.u_csh_cpl_props.cq_size_q[s1_qid*QPTR_W+:QPTR_W]) &&
+        (attr_rows[s1_qid*64+:52] == u_cpl.u_csh_cpl_props.cq_base_q[s1_qid*52+:52])) :
+       (u_cpl.cpl_sq_setup[s1_sq] && u_cpl.u_csh_cpl_props.sq_known_q[s1_sq] ||
         u_cpl.u_csh_cpl_props.sq_known_q[s1_sq] && (u_cpl.u_csh_cpl_props.sq_head_q[s1_sq*QPTR_W+:QPTR_W] == '0) &&
         (u_cpl.cpl_qid_s1 == u_cpl.u_csh_cpl_props.sq_cqid_q[s1_sq*6+:6]) && (u_cpl.cpl_value_s1 == s1_size))));
 
@@ -295,12 +320,13 @@ module csh_cpl_formal (
        (!u_cpl.cpl_gone_s2 && (u_cpl.cpl_cq_s2 < NQ) && u_cpl.u_csh_cpl_props.cq_known_q[s2_cq] &&
         (u_cpl.cpl_value_s2 <= u_cpl.u_csh_cpl_props.cq_size_q[s2_cq*QPTR_W+:QPTR_W]) &&
         (u_cpl.cpl_fresh_s2 == u_cpl.cpl_cq_fresh_q[s2_cq])) :
-       (((s2_op == 2'd3) && u_cpl.cpl_sq_setup[s2_sq]) ||
+       (((s2_op == 2'd3) && u_cpl.cpl_sq_setup[s2_sq] && u_cpl.u_csh_cpl_props.sq_known_q[s2_sq]) ||
         u_cpl.u_csh_cpl_props.sq_known_q[s2_sq] &&
         (s2_row[16+:QPTR_W] == u_cpl.u_csh_cpl_props.sq_head_q[s2_sq*QPTR_W+:QPTR_W]) &&
         (s2_row[28+:6] == u_cpl.u_csh_cpl_props.sq_cqid_q[s2_sq*6+:6]) &&
         (s2_row[34+:QPTR_W] == u_cpl.u_csh_cpl_props.sq_size_q[s2_sq*QPTR_W+:QPTR_W]) &&
         (!u_cpl.cpl_impl_s2 || (s2_op == 2'd1)) &&
+        ((s2_op != 2'd1) || (!u_cpl.cpl_sq_setup[s2_sq] && (sq_rows[s2_sq*46+16+:30] == s2_ref))) &&
         (!u_cpl.cpl_held_s2 ||
          ((u_cpl.cpl_cq_s2 == u_cpl.u_csh_cpl_props.sq_cqid_q[s2_sq*6+:6]) && u_cpl.u_csh_cpl_props.cq_known_q[s2_cq] &&
           (u_cpl.cpl_fresh_s2 == u_cpl.cpl_cq_fresh_q[s2_cq]))))));
@@ -451,6 +477,7 @@ module csh_cpl_formal (
     for (int s = 0; s < NQ; s++) begin
       lemma_list[s] = (p_count[s*9+:9] == seq_gap(tseq_q[s*SEQ_W+:SEQ_W], hseq_q[s*SEQ_W+:SEQ_W])) &&
                       (p_count[s*9+:9] <= NCTX) &&
+                      (!u_cpl.cpl_sq_setup[s] || (p_count[s*9+:9] == '0)) &&
                       ((p_count[s*9+:9] == '0) ||
                        ((p_lhead[s*8+:8] < NCTX) && (p_ltail[s*8+:8] < NCTX) &&
                         listed_q[p_lhead[s*8+:3]] && (p_sqid[p_lhead[s*8+:3]*6+:6] == 6'(s)) &&
@@ -477,6 +504,19 @@ module csh_cpl_formal (
         (u_cpl.cpl_list_valid_q[s1_sq] == ((s1_op == 2'd0) ? (s1_count > 9'd1) : (s1_count != '0)))) &&
        (!u_cpl.cpl_valid_s2 || u_cpl.cpl_db_s2 ||
         (u_cpl.cpl_list_valid_q[s2_sq] == ((s2_op == 2'd0) ? (s2_count > 9'd1) : (s2_count != '0))))));
+
+  // An SQ is set up only while it holds no record
+  a_rec_lemma_list_setup :
+  assert property (@(posedge clk) !rst_n ||
+      ((!u_cpl.cpl_valid_s1 || (s1_op != 2'd3) || (s1_count == '0)) &&
+       (!u_cpl.cpl_valid_s2 || (s2_op != 2'd3) || (s2_count == '0))));
+
+  a_rec_lemma_list_post :
+  assert property (@(posedge clk) !rst_n ||
+      ((!u_cpl.cpl_valid_s1 || (s1_op != 2'd1) ||
+        ((s1_count != '0) && (sq_rows[s1_sq*46+:16] == {p_ltail[s1_sq*8+:8], p_lhead[s1_sq*8+:8]}))) &&
+       (!u_cpl.cpl_valid_s2 || (s2_op != 2'd1) ||
+        ((s2_count != '0) && (sq_rows[s2_sq*46+:16] == {p_ltail[s2_sq*8+:8], p_lhead[s2_sq*8+:8]})))));
 
   a_rec_lemma_list_s1 :
   assert property (@(posedge clk) !rst_n || !u_cpl.cpl_valid_s1 || (s1_op != 2'd0) ||
