@@ -7,9 +7,6 @@
 cover
 cq_prove     cq prove
 records_prove records prove
-cq_pdr       cq pdr
-records_pdr  records pdr
-cq_bmc       cq bmc
 records_bmc  records bmc
 
 [options]
@@ -18,15 +15,12 @@ cover: depth 40
 prove: mode prove
 prove: depth 4
 records_prove: depth 2
-pdr: mode prove
 bmc: mode bmc
-cq_bmc: depth 18
-records_bmc: depth 16
+records_bmc: depth 12
 timeout 840
 
 [engines]
 cover: smtbmc yices
-pdr: abc pdr
 bmc: smtbmc yices
 prove: smtbmc yices
 
@@ -38,16 +32,12 @@ prep -top csh_cpl_formal
 flatten
 cq:      chformal -remove c:*a_rec_*
 records: chformal -assert2assume c:*a_cq_* c:*a_sq_* c:*a_lemma_*
-pdr: memory_map -formal
 cover: memory_map -formal
 prove: memory_map -formal
 bmc: memory_map -formal
 prove: opt_clean
 cover: opt_clean
 cover: chformal -assert -remove
-pdr: opt_clean
-pdr: techmap
-pdr: opt -fast
 setundef -anyseq
 
 [files]

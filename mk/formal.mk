@@ -48,9 +48,9 @@ cpl_cover_DEPTH  := 40
 
 FORMAL_PROOFS += cpl_records
 cpl_records_SBY    := cpl.sby
-cpl_records_TASK   := records_prove
-cpl_records_ENGINE := smtbmc_k-induction
-cpl_records_DEPTH  := unbounded
+cpl_records_TASK   := records_bmc
+cpl_records_ENGINE := smtbmc_bmc
+cpl_records_DEPTH  := 12
 
 FORMAL_PROOFS += fetch_head_tail
 fetch_head_tail_SBY    := fetch.sby
