@@ -123,8 +123,8 @@ requirement each one covers.
        entry carrying its own SQID, CID, status and dwords, in the order of
        its SQ, and is dropped only for a deleting SQ or a stopping
        controller (``a_rec_*``, section 2.1)
-     - smtbmc k-induction
-     - unbounded
+     - smtbmc bmc
+     - 12
    * - prp_segments
      - csh_prp_lookup
      - Segment 0 of a resolved chunk is not longer than the chunk, is not
@@ -236,8 +236,9 @@ The properties are listed in the following table.
        the reference list
      - cpl_records
 
-Both proofs are k-induction at depth 4 (smtbmc with Yices). Induction
-closes with lemmas that are asserted and proved with the properties. The
+cpl_cq is k-induction at depth 4 (smtbmc with Yices) and is unbounded.
+Induction closes with lemmas that are asserted and proved with the
+properties. The
 ``a_lemma_*`` lemmas in ``csh_cpl_formal.sv`` tie the rows of the CQ, SQ
 and attribute RAM models to the reference whenever no operation holds them,
 keep the pending attribute read away from a valid copy, and give the
@@ -246,8 +247,24 @@ cpl_records, number the records of each SQ list in a shadow of the wrapper
 and tie the record RAM, the link RAM, the list fields of the SQ rows, the
 output queue and the free register to the reference. cpl_cq uses the free
 model of ``csh_ram_sp`` for the record and link RAMs and drops the
-``a_rec_*`` assertions. cpl_records uses the model that holds every row and
-checks every assertion.
+``a_rec_*`` assertions. cpl_records uses the model that holds every row.
+It assumes the assertions that cpl_cq proves (``a_cq_*``, ``a_sq_*``,
+``a_lemma_*``), which is sound because the free model allows every
+behaviour of the exact one.
+
+cpl_records is not unbounded. Its k-induction task (``records_prove``,
+depth 2) passed the base case, but the induction step was still undecided
+when the 840-second limit was reached, in two runs on a host with a load
+average of about 36 (the second with the cpl_cq assertions assumed). Every
+counterexample to induction found before that was removed by a lemma, and
+the lemmas are kept. ``make formal`` therefore runs the bounded task
+``records_bmc`` at depth 12, the deepest that finished in a few minutes on
+that host (step 11 alone took 4.5 minutes). This is a miss: the first CQ
+entry is written at step 15 and the first free follows at step 16, so
+within depth 12 the assertions on entries and frees (``a_rec_free_*``,
+``a_rec_entry_*``, ``a_rec_order``) are never exercised, and only the list
+properties of the records taken are checked. The entry and free properties
+are checked in simulation by the binds of section 6.
 
 The rules assumed by both proofs are listed in section 3. Two of them are
 written in ``csh_cpl_props`` and so also run in simulation:
@@ -278,19 +295,19 @@ following table.
      - csh_cpl
      - ``a_rec_free_once``
      - ``m_free_recorded`` of cmd_owner
-     - cpl_records
+     - unproved (cpl_records at depth 12 reaches no free)
    * - A free names the SQ of its record
      - csh_cpl
      - ``a_rec_free_sqid``
      - the ``cpl_free`` rule of fetch_head_tail and fetch_inflight, for the
        SQ ID only
-     - cpl_records
+     - unproved (as above)
    * - One CQ entry per record with its own SQ ID and CID, never dropped
        while the CQ is full
      - csh_cpl
      - ``a_rec_entry_once``, ``a_rec_entry_ids``, ``a_rec_free_entry``
      - requirement
-     - cpl_records
+     - unproved (cpl_records at depth 12 reaches no entry)
    * - Head stamps lie inside the SQ and do not pass its tail
      - csh_cmd
      - none
@@ -331,7 +348,24 @@ needs four entries and three accepted doorbells, so it is reached at step
 about five steps more. The phase of that entry is covered by the
 unbounded proof, not by a cover.
 
-RUNTABLE
+The three tasks were run by ``make -f mk/formal.mk formal-proofs`` with
+``FORMAL_PROOFS`` set to each of them, two at a time, on the revision of
+this section (Yosys 0.69, Yices 2.7.0), on a host with a load average of
+about 31 on eight cores. The results are listed in the following table.
+The whole of ``make formal`` was not run after these changes.
+
+===========  ==================  =========  =======  ========
+Proof        Engine              Depth      Result   Time (s)
+===========  ==================  =========  =======  ========
+cpl_cq       smtbmc k-induction  unbounded  PASS     97
+cpl_records  smtbmc bmc          12         PASS     169
+cpl_cover    smtbmc cover        40         PASS     374
+===========  ==================  =========  =======  ========
+
+Before the induction lemmas were written, abc pdr ran on cpl_cq with these
+queue sizes for about 6 minutes without a result, and smtbmc bmc needed
+34 seconds for step 14 alone, with the time doubling at each step, so a
+bounded proof could not have reached the second wrap at step 30.
 
 3 Assumptions
 =============
@@ -549,6 +583,10 @@ The following are not run in simulation:
 7 Results
 =========
 
+The cpl rows of the following table come from the bounded tasks that
+``make formal`` ran before the cpl proofs were changed. The current cpl
+results are in section 2.1.
+
 The results of the last run of ``make formal`` (Yosys 0.69, SBY 0.68,
 Yices 2.7.0, Bitwuzla 0.8.2), on the RTL of this revision, are listed in the
 following table. The run used ``FORMAL_JOBS=4`` on a shared host with a load
@@ -607,8 +645,8 @@ The following parts of the requirement list are not proved by these runs:
   tracker, and the head stamp rule of ``csh_cmd`` (``m_rec_stamp``), are
   left to simulation against the reference model.
 * The links listed in section 4 as covered by simulation only.
-* The fetch, completion, context and PRP map proofs are bounded at the
-  depths in section 2. They say nothing about states first reached later,
+* The fetch, completion record, context and PRP map proofs are bounded at
+  the depths in section 2. They say nothing about states first reached later,
   for example a queue of more than 16 entries.
 * The SQ head property is proved for queues of up to 16 entries, so the
   4 KiB page limit of an SQ read is never the smallest limit in the proof.
@@ -619,4 +657,7 @@ The following parts of the requirement list are not proved by these runs:
   reads, traffic of other contexts in the pending store and the upper
   address bits are not explored. The chained list case is not reached
   within its depth.
+* The cpl proofs give CQs and SQs 2 to 4 entries, so CQs whose entries
+  span more than one 4 KiB page, and the address carry into the base, are
+  not explored. Within that range cpl_cq is unbounded.
 * Resets other than the first cycle are not explored.

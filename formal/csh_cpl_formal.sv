@@ -147,8 +147,8 @@ module csh_cpl_formal (
   // ----------------------------------------------------------------------------
   // Queue sizes and attribute rows
   // ----------------------------------------------------------------------------
-  // Queues of 2 to 4 entries wrap within a few posts, so every wrap and full
-  // case falls inside the proof depth.
+  // Queues of 2 to 4 entries wrap within a few entries, so wraps and full
+  // queues come early in the traces.
   logic [NQ*QPTR_W-1:0] size_q = {NQ{12'd1}};
 
   always_ff @(posedge clk) begin
@@ -174,7 +174,7 @@ module csh_cpl_formal (
   // CQ head doorbells
   // ----------------------------------------------------------------------------
   // The register file has already checked the queue and the value against
-  // the size, so any value below the size reaches the unit.
+  // the size, so any value up to the size field reaches the unit.
   always_comb begin
     if (regs_cq_db_valid) begin
       assume (rst_n);
