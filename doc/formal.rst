@@ -530,12 +530,6 @@ Cover                      Task            Case                                 
 ``c_split_full_page``      dma_rd_split    4096-byte chunk split into reads ends                10
 ``c_two_segments``         prp             Chunk resolved into two segments                     8
 ``c_free``                 fetch           Last entry of SQ 0 in flight is freed                14
-``c_cq_refused``           cpl_cover       CQ head doorbell refused                             9
-``c_sq_head_wrap``         cpl_cover       Entry after a head stamp at the last SQ slot         14
-``c_rec_dropped``          cpl_cover       Record freed without an entry                        16
-``c_cq_full``              cpl_cover       CQ found full and the entry held back                18
-``c_cq_released``          cpl_cover       Entry written to a CQ after it was held back         23
-``c_cq_second_wrap``       cpl_cover       Entry that wraps the CQ tail a second time           30
 ``c_head_wrap``            fetch           Consumed head of an SQ wraps to 0                    none
 =========================  ==============  ===================================================  ======
 
@@ -556,8 +550,8 @@ task of prp_map within 18 steps in 8 minutes, so chained lists are proved by
 none of these runs. The unit test ``prp_chain`` and the top-level test
 ``prp_chain_across_page`` cover them in simulation. The cover steps of the
 dma_rd_split, prp and fetch tasks come from separate runs of their cover
-tasks, which are not part of ``make formal``. The cpl_cover task is part of
-``make formal`` and runs under the cover guide of section 2.1.
+tasks, which are not part of ``make formal``. The cover points of
+cpl_cover, which ``make formal`` runs, are listed in section 2.1.
 
 6 Assertions in simulation
 ==========================
