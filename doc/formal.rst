@@ -238,8 +238,8 @@ The properties are listed in the following table.
 
 cpl_cq is k-induction at depth 4 (smtbmc with Yices) and is unbounded.
 Induction closes with lemmas that are asserted and proved with the
-properties. The
-``a_lemma_*`` lemmas in ``csh_cpl_formal.sv`` tie the rows of the CQ, SQ
+properties. The ``a_lemma_*`` lemmas in ``csh_cpl_formal.sv`` tie the rows
+of the CQ, SQ
 and attribute RAM models to the reference whenever no operation holds them,
 keep the pending attribute read away from a valid copy, and give the
 contents of each pipeline stage. The ``a_rec_lemma_*`` lemmas, read only by
@@ -259,8 +259,10 @@ average of about 36 (the second with the cpl_cq assertions assumed). Every
 counterexample to induction found before that was removed by a lemma, and
 the lemmas are kept. ``make formal`` therefore runs the bounded task
 ``records_bmc`` at depth 12, the deepest that finished in a few minutes on
-that host (step 11 alone took 4.5 minutes). This is a miss: the first CQ
-entry is written at step 15 and the first free follows at step 16, so
+that host (step 11 alone took 4.5 minutes). This is a miss: in the cover
+traces the first CQ entry is written at step 15 and the first free follows
+at step 16, and the CQ and SQ set-up before them takes the same number of
+steps without the cover guide, so
 within depth 12 the assertions on entries and frees (``a_rec_free_*``,
 ``a_rec_entry_*``, ``a_rec_order``) are never exercised, and only the list
 properties of the records taken are checked. The entry and free properties
