@@ -261,8 +261,8 @@ the lemmas are kept. ``make formal`` therefore runs the bounded task
 ``records_bmc`` at depth 12, the deepest that finished in a few minutes on
 that host (step 11 alone took 4.5 minutes). This is a miss: in the cover
 traces the first CQ entry is written at step 15 and the first free follows
-at step 16, and the CQ and SQ set-up before them takes the same number of
-steps without the cover guide, so
+at step 16 (a cover run without the guide also found the first full CQ
+at step 18), so
 within depth 12 the assertions on entries and frees (``a_rec_free_*``,
 ``a_rec_entry_*``, ``a_rec_order``) are never exercised, and only the list
 properties of the records taken are checked. The entry and free properties
