@@ -254,8 +254,9 @@ behaviour of the exact one.
 
 cpl_records is not unbounded. Its k-induction task (``records_prove``,
 depth 2) passed the base case, but the induction step was still undecided
-when the 840-second limit was reached, in two runs on a host with a load
-average of about 36 (the second with the cpl_cq assertions assumed). Every
+when the 840-second limit was reached, in two runs with Yices on a host
+with a load average of about 36 (the second with the cpl_cq assertions
+assumed) and in one run each with Bitwuzla and Boolector. Every
 counterexample to induction found before that was removed by a lemma, and
 the lemmas are kept. ``make formal`` therefore runs the bounded task
 ``records_bmc`` at depth 12, the deepest that finished in a few minutes on
