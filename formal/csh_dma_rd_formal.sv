@@ -88,6 +88,26 @@ module csh_dma_rd_formal (
   );
 
   // ----------------------------------------------------------------------------
+  // Steady stream for the cover task
+  // ----------------------------------------------------------------------------
+  // The cover task holds data requests valid, adds fetch and PRP reads once
+  // 28 data reads are open, keeps AR ready and lands nothing, so it searches
+  // one run of about 64 cycles. These rules only narrow the proof
+  // environment.
+`ifdef CSH_COVER_STREAM
+  always_comb begin
+    assume (chunk_req_valid);
+    assume (fetch_hrd_valid == (data_count == 6'd28));
+    assume (prp_hrd_valid == (data_count == 6'd28));
+    assume (m_axi_host_arready);
+    assume (!land_free_valid);
+    assume (fetch_hrd_addr == '0 && fetch_hrd_beats == 5'd2 && fetch_hrd_cookie == '0);
+    assume (prp_hrd_addr == '0 && prp_hrd_beats == 5'd2 && prp_hrd_cookie == '0);
+    assume (chunk_req_data == '0);
+  end
+`endif
+
+  // ----------------------------------------------------------------------------
   // Reachability
   // ----------------------------------------------------------------------------
   c_data_limit :

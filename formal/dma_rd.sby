@@ -19,10 +19,11 @@ induction: depth 8
 [engines]
 pdr: abc pdr
 induction: smtbmc yices
-cover: smtbmc yices
+cover: smtbmc bitwuzla
 
 [script]
-read_slang -I include -f dma_rd.f --top csh_dma_rd_formal
+~cover: read_slang -I include -f dma_rd.f --top csh_dma_rd_formal
+cover: read_slang -I include -D CSH_COVER_STREAM -f dma_rd.f --top csh_dma_rd_formal
 prep -top csh_dma_rd_formal
 flatten
 pdr: memory_map -formal

@@ -70,6 +70,12 @@ dma_rd_tags_TASK   := induction
 dma_rd_tags_ENGINE := smtbmc_k-induction
 dma_rd_tags_DEPTH  := unbounded
 
+FORMAL_PROOFS += dma_rd_cover
+dma_rd_cover_SBY    := dma_rd.sby
+dma_rd_cover_TASK   := cover
+dma_rd_cover_ENGINE := smtbmc_cover
+dma_rd_cover_DEPTH  := 70
+
 FORMAL_PROOFS += dma_rd_split
 dma_rd_split_SBY    := dma_rd_split.sby
 dma_rd_split_TASK   := induction
