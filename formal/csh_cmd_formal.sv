@@ -291,22 +291,6 @@ module csh_cmd_formal (
   );
 
   // ----------------------------------------------------------------------------
-  // Context and queue IDs in range
-  // ----------------------------------------------------------------------------
-  // Context inputs are otherwise free, so stray slots, returns, dones and
-  // firmware completions all reach the owner check.
-  always_comb begin
-    assume (fetch_cmd_sqid < NQ);
-    assume (cpl_free_sqid < NQ);
-    assume (be_tslot_ctx < NCTX);
-    assume (be_tdone_ctx < NCTX);
-    assume (fw_dma_ctx < NCTX);
-    assume (fw_cpl_ctx < NCTX);
-    assume (dma_ret_ctx < NCTX);
-    assume (cpl_free_ctx < NCTX);
-  end
-
-  // ----------------------------------------------------------------------------
   // Reachability
   // ----------------------------------------------------------------------------
   c_fw_completion :

@@ -4,14 +4,22 @@
 // ============================================================================
 
 module csh_cmd_props #(
-    parameter int NUM_CTX = 256,
-    parameter int CTX_W   = 8,
-    parameter int XFER_W  = 19,
-    parameter int CHUNK_W = 6
+    parameter int NUM_QUEUES = 33,
+    parameter int NUM_CTX    = 256,
+    parameter int CTX_W      = 8,
+    parameter int QID_W      = 6,
+    parameter int QPTR_W     = 12,
+    parameter int CID_W      = 16,
+    parameter int XFER_W     = 19,
+    parameter int CHUNK_W    = 6
 ) (
     input logic             clk,
     input logic             rst_n,
-    input logic             pop,
+    input logic              accept,
+    input logic [QID_W-1:0]  accept_sqid,
+    input logic [CID_W-1:0]  accept_cid,
+    input logic [QPTR_W-1:0] accept_slot,
+    input logic              pop,
     input logic             pop_fw,
     input logic [CTX_W-1:0] pop_ctx,
     input logic             disp_valid,
@@ -21,8 +29,29 @@ module csh_cmd_props #(
     input logic             cpl_valid,
     input logic             cpl_ready,
     input logic [CTX_W-1:0] cpl_ctx,
+    input logic [QID_W-1:0]  cpl_sqid,
+    input logic [CID_W-1:0]  cpl_cid,
+    input logic [QPTR_W-1:0] cpl_slot,
+    input logic [QPTR_W-1:0] cpl_head_slot,
+    input logic              cpl_aborted,
+    input logic              cpl_failed,
+    input logic              rec_load,
+    input logic [QID_W-1:0]  rec_sqid,
     input logic             free_valid,
     input logic [CTX_W-1:0] free_ctx,
+    input logic [QID_W-1:0] free_sqid,
+    input logic             fetch_valid,
+    input logic [QID_W-1:0] fetch_sqid,
+    input logic             slot_valid,
+    input logic [CTX_W-1:0] slot_ctx,
+    input logic             done_valid,
+    input logic [CTX_W-1:0] done_ctx,
+    input logic             fwdma_valid,
+    input logic [CTX_W-1:0] fwdma_ctx,
+    input logic             fwcpl_valid,
+    input logic [CTX_W-1:0] fwcpl_in_ctx,
+    input logic             ret_valid,
+    input logic [CTX_W-1:0] ret_ctx,
     input logic             fwcpl_ok,
     input logic [CTX_W-1:0] fwcpl_ctx,
     input logic [XFER_W-1:0]  disp_len,
@@ -157,5 +186,116 @@ module csh_cmd_props #(
   a_disp_owner :
   assert property (@(posedge clk) !rst_n || !disp_valid ||
       ((own_q[disp_ctx*2+:2] == (disp_fw ? FW : HW)) && !disp_q[disp_ctx[IDX_W-1:0]] && !rec_q[disp_ctx[IDX_W-1:0]]));
+
+  // ----------------------------------------------------------------------------
+  // Identifiers of each allocation
+  // ----------------------------------------------------------------------------
+  // Every accepted entry takes the head of the free list in the same cycle,
+  // and its record carries the SQID, CID and slot of that entry.
+  logic [NUM_CTX*QID_W-1:0]  sqid_q;
+  logic [NUM_CTX*CID_W-1:0]  cid_q;
+  logic [NUM_CTX*QPTR_W-1:0] slot_q;
+
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      sqid_q[pop_ctx[IDX_W-1:0]*QID_W+:QID_W]   <= accept_sqid;
+      cid_q[pop_ctx[IDX_W-1:0]*CID_W+:CID_W]    <= accept_cid;
+      slot_q[pop_ctx[IDX_W-1:0]*QPTR_W+:QPTR_W] <= accept_slot;
+    end
+  end
+
+  a_accept_pop :
+  assert property (@(posedge clk) !rst_n || (accept == pop));
+
+  a_record_sqid :
+  assert property (@(posedge clk) !rst_n || !cpl_valid || (cpl_sqid == sqid_q[cpl_ctx[IDX_W-1:0]*QID_W+:QID_W]));
+
+  a_record_cid :
+  assert property (@(posedge clk) !rst_n || !cpl_valid || (cpl_cid == cid_q[cpl_ctx[IDX_W-1:0]*CID_W+:CID_W]));
+
+  a_record_slot :
+  assert property (@(posedge clk) !rst_n || !cpl_valid ||
+      (cpl_slot == slot_q[cpl_ctx[IDX_W-1:0]*QPTR_W+:QPTR_W]));
+
+  // Records of every path
+  wire record = rst_n && cpl_valid && cpl_ready;
+
+  c_record_hw :
+  cover property (@(posedge clk) record && !cpl_failed && (own_q[cpl_ctx*2+:2] == HW));
+
+  c_record_fw :
+  cover property (@(posedge clk) record && (own_q[cpl_ctx*2+:2] == FW));
+
+  c_record_aborted :
+  cover property (@(posedge clk) record && cpl_aborted);
+
+  c_record_failed :
+  cover property (@(posedge clk) record && cpl_failed && !cpl_aborted);
+
+  // ----------------------------------------------------------------------------
+  // Newest accepted slot per SQ
+  // ----------------------------------------------------------------------------
+  // Reference of the stamp rows. A row is valid once an entry of its SQ was
+  // accepted, and a record loads the newest slot, the one accepted in the
+  // same cycle included.
+  logic [NUM_QUEUES-1:0]        newest_valid_q;
+  logic [NUM_QUEUES*QPTR_W-1:0] newest_q;
+  logic [QPTR_W-1:0]            head_ref_q;
+
+  wire              load_hit = accept && (accept_sqid == rec_sqid);
+  wire [QPTR_W-1:0] load_ref = load_hit ? accept_slot : newest_q[rec_sqid*QPTR_W+:QPTR_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      newest_valid_q <= '0;
+    end else if (accept && (32'(accept_sqid) < NUM_QUEUES)) begin
+      newest_valid_q[accept_sqid] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept && (32'(accept_sqid) < NUM_QUEUES)) begin
+      newest_q[accept_sqid*QPTR_W+:QPTR_W] <= accept_slot;
+    end
+    if (rec_load) begin
+      head_ref_q <= load_ref;
+    end
+  end
+
+  a_stamp_row_valid :
+  assert property (@(posedge clk) !rst_n || !rec_load || newest_valid_q[rec_sqid] || load_hit);
+
+  a_stamp_head :
+  assert property (@(posedge clk) !rst_n || !cpl_valid || (cpl_head_slot == head_ref_q));
+
+  // ----------------------------------------------------------------------------
+  // Inputs from other units
+  // ----------------------------------------------------------------------------
+  // Assumed by the context proof. The SQ and context numbers that other
+  // units hand in lie inside the configured sizes
+  // whenever their valid is asserted.
+  m_fetch_sqid :
+  assume property (@(posedge clk) !rst_n || !fetch_valid || (32'(fetch_sqid) < NUM_QUEUES));
+
+  m_free_sqid :
+  assume property (@(posedge clk) !rst_n || !free_valid || (32'(free_sqid) < NUM_QUEUES));
+
+  m_free_ctx :
+  assume property (@(posedge clk) !rst_n || !free_valid || (32'(free_ctx) < NUM_CTX));
+
+  m_ret_ctx :
+  assume property (@(posedge clk) !rst_n || !ret_valid || (32'(ret_ctx) < NUM_CTX));
+
+  m_slot_ctx :
+  assume property (@(posedge clk) !rst_n || !slot_valid || (32'(slot_ctx) < NUM_CTX));
+
+  m_done_ctx :
+  assume property (@(posedge clk) !rst_n || !done_valid || (32'(done_ctx) < NUM_CTX));
+
+  m_fwdma_ctx :
+  assume property (@(posedge clk) !rst_n || !fwdma_valid || (32'(fwdma_ctx) < NUM_CTX));
+
+  m_fwcpl_ctx :
+  assume property (@(posedge clk) !rst_n || !fwcpl_valid || (32'(fwcpl_in_ctx) < NUM_CTX));
 
 endmodule

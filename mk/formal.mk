@@ -28,6 +28,18 @@ cmd_owner_TASK   := owner_bmc
 cmd_owner_ENGINE := smtbmc_bmc
 cmd_owner_DEPTH  := 28
 
+FORMAL_PROOFS += cmd_freelist
+cmd_freelist_SBY    := cmd_freelist.sby
+cmd_freelist_TASK   := induction
+cmd_freelist_ENGINE := smtbmc_k-induction
+cmd_freelist_DEPTH  := unbounded
+
+FORMAL_PROOFS += cmd_freelist_cover
+cmd_freelist_cover_SBY    := cmd_freelist.sby
+cmd_freelist_cover_TASK   := cover
+cmd_freelist_cover_ENGINE := smtbmc_cover
+cmd_freelist_cover_DEPTH  := 30
+
 FORMAL_PROOFS += prp_map
 prp_map_SBY    := prp_map.sby
 prp_map_TASK   := map_bmc
