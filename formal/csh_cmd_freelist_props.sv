@@ -41,6 +41,8 @@ module csh_cmd_freelist_props #(
     input logic [COUNT_W-1:0]  free_count
 );
 
+  localparam int IDX_W = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1;
+
   // ----------------------------------------------------------------------------
   // Reference pool
   // ----------------------------------------------------------------------------
@@ -72,13 +74,13 @@ module csh_cmd_freelist_props #(
 
   m_free_held :
   assume property (@(posedge clk) !rst_n || !free_valid ||
-      ((32'(free_ctx) < NUM_CTX) && !pool_q[free_ctx]));
+      ((32'(free_ctx) < NUM_CTX) && !pool_q[free_ctx[IDX_W-1:0]]));
 
   // ----------------------------------------------------------------------------
   // Exclusive allocation
   // ----------------------------------------------------------------------------
   a_pop_pool :
-  assert property (@(posedge clk) !rst_n || !pop || ((32'(head_ctx) < NUM_CTX) && pool_q[head_ctx]));
+  assert property (@(posedge clk) !rst_n || !pop || ((32'(head_ctx) < NUM_CTX) && pool_q[head_ctx[IDX_W-1:0]]));
 
   // ----------------------------------------------------------------------------
   // Copies of the list RAM rows and prefetch slots

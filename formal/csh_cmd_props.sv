@@ -11,51 +11,56 @@ module csh_cmd_props #(
     parameter int QPTR_W     = 12,
     parameter int CID_W      = 16,
     parameter int XFER_W     = 19,
-    parameter int CHUNK_W    = 6
+    parameter int CHUNK_W    = 6,
+    parameter int SQE_W      = 512,
+    parameter int MAX_LEN    = 262144
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic              accept,
-    input logic [QID_W-1:0]  accept_sqid,
-    input logic [CID_W-1:0]  accept_cid,
-    input logic [QPTR_W-1:0] accept_slot,
-    input logic              pop,
-    input logic             pop_fw,
-    input logic [CTX_W-1:0] pop_ctx,
-    input logic             disp_valid,
-    input logic             disp_ready,
-    input logic [CTX_W-1:0] disp_ctx,
-    input logic             disp_fw,
-    input logic             cpl_valid,
-    input logic             cpl_ready,
-    input logic [CTX_W-1:0] cpl_ctx,
-    input logic [QID_W-1:0]  cpl_sqid,
-    input logic [CID_W-1:0]  cpl_cid,
-    input logic [QPTR_W-1:0] cpl_slot,
-    input logic [QPTR_W-1:0] cpl_head_slot,
-    input logic              cpl_aborted,
-    input logic              cpl_failed,
-    input logic              rec_load,
-    input logic [QID_W-1:0]  rec_sqid,
-    input logic             free_valid,
-    input logic [CTX_W-1:0] free_ctx,
-    input logic [QID_W-1:0] free_sqid,
-    input logic             fetch_valid,
-    input logic [QID_W-1:0] fetch_sqid,
-    input logic             slot_valid,
-    input logic [CTX_W-1:0] slot_ctx,
-    input logic             done_valid,
-    input logic [CTX_W-1:0] done_ctx,
-    input logic             fwdma_valid,
-    input logic [CTX_W-1:0] fwdma_ctx,
-    input logic             fwcpl_valid,
-    input logic [CTX_W-1:0] fwcpl_in_ctx,
-    input logic             ret_valid,
-    input logic [CTX_W-1:0] ret_ctx,
-    input logic             fwcpl_ok,
-    input logic [CTX_W-1:0] fwcpl_ctx,
+    input logic               clk,
+    input logic               rst_n,
+    input logic               accept,
+    input logic [QID_W-1:0]   accept_sqid,
+    input logic [CID_W-1:0]   accept_cid,
+    input logic [QPTR_W-1:0]  accept_slot,
+    input logic               pop,
+    input logic               pop_fw,
+    input logic [CTX_W-1:0]   pop_ctx,
+    input logic               head_valid,
+    input logic               disp_valid,
+    input logic               disp_ready,
+    input logic [CTX_W-1:0]   disp_ctx,
+    input logic               disp_fw,
     input logic [XFER_W-1:0]  disp_len,
+    input logic [SQE_W-1:0]   disp_sqe,
+    input logic               cpl_valid,
+    input logic               cpl_ready,
+    input logic [CTX_W-1:0]   cpl_ctx,
+    input logic [QID_W-1:0]   cpl_sqid,
+    input logic [CID_W-1:0]   cpl_cid,
+    input logic [QPTR_W-1:0]  cpl_slot,
+    input logic [QPTR_W-1:0]  cpl_head_slot,
+    input logic               cpl_aborted,
+    input logic               cpl_failed,
+    input logic               rec_load,
+    input logic [QID_W-1:0]   rec_sqid,
+    input logic               free_valid,
+    input logic [CTX_W-1:0]   free_ctx,
+    input logic [QID_W-1:0]   free_sqid,
+    input logic               fetch_valid,
+    input logic [QID_W-1:0]   fetch_sqid,
+    input logic               slot_valid,
+    input logic [CTX_W-1:0]   slot_ctx,
+    input logic               done_valid,
+    input logic [CTX_W-1:0]   done_ctx,
+    input logic               fwdma_valid,
+    input logic [CTX_W-1:0]   fwdma_ctx,
+    input logic               fwcpl_valid,
+    input logic [CTX_W-1:0]   fwcpl_in_ctx,
+    input logic               ret_valid,
+    input logic [CTX_W-1:0]   ret_ctx,
+    input logic               fwcpl_ok,
+    input logic [CTX_W-1:0]   fwcpl_ctx,
     input logic               chunk_valid,
+    input logic               chunk_ready,
     input logic [CTX_W-1:0]   chunk_ctx,
     input logic [CHUNK_W-1:0] chunk_index,
     input logic [12:0]        chunk_nbytes,
@@ -64,7 +69,8 @@ module csh_cmd_props #(
     input logic               chunk_fw
 );
 
-  localparam int IDX_W = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1;
+  localparam int IDX_W  = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1;
+  localparam int QIDX_W = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
 
   localparam logic [1:0] FREE = 2'd0;
   localparam logic [1:0] HW   = 2'd1;
@@ -249,7 +255,7 @@ module csh_cmd_props #(
     if (!rst_n) begin
       newest_valid_q <= '0;
     end else if (accept && (32'(accept_sqid) < NUM_QUEUES)) begin
-      newest_valid_q[accept_sqid] <= 1'b1;
+      newest_valid_q[accept_sqid[QIDX_W-1:0]] <= 1'b1;
     end
   end
 
@@ -263,10 +269,70 @@ module csh_cmd_props #(
   end
 
   a_stamp_row_valid :
-  assert property (@(posedge clk) !rst_n || !rec_load || newest_valid_q[rec_sqid] || load_hit);
+  assert property (@(posedge clk) !rst_n || !rec_load || newest_valid_q[rec_sqid[QIDX_W-1:0]] || load_hit);
 
   a_stamp_head :
   assert property (@(posedge clk) !rst_n || !cpl_valid || (cpl_head_slot == head_ref_q));
+
+  // ----------------------------------------------------------------------------
+  // Handshakes toward the free list and the PRP walker
+  // ----------------------------------------------------------------------------
+  // The parser pops only a valid head. A dispatch and a chunk keep valid and
+  // the fields the PRP walker reads until they are taken.
+  a_pop_head :
+  assert property (@(posedge clk) !rst_n || !pop || head_valid);
+
+  logic                 disp_wait_q;
+  logic [CTX_W-1:0]     disp_ctx_q;
+  logic                 disp_fw_q;
+  logic [XFER_W-1:0]    disp_len_q;
+  logic [SQE_W-1:0]     disp_sqe_q;
+  logic                 chunk_wait_q;
+  logic [CTX_W-1:0]     chunk_ctx_q;
+  logic [CHUNK_W-1:0]   chunk_index_q;
+  logic [12:0]          chunk_nbytes_q;
+  logic [XFER_W-1:0]    chunk_total_q;
+  logic                 chunk_skip_q;
+  logic                 chunk_fw_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disp_wait_q  <= 1'b0;
+      chunk_wait_q <= 1'b0;
+    end else begin
+      disp_wait_q  <= disp_valid && !disp_ready;
+      chunk_wait_q <= chunk_valid && !chunk_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    disp_ctx_q     <= disp_ctx;
+    disp_fw_q      <= disp_fw;
+    disp_len_q     <= disp_len;
+    disp_sqe_q     <= disp_sqe;
+    chunk_ctx_q    <= chunk_ctx;
+    chunk_index_q  <= chunk_index;
+    chunk_nbytes_q <= chunk_nbytes;
+    chunk_total_q  <= chunk_total;
+    chunk_skip_q   <= chunk_skip;
+    chunk_fw_q     <= chunk_fw;
+  end
+
+  a_disp_hold :
+  assert property (@(posedge clk) !rst_n || !disp_wait_q ||
+      (disp_valid && (disp_ctx == disp_ctx_q) && (disp_fw == disp_fw_q) && (disp_len == disp_len_q) &&
+       (disp_sqe == disp_sqe_q)));
+
+  // A hardware command reaches the walker with a length inside the limit.
+  // A Flush carries length 0.
+  a_disp_len :
+  assert property (@(posedge clk) !rst_n || !disp_valid || disp_fw || (32'(disp_len) <= MAX_LEN));
+
+  a_chunk_hold :
+  assert property (@(posedge clk) !rst_n || !chunk_wait_q ||
+      (chunk_valid && (chunk_ctx == chunk_ctx_q) && (chunk_index == chunk_index_q) &&
+       (chunk_nbytes == chunk_nbytes_q) && (chunk_total == chunk_total_q) && (chunk_skip == chunk_skip_q) &&
+       (chunk_fw == chunk_fw_q)));
 
   // ----------------------------------------------------------------------------
   // Inputs from other units

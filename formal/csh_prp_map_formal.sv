@@ -451,15 +451,51 @@ module csh_prp_map_formal (
   // ----------------------------------------------------------------------------
   // Reachability
   // ----------------------------------------------------------------------------
+`ifndef CSH_MAP_CHAIN
   c_map_direct :
   cover property (@(posedge clk) out_data && ref_seg1 && (ref_npages == 8'd2));
+`endif
 
   c_map_list :
   cover property (@(posedge clk) out_data && ref_list && (prp_chunk_chunk != 6'd0));
 
   // A chained list needs three lookups and two list reads, which is deeper
-  // than the bounded proof, so this cover has a task of its own.
+  // than the bounded proof, so this cover has a task of its own. The task
+  // keeps every ready and the host high and fixes the host memory, context 0
+  // is dispatched once with PRP2 two entries before the end of its page, and
+  // chunk 2 of the four-page transfer follows at once, so its page comes from
+  // the chained list page. These rules only narrow the proof environment.
 `ifdef CSH_MAP_CHAIN
+  logic chain_sent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chain_sent_q <= 1'b0;
+    end else if (watch_chunk_in) begin
+      chain_sent_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    assume (watch_ctx == '0);
+    assume (mem_key == '0);
+    assume (prp_bedesc_ready && prp_mbox_ready && prp_chunk_ready);
+    assume (host_accept && host_go && !host_err);
+    assume (cmd_disp_valid == (rst_n && !watch_seen_q));
+    assume (cmd_chunk_valid == (watch_seen_q && !chain_sent_q));
+    if (cmd_disp_valid) begin
+      assume (!cmd_disp_fw);
+      assume (cmd_disp_len == 19'd16384);
+      assume (cmd_disp_sqe == {CSH_SQE_W{1'b0}} |
+              ({{(CSH_SQE_W - 64) {1'b0}}, 64'h0000_1000} << CSH_SQE_PRP1_LSB) |
+              ({{(CSH_SQE_W - 64) {1'b0}}, 64'h0000_2ff0} << CSH_SQE_PRP2_LSB));
+    end
+    if (cmd_chunk_valid) begin
+      assume (cmd_chunk_chunk == 6'd2);
+      assume (!cmd_chunk_skip);
+    end
+  end
+
   c_map_chain :
   cover property (@(posedge clk) out_data && ref_list && ref_chain &&
       ({1'b0, ref_pos0} + {4'd0, prp_chunk_chunk} > 10'd511));

@@ -52,6 +52,12 @@ prp_map_cover_TASK   := cover
 prp_map_cover_ENGINE := smtbmc_cover
 prp_map_cover_DEPTH  := 18
 
+FORMAL_PROOFS += prp_chain_cover
+prp_chain_cover_SBY    := prp_map.sby
+prp_chain_cover_TASK   := chain_cover
+prp_chain_cover_ENGINE := smtbmc_cover
+prp_chain_cover_DEPTH  := 32
+
 FORMAL_PROOFS += cpl_records
 cpl_records_SBY    := cpl.sby
 cpl_records_TASK   := records_bmc

@@ -11,7 +11,9 @@ bind csh_cmd csh_cmd_props #(
     .QPTR_W    (CSH_QPTR_W),
     .CID_W     (CSH_CID_W),
     .XFER_W    (CSH_XFER_W),
-    .CHUNK_W   (CSH_CHUNK_W)
+    .CHUNK_W   (CSH_CHUNK_W),
+    .SQE_W     (CSH_SQE_W),
+    .MAX_LEN   (CSH_MDTS_BYTES)
 ) u_csh_cmd_props (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -20,12 +22,14 @@ bind csh_cmd csh_cmd_props #(
     .accept_cid   (fetch_cmd_sqe[CSH_SQE_CID_LSB+:CSH_SQE_CID_W]),
     .accept_slot  (fetch_cmd_slot),
     .pop          (cmd_pop_s0),
+    .head_valid   (cmd_head_valid_s0),
     .pop_fw       (cmd_pop_fw_s0),
     .pop_ctx      (cmd_head_ctx_s0),
     .disp_valid   (cmd_disp_valid),
     .disp_ready   (cmd_disp_ready),
     .disp_ctx     (cmd_disp_ctx),
     .disp_fw      (cmd_disp_fw),
+    .disp_sqe     (cmd_disp_sqe),
     .cpl_valid    (cmd_cpl_valid),
     .cpl_ready    (cmd_cpl_ready),
     .cpl_ctx      (cmd_cpl_ctx),
@@ -56,6 +60,7 @@ bind csh_cmd csh_cmd_props #(
     .fwcpl_ctx    (u_track.cmd_ctx_s2),
     .disp_len     (cmd_disp_len),
     .chunk_valid  (cmd_chunk_valid),
+    .chunk_ready  (cmd_chunk_ready),
     .chunk_ctx    (cmd_chunk_ctx),
     .chunk_index  (cmd_chunk_chunk),
     .chunk_nbytes (cmd_chunk_nbytes),
