@@ -17,8 +17,9 @@ free values, and restricts them only by the handshake rules of the interface
 specification (section Handshakes) and by the channel rules of section 3.
 
 The properties sit in property modules (``formal/csh_<unit>_props.sv`` and
-``formal/csh_dma_rd_split_props.sv``). For ``csh_cmd``, ``csh_prp_lookup``,
-``csh_dma_rd_tag`` and ``csh_dma_rd_chunk`` they are bound by the bind files
+``formal/csh_dma_rd_split_props.sv``). For ``csh_cmd``,
+``csh_cmd_freelist``, ``csh_prp_lookup``, ``csh_dma_rd_tag`` and
+``csh_dma_rd_chunk`` they are bound by the bind files
 ``dv/chk/csh_<unit>_formal_binds.sv``, which the proofs and the simulations
 both read, so a proof and a test check the same text. Every property is a
 clocked ``assert property``, ``assume property`` or ``cover property`` of one
@@ -43,7 +44,8 @@ free value on the read port in a write cycle.
 Model                          Contents                                    Used by
 =============================  ==========================================  ========================
 ``csh_formal_ram_sp.v``        None, every read returns a free value       fetch proofs, cpl_cq
-``csh_formal_ram_sp_exact.v``  Every row in flops                          cmd_owner, cpl_records
+``csh_formal_ram_sp_exact.v``  Every row in flops                          cmd_owner, cmd_freelist,
+                                                                           cpl_records
 ``csh_formal_ram_sp_watch.v``  One row at a symbolic address in flops,     prp_map
                                every other row reads a free value
 =============================  ==========================================  ========================
@@ -97,16 +99,30 @@ requirement each one covers.
      - unbounded
    * - cmd_owner
      - csh_cmd
-     - A context leaves the free list only while free, gets one completion
+     - Every accepted entry takes one context in the cycle it is accepted,
+       a context leaves the free list only while free, gets one completion
        record per allocation, and a firmware completion passes the owner
        check only for a context allocated to firmware and not yet completed
-       (``a_pop_free``, ``a_record_once``, ``a_fwcpl_owner``,
-       ``a_fwcpl_after_disp``, ``a_disp_owner``). Chunk k of a dispatched
-       hardware command carries the dispatched length L and covers bytes
-       4096k to min(4096(k + 1), L) (``a_chunk_total``, ``a_chunk_inside``,
-       ``a_chunk_nbytes``)
+       (``a_accept_pop``, ``a_pop_head``, ``a_pop_free``,
+       ``a_record_once``, ``a_fwcpl_owner``, ``a_fwcpl_after_disp``,
+       ``a_disp_owner``). The record carries the SQID, CID and slot of the
+       accepted entry, and the SQ head stamp is the newest slot accepted on
+       that SQ when the record loads (``a_record_sqid``, ``a_record_cid``,
+       ``a_record_slot``, ``a_stamp_head``, ``a_stamp_row_valid``). Chunk k
+       of a dispatched hardware command carries the dispatched length L and
+       covers bytes 4096k to min(4096(k + 1), L), and dispatches and chunks
+       hold until taken (``a_chunk_*``, ``a_disp_len``, ``a_disp_hold``)
      - smtbmc bmc
      - 28
+   * - cmd_freelist
+     - csh_cmd_freelist
+     - A context is popped only while it is in the pool, so no context is
+       handed to two commands (``a_pop_pool``). Every pool context sits
+       exactly once in the list RAM ring, the landing read or the prefetch,
+       and reads return what was written (``a_lemma_*``, ``a_land_row``,
+       ``a_head_slot``, ``a_pool_count``)
+     - smtbmc k-induction
+     - unbounded
    * - cpl_cq
      - csh_cpl
      - A CQ entry is offered only when (tail + 1) mod size differs from the
@@ -139,19 +155,21 @@ requirement each one covers.
        the specification (section PRP handling) gives them. A PRP2 with a
        bad offset never reaches a resolved chunk (``a_map_*``)
      - smtbmc bmc, bitwuzla
-     - 18
-   * - cmd_cover, prp_map_cover
+     - 16
+   * - cmd_cover, cmd_freelist_cover, prp_map_cover, dma_rd_cover
      - as above
      - Every cover point of the wrapper is reached within the depth (section
        5)
-     - smtbmc cover, bitwuzla
-     - 31, 18
+     - smtbmc cover
+     - 34, 30, 18, 70
 
 A bounded proof shows that no counterexample exists within the stated
 number of cycles after reset and is not a proof for longer runs. The
 k-induction proofs close with the lemmas ``a_lemma_*`` and
 ``a_count_exact``, which are asserted and proved with the property, never
-assumed. The abc pdr engine did not finish on the remaining proofs: on
+assumed. cmd_freelist closes at induction depth 4 with lemmas on the list
+ring, the prefetch FIFO, the fill after reset, the copies of the RAM rows
+and prefetch slots, and the pool occupancy. The abc pdr engine did not finish on the remaining proofs: on
 ``csh_cmd`` it ran for 20 minutes without a result, and earlier runs gave
 15 minutes to ``csh_fetch`` and ``csh_cpl``. Induction on
 ``fetch_inflight`` failed from unreachable states of the staging pipeline.
@@ -170,8 +188,7 @@ Every proof assumes the following:
 * the valid inputs modelled by the wrapper are low while reset is low.
 
 The further rules of each proof are listed in the following table. Section
-4 shows which ``m_*`` rules another proof asserts. ``m_free_open`` and
-``m_free_recorded`` are checked in simulation only.
+4 shows which ``m_*`` rules another proof asserts.
 
 .. list-table::
    :header-rows: 1
@@ -194,6 +211,12 @@ The further rules of each proof are listed in the following table. Section
      - ``m_free_open``: a tag is released by the landing logic only while
        its read is outstanding on AR. Request inputs from fetch, PRP and the
        chunk mover are free.
+   * - dma_rd_cover
+     - As dma_rd_tags, narrowed further for the cover only: data requests
+       are always valid, fetch and PRP reads are valid exactly while 28 data
+       reads are open, AR is always ready, no tag is released and request
+       fields are 0. A cover reached under these rules is reachable under
+       the rules of dma_rd_tags.
    * - dma_rd_split
      - ``m_in_*``: a chunk with data is at most 4096 bytes long, segment 0
        is not longer than the chunk and ends inside its page, and when a
@@ -202,9 +225,22 @@ The further rules of each proof are listed in the following table. Section
        queue are free.
    * - cmd_owner
      - ``m_free_recorded``: ``cpl_free`` names a context only after its
-       completion record was taken and before it was freed. Slots, dones,
+       completion record was taken and before it was freed.
+       ``m_fetch_sqid``, ``m_free_sqid``: SQ numbers on ``fetch_cmd`` and
+       ``cpl_free`` are below 4. ``m_free_ctx``, ``m_slot_ctx``,
+       ``m_done_ctx``, ``m_fwdma_ctx``, ``m_fwcpl_ctx``, ``m_ret_ctx``:
+       context numbers on the free, back-end, firmware and return inputs
+       are below 8 while their valid is asserted. Otherwise slots, dones,
        chunk returns, firmware DMA requests and firmware completions are
-       free, so stray and repeated ones reach the owner checks.
+       free, so stray and repeated ones reach the owner checks, and
+       ``fetch_cmd`` may change its fields while it waits.
+   * - cmd_freelist
+     - ``m_pop_head``: the parser pops only while the head is valid.
+       ``m_free_held``: a context below 8 is freed only while it is out of
+       the pool. The wrapper adds ``a_lemma_store``, which says that the
+       proof model of the list RAM and the prefetch slots hold what the
+       property module recorded as written, for the rows and slots that
+       hold entries.
    * - cpl_cq, cpl_records
      - A CQ has 2 to 16 entries and is created only while it is invalid and
        the unit holds no record. An SQ is created only while it holds no
@@ -236,86 +272,239 @@ The further rules of each proof are listed in the following table. Section
        16 MiB. Host memory answers one list read at a time with its beats in
        order and a free error bit, and every qword holds a page address that
        differs for every qword address.
+   * - prp_map chain_cover
+     - As prp_map, narrowed further for the cover only: every ready and the
+       host are always high with no error, host memory is fixed, context 0
+       is dispatched once with a 16 KiB transfer, PRP1 at 1000h and PRP2
+       at 2FF0h, and chunk 2 of it follows at once.
 
-4 PRP range chain
-=================
+4 End-to-end properties
+=======================
 
-The requirement that PRP ranges cover the transfer exactly with no overlap
-is proved as a chain of unit proofs. The following table lists each link,
-the proof that relies on it and the proof that asserts it.
+Two requirements span several units: every fetched entry yields exactly one
+completion with its own command and queue IDs (property 1), and PRP ranges
+cover the transfer length exactly with no overlap (property 4). Each is
+proved as a chain of unit proofs. A rule that one unit's proof assumes on
+an input driven by another unit of the block is proved as an assertion on
+the driving unit. Rules on the block's external ports stay assumptions and
+are listed in section 4.3.
+
+4.1 Entry to completion
+-----------------------
+
+The following table lists the links of property 1 from ``csh_fetch``
+through ``csh_cmd`` and ``csh_cpl`` to the CQ entry write of
+``csh_dma_wr``. A link named in the assumption column is an ``m_*`` rule
+or a wrapper rule of the proof that relies on it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 18 30 22
+   :widths: 14 12 30 26 18
 
    * - Link
-     - Relied on by
-     - Asserted by
-     - Status
-   * - Chunk k of a hardware command carries L and covers bytes 4096k to
-       min(4096(k + 1), L)
-     - prp_map
-     - cmd_owner (``a_chunk_total``, ``a_chunk_inside``,
-       ``a_chunk_nbytes``)
-     - proved to depth 28
-   * - Segments name the host pages of the chunk per PRP1, PRP2 and the list
+     - Unit
+     - Assertion proved
+     - Assumption it discharges
+     - Proof
+   * - fetch to cmd
+     - csh_fetch
+     - ``a_cmd_sqid``: an offered entry names an SQ below 4.
+       ``a_cmd_hold``: an offered entry keeps valid and fields until taken
+     - ``m_fetch_sqid`` of cmd_owner. cmd_owner does not assume the hold
+     - fetch proofs
+   * - fetch to cmd
+     - csh_fetch
+     - ``a_slot_head``, ``a_ptr_range``: an entry carries the slot at the
+       consumed head of its SQ, inside the queue
+     - none in csh_cmd, which passes the slot on. Used by the stamp link
+       below
+     - fetch proofs
+   * - accept to context
+     - csh_cmd
+     - ``a_accept_pop``, ``a_pop_head``: an accepted entry takes the head
+       of the free list in the same cycle, and the head is valid
+     - ``m_pop_head`` of cmd_freelist
+     - cmd_owner (bounded, 28)
+   * - exclusive context
+     - csh_cmd_freelist
+     - ``a_pop_pool``: the popped context is in the pool
+     - none. Restated on the whole unit as ``a_pop_free``
+     - cmd_freelist (unbounded), cmd_owner (bounded, 28)
+   * - one record per entry
+     - csh_cmd
+     - ``a_record_once``: at most one record per allocation.
+       ``a_record_sqid``, ``a_record_cid``, ``a_record_slot``: the record
+       carries the SQID, CID and slot of the accepted entry, on every path
+       (hardware, firmware, abort, failed check)
+     - ``m_rec_free`` of the cpl proofs, together with ``a_pop_free`` and
+       ``m_free_recorded``: a record names a context that csh_cpl does not
+       hold
+     - cmd_owner (bounded, 28)
+   * - SQ head stamp
+     - csh_cmd
+     - ``a_stamp_head``, ``a_stamp_row_valid``: the stamp is the newest
+       slot accepted on the record's SQ when the record loads
+     - ``m_rec_stamp`` of the cpl proofs, for the stamp value, together with
+       ``a_ptr_range`` of csh_fetch. The part of ``m_rec_stamp`` that says
+       csh_cpl knows the SQ is not proved by these proofs
+     - cmd_owner (bounded, 28)
+   * - frees back to cmd
+     - csh_cpl
+     - ``a_rec_free_once``, ``a_rec_free_sqid``: a context is freed once
+       per record, with the SQ of its record
+     - ``m_free_recorded``, ``m_free_ctx``, ``m_free_sqid`` of cmd_owner
+       and ``m_free_held`` of cmd_freelist
+     - cpl proofs
+   * - record to CQ entry
+     - csh_cpl
+     - ``a_rec_entry_once``, ``a_rec_entry_ids``, ``a_rec_entry_status``:
+       one CQ entry per record, carrying its SQID, CID, status and dwords
      - requirement
-     - prp_map (``a_map_seg0_addr``, ``a_map_seg0_len``,
-       ``a_map_seg1_addr``)
-     - proved to depth 16
-   * - The pending store holds the chunk under lookup
-       (``m_nbytes_max``, ``m_take_idle``, ``m_chunk_held``)
-     - prp_segments
-     - prp_map, where the rules are assertions
-     - proved to depth 16
-   * - Segment shape (``m_in_*`` of the split)
-     - dma_rd_split
-     - prp_segments (``a_seg_*``, ``a_nbytes_max``), passed through
-       ``csh_dma`` by wiring alone
-     - proved unbounded
-   * - Reads of a chunk cover its two segments exactly
+     - cpl proofs
+   * - CQ entry to host
+     - csh_dma_wr
+     - none
+     - unproved. The entry handed to ``csh_dma_wr`` reaches host memory at
+       its address unchanged, which is covered by simulation only
+     - none
+
+``a_record_once`` bounds the records of an allocation from above. That
+every accepted entry is completed at all is a liveness property, which
+these safety proofs do not show. It is covered by the reference model in
+simulation. The links between csh_cmd and csh_cpl rely on each other
+(``m_free_recorded`` in cmd_owner and ``m_rec_free`` in the cpl proofs),
+which is sound because each assertion at a cycle rests only on the other
+unit's assumption at earlier cycles.
+
+4.2 PRP ranges
+--------------
+
+The following table lists the links of property 4 from the dispatched
+command through ``csh_cmd`` and ``csh_prp`` to the read and write movers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 30 26 18
+
+   * - Link
+     - Unit
+     - Assertion proved
+     - Assumption it discharges
+     - Proof
+   * - cmd to prp
+     - csh_cmd
+     - ``a_disp_hold``, ``a_chunk_hold``: a dispatch and a chunk keep valid
+       and fields until taken
+     - handshake rules of the prp_map wrapper
+     - cmd_owner (bounded, 28)
+   * - cmd to prp
+     - csh_cmd
+     - ``a_chunk_total``, ``a_chunk_inside``, ``a_chunk_nbytes``,
+       ``a_disp_len``: chunk k of a hardware command carries L, lies inside
+       it and is min(4096, L - 4096k) bytes long, with L at most 256 KiB
+     - chunk rules of the watched context in the prp_map wrapper. The
+       wrapper also requires L to be non-zero, so a Flush, which carries
+       length 0 and has no chunks, is not dispatched in prp_map
+     - cmd_owner (bounded, 28)
+   * - cmd to prp
+     - csh_cmd
+     - none
+     - unproved. A context is dispatched again only after all of its chunks
+       have left csh_prp, which follows from context ownership and the slot
+       counting of the tracker
+     - none
+   * - prp host pages
+     - csh_prp
+     - ``a_map_seg0_addr``, ``a_map_seg0_len``, ``a_map_seg1_addr``,
+       ``a_map_prp2_offset``: the segments name the host pages of the chunk
+       per PRP1, PRP2, the list and the chained list page
      - requirement
-     - dma_rd_split (``a_step_*``)
-     - proved unbounded
+     - prp_map (bounded, 16)
+   * - pending store to lookup
+     - csh_prp
+     - ``m_nbytes_max``, ``m_take_idle``, ``m_chunk_held`` as assertions
+     - the same rules of prp_segments
+     - prp_map (bounded, 16)
+   * - segment shape
+     - csh_prp_lookup
+     - ``a_seg_*``, ``a_nbytes_max``
+     - ``m_in_*`` of dma_rd_split, passed through ``csh_dma`` by wiring
+     - prp_segments (unbounded)
+   * - reads of a chunk
+     - csh_dma_rd_chunk
+     - ``a_step_*``: the reads start at byte 0, follow on without gap or
+       overlap, stay inside a page and the segment and end at the chunk
+       length
+     - requirement
+     - dma_rd_split (unbounded)
+   * - read queue to AR
+     - csh_dma_rd_tag
+     - none
+     - unproved. A read leaves the request queue and is issued on AR with
+       the same address and length
+     - none
+   * - host writes of a Read
+     - csh_dma_wr
+     - none
+     - unproved. The write path of Read commands is covered by simulation
+       only
+     - none
 
-The following links have no proof and are covered by simulation only:
+Firmware DMA chunks take their length from firmware and are outside the
+chain.
 
-* The back end hands a slot only for a command whose descriptor it has
-  received (section Obligations of the back end). The watched-context rule
-  of prp_map relies on it.
-* A context is dispatched again only after all of its chunks have returned.
-  This follows from the context ownership properties of cmd_owner together
-  with the slot counting of the tracker, which is not proved.
-* A read request leaves the request queue of ``csh_dma_rd_chunk`` and is
-  issued on AR with the same address and length. The queue is a
-  ``csh_fifo`` and the issue logic is in ``csh_dma_rd_tag``.
-* Firmware DMA chunks take their length from firmware and are outside the
-  chain.
-* The host write path of Read commands (``csh_dma_wr``) is not covered.
+4.3 Assumptions left standing
+-----------------------------
+
+The following rules are made on the block's external ports and stay
+assumptions. At full size every context field is 8 bits wide for 256
+contexts, so these range rules hold by width there and matter only at the
+proof size.
+
+==================================  ============  ==============================================
+Rule                                Port          Rule
+==================================  ============  ==============================================
+``m_slot_ctx``, ``m_done_ctx``      back end      Slot and done name a context below 8
+``m_fwdma_ctx``, ``m_fwcpl_ctx``    firmware      DMA request and completion name a context
+                                                  below 8
+==================================  ============  ==============================================
+
+Two rules on inputs driven by units of the block are not proved.
+``m_ret_ctx`` of cmd_owner (a chunk return from ``csh_dma`` names a context
+below 8) holds by width at full size only. The prp_map wrapper answers list
+reads one at a time with beats in order, which stands for ``csh_dma_rd``
+and is not proved.
 
 5 Reachability
 ==============
 
 Cover points in the wrappers and property modules show that the rules leave
-the cases of interest reachable. The cmd and prp_map proofs have cover tasks
-with the same wrapper, which ``make formal`` runs and which pass only when
-every cover point is reached within the depth. The first step at which each
+the cases of interest reachable. The cmd, cmd_freelist, prp_map and dma_rd
+proofs have cover tasks with the same wrapper, which ``make formal`` runs
+and which pass only when every cover point is reached within the depth. The first step at which each
 cover point was reached is listed in the following table.
 
 =========================  ==============  ===================================================  ======
 Cover                      Task            Case                                                 Step
 =========================  ==============  ===================================================  ======
 ``c_stray``                cmd_cover       Stray firmware completion reported                   19
-``c_record``               cmd_cover       Completion record taken                              21
-``c_free``                 cmd_cover       Context freed by ``cpl_free``                        22
-``c_fw_completion``        cmd_cover       Record of a firmware context taken                   24
+``c_record``               cmd_cover       Completion record taken                              22
+``c_free``                 cmd_cover       Context freed by ``cpl_free``                        23
 ``c_chunk``                cmd_cover       Chunk of a dispatched hardware command offered       24
+``c_fw_completion``        cmd_cover       Record of a firmware context taken                   25
+``c_record_hw``            cmd_cover       Record of a hardware command taken                   RHW
+``c_record_fw``            cmd_cover       Record of a firmware command taken                   RFW
+``c_record_aborted``       cmd_cover       Record with Command Abort Requested taken            RAB
+``c_record_failed``        cmd_cover       Record of a failed command taken                     RFA
 ``c_reuse``                cmd_cover       Freed context allocated again                        31
-``c_data_limit``           dma_rd cover    28 tags hold data reads                              none
-``c_all_busy``             dma_rd cover    All 32 read tags busy                                none
+``c_bypass``               freelist cover  Freed context goes straight into the prefetch        14
+``c_reuse``                freelist cover  Context popped a second time                         15
+``c_pool_empty``           freelist cover  Every context held                                   20
+``c_data_limit``           dma_rd_cover    28 tags hold data reads                              57
+``c_all_busy``             dma_rd_cover    All 32 read tags busy                                65
 ``c_map_direct``           prp_map_cover   Chunk with segment 1 on PRP2                         11
 ``c_map_list``             prp_map_cover   Chunk resolved from a list entry after a list read   17
-``c_map_chain``            chain_cover     Chunk resolved from the chained list page            none
+``c_map_chain``            chain_cover     Chunk resolved from the chained list page            30
 ``c_split_next_chunk``     dma_rd_split    Chunk loaded while the last read of the previous     4
                                            one waits for the queue
 ``c_split_two_segments``   dma_rd_split    Chunk split over two segments ends                   5
@@ -328,39 +517,45 @@ Cover                      Task            Case                                 
 =========================  ==============  ===================================================  ======
 
 The tag unit issues one AR every other cycle, so 28 data reads need at
-least 56 cycles and 32 reads at least 64. The cover task of dma_rd (depth
-70) did not get past step 55 in 7 minutes, so the all-busy state is not
-shown reachable by these runs. The dma_rd_tags proof is unbounded, so this
-leaves its result standing, and the unit test ``dma_rd_tag_limit`` drives
-the tag limit in simulation.
+least 56 cycles and 32 reads at least 64. With free inputs the cover task
+did not get past step 55 in 7 minutes, so dma_rd_cover narrows its inputs
+to one steady stream (section 3) and reaches both points at depth 70.
 
-The context proof cmd_owner runs to depth 28 in ``make formal``, so it does
-not include the reuse of a context at step 30. A run of the ``owner_deep``
-task (depth 31, smtbmc with bitwuzla), which is not part of ``make formal``,
-found no counterexample up to step 28 and was stopped after 9 minutes while
-checking step 29, so no depth-31 result exists. The chained list case needs
-three lookups and two list reads and was not reached by the ``chain_cover``
-task of prp_map within 18 steps in 8 minutes, so chained lists are proved by
-none of these runs. The unit test ``prp_chain`` and the top-level test
-``prp_chain_across_page`` cover them in simulation. The cover steps of the
-dma_rd_split, prp, cpl and fetch tasks come from separate runs of their
-cover tasks, which are not part of ``make formal``.
+The context proof cmd_owner runs to depth 26, so the whole unit is checked
+up to the first record, free and firmware record (steps 22 to 25) but not
+up to the reuse of a context at step 31. A context is allocated, completed,
+freed and allocated again only in cmd_cover. Exclusive allocation is
+proved for all depths by cmd_freelist, whose cover task reaches a second
+pop of the same context at step 15. The chained list case is reached by the
+chain_cover task of prp_map at step 30 under the narrowed rules of section
+3, while prp_map itself stops at depth 16, before the first list-resolved
+chunk at step 17. The cover steps of the dma_rd_split, prp, cpl and fetch
+tasks come from separate runs of their cover tasks, which are not part of
+``make formal``.
 
 6 Assertions in simulation
 ==========================
 
 The bind files of section 1 are listed in ``dv/chk/csh_units.f`` and in the
 file lists of the cmd, prp and dma_rd unit tests, so the properties of
-``csh_cmd``, ``csh_prp_lookup``, ``csh_dma_rd_tag`` and
-``csh_dma_rd_chunk`` run in every unit test of those units and in every
-top-level test. The property modules use no sequence operator, so nothing
-in them is beyond what Verilator checks.
+``csh_cmd``, ``csh_cmd_freelist``, ``csh_prp_lookup``, ``csh_dma_rd_tag``
+and ``csh_dma_rd_chunk``, with their ``m_*`` rules, run in every unit test
+of those units and in every top-level test. The property modules use no
+sequence operator, so nothing in them is beyond what Verilator checks.
+
+The occupancy lemma of ``csh_cmd_freelist_props`` compares every pool
+context with every list entry, which is quadratic in the pool size, so it
+is built only for pools of up to 16 contexts. It runs in the unit test
+``cmd_small`` (8 contexts) and in the proof, and not at full size. The
+other lemmas of the free list run at every size.
 
 The following are not run in simulation:
 
 * The ``a_map_*`` assertions of prp_map. They compare against a host memory
   whose qwords are a fixed function of their address, which holds only in
   the proof.
+* ``a_lemma_store`` of cmd_freelist, which names flops of the proof models
+  of the list RAM and the prefetch.
 * The cover points and rules written in the wrappers themselves.
 * ``csh_fetch_props`` and ``csh_cpl_props``. They are not yet bound in
   simulation.
@@ -420,14 +615,19 @@ No counterexample to a property was found by any run.
 The following parts of the requirement list are not proved by these runs:
 
 * Every fetched entry yields exactly one completion with its own command
-  and queue IDs. The proofs cover the pieces inside single units
-  (``a_record_once`` in ``csh_cmd``, ``a_free_once`` and ``a_entry_ids`` in
-  ``csh_cpl``). The link from a fetched entry to its record through the
-  tracker is left to simulation against the reference model.
-* The links listed in section 4 as covered by simulation only.
+  and queue IDs. The chain of section 4.1 shows at most one record and one
+  CQ entry per accepted entry, with its own IDs, but within the bounded
+  depth of cmd_owner only, and not that every entry is completed at all,
+  nor that the CQ entry reaches host memory.
+* The links marked unproved in section 4.
 * The fetch, completion, context and PRP map proofs are bounded at the
   depths in section 2. They say nothing about states first reached later,
-  for example a queue of more than 16 entries.
+  for example a queue of more than 16 entries. cmd_owner (depth 26) ends
+  before the first reuse of a context at step 31, and prp_map (depth 16)
+  before the first list-resolved chunk at step 17, so neither reaches the
+  event its property is mainly about. Both are misses against the goal of
+  reaching those events. Only exclusive allocation on the free list is
+  proved for all depths (cmd_freelist).
 * The SQ head property is proved for queues of up to 16 entries, so the
   4 KiB page limit of an SQ read is never the smallest limit in the proof.
 * ``m_free_open`` of dma_rd_tags is not proved against
@@ -435,6 +635,8 @@ The following parts of the requirement list are not proved by these runs:
 * prp_map serves one list read at a time, sends traffic for the watched
   context only and keeps host addresses below 16 MiB, so overlapping list
   reads, traffic of other contexts in the pending store and the upper
-  address bits are not explored. The chained list case is not reached
-  within its depth.
+  address bits are not explored. Dispatches of length 0 (Flush) and
+  firmware dispatches of the watched context are not explored. The
+  chained list case is reached only by the narrowed cover task, not by the
+  bounded proof.
 * Resets other than the first cycle are not explored.

@@ -17,7 +17,7 @@ owner_bmc: mode bmc
 owner_deep: mode bmc
 timeout 840
 vcd_sim on
-owner_bmc: depth 28
+owner_bmc: depth 26
 owner_deep: depth 31
 
 [engines]

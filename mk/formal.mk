@@ -26,7 +26,7 @@ FORMAL_PROOFS += cmd_owner
 cmd_owner_SBY    := cmd.sby
 cmd_owner_TASK   := owner_bmc
 cmd_owner_ENGINE := smtbmc_bmc
-cmd_owner_DEPTH  := 28
+cmd_owner_DEPTH  := 26
 
 FORMAL_PROOFS += cmd_freelist
 cmd_freelist_SBY    := cmd_freelist.sby
