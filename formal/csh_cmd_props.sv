@@ -37,10 +37,9 @@ module csh_cmd_props #(
     input logic [QID_W-1:0]   cpl_sqid,
     input logic [CID_W-1:0]   cpl_cid,
     input logic [QPTR_W-1:0]  cpl_slot,
-    input logic [QPTR_W-1:0]  cpl_head_slot,
     input logic               cpl_aborted,
     input logic               cpl_failed,
-    input logic               rec_load,
+    input logic               rec_valid,
     input logic [QID_W-1:0]   rec_sqid,
     input logic               free_valid,
     input logic [CTX_W-1:0]   free_ctx,
@@ -66,7 +65,16 @@ module csh_cmd_props #(
     input logic [12:0]        chunk_nbytes,
     input logic [XFER_W-1:0]  chunk_total,
     input logic               chunk_skip,
-    input logic               chunk_fw
+    input logic               chunk_fw,
+    input logic               row_read,
+    input logic               row_write_alloc,
+    input logic [CTX_W-1:0]   row_ctx,
+    input logic               row_hw,
+    input logic               row_fw,
+    input logic               row_done,
+    input logic [QID_W-1:0]   row_sqid,
+    input logic [CID_W-1:0]   row_cid,
+    input logic [QPTR_W-1:0]  row_slot
 );
 
   localparam int IDX_W  = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1;
@@ -239,40 +247,68 @@ module csh_cmd_props #(
   cover property (@(posedge clk) record && cpl_failed && !cpl_aborted);
 
   // ----------------------------------------------------------------------------
-  // Newest accepted slot per SQ
+  // Context table rows
   // ----------------------------------------------------------------------------
-  // Reference of the stamp rows. A row is valid once an entry of its SQ was
-  // accepted, and a record loads the newest slot, the one accepted in the
-  // same cycle included.
-  logic [NUM_QUEUES-1:0]        newest_valid_q;
-  logic [NUM_QUEUES*QPTR_W-1:0] newest_q;
-  logic [QPTR_W-1:0]            head_ref_q;
-
-  wire              load_hit = accept && (accept_sqid == rec_sqid);
-  wire [QPTR_W-1:0] load_ref = load_hit ? accept_slot : newest_q[rec_sqid*QPTR_W+:QPTR_W];
+  // A row is current once the allocation has written it, until the context
+  // is allocated again. A row read for an operation on a current row holds
+  // the IDs of the allocation and an owner that agrees with the reference.
+  logic [NUM_CTX-1:0] row_current_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      newest_valid_q <= '0;
-    end else if (accept && (32'(accept_sqid) < NUM_QUEUES)) begin
-      newest_valid_q[accept_sqid[QIDX_W-1:0]] <= 1'b1;
+      row_current_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (pop && (pop_ctx == CTX_W'(c))) begin
+          row_current_q[c] <= 1'b0;
+        end else if (row_write_alloc && (row_ctx == CTX_W'(c))) begin
+          row_current_q[c] <= 1'b1;
+        end
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (accept && (32'(accept_sqid) < NUM_QUEUES)) begin
-      newest_q[accept_sqid*QPTR_W+:QPTR_W] <= accept_slot;
-    end
-    if (rec_load) begin
-      head_ref_q <= load_ref;
+  wire       row_check = rst_n && row_read && row_current_q[row_ctx[IDX_W-1:0]];
+  wire [1:0] row_owner = own_q[row_ctx*2+:2];
+
+  a_row_ids :
+  assert property (@(posedge clk) !row_check || (row_owner == FREE) ||
+      ((row_sqid == sqid_q[row_ctx[IDX_W-1:0]*QID_W+:QID_W]) &&
+       (row_cid == cid_q[row_ctx[IDX_W-1:0]*CID_W+:CID_W]) &&
+       (row_slot == slot_q[row_ctx[IDX_W-1:0]*QPTR_W+:QPTR_W])));
+
+  a_row_owner :
+  assert property (@(posedge clk) !row_check ||
+      ((row_owner == HW) && (row_hw || row_done)) ||
+      ((row_owner == FW) && (row_fw || row_done)) ||
+      ((row_owner == FREE) && row_done));
+
+  a_row_recorded :
+  assert property (@(posedge clk) !row_check || !rec_q[row_ctx[IDX_W-1:0]] || row_done);
+
+  c_row_check :
+  cover property (@(posedge clk) row_check && (row_owner != FREE));
+
+  // ----------------------------------------------------------------------------
+  // Records against accepted SQs
+  // ----------------------------------------------------------------------------
+  // A record loads into the head stamp only for an SQ with an accepted entry,
+  // possibly the one accepted in the same cycle, so the stamp row it reads
+  // has been written.
+  logic [NUM_QUEUES-1:0] accepted_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accepted_q <= '0;
+    end else if (accept && (32'(accept_sqid) < NUM_QUEUES)) begin
+      accepted_q[accept_sqid[QIDX_W-1:0]] <= 1'b1;
     end
   end
 
   a_stamp_row_valid :
-  assert property (@(posedge clk) !rst_n || !rec_load || newest_valid_q[rec_sqid[QIDX_W-1:0]] || load_hit);
-
-  a_stamp_head :
-  assert property (@(posedge clk) !rst_n || !cpl_valid || (cpl_head_slot == head_ref_q));
+  assert property (@(posedge clk) !rst_n || !rec_valid ||
+      ((32'(rec_sqid) < NUM_QUEUES) &&
+       (accepted_q[rec_sqid[QIDX_W-1:0]] || (accept && (accept_sqid == rec_sqid)))));
 
   // ----------------------------------------------------------------------------
   // Handshakes toward the free list and the PRP walker

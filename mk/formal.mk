@@ -40,6 +40,18 @@ cmd_freelist_cover_TASK   := cover
 cmd_freelist_cover_ENGINE := smtbmc_cover
 cmd_freelist_cover_DEPTH  := 30
 
+FORMAL_PROOFS += cmd_stamp
+cmd_stamp_SBY    := cmd_stamp.sby
+cmd_stamp_TASK   := induction
+cmd_stamp_ENGINE := smtbmc_k-induction
+cmd_stamp_DEPTH  := unbounded
+
+FORMAL_PROOFS += cmd_stamp_cover
+cmd_stamp_cover_SBY    := cmd_stamp.sby
+cmd_stamp_cover_TASK   := cover
+cmd_stamp_cover_ENGINE := smtbmc_cover
+cmd_stamp_cover_DEPTH  := 12
+
 FORMAL_PROOFS += prp_map
 prp_map_SBY    := prp_map.sby
 prp_map_TASK   := map_bmc

@@ -36,10 +36,9 @@ bind csh_cmd csh_cmd_props #(
     .cpl_sqid     (cmd_cpl_sqid),
     .cpl_cid      (cmd_cpl_cid),
     .cpl_slot     (cmd_cpl_slot),
-    .cpl_head_slot(cmd_cpl_head_slot),
     .cpl_aborted  (cmd_cpl_status == CSH_STS_ABORT_REQUESTED),
     .cpl_failed   (cmd_cpl_status != CSH_STS_SUCCESS),
-    .rec_load     (cmd_rec_valid && cmd_rec_ready),
+    .rec_valid    (cmd_rec_valid),
     .rec_sqid     (cmd_rec_sqid),
     .free_valid   (cpl_free_valid),
     .free_ctx     (cpl_free_ctx),
@@ -66,5 +65,14 @@ bind csh_cmd csh_cmd_props #(
     .chunk_nbytes (cmd_chunk_nbytes),
     .chunk_total  (cmd_chunk_total_len),
     .chunk_skip   (cmd_chunk_skip),
-    .chunk_fw     (cmd_chunk_fw)
+    .chunk_fw     (cmd_chunk_fw),
+    .row_read       (u_track.cmd_op_valid_s2 && (u_track.cmd_op_s2 != CSH_CMD_OP_ALLOC)),
+    .row_write_alloc(u_track.cmd_op_valid_s2 && (u_track.cmd_op_s2 == CSH_CMD_OP_ALLOC)),
+    .row_ctx        (u_track.cmd_ctx_s2),
+    .row_hw         (u_track.cmd_row_s2[CSH_CMD_ROW_OWN_LSB+:CSH_CMD_OWN_W] == CSH_CMD_OWN_HW),
+    .row_fw         (u_track.cmd_row_s2[CSH_CMD_ROW_OWN_LSB+:CSH_CMD_OWN_W] == CSH_CMD_OWN_FW),
+    .row_done       (u_track.cmd_row_s2[CSH_CMD_ROW_OWN_LSB+:CSH_CMD_OWN_W] == CSH_CMD_OWN_DONE),
+    .row_sqid       (u_track.cmd_row_s2[CSH_CMD_ROW_SQID_LSB+:CSH_QID_W]),
+    .row_cid        (u_track.cmd_row_s2[CSH_CMD_ROW_CID_LSB+:CSH_CID_W]),
+    .row_slot       (u_track.cmd_row_s2[CSH_CMD_ROW_SLOT_LSB+:CSH_QPTR_W])
 );

@@ -14,6 +14,8 @@ formal/csh_cmd_props.sv
 dv/chk/csh_cmd_formal_binds.sv
 formal/csh_cmd_freelist_props.sv
 dv/chk/csh_cmd_freelist_formal_binds.sv
+formal/csh_cmd_stamp_props.sv
+dv/chk/csh_cmd_stamp_formal_binds.sv
 dv/chk/csh_prp_chk.sv
 dv/chk/csh_prp_binds.sv
 formal/csh_prp_props.sv

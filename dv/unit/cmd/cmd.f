@@ -18,4 +18,6 @@ formal/csh_cmd_props.sv
 dv/chk/csh_cmd_formal_binds.sv
 formal/csh_cmd_freelist_props.sv
 dv/chk/csh_cmd_freelist_formal_binds.sv
+formal/csh_cmd_stamp_props.sv
+dv/chk/csh_cmd_stamp_formal_binds.sv
 dv/unit/cmd/tb_csh_cmd.sv
