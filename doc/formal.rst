@@ -18,7 +18,7 @@ specification (section Handshakes) and by the channel rules of section 3.
 
 The properties sit in property modules (``formal/csh_<unit>_props.sv`` and
 ``formal/csh_dma_rd_split_props.sv``). For ``csh_cmd``,
-``csh_cmd_freelist``, ``csh_prp_lookup``, ``csh_dma_rd_tag`` and
+``csh_cmd_freelist``, ``csh_cmd_stamp``, ``csh_prp_lookup``, ``csh_dma_rd_tag`` and
 ``csh_dma_rd_chunk`` they are bound by the bind files
 ``dv/chk/csh_<unit>_formal_binds.sv``, which the proofs and the simulations
 both read, so a proof and a test check the same text. Every property is a
@@ -50,7 +50,8 @@ Model                          Contents                                    Used 
                                every other row reads a free value
 =============================  ==========================================  ========================
 
-``csh_ram_1r1w`` is used unchanged.
+``csh_ram_1r1w`` is used unchanged, except in cmd_stamp, which uses the
+flop model ``csh_formal_ram_1r1w.v``.
 
 2 Proofs
 ========
@@ -106,14 +107,18 @@ requirement each one covers.
        (``a_accept_pop``, ``a_pop_head``, ``a_pop_free``,
        ``a_record_once``, ``a_fwcpl_owner``, ``a_fwcpl_after_disp``,
        ``a_disp_owner``). The record carries the SQID, CID and slot of the
-       accepted entry, and the SQ head stamp is the newest slot accepted on
-       that SQ when the record loads (``a_record_sqid``, ``a_record_cid``,
-       ``a_record_slot``, ``a_stamp_head``, ``a_stamp_row_valid``). Chunk k
+       accepted entry, and a record loads into the stamp only for an SQ
+       with an accepted entry (``a_record_sqid``, ``a_record_cid``,
+       ``a_record_slot``, ``a_stamp_row_valid``). A context
+       table row read after its allocation was written holds the IDs of
+       that allocation and an owner that agrees with the reference, and it
+       is marked done once the record has left (``a_row_ids``,
+       ``a_row_owner``, ``a_row_recorded``). Chunk k
        of a dispatched hardware command carries the dispatched length L and
        covers bytes 4096k to min(4096(k + 1), L), and dispatches and chunks
        hold until taken (``a_chunk_*``, ``a_disp_len``, ``a_disp_hold``)
      - smtbmc bmc
-     - 28
+     - 26
    * - cmd_freelist
      - csh_cmd_freelist
      - A context is popped only while it is in the pool, so no context is
@@ -121,6 +126,14 @@ requirement each one covers.
        exactly once in the list RAM ring, the landing read or the prefetch,
        and reads return what was written (``a_lemma_*``, ``a_land_row``,
        ``a_head_slot``, ``a_pool_count``)
+     - smtbmc k-induction
+     - unbounded
+   * - cmd_stamp
+     - csh_cmd_stamp
+     - The SQ head stamp of a record is the newest slot accepted on its SQ
+       when the record loads, the slot accepted in the same cycle included,
+       and record, SQ and stamp hold until taken (``a_stamp_head``,
+       ``a_stamp_record``, ``a_stamp_valid``)
      - smtbmc k-induction
      - unbounded
    * - cpl_cq
@@ -156,12 +169,13 @@ requirement each one covers.
        bad offset never reaches a resolved chunk (``a_map_*``)
      - smtbmc bmc, bitwuzla
      - 16
-   * - cmd_cover, cmd_freelist_cover, prp_map_cover, dma_rd_cover
+   * - cmd_cover, cmd_freelist_cover, cmd_stamp_cover, prp_map_cover,
+       prp_chain_cover, dma_rd_cover
      - as above
      - Every cover point of the wrapper is reached within the depth (section
        5)
      - smtbmc cover
-     - 34, 30, 18, 70
+     - 34, 30, 12, 18, 32, 70
 
 A bounded proof shows that no counterexample exists within the stated
 number of cycles after reset and is not a proof for longer runs. The
@@ -169,7 +183,10 @@ k-induction proofs close with the lemmas ``a_lemma_*`` and
 ``a_count_exact``, which are asserted and proved with the property, never
 assumed. cmd_freelist closes at induction depth 4 with lemmas on the list
 ring, the prefetch FIFO, the fill after reset, the copies of the RAM rows
-and prefetch slots, and the pool occupancy. The abc pdr engine did not finish on the remaining proofs: on
+and prefetch slots, and the pool occupancy. cmd_stamp closes at depth 4
+with lemmas that the stamp rows of SQs with an accepted entry hold the
+newest slot, and that the read data register holds the stamp of the
+waiting record. The abc pdr engine did not finish on the remaining proofs: on
 ``csh_cmd`` it ran for 20 minutes without a result, and earlier runs gave
 15 minutes to ``csh_fetch`` and ``csh_cpl``. Induction on
 ``fetch_inflight`` failed from unreachable states of the staging pipeline.
@@ -241,6 +258,12 @@ The further rules of each proof are listed in the following table. Section
        proof model of the list RAM and the prefetch slots hold what the
        property module recorded as written, for the rows and slots that
        hold entries.
+   * - cmd_stamp
+     - ``m_alloc_sqid``: an accepted entry names an SQ below 4.
+       ``m_rec_accepted``: a record names an SQ below 4 with an accepted
+       entry, possibly the one accepted in the same cycle. Record data and
+       ``cmd_cpl_ready`` are free. The wrapper adds ``a_lemma_rows`` and
+       ``a_lemma_read`` on the flops of the RAM model.
    * - cpl_cq, cpl_records
      - A CQ has 2 to 16 entries and is created only while it is invalid and
        the unit holds no record. An SQ is created only while it holds no
@@ -324,12 +347,12 @@ or a wrapper rule of the proof that relies on it.
      - ``a_accept_pop``, ``a_pop_head``: an accepted entry takes the head
        of the free list in the same cycle, and the head is valid
      - ``m_pop_head`` of cmd_freelist
-     - cmd_owner (bounded, 28)
+     - cmd_owner (bounded, 26)
    * - exclusive context
      - csh_cmd_freelist
      - ``a_pop_pool``: the popped context is in the pool
      - none. Restated on the whole unit as ``a_pop_free``
-     - cmd_freelist (unbounded), cmd_owner (bounded, 28)
+     - cmd_freelist (unbounded), cmd_owner (bounded, 26)
    * - one record per entry
      - csh_cmd
      - ``a_record_once``: at most one record per allocation.
@@ -339,15 +362,27 @@ or a wrapper rule of the proof that relies on it.
      - ``m_rec_free`` of the cpl proofs, together with ``a_pop_free`` and
        ``m_free_recorded``: a record names a context that csh_cpl does not
        hold
-     - cmd_owner (bounded, 28)
-   * - SQ head stamp
+     - cmd_owner (bounded, 26)
+   * - records to stamp
      - csh_cmd
-     - ``a_stamp_head``, ``a_stamp_row_valid``: the stamp is the newest
-       slot accepted on the record's SQ when the record loads
+     - ``a_stamp_row_valid``: a record reaches the stamp only for an SQ
+       below 4 with an accepted entry
+     - ``m_rec_accepted`` of cmd_stamp
+     - cmd_owner (bounded, 26)
+   * - entries to stamp
+     - csh_fetch
+     - ``a_cmd_sqid``
+     - ``m_alloc_sqid`` of cmd_stamp, through the parser by wiring
+     - fetch proofs
+   * - SQ head stamp
+     - csh_cmd_stamp
+     - ``a_stamp_head``, ``a_stamp_record``: the stamp is the newest slot
+       accepted on the record's SQ when the record loads, and the record
+       leaves unchanged
      - ``m_rec_stamp`` of the cpl proofs, for the stamp value, together with
        ``a_ptr_range`` of csh_fetch. The part of ``m_rec_stamp`` that says
        csh_cpl knows the SQ is not proved by these proofs
-     - cmd_owner (bounded, 28)
+     - cmd_stamp (unbounded)
    * - frees back to cmd
      - csh_cpl
      - ``a_rec_free_once``, ``a_rec_free_sqid``: a context is freed once
@@ -396,7 +431,7 @@ command through ``csh_cmd`` and ``csh_prp`` to the read and write movers.
      - ``a_disp_hold``, ``a_chunk_hold``: a dispatch and a chunk keep valid
        and fields until taken
      - handshake rules of the prp_map wrapper
-     - cmd_owner (bounded, 28)
+     - cmd_owner (bounded, 26)
    * - cmd to prp
      - csh_cmd
      - ``a_chunk_total``, ``a_chunk_inside``, ``a_chunk_nbytes``,
@@ -405,7 +440,7 @@ command through ``csh_cmd`` and ``csh_prp`` to the read and write movers.
      - chunk rules of the watched context in the prp_map wrapper. The
        wrapper also requires L to be non-zero, so a Flush, which carries
        length 0 and has no chunks, is not dispatched in prp_map
-     - cmd_owner (bounded, 28)
+     - cmd_owner (bounded, 26)
    * - cmd to prp
      - csh_cmd
      - none
@@ -479,8 +514,8 @@ and is not proved.
 ==============
 
 Cover points in the wrappers and property modules show that the rules leave
-the cases of interest reachable. The cmd, cmd_freelist, prp_map and dma_rd
-proofs have cover tasks with the same wrapper, which ``make formal`` runs
+the cases of interest reachable. The cmd, cmd_freelist, cmd_stamp, prp_map and
+dma_rd proofs have cover tasks with the same wrapper, which ``make formal`` runs
 and which pass only when every cover point is reached within the depth. The first step at which each
 cover point was reached is listed in the following table.
 
@@ -492,14 +527,18 @@ Cover                      Task            Case                                 
 ``c_free``                 cmd_cover       Context freed by ``cpl_free``                        23
 ``c_chunk``                cmd_cover       Chunk of a dispatched hardware command offered       24
 ``c_fw_completion``        cmd_cover       Record of a firmware context taken                   25
-``c_record_hw``            cmd_cover       Record of a hardware command taken                   RHW
-``c_record_fw``            cmd_cover       Record of a firmware command taken                   RFW
-``c_record_aborted``       cmd_cover       Record with Command Abort Requested taken            RAB
-``c_record_failed``        cmd_cover       Record of a failed command taken                     RFA
+``c_record_hw``            cmd_cover       Record of a hardware command taken                   25
+``c_record_fw``            cmd_cover       Record of a firmware command taken                   25
+``c_record_aborted``       cmd_cover       Record with Command Abort Requested taken            22
+``c_record_failed``        cmd_cover       Record of a failed command taken                     22
 ``c_reuse``                cmd_cover       Freed context allocated again                        31
+``c_row_check``            cmd_cover       Row of an allocated context read for an operation    ROWC
 ``c_bypass``               freelist cover  Freed context goes straight into the prefetch        14
 ``c_reuse``                freelist cover  Context popped a second time                         15
 ``c_pool_empty``           freelist cover  Every context held                                   20
+``c_stamp_hit``            stamp cover     Record loads while its SQ row is written             2
+``c_stamp_back``           stamp cover     Record loads while the previous one leaves           3
+``c_stamp_overwrite``      stamp cover     Row of a waiting record written again                3
 ``c_data_limit``           dma_rd_cover    28 tags hold data reads                              57
 ``c_all_busy``             dma_rd_cover    All 32 read tags busy                                65
 ``c_map_direct``           prp_map_cover   Chunk with segment 1 on PRP2                         11
@@ -538,10 +577,11 @@ tasks come from separate runs of their cover tasks, which are not part of
 
 The bind files of section 1 are listed in ``dv/chk/csh_units.f`` and in the
 file lists of the cmd, prp and dma_rd unit tests, so the properties of
-``csh_cmd``, ``csh_cmd_freelist``, ``csh_prp_lookup``, ``csh_dma_rd_tag``
-and ``csh_dma_rd_chunk``, with their ``m_*`` rules, run in every unit test
-of those units and in every top-level test. The property modules use no
-sequence operator, so nothing in them is beyond what Verilator checks.
+``csh_cmd``, ``csh_cmd_freelist``, ``csh_cmd_stamp``, ``csh_prp_lookup``,
+``csh_dma_rd_tag`` and ``csh_dma_rd_chunk``, with their ``m_*`` rules, run
+in every unit test of those units and in every top-level test. The
+property modules use no sequence operator, so nothing in them is beyond
+what Verilator checks.
 
 The occupancy lemma of ``csh_cmd_freelist_props`` compares every pool
 context with every list entry, which is quadratic in the pool size, so it
@@ -554,8 +594,9 @@ The following are not run in simulation:
 * The ``a_map_*`` assertions of prp_map. They compare against a host memory
   whose qwords are a fixed function of their address, which holds only in
   the proof.
-* ``a_lemma_store`` of cmd_freelist, which names flops of the proof models
-  of the list RAM and the prefetch.
+* ``a_lemma_store`` of cmd_freelist and ``a_lemma_rows`` and
+  ``a_lemma_read`` of cmd_stamp, which name flops of the proof models of
+  the RAMs and the prefetch.
 * The cover points and rules written in the wrappers themselves.
 * ``csh_fetch_props`` and ``csh_cpl_props``. They are not yet bound in
   simulation.
@@ -608,6 +649,32 @@ issues one AR every other cycle. Its depth was raised to 70, and a separate
 run of the task stopped after 7 minutes while checking step 55 without
 reaching either cover point, so the task was taken out of ``make formal``.
 No counterexample to a property was found by any run.
+
+The cmd, cmd_freelist, prp_map and dma_rd proofs changed after that run.
+The following table lists separate runs of their changed tasks on this
+revision, each started with ``sby`` on its own, at most two at a time, on
+the shared host at a load average of 12 to 30. ``make formal`` was not
+run on this revision. prp_map, prp_map_cover, prp_segments and
+dma_rd_split were not run again, because their wrappers, properties and
+RTL are unchanged apart from the cover rules behind ``CSH_MAP_CHAIN``.
+
+==================  ==================  =========  =======  ========
+Proof               Engine              Depth      Result   Time (s)
+==================  ==================  =========  =======  ========
+cmd_owner           smtbmc bmc          26         PASS     370
+cmd_cover           smtbmc cover        34         PASS     651
+cmd_freelist        smtbmc k-induction  unbounded  PASS     322
+cmd_freelist_cover  smtbmc cover        30         PASS     16
+prp_chain_cover     smtbmc cover        32         PASS     313
+dma_rd_cover        smtbmc cover        70         PASS     28
+dma_rd_tags         smtbmc k-induction  unbounded  PASS     119
+==================  ==================  =========  =======  ========
+
+cmd_owner with the new record, stamp and handshake assertions at depth 28
+reached its 840-second limit while checking step 26 at a load average of
+about 30, without a counterexample up to step 25, so its depth was set
+to 26. A first run found ``a_disp_len`` too strict, because a Flush is
+dispatched with length 0, and the assertion was corrected.
 
 8 Not proved
 ============
