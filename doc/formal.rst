@@ -288,7 +288,8 @@ The further rules of each proof are listed in the following table. Section
        One context, chosen freely, is watched: its chunks are hardware
        chunks that come after its dispatch and never while a new dispatch
        of it waits, chunk k lies inside the transfer and is
-       min(4096, L - 4096k) bytes long with total length L, and it is
+       min(4096, L - 4096k) bytes long with total length L of 1 byte to
+       256 KiB, and it is
        dispatched again only when none of its chunks is in the walker. No
        other context sends dispatches or chunks, and rows of other contexts
        read back free values. PRP1, PRP2 and the list values lie below
@@ -532,7 +533,7 @@ Cover                      Task            Case                                 
 ``c_record_aborted``       cmd_cover       Record with Command Abort Requested taken            22
 ``c_record_failed``        cmd_cover       Record of a failed command taken                     22
 ``c_reuse``                cmd_cover       Freed context allocated again                        31
-``c_row_check``            cmd_cover       Row of an allocated context read for an operation    ROWC
+``c_row_check``            cmd_cover       Row of an allocated context read for an operation    23
 ``c_bypass``               freelist cover  Freed context goes straight into the prefetch        14
 ``c_reuse``                freelist cover  Context popped a second time                         15
 ``c_pool_empty``           freelist cover  Every context held                                   20
@@ -665,6 +666,8 @@ cmd_owner           smtbmc bmc          26         PASS     370
 cmd_cover           smtbmc cover        34         PASS     651
 cmd_freelist        smtbmc k-induction  unbounded  PASS     322
 cmd_freelist_cover  smtbmc cover        30         PASS     16
+cmd_stamp           smtbmc k-induction  unbounded  PASS     2
+cmd_stamp_cover     smtbmc cover        12         PASS     3
 prp_chain_cover     smtbmc cover        32         PASS     313
 dma_rd_cover        smtbmc cover        70         PASS     28
 dma_rd_tags         smtbmc k-induction  unbounded  PASS     119
