@@ -492,18 +492,19 @@ chain.
 4.3 Assumptions left standing
 -----------------------------
 
-The following rules are made on the block's external ports and stay
-assumptions. At full size every context field is 8 bits wide for 256
-contexts, so these range rules hold by width there and matter only at the
-proof size.
+The following rules are made on values that come from the block's
+external ports and pass through ``csh_be`` and ``csh_fw`` unchanged, so
+they stay assumptions. At full size every context field is 8 bits wide for
+256 contexts, so these range rules hold by width there and matter only at
+the proof size.
 
-==================================  ============  ==============================================
-Rule                                Port          Rule
-==================================  ============  ==============================================
-``m_slot_ctx``, ``m_done_ctx``      back end      Slot and done name a context below 8
-``m_fwdma_ctx``, ``m_fwcpl_ctx``    firmware      DMA request and completion name a context
-                                                  below 8
-==================================  ============  ==============================================
+==================================  =======================  ==========================================
+Rule                                Source                   Statement
+==================================  =======================  ==========================================
+``m_slot_ctx``, ``m_done_ctx``      back end, csh_be         Slot and done name a context below 8
+``m_fwdma_ctx``, ``m_fwcpl_ctx``    firmware APB, csh_fw     DMA request and completion name a context
+                                                             below 8
+==================================  =======================  ==========================================
 
 Two rules on inputs driven by units of the block are not proved.
 ``m_ret_ctx`` of cmd_owner (a chunk return from ``csh_dma`` names a context
