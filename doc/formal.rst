@@ -663,7 +663,7 @@ RTL are unchanged apart from the cover rules behind ``CSH_MAP_CHAIN``.
 ==================  ==================  =========  =======  ========
 Proof               Engine              Depth      Result   Time (s)
 ==================  ==================  =========  =======  ========
-cmd_owner           smtbmc bmc          26         PASS     370
+cmd_owner           smtbmc bmc          26         PASS     311
 cmd_cover           smtbmc cover        34         PASS     651
 cmd_freelist        smtbmc k-induction  unbounded  PASS     322
 cmd_freelist_cover  smtbmc cover        30         PASS     16
@@ -674,11 +674,13 @@ dma_rd_cover        smtbmc cover        70         PASS     28
 dma_rd_tags         smtbmc k-induction  unbounded  PASS     119
 ==================  ==================  =========  =======  ========
 
-cmd_owner with the new record, stamp and handshake assertions at depth 28
-reached its 840-second limit while checking step 26 at a load average of
-about 30, without a counterexample up to step 25, so its depth was set
-to 26. A first run found ``a_disp_len`` too strict, because a Flush is
-dispatched with length 0, and the assertion was corrected.
+cmd_owner at depth 28, with the record and handshake assertions and the
+stamp properties then still in it, reached its 840-second limit while
+checking step 26 at a load average of about 30, without a counterexample
+up to step 25. The stamp properties were then moved to cmd_stamp and the
+depth of cmd_owner set to 26, which passed in the run above. Depth 28 was
+not tried again. A first run found ``a_disp_len`` too strict, because a
+Flush is dispatched with length 0, and the assertion was corrected.
 
 8 Not proved
 ============
