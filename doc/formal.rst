@@ -318,8 +318,10 @@ are listed in section 4.3.
 
 The following table lists the links of property 1 from ``csh_fetch``
 through ``csh_cmd`` and ``csh_cpl`` to the CQ entry write of
-``csh_dma_wr``. A link named in the assumption column is an ``m_*`` rule
-or a wrapper rule of the proof that relies on it.
+``csh_dma_wr``. The assumption column names the ``m_*`` rule, or the
+wrapper rule, that the assertion discharges in the proof relying on it.
+Fetch proofs and cpl proofs stand for the proofs of ``csh_fetch`` and
+``csh_cpl`` in section 2.
 
 .. list-table::
    :header-rows: 1
@@ -409,8 +411,8 @@ every accepted entry is completed at all is a liveness property, which
 these safety proofs do not show. It is covered by the reference model in
 simulation. The links between csh_cmd and csh_cpl rely on each other
 (``m_free_recorded`` in cmd_owner and ``m_rec_free`` in the cpl proofs),
-which is sound because each assertion at a cycle rests only on the other
-unit's assumption at earlier cycles.
+which is sound because each assertion at a cycle rests only on what the
+other unit guarantees at earlier cycles.
 
 4.2 PRP ranges
 --------------
@@ -445,9 +447,11 @@ command through ``csh_cmd`` and ``csh_prp`` to the read and write movers.
    * - cmd to prp
      - csh_cmd
      - none
-     - unproved. A context is dispatched again only after all of its chunks
-       have left csh_prp, which follows from context ownership and the slot
-       counting of the tracker
+     - unproved. Chunks of a context come only after its dispatch, and a
+       context is dispatched again only after all of its chunks have left
+       csh_prp. Both follow from context ownership and the slot counting of
+       the tracker, given that chunk returns come only for chunks sent, but
+       no proof shows them
      - none
    * - prp host pages
      - csh_prp
