@@ -141,9 +141,9 @@ formal-tools:
 
 formal-proofs: $(FORMAL_RESULTS)
 
-# Each sby file stops its engines after 420 s (840 s for cmd and prp_map), and
-# the outer timeout only catches a hung tool. An ERROR means the proof could
-# not run, so it fails.
+# Each sby file stops its engines after 420 s (840 s for cmd, cmd_freelist and
+# prp_map), and the outer timeout only catches a hung tool. An ERROR means the
+# proof could not run, so it fails.
 $(FORMAL_BUILD)/%.result:
 	@mkdir -p $(FORMAL_BUILD)
 	@TMPDIR=/tmp timeout --kill-after=10 $(FORMAL_TIMEOUT) sby -f $(FORMAL_DIR)/$($*_SBY) -d $(FORMAL_BUILD)/$* \
