@@ -520,10 +520,13 @@ and is not proved.
 ==============
 
 Cover points in the wrappers and property modules show that the rules leave
-the cases of interest reachable. The cmd, cmd_freelist, cmd_stamp, prp_map and
-dma_rd proofs have cover tasks with the same wrapper, which ``make formal`` runs
-and which pass only when every cover point is reached within the depth. The first step at which each
-cover point was reached is listed in the following table.
+the cases of interest reachable. The cmd, cmd_freelist, cmd_stamp, prp_map
+and dma_rd proofs have cover tasks with the same wrapper, which ``make
+formal`` runs and which pass only when every cover point is reached within
+the depth. The cmd cover task removes the assertions before the search,
+because cmd_owner checks them, so it searches under the assumptions alone.
+The first step at which each cover point was reached is listed in the
+following table.
 
 =========================  ==============  ===================================================  ======
 Cover                      Task            Case                                                 Step

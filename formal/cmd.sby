@@ -30,6 +30,8 @@ owner_deep: smtbmc bitwuzla
 read_slang -I include -f cmd.f --top csh_cmd_formal
 prep -top csh_cmd_formal
 flatten
+cover: chformal -assert -remove
+cover: opt_clean
 aig: memory_map -formal
 aig: opt_clean
 aig: techmap
