@@ -662,10 +662,10 @@ No counterexample to a property was found by any run.
 The cmd, cmd_freelist, prp_map and dma_rd proofs changed after that run.
 The following table lists separate runs of their changed tasks on this
 revision, each started with ``sby`` on its own, at most two at a time, on
-the shared host at a load average of 12 to 30. ``make formal`` was not
-run on this revision. prp_map, prp_map_cover, prp_segments and
-dma_rd_split were not run again, because their wrappers, properties and
-RTL are unchanged apart from the cover rules behind ``CSH_MAP_CHAIN``.
+the shared host at a load average of 12 to 31. ``make formal`` was not
+run on this revision. prp_map, prp_segments and dma_rd_split were not run
+again, because their wrappers, properties and RTL are unchanged apart from
+the cover rules behind ``CSH_MAP_CHAIN``.
 
 ==================  ==================  =========  =======  ========
 Proof               Engine              Depth      Result   Time (s)
@@ -676,6 +676,7 @@ cmd_freelist        smtbmc k-induction  unbounded  PASS     322
 cmd_freelist_cover  smtbmc cover        30         PASS     16
 cmd_stamp           smtbmc k-induction  unbounded  PASS     2
 cmd_stamp_cover     smtbmc cover        12         PASS     3
+prp_map_cover       smtbmc cover        18         PASS     671
 prp_chain_cover     smtbmc cover        32         PASS     313
 dma_rd_cover        smtbmc cover        70         PASS     28
 dma_rd_tags         smtbmc k-induction  unbounded  PASS     119
