@@ -671,7 +671,7 @@ the cover rules behind ``CSH_MAP_CHAIN``.
 Proof               Engine              Depth      Result   Time (s)
 ==================  ==================  =========  =======  ========
 cmd_owner           smtbmc bmc          26         PASS     311
-cmd_cover           smtbmc cover        34         PASS     651
+cmd_cover           smtbmc cover        34         PASS     704
 cmd_freelist        smtbmc k-induction  unbounded  PASS     322
 cmd_freelist_cover  smtbmc cover        30         PASS     16
 cmd_stamp           smtbmc k-induction  unbounded  PASS     2
