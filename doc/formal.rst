@@ -598,6 +598,10 @@ is built only for pools of up to 16 contexts. It runs in the unit test
 ``cmd_small`` (8 contexts) and in the proof, and not at full size. The
 other lemmas of the free list run at every size.
 
+With the bind files of this revision, the cmd, prp and dma_rd unit tests
+and the top-level tests read_one and random_mixed (seed 1) were run and
+passed. No other test was run for this change.
+
 The following are not run in simulation:
 
 * The ``a_map_*`` assertions of prp_map. They compare against a host memory
