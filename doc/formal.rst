@@ -320,8 +320,7 @@ The following table lists the links of property 1 from ``csh_fetch``
 through ``csh_cmd`` and ``csh_cpl`` to the CQ entry write of
 ``csh_dma_wr``. The assumption column names the ``m_*`` rule, or the
 wrapper rule, that the assertion discharges in the proof relying on it.
-Fetch proofs and cpl proofs stand for the proofs of ``csh_fetch`` and
-``csh_cpl`` in section 2.
+The depths of fetch_bmc and cpl_records are given in section 2.
 
 .. list-table::
    :header-rows: 1
@@ -337,14 +336,14 @@ Fetch proofs and cpl proofs stand for the proofs of ``csh_fetch`` and
      - ``a_cmd_sqid``: an offered entry names an SQ below 4.
        ``a_cmd_hold``: an offered entry keeps valid and fields until taken
      - ``m_fetch_sqid`` of cmd_owner. cmd_owner does not assume the hold
-     - fetch proofs
+     - fetch_bmc
    * - fetch to cmd
      - csh_fetch
      - ``a_slot_head``, ``a_ptr_range``: an entry carries the slot at the
        consumed head of its SQ, inside the queue
      - none in csh_cmd, which passes the slot on. Used by the stamp link
        below
-     - fetch proofs
+     - fetch_bmc
    * - accept to context
      - csh_cmd
      - ``a_accept_pop``, ``a_pop_head``: an accepted entry takes the head
@@ -362,7 +361,7 @@ Fetch proofs and cpl proofs stand for the proofs of ``csh_fetch`` and
        ``a_record_sqid``, ``a_record_cid``, ``a_record_slot``: the record
        carries the SQID, CID and slot of the accepted entry, on every path
        (hardware, firmware, abort, failed check)
-     - ``m_rec_free`` of the cpl proofs, together with ``a_pop_free`` and
+     - ``m_rec_free`` of cpl_records, together with ``a_pop_free`` and
        ``m_free_recorded``: a record names a context that csh_cpl does not
        hold
      - cmd_owner (bounded, 26)
@@ -376,13 +375,13 @@ Fetch proofs and cpl proofs stand for the proofs of ``csh_fetch`` and
      - csh_fetch
      - ``a_cmd_sqid``
      - ``m_alloc_sqid`` of cmd_stamp, through the parser by wiring
-     - fetch proofs
+     - fetch_bmc
    * - SQ head stamp
      - csh_cmd_stamp
      - ``a_stamp_head``, ``a_stamp_record``: the stamp is the newest slot
        accepted on the record's SQ when the record loads, and the record
        leaves unchanged
-     - ``m_rec_stamp`` of the cpl proofs, for the stamp value, together with
+     - ``m_rec_stamp`` of cpl_records, for the stamp value, together with
        ``a_ptr_range`` of csh_fetch. The part of ``m_rec_stamp`` that says
        csh_cpl knows the SQ is not proved by these proofs
      - cmd_stamp (unbounded)
@@ -392,13 +391,13 @@ Fetch proofs and cpl proofs stand for the proofs of ``csh_fetch`` and
        per record, with the SQ of its record
      - ``m_free_recorded``, ``m_free_ctx``, ``m_free_sqid`` of cmd_owner
        and ``m_free_held`` of cmd_freelist
-     - cpl proofs
+     - cpl_records
    * - record to CQ entry
      - csh_cpl
      - ``a_rec_entry_once``, ``a_rec_entry_ids``, ``a_rec_entry_status``:
        one CQ entry per record, carrying its SQID, CID, status and dwords
      - requirement
-     - cpl proofs
+     - cpl_records
    * - CQ entry to host
      - csh_dma_wr
      - none
@@ -410,7 +409,7 @@ Fetch proofs and cpl proofs stand for the proofs of ``csh_fetch`` and
 every accepted entry is completed at all is a liveness property, which
 these safety proofs do not show. It is covered by the reference model in
 simulation. The links between csh_cmd and csh_cpl rely on each other
-(``m_free_recorded`` in cmd_owner and ``m_rec_free`` in the cpl proofs),
+(``m_free_recorded`` in cmd_owner and ``m_rec_free`` in cpl_records),
 which is sound because each assertion at a cycle rests only on what the
 other unit guarantees at earlier cycles.
 
