@@ -662,7 +662,8 @@ run of the task stopped after 7 minutes while checking step 55 without
 reaching either cover point, so the task was taken out of ``make formal``.
 No counterexample to a property was found by any run.
 
-The cmd, cmd_freelist, prp_map and dma_rd proofs changed after that run.
+The cmd and dma_rd proofs changed after that run, the prp_map cover tasks
+gained the chained list case, and cmd_freelist and cmd_stamp are new.
 The following table lists separate runs of their changed tasks on this
 revision, each started with ``sby`` on its own, at most two at a time, on
 the shared host at a load average of 12 to 31. ``make formal`` was not
@@ -692,6 +693,10 @@ up to step 25. The stamp properties were then moved to cmd_stamp and the
 depth of cmd_owner set to 26, which passed in the run above. Depth 28 was
 not tried again. A first run found ``a_disp_len`` too strict, because a
 Flush is dispatched with length 0, and the assertion was corrected.
+dma_rd_cover is back in ``make formal`` with the narrowed rules of section
+3. With all assertions in it, cmd_cover reached its limit at step 31 in
+one run at a load average of about 31, and it passed in the run above
+after its assertions were removed.
 
 8 Not proved
 ============
