@@ -106,7 +106,8 @@ requirement each one covers.
        check only for a context allocated to firmware and not yet completed
        (``a_accept_pop``, ``a_pop_head``, ``a_pop_free``,
        ``a_record_once``, ``a_fwcpl_owner``, ``a_fwcpl_after_disp``,
-       ``a_disp_owner``). The record carries the SQID, CID and slot of the
+       ``a_disp_owner``). The count of allocated contexts equals the number
+       of contexts held (``a_alloc_count``). The record carries the SQID, CID and slot of the
        accepted entry, and a record loads into the stamp only for an SQ
        with an accepted entry (``a_record_sqid``, ``a_record_cid``,
        ``a_record_slot``, ``a_stamp_row_valid``). A context
@@ -674,7 +675,7 @@ the cover rules behind ``CSH_MAP_CHAIN``.
 ==================  ==================  =========  =======  ========
 Proof               Engine              Depth      Result   Time (s)
 ==================  ==================  =========  =======  ========
-cmd_owner           smtbmc bmc          26         PASS     311
+cmd_owner           smtbmc bmc          26         PASS     308
 cmd_cover           smtbmc cover        34         PASS     704
 cmd_freelist        smtbmc k-induction  unbounded  PASS     322
 cmd_freelist_cover  smtbmc cover        30         PASS     16

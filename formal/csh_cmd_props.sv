@@ -13,7 +13,8 @@ module csh_cmd_props #(
     parameter int XFER_W     = 19,
     parameter int CHUNK_W    = 6,
     parameter int SQE_W      = 512,
-    parameter int MAX_LEN    = 262144
+    parameter int MAX_LEN    = 262144,
+    parameter int COUNT_W    = 9
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -74,7 +75,8 @@ module csh_cmd_props #(
     input logic               row_done,
     input logic [QID_W-1:0]   row_sqid,
     input logic [CID_W-1:0]   row_cid,
-    input logic [QPTR_W-1:0]  row_slot
+    input logic [QPTR_W-1:0]  row_slot,
+    input logic [COUNT_W-1:0] alloc_count
 );
 
   localparam int IDX_W  = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1;
@@ -117,6 +119,18 @@ module csh_cmd_props #(
       end
     end
   end
+
+  // The unit's count of allocated contexts matches the reference owners
+  logic [NUM_CTX-1:0] held;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      held[c] = (own_q[c*2+:2] != FREE);
+    end
+  end
+
+  a_alloc_count :
+  assert property (@(posedge clk) !rst_n || (32'(alloc_count) == $countones(held)));
 
   // ----------------------------------------------------------------------------
   // Chunk lengths

@@ -13,7 +13,8 @@ bind csh_cmd csh_cmd_props #(
     .XFER_W    (CSH_XFER_W),
     .CHUNK_W   (CSH_CHUNK_W),
     .SQE_W     (CSH_SQE_W),
-    .MAX_LEN   (CSH_MDTS_BYTES)
+    .MAX_LEN   (CSH_MDTS_BYTES),
+    .COUNT_W   (COUNT_W)
 ) u_csh_cmd_props (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -74,5 +75,6 @@ bind csh_cmd csh_cmd_props #(
     .row_done       (u_track.cmd_row_s2[CSH_CMD_ROW_OWN_LSB+:CSH_CMD_OWN_W] == CSH_CMD_OWN_DONE),
     .row_sqid       (u_track.cmd_row_s2[CSH_CMD_ROW_SQID_LSB+:CSH_QID_W]),
     .row_cid        (u_track.cmd_row_s2[CSH_CMD_ROW_CID_LSB+:CSH_CID_W]),
-    .row_slot       (u_track.cmd_row_s2[CSH_CMD_ROW_SLOT_LSB+:CSH_QPTR_W])
+    .row_slot       (u_track.cmd_row_s2[CSH_CMD_ROW_SLOT_LSB+:CSH_QPTR_W]),
+    .alloc_count    (cmd_alloc_count_q)
 );
