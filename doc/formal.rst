@@ -677,8 +677,8 @@ Proof               Engine              Depth      Result   Time (s)
 ==================  ==================  =========  =======  ========
 cmd_owner           smtbmc bmc          26         PASS     308
 cmd_cover           smtbmc cover        34         PASS     704
-cmd_freelist        smtbmc k-induction  unbounded  PASS     322
-cmd_freelist_cover  smtbmc cover        30         PASS     16
+cmd_freelist        smtbmc k-induction  unbounded  PASS     215
+cmd_freelist_cover  smtbmc cover        30         PASS     4
 cmd_stamp           smtbmc k-induction  unbounded  PASS     2
 cmd_stamp_cover     smtbmc cover        12         PASS     3
 prp_map_cover       smtbmc cover        18         PASS     671
