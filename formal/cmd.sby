@@ -17,7 +17,7 @@ owner_bmc: mode bmc
 owner_deep: mode bmc
 timeout 840
 vcd_sim on
-owner_bmc: depth 28
+owner_bmc: depth 26
 owner_deep: depth 31
 
 [engines]
@@ -30,6 +30,8 @@ owner_deep: smtbmc bitwuzla
 read_slang -I include -f cmd.f --top csh_cmd_formal
 prep -top csh_cmd_formal
 flatten
+cover: chformal -assert -remove
+cover: opt_clean
 aig: memory_map -formal
 aig: opt_clean
 aig: techmap

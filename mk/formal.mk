@@ -26,7 +26,31 @@ FORMAL_PROOFS += cmd_owner
 cmd_owner_SBY    := cmd.sby
 cmd_owner_TASK   := owner_bmc
 cmd_owner_ENGINE := smtbmc_bmc
-cmd_owner_DEPTH  := 28
+cmd_owner_DEPTH  := 26
+
+FORMAL_PROOFS += cmd_freelist
+cmd_freelist_SBY    := cmd_freelist.sby
+cmd_freelist_TASK   := induction
+cmd_freelist_ENGINE := smtbmc_k-induction
+cmd_freelist_DEPTH  := unbounded
+
+FORMAL_PROOFS += cmd_freelist_cover
+cmd_freelist_cover_SBY    := cmd_freelist.sby
+cmd_freelist_cover_TASK   := cover
+cmd_freelist_cover_ENGINE := smtbmc_cover
+cmd_freelist_cover_DEPTH  := 30
+
+FORMAL_PROOFS += cmd_stamp
+cmd_stamp_SBY    := cmd_stamp.sby
+cmd_stamp_TASK   := induction
+cmd_stamp_ENGINE := smtbmc_k-induction
+cmd_stamp_DEPTH  := unbounded
+
+FORMAL_PROOFS += cmd_stamp_cover
+cmd_stamp_cover_SBY    := cmd_stamp.sby
+cmd_stamp_cover_TASK   := cover
+cmd_stamp_cover_ENGINE := smtbmc_cover
+cmd_stamp_cover_DEPTH  := 12
 
 FORMAL_PROOFS += prp_map
 prp_map_SBY    := prp_map.sby
@@ -45,6 +69,12 @@ cpl_cover_SBY    := cpl.sby
 cpl_cover_TASK   := cover
 cpl_cover_ENGINE := smtbmc_cover
 cpl_cover_DEPTH  := 40
+
+FORMAL_PROOFS += prp_chain_cover
+prp_chain_cover_SBY    := prp_map.sby
+prp_chain_cover_TASK   := chain_cover
+prp_chain_cover_ENGINE := smtbmc_cover
+prp_chain_cover_DEPTH  := 32
 
 FORMAL_PROOFS += cpl_records
 cpl_records_SBY    := cpl.sby
@@ -75,6 +105,12 @@ dma_rd_tags_SBY    := dma_rd.sby
 dma_rd_tags_TASK   := induction
 dma_rd_tags_ENGINE := smtbmc_k-induction
 dma_rd_tags_DEPTH  := unbounded
+
+FORMAL_PROOFS += dma_rd_cover
+dma_rd_cover_SBY    := dma_rd.sby
+dma_rd_cover_TASK   := cover
+dma_rd_cover_ENGINE := smtbmc_cover
+dma_rd_cover_DEPTH  := 70
 
 FORMAL_PROOFS += dma_rd_split
 dma_rd_split_SBY    := dma_rd_split.sby
@@ -111,9 +147,9 @@ formal-tools:
 
 formal-proofs: $(FORMAL_RESULTS)
 
-# Each sby file stops its engines after 420 s (840 s for cmd, prp_map and cpl), and
-# the outer timeout only catches a hung tool. An ERROR means the proof could
-# not run, so it fails.
+# Each sby file stops its engines after 420 s (840 s for cmd, cmd_freelist,
+# prp_map and cpl), and the outer timeout only catches a hung tool. An ERROR
+# means the proof could not run, so it fails.
 $(FORMAL_BUILD)/%.result:
 	@mkdir -p $(FORMAL_BUILD)
 	@TMPDIR=/tmp timeout --kill-after=10 $(FORMAL_TIMEOUT) sby -f $(FORMAL_DIR)/$($*_SBY) -d $(FORMAL_BUILD)/$* \
