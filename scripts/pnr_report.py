@@ -15,6 +15,10 @@ import re
 import sys
 
 TIMING_LINE = re.compile(r"^pnr_timing (setup|hold|unrouted) ?(WC|BC)? (-?[0-9.]+)\s*$")
+PORT_LINE = re.compile(r"^pnr_timing port worst (in|out) (-?[0-9.]+)\s*$")
+
+# Port delay of constraint.sdc that every partner unit is laid out with
+PORT_BUDGET_PS = 1000.0
 
 
 def read_json(path, key):
@@ -39,7 +43,10 @@ def read_unit(work, unit):
             if match:
                 name = match.group(1) if match.group(1) == "unrouted" else "%s_%s" % match.group(1, 2)
                 figures[name] = float(match.group(3))
-    for name in ("setup_WC", "setup_BC", "hold_WC", "hold_BC", "unrouted"):
+            match = PORT_LINE.match(line.strip())
+            if match:
+                figures["port_" + match.group(1)] = float(match.group(2))
+    for name in ("setup_WC", "setup_BC", "hold_WC", "hold_BC", "unrouted", "port_in", "port_out"):
         if name not in figures:
             raise ValueError("%s/pnr_timing.log has no %s line" % (logs, name.replace("_", " ")))
     return figures
@@ -52,8 +59,9 @@ def main():
     args = parser.parse_args()
 
     status = 0
-    print("%-12s %8s %10s %9s %9s %9s %9s %5s %8s  %s" % (
-        "unit", "cells", "area um2", "setup WC", "setup BC", "hold WC", "hold BC", "DRC", "unrouted", "status"))
+    print("%-12s %8s %10s %9s %9s %9s %9s %5s %8s %8s %8s  %s" % (
+        "unit", "cells", "area um2", "setup WC", "setup BC", "hold WC", "hold BC", "DRC", "unrouted",
+        "port in", "port out", "status"))
     for unit in args.units:
         try:
             fig = read_unit(os.path.join(args.work, unit), unit)
@@ -63,9 +71,15 @@ def main():
             continue
         misses = [name for name in ("setup_WC", "setup_BC", "hold_WC", "hold_BC") if fig[name] < 0]
         misses += [name for name in ("drc", "unrouted") if fig[name] != 0]
-        print("%-12s %8d %10.1f %9.1f %9.1f %9.1f %9.1f %5d %8d  %s" % (
+        # A port part over the budget is safe only where the partner's part of
+        # that path is within it, which the path table in doc/synthesis.rst
+        # gives, so it is flagged here and does not set the exit status.
+        over = [name for name in ("port_in", "port_out") if fig[name] > PORT_BUDGET_PS]
+        print("%-12s %8d %10.1f %9.1f %9.1f %9.1f %9.1f %5d %8d %8.1f %8.1f  %s%s" % (
             unit, fig["cells"], fig["area"], fig["setup_WC"], fig["setup_BC"], fig["hold_WC"],
-            fig["hold_BC"], fig["drc"], fig["unrouted"], "MISSED " + ",".join(misses) if misses else "MET"))
+            fig["hold_BC"], fig["drc"], fig["unrouted"], fig["port_in"], fig["port_out"],
+            "MISSED " + ",".join(misses) if misses else "MET",
+            " (over %.0f ps: %s)" % (PORT_BUDGET_PS, ",".join(over)) if over else ""))
         if misses and status == 0:
             status = 2
     return status

@@ -23,6 +23,8 @@ CHIP_AREA = re.compile(r"Chip area for module '\\?(\S+)':\s*([0-9.]+)")
 LIB_CELL = re.compile(r"\bcell\s*\(\s*\"?([\w]+)\"?\s*\)")
 LIB_AREA = re.compile(r"\barea\s*:\s*([0-9.]+)")
 SLACK_LINE = re.compile(r"^synth_timing (setup|hold) (\w+) (-?[0-9.]+)\s*$")
+CROSS_COUNT = re.compile(r"^synth_timing cross_pairs (\d+) over (\d+)\s*$")
+CROSS_LINE = re.compile(r"^synth_timing cross (u_\w+) (u_\w+) ([0-9.]+) (\S+)\s*$")
 
 
 class ReportError(Exception):
@@ -116,6 +118,21 @@ def timing_slacks(path):
     return slacks
 
 
+def cross_paths(path):
+    count = None
+    rows = []
+    for line in read_text(path).splitlines():
+        match = CROSS_COUNT.match(line.strip())
+        if match:
+            count, budget = int(match.group(1)), int(match.group(2))
+        match = CROSS_LINE.match(line.strip())
+        if match:
+            rows.append((float(match.group(3)), match.group(1), match.group(2), match.group(4)))
+    if count is None or count != len(rows):
+        raise ReportError(f"no complete list of paths between units in {path}")
+    return budget, sorted(rows, reverse=True)
+
+
 def worst_paths(path, count):
     lines = read_text(path).splitlines()
     rows = []
@@ -151,6 +168,7 @@ def main():
         counts, chip_area = stat_counts(args.stat, args.design)
         per_unit, latches = netlist_flops(args.netlist)
         slacks = timing_slacks(args.timing_log)
+        cross_budget, cross_rows = cross_paths(args.timing_log)
         path_header, path_rows = worst_paths(args.timing_report, 5)
         warnings = yosys_warnings(args.yosys_logs)
     except ReportError as error:
@@ -196,6 +214,10 @@ def main():
         print(f"  NOTE {cell} is listed in the config but not instantiated")
     for text, n in sorted(warnings.items()):
         print(f"  NOTE yosys warning ({n} bits or times): {text}")
+    print(f"  Paths between units over {cross_budget} ps at {setup_corner}, worst per pair")
+    print(f"    {'From':<10}{'To':<10}{'Length ps':>10}  Endpoint")
+    for length, source, sink, endpoint in cross_rows:
+        print(f"    {source:<10}{sink:<10}{length:>10.1f}  {endpoint}")
     print(f"  Worst setup paths at {setup_corner}")
     print(f"    {path_header}")
     for row in path_rows:

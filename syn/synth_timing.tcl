@@ -22,6 +22,56 @@ puts "synth_timing setup WC [scene_slack_ps WC max]"
 puts "synth_timing hold BC [scene_slack_ps BC min]"
 
 # ----------------------------------------------------------------------------
+# Paths between units
+# ----------------------------------------------------------------------------
+# Units are laid out one by one, and each assumes that the partner across any
+# of its ports takes at most the 1000 ps port delay of constraint.sdc. A path
+# from a flop of one unit to a flop or macro of another is therefore only safe
+# in the layouts when it is no longer than that budget, or when each side is
+# shown to keep within it. The figure is the clock period less the slack, so
+# it counts clock-to-output, logic and setup. Flops keep their unit prefix in
+# the flattened netlist, and cells without one count as top level.
+set cross_budget_ps 1000
+set cross_limit_ps  [expr {[get_property [get_clocks core_clk] period] - $cross_budget_ps}]
+
+proc unit_of_pin { pin } {
+  if {[regexp {^\\?(u_[a-z]+)\.} [get_full_name $pin] -> unit]} {
+    return $unit
+  }
+  return top
+}
+
+set unit_clock_pins [dict create]
+foreach pin [all_registers -clock_pins] {
+  dict lappend unit_clock_pins [unit_of_pin $pin] $pin
+}
+
+set cross_worst [dict create]
+dict for {unit pins} $unit_clock_pins {
+  if {$unit eq "top"} {
+    continue
+  }
+  set path_ends [find_timing_paths -path_delay max -scenes WC -from $pins \
+    -slack_max $cross_limit_ps -group_path_count 100000 -endpoint_path_count 1]
+  foreach path_end $path_ends {
+    set end_unit [unit_of_pin [$path_end pin]]
+    if {$end_unit eq $unit || $end_unit eq "top"} {
+      continue
+    }
+    set length_ps [expr {[get_property [get_clocks core_clk] period] - [$path_end slack] * 1e12}]
+    set pair "$unit $end_unit"
+    if {![dict exists $cross_worst $pair] || $length_ps > [lindex [dict get $cross_worst $pair] 0]} {
+      dict set cross_worst $pair [list $length_ps [get_full_name [$path_end pin]]]
+    }
+  }
+}
+
+puts "synth_timing cross_pairs [dict size $cross_worst] over $cross_budget_ps"
+dict for {pair worst} $cross_worst {
+  puts [format "synth_timing cross %s %.1f %s" $pair {*}$worst]
+}
+
+# ----------------------------------------------------------------------------
 # Path reports
 # ----------------------------------------------------------------------------
 report_checks -path_delay max -scenes WC -group_path_count $path_count \

@@ -1,0 +1,71 @@
+# ============================================================================
+# port_paths.tcl
+# Unit logic on each port path at WC
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# Port parts
+# ----------------------------------------------------------------------------
+# A unit's part of a port path is the clock period less the partner's port
+# delay less the slack, so it counts the clock-to-output and logic of an
+# output, and the logic and setup of an input. The partner on the other side
+# of every unit port assumes at most its own port delay for that part.
+proc port_bus_groups { ports } {
+  set groups [dict create]
+  foreach port $ports {
+    set name [get_full_name $port]
+    regsub {\[[0-9]+\]$} $name {} bus
+    dict lappend groups $bus $port
+  }
+  return $groups
+}
+
+proc worst_port_path { from to want_port_end } {
+  set options [list -path_delay max -scenes WC -from $from \
+    -group_path_count 200 -endpoint_path_count 1]
+  if {$to ne {}} {
+    lappend options -to $to
+  }
+  set path_ends [find_timing_paths {*}$options]
+  foreach path_end $path_ends {
+    set end_name [get_full_name [$path_end pin]]
+    set is_port [expr {[string first / $end_name] < 0}]
+    if {$is_port == $want_port_end} {
+      return [$path_end slack]
+    }
+  }
+  return {}
+}
+
+proc report_port_parts { tag partner_delay_ps } {
+  set period_ps [expr {[get_property [get_clocks core_clk] period]}]
+  set budget_ps [expr {$period_ps - $partner_delay_ps}]
+  set flop_clocks [all_registers -clock_pins]
+  set worst [dict create in 0.0 out 0.0]
+
+  dict for {bus ports} [port_bus_groups [all_inputs -no_clocks]] {
+    set slack [worst_port_path $ports {} 0]
+    if {$slack ne {}} {
+      set part [expr {$budget_ps - $slack * 1e12}]
+      puts [format "%s in %s %.1f" $tag $bus $part]
+      dict set worst in [expr {max([dict get $worst in], $part)}]
+    }
+    set slack [worst_port_path $ports [all_outputs] 1]
+    if {$slack ne {}} {
+      puts [format "%s thru %s %.1f" $tag $bus [expr {$period_ps - 2 * $partner_delay_ps - $slack * 1e12}]]
+    }
+  }
+
+  dict for {bus ports} [port_bus_groups [all_outputs]] {
+    set slack [worst_port_path $flop_clocks $ports 1]
+    if {$slack ne {}} {
+      set part [expr {$budget_ps - $slack * 1e12}]
+      puts [format "%s out %s %.1f" $tag $bus $part]
+      dict set worst out [expr {max([dict get $worst out], $part)}]
+    }
+  }
+
+  foreach side {in out} {
+    puts [format "%s worst %s %.1f" $tag $side [dict get $worst $side]]
+  }
+}
