@@ -31,7 +31,7 @@ proc worst_port_path { from to want_port_end } {
     set end_name [get_full_name [$path_end pin]]
     set is_port [expr {[string first / $end_name] < 0}]
     if {$is_port == $want_port_end} {
-      return [$path_end slack]
+      return [list [$path_end slack] $end_name]
     }
   }
   return {}
@@ -44,21 +44,25 @@ proc report_port_parts { tag partner_delay_ps } {
   set worst [dict create in 0.0 out 0.0]
 
   dict for {bus ports} [port_bus_groups [all_inputs -no_clocks]] {
-    set slack [worst_port_path $ports {} 0]
-    if {$slack ne {}} {
+    set worst_path [worst_port_path $ports {} 0]
+    if {$worst_path ne {}} {
+      set slack [lindex $worst_path 0]
       set part [expr {$budget_ps - $slack * 1e12}]
       puts [format "%s in %s %.1f" $tag $bus $part]
       dict set worst in [expr {max([dict get $worst in], $part)}]
     }
-    set slack [worst_port_path $ports [all_outputs] 1]
-    if {$slack ne {}} {
-      puts [format "%s thru %s %.1f" $tag $bus [expr {$period_ps - 2 * $partner_delay_ps - $slack * 1e12}]]
+    set worst_path [worst_port_path $ports [all_outputs] 1]
+    if {$worst_path ne {}} {
+      lassign $worst_path slack end_name
+      set part [expr {$period_ps - 2 * $partner_delay_ps - $slack * 1e12}]
+      puts [format "%s thru %s %.1f %s" $tag $bus $part $end_name]
     }
   }
 
   dict for {bus ports} [port_bus_groups [all_outputs]] {
-    set slack [worst_port_path $flop_clocks $ports 1]
-    if {$slack ne {}} {
+    set worst_path [worst_port_path $flop_clocks $ports 1]
+    if {$worst_path ne {}} {
+      set slack [lindex $worst_path 0]
       set part [expr {$budget_ps - $slack * 1e12}]
       puts [format "%s out %s %.1f" $tag $bus $part]
       dict set worst out [expr {max([dict get $worst out], $part)}]

@@ -26,13 +26,15 @@ puts "synth_timing hold BC [scene_slack_ps BC min]"
 # ----------------------------------------------------------------------------
 # Units are laid out one by one, and each assumes that the partner across any
 # of its ports takes at most the 1000 ps port delay of constraint.sdc. A path
-# from a flop of one unit to a flop or macro of another is therefore only safe
-# in the layouts when it is no longer than that budget, or when each side is
-# shown to keep within it. The figure is the clock period less the slack, so
-# it counts clock-to-output, logic and setup. Flops keep their unit prefix in
-# the flattened netlist, and cells without one count as top level.
+# from a flop of one unit to a flop or macro of another is timed in full by
+# the layouts only when it is within that budget, or when at each boundary it
+# crosses one side is, which port_paths.tcl measures per unit. The length is
+# the clock period less the slack, so it counts clock-to-output and setup.
+# Flops keep their unit prefix in the flattened netlist, and cells without
+# one count as top level.
 set cross_budget_ps 1000
-set cross_limit_ps  [expr {[get_property [get_clocks core_clk] period] - $cross_budget_ps}]
+set period_ps       [get_property [get_clocks core_clk] period]
+set cross_limit_ps  [expr {$period_ps - $cross_budget_ps}]
 
 proc unit_of_pin { pin } {
   if {[regexp {^\\?(u_[a-z]+)\.} [get_full_name $pin] -> unit]} {
@@ -58,7 +60,7 @@ dict for {unit pins} $unit_clock_pins {
     if {$end_unit eq $unit || $end_unit eq "top"} {
       continue
     }
-    set length_ps [expr {[get_property [get_clocks core_clk] period] - [$path_end slack] * 1e12}]
+    set length_ps [expr {$period_ps - [$path_end slack] * 1e12}]
     set pair "$unit $end_unit"
     if {![dict exists $cross_worst $pair] || $length_ps > [lindex [dict get $cross_worst $pair] 0]} {
       dict set cross_worst $pair [list $length_ps [get_full_name [$path_end pin]]]
