@@ -25,8 +25,8 @@ flow scripts::
 
 The target clears earlier synthesis results, runs the flow up to the
 synthesized database, times it with ``syn/synth_timing.tcl`` and prints the
-figures of section 4. It fails when the flow fails or when a figure cannot be
-read from the flow's reports. A missed target is printed as MISSED and does
+figures of sections 4 and 6.1. It fails when the flow fails or when a figure
+cannot be read from the flow's reports. A missed target is printed as MISSED and does
 not fail the target. Output goes to ``build/syn``, and the flow's own log is
 ``build/syn/flow.log``.
 
@@ -235,7 +235,27 @@ The pairs found on the netlist of this revision are given in the following
 table. They were measured by the search of ``syn/synth_timing.tcl``, run
 alone on the database written by ``make synth`` for this revision.
 
-CROSS_TABLE
+=========  =========  =======  ==================================  ==================================
+From       To         Length   Start flop                          End pin
+                      (ps)
+=========  =========  =======  ==================================  ==================================
+csh_qctx   csh_fetch  1,499    qctx_sq_deleting[29]                u_row_ram/wdata_in[10]
+csh_regs   csh_fetch  1,480    u_db.regs_db_state_q[4]             u_row_ram/wdata_in[10]
+csh_cpl    csh_fetch  1,473    u_attr.cpl_qrd_valid                u_row_ram/wdata_in[10]
+csh_irq    csh_fetch  1,417    u_agg.irq_qrd_valid                 u_row_ram/wdata_in[10]
+csh_fetch  csh_regs   1,299    fetch_pend_q[2]                     u_db.u_tail_ram/raddr_in[0]
+csh_fw     csh_cmd    1,290    u_abort.fw_abort_seq_flat[16]       u_track.cmd_fw_abort_result/D
+csh_dma    csh_fetch  1,257    u_rd.u_tag.g_tag[3].dma_rd_busy_q   u_hrdq.fifo_mem[2][38]/D
+csh_dma    csh_prp    1,240    u_rd.u_tag.g_tag[3].dma_rd_busy_q   u_pending.prp_pend_state_flat[2]/D
+csh_prp    csh_dma    1,226    u_lookup.prp_chunk_seg0_len[0]      u_wr.u_seg.intake_len0_m1_q[11]/D
+csh_qctx   csh_regs   1,222    qctx_sq_deleting[2]                 u_db.u_tail_ram/raddr_in[4]
+csh_fetch  csh_cmd    1,219    u_ring.fetch_cmd_sqe[384]           u_parse.cmd_end_lo_s1[31]/D
+csh_qctx   csh_cpl    1,179    qctx_sq_deleting[0]                 cpl_sq_busy_q[32]/D
+csh_regs   csh_cpl    1,176    u_ctrl.regs_ctrl_stop               cpl_sq_busy_q[32]/D
+csh_regs   csh_irq    1,173    u_bar.regs_msix_addr[2]             u_table/wmask_in[0]
+csh_cpl    csh_cmd    1,115    u_attr.cpl_qrd_qid[1]               u_track.u_outbuf.u_cpl_out.fifo_mem[1][93]/D
+csh_regs   csh_cmd    1,036    u_ctrl.regs_ctrl_stop               u_track.u_outbuf.u_cpl_out.fifo_mem[1][93]/D
+=========  =========  =======  ==================================  ==================================
 
 6.2 Parts per unit
 ------------------
@@ -255,20 +275,51 @@ connections of the top level pair them into the paths of the following
 table, which lists every path with a part over 1000 ps and every path whose
 two parts add up to more than 1000 ps.
 
-PAIR_TABLE
+==========  ========================  ==========  =======  ========  ==============================
+Driver      Signal                    Receiver    Driver   Receiver  Action
+                                                  (ps)     (ps)
+==========  ========================  ==========  =======  ========  ==============================
+csh_qctx    ``qctx_sq_deleting``      csh_fetch   108      1,321     Timed by the csh_fetch layout
+csh_qctx    ``qctx_sq_valid``         csh_fetch   113      1,310     Timed by the csh_fetch layout
+csh_qctx    ``fetch_qrd_ready``       csh_fetch   247      1,107     Timed by the csh_fetch layout
+csh_regs    ``regs_arb_wrr``          csh_fetch   138      1,202     Timed by the csh_fetch layout
+csh_fetch   ``fetch_sqt_rd_qid``      csh_regs    1,183    50        Timed by the csh_fetch layout
+csh_qctx    ``qctx_fetch_rd_valid``   csh_fetch   89       1,109     Timed by the csh_fetch layout
+csh_regs    ``regs_msix_addr``        csh_irq     99       1,073     Timed by the csh_irq layout
+csh_regs    ``regs_fetch_enable``     csh_fetch   89       1,061     Timed by the csh_fetch layout
+csh_regs    ``regs_cq_db_qid``        csh_cpl     247      898       Fits both budgets
+csh_cpl     ``cmd_cpl_ready``         csh_cmd     711      362       Fits both budgets
+csh_dma     ``prp_hrd_ready``         csh_prp     779      246       Fits both budgets
+csh_regs    ``regs_ctrl_stop``        csh_cpl     89       925       Fits both budgets
+csh_fw      ``fw_arb_mpw``            csh_fetch   109      905       Fits both budgets
+==========  ========================  ==========  =======  ========  ==============================
 
 No boundary has parts over 1000 ps on both sides, so every path of the
-table is timed in full by one of the two layouts. Each part over 1000 ps
-faces a partner part of at most 250 ps, which is a flop output or an input
-into a macro pin. The sums are lower than the lengths of section 6.1,
-because the full block is mapped in one pass and drives the shared nets
-with more load.
+table is timed in full by one of the two layouts, and no path needed an
+added register. Each part over 1000 ps faces a partner part of at most
+250 ps. The sums differ from the lengths of section 6.1, because the full
+block and the units are mapped in separate runs, and several paths of
+section 6.1 cross a third unit.
 
 Some units also have logic from an input straight to an output, which the
 path then crosses as a third unit. The longest of these are given in the
-following table.
+following table. The same rule holds at each of the two boundaries. Every
+path into one of these inputs starts with a part of at most 250 ps, and the
+receivers of the three outputs take 50 ps (``fetch_sqt_rd_qid``), 362 ps
+(``cmd_cpl_ready``) and 53 ps (``fw_cpl_ready``).
 
-THRU_TABLE
+=========  ========================  ======================  ==========
+Unit       Input                     Output                  Logic (ps)
+=========  ========================  ======================  ==========
+csh_fetch  ``qctx_sq_valid``         ``fetch_sqt_rd_qid``    980
+csh_fetch  ``qctx_sq_deleting``      ``fetch_sqt_rd_qid``    969
+csh_fetch  ``regs_arb_wrr``          ``fetch_sqt_rd_qid``    680
+csh_cpl    ``regs_cq_db_qid``        ``cmd_cpl_ready``       557
+csh_cpl    ``cmd_cpl_sqid``          ``cmd_cpl_ready``       536
+csh_cpl    ``regs_ctrl_stop``        ``cmd_cpl_ready``       507
+csh_cmd    ``dma_ret_ctx``           ``fw_cpl_ready``        491
+csh_cmd    ``be_tdone_ctx``          ``fw_cpl_ready``        485
+=========  ========================  ======================  ==========
 
 7 What was not run
 ==================
@@ -278,3 +329,9 @@ tree synthesis, routing and the timing and hold checks that follow them
 belong to ``make pnr``, which was not part of this work. The gate-level
 checks of section 5 use the netlist before placement, so they see no buffer
 or clock tree that placement adds.
+
+The figures of section 6.1 come from the search of ``syn/synth_timing.tcl``
+run alone on the database of ``make synth``. A whole ``make synth`` with
+the new search was not run. The port parts of section 6.2 are from
+synthesized unit netlists only, since no unit was laid out with the
+measurement in ``syn/pnr_timing.tcl``.

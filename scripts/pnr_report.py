@@ -71,9 +71,9 @@ def main():
             continue
         misses = [name for name in ("setup_WC", "setup_BC", "hold_WC", "hold_BC") if fig[name] < 0]
         misses += [name for name in ("drc", "unrouted") if fig[name] != 0]
-        # A port part over the budget is safe only where the partner's part of
-        # that path is within it, which the path table in doc/synthesis.rst
-        # gives, so it is flagged here and does not set the exit status.
+        # A port part over the budget is flagged without setting the exit
+        # status, because its path is still timed in full by this unit's own
+        # layout when the partner's part is within the budget.
         over = [name for name in ("port_in", "port_out") if fig[name] > PORT_BUDGET_PS]
         print("%-12s %8d %10.1f %9.1f %9.1f %9.1f %9.1f %5d %8d %8.1f %8.1f  %s%s" % (
             unit, fig["cells"], fig["area"], fig["setup_WC"], fig["setup_BC"], fig["hold_WC"],
