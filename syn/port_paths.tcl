@@ -8,8 +8,8 @@
 # ----------------------------------------------------------------------------
 # A unit's part of a port path is the clock period less the partner's port
 # delay less the slack, so it counts the clock-to-output and logic of an
-# output, and the logic and setup of an input. The partner on the other side
-# of every unit port assumes at most its own port delay for that part.
+# output, and the logic and setup of an input. The layout on the other side
+# of the port assumes that this part is within the port delay.
 proc port_bus_groups { ports } {
   set groups [dict create]
   foreach port $ports {
@@ -20,7 +20,7 @@ proc port_bus_groups { ports } {
   return $groups
 }
 
-proc worst_port_path { from to want_port_end } {
+proc worst_port_path { bus from to want_port_end } {
   set options [list -path_delay max -scenes WC -from $from \
     -group_path_count 200 -endpoint_path_count 1]
   if {$to ne {}} {
@@ -34,6 +34,11 @@ proc worst_port_path { from to want_port_end } {
       return [list [$path_end slack] $end_name]
     }
   }
+
+  # Stop rather than drop a port whose worst paths all end on the other kind
+  if {[llength $path_ends] >= 200} {
+    error "port_paths: no path of the wanted kind among the 200 worst of $bus"
+  }
   return {}
 }
 
@@ -44,14 +49,14 @@ proc report_port_parts { tag partner_delay_ps } {
   set worst [dict create in 0.0 out 0.0]
 
   dict for {bus ports} [port_bus_groups [all_inputs -no_clocks]] {
-    set worst_path [worst_port_path $ports {} 0]
+    set worst_path [worst_port_path $bus $ports {} 0]
     if {$worst_path ne {}} {
       set slack [lindex $worst_path 0]
       set part [expr {$budget_ps - $slack * 1e12}]
       puts [format "%s in %s %.1f" $tag $bus $part]
       dict set worst in [expr {max([dict get $worst in], $part)}]
     }
-    set worst_path [worst_port_path $ports [all_outputs] 1]
+    set worst_path [worst_port_path $bus $ports [all_outputs] 1]
     if {$worst_path ne {}} {
       lassign $worst_path slack end_name
       set part [expr {$period_ps - 2 * $partner_delay_ps - $slack * 1e12}]
@@ -60,7 +65,7 @@ proc report_port_parts { tag partner_delay_ps } {
   }
 
   dict for {bus ports} [port_bus_groups [all_outputs]] {
-    set worst_path [worst_port_path $flop_clocks $ports 1]
+    set worst_path [worst_port_path $bus $flop_clocks $ports 1]
     if {$worst_path ne {}} {
       set slack [lindex $worst_path 0]
       set part [expr {$budget_ps - $slack * 1e12}]
