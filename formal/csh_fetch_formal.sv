@@ -1,6 +1,6 @@
 // ============================================================================
 // csh_fetch_formal.sv
-// Fetch proof wrapper and environment rules
+// Fetch proof wrapper, environment rules and lemmas
 // ============================================================================
 
 module csh_fetch_formal (
@@ -42,6 +42,8 @@ module csh_fetch_formal (
   localparam int SLOTS  = 32;
   localparam int ROW_W  = 23;
   localparam int CNT_W  = 9;
+  localparam int MAXQ   = 16;
+  localparam int RUN    = 8;
 
   // ----------------------------------------------------------------------------
   // Reset
@@ -72,7 +74,6 @@ module csh_fetch_formal (
   wire [QPTR_W-1:0]     fetch_cmd_slot;
   wire [15:0]           fetch_seq_next;
   logic [NQ*QPTR_W-1:0] tail_q;
-  logic [NQ*QPTR_W-1:0] head_q;
 
   csh_fetch #(
       .NUM_QUEUES(NQ),
@@ -127,6 +128,20 @@ module csh_fetch_formal (
       .fetch_cmd_ready    (fetch_cmd_ready)
   );
 
+  // Entries from b forward to a in a queue of size_field + 1 entries
+  function automatic logic [QPTR_W:0] span(input logic [QPTR_W-1:0] a, input logic [QPTR_W-1:0] b,
+                                           input logic [QPTR_W-1:0] size_field);
+    span = (a >= b) ? ({1'b0, a} - {1'b0, b}) : ({1'b0, a} + {1'b0, size_field} + 1'b1 - {1'b0, b});
+  endfunction
+
+  // Slot a + b in a queue of size_field + 1 entries, for a inside the queue
+  function automatic logic [QPTR_W-1:0] advance(input logic [QPTR_W-1:0] a, input logic [QPTR_W-1:0] b,
+                                               input logic [QPTR_W-1:0] size_field);
+    logic [QPTR_W:0] sum;
+    sum     = {1'b0, a} + {1'b0, b};
+    advance = (sum > {1'b0, size_field}) ? QPTR_W'(sum - {1'b0, size_field} - 1'b1) : sum[QPTR_W-1:0];
+  endfunction
+
   // ----------------------------------------------------------------------------
   // Queue IDs in range
   // ----------------------------------------------------------------------------
@@ -140,7 +155,8 @@ module csh_fetch_formal (
   // Queue sizes and creation
   // ----------------------------------------------------------------------------
   // A queue is created only while it is invalid and idle, which the SQ
-  // deletion rule guarantees. Its size is any legal value fixed until then.
+  // deletion rule guarantees. Its size is any legal value, fixed until the
+  // next creation. Before the first creation it is a free constant.
   wire create = qctx_evt_valid && (qctx_evt_op == 3'd0);
   logic [NQ*QPTR_W-1:0] size_q;
 
@@ -152,15 +168,26 @@ module csh_fetch_formal (
     end
   end
 
+  // The row read of a Create SQ must have left before the next Create SQ of
+  // the same SQ, because the unit does not hold back a second row read.
+  logic [3:0] create_waiting;
+
   always_comb begin
     if (rst_n && create) begin
       assume (!qctx_sq_valid[qctx_evt_qid[1:0]]);
       assume (fetch_sq_idle[qctx_evt_qid[1:0]]);
+      assume (!create_waiting[qctx_evt_qid[1:0]]);
     end
   end
 
   // Sizes up to 16 entries keep the proof small and still wrap every path
   always_comb assume (size_next <= 4'd15);
+
+  generate
+    for (genvar gq = 0; gq < NQ; gq++) begin : g_size
+      always_comb assume (size_q[gq*QPTR_W+:QPTR_W] <= 12'd15);
+    end
+  endgenerate
 
   // ----------------------------------------------------------------------------
   // Queue attribute rows
@@ -188,37 +215,27 @@ module csh_fetch_formal (
   end
 
   // ----------------------------------------------------------------------------
-  // Consumed head
+  // Unit state used below
   // ----------------------------------------------------------------------------
-  // An entry is consumed when it leaves the staging ring, or is dropped there
-  wire       ring_pop  = u_fetch.u_ring.ring_pop;
-  wire [5:0] ring_sqid = u_fetch.u_ring.ring_head_sqid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_q <= '0;
-    end else begin
-      for (int q = 0; q < NQ; q++) begin
-        if (create && (qctx_evt_qid == 6'(q))) begin
-          head_q[q*QPTR_W+:QPTR_W] <= '0;
-        end else if (ring_pop && (ring_sqid == 6'(q))) begin
-          head_q[q*QPTR_W+:QPTR_W] <= (head_q[q*QPTR_W+:QPTR_W] == size_q[q*QPTR_W+:QPTR_W]) ? '0 :
-                                      head_q[q*QPTR_W+:QPTR_W] + 1'b1;
-        end
-      end
-    end
-  end
+  wire [NQ*QPTR_W-1:0] head_flat      = u_fetch.u_csh_fetch_props.head_q;
+  wire [NQ*QPTR_W-1:0] tail_seen_flat = u_fetch.u_csh_fetch_props.tail_seen_q;
+  wire [NQ*QPTR_W-1:0] known_size     = u_fetch.u_csh_fetch_props.size_q;
+  wire [NQ-1:0]        known          = u_fetch.u_csh_fetch_props.known_q;
+  wire [NQ*ROW_W-1:0]  ref_row        = u_fetch.u_csh_fetch_props.ref_row_q;
+  wire [NQ*CNT_W-1:0]  ref_retired    = u_fetch.u_csh_fetch_props.ref_retired_q;
+  wire [NQ*CNT_W-1:0]  ref_issued     = u_fetch.u_csh_fetch_props.ref_issued_q;
+  wire [5:0]           last_pick_qid  = u_fetch.u_csh_fetch_props.pick_qid_q;
+  wire [NQ-1:0]        ready          = u_fetch.fetch_row_ready;
+  wire                 pop            = u_fetch.u_ring.ring_pop;
+  wire [5:0]           pop_sqid       = u_fetch.u_ring.ring_head_sqid;
+  wire                 leave          = u_fetch.u_ring.ring_leave;
+  wire [QPTR_W-1:0]    leave_slot     = u_fetch.u_ring.ring_table_rdata - 12'(u_fetch.u_ring.ring_head_dist);
 
   // ----------------------------------------------------------------------------
   // SQ tail written by the host
   // ----------------------------------------------------------------------------
   // A new tail lies inside the queue and moves forward from the old tail
   // without reaching the consumed head, so no submitted entry is overwritten.
-  function automatic logic [QPTR_W:0] span(input logic [QPTR_W-1:0] a, input logic [QPTR_W-1:0] b,
-                                           input logic [QPTR_W-1:0] size_field);
-    span = (a >= b) ? ({1'b0, a} - {1'b0, b}) : ({1'b0, a} + {1'b0, size_field} + 1'b1 - {1'b0, b});
-  endfunction
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tail_q <= '0;
@@ -233,13 +250,12 @@ module csh_fetch_formal (
     end
   end
 
-  genvar gq;
   generate
-    for (gq = 0; gq < NQ; gq++) begin : g_tail
+    for (genvar gq = 0; gq < NQ; gq++) begin : g_tail
       wire [QPTR_W-1:0] size      = size_q[gq*QPTR_W+:QPTR_W];
       wire [QPTR_W-1:0] tail      = tail_q[gq*QPTR_W+:QPTR_W];
       wire [QPTR_W-1:0] tail_next = tail_next_flat[gq*QPTR_W+:QPTR_W];
-      wire [QPTR_W-1:0] head      = head_q[gq*QPTR_W+:QPTR_W];
+      wire [QPTR_W-1:0] head      = head_flat[gq*QPTR_W+:QPTR_W];
 
       always_comb begin
         assume (tail_next <= size);
@@ -340,123 +356,499 @@ module csh_fetch_formal (
   end
 
   // ----------------------------------------------------------------------------
-  // Row contents
+  // Submitted entries
   // ----------------------------------------------------------------------------
-  wire                 init     = u_fetch.fetch_init_q;
-  wire [NQ-1:0]        ready    = u_fetch.fetch_row_ready;
-  wire                 r1_valid = u_fetch.fetch_r1_valid_q;
-  wire [5:0]           r1_qid   = u_fetch.fetch_r1_qid_q;
-  logic [NQ*QPTR_W-1:0] ptr_flat;
-  logic [NQ*CNT_W-1:0]  inflight_flat;
+  // An entry is submitted when the tail moves over its slot and taken when the
+  // consumed head moves over it. Every entry offered on fetch_cmd must be
+  // submitted and not yet taken, so none is offered twice or skipped.
+  logic [NQ*MAXQ-1:0] submitted_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      submitted_q <= '0;
+    end else begin
+      for (int q = 0; q < NQ; q++) begin
+        for (int s = 0; s < MAXQ; s++) begin
+          if (create && (qctx_evt_qid == 6'(q))) begin
+            submitted_q[q*MAXQ+s] <= 1'b0;
+          end else if (pop && (pop_sqid == 6'(q)) && (head_flat[q*QPTR_W+:QPTR_W] == 12'(s))) begin
+            submitted_q[q*MAXQ+s] <= 1'b0;
+          end else if ((12'(s) <= size_q[q*QPTR_W+:QPTR_W]) &&
+                       (span(12'(s), tail_q[q*QPTR_W+:QPTR_W], size_q[q*QPTR_W+:QPTR_W]) <
+                        span(tail_next_flat[q*QPTR_W+:QPTR_W], tail_q[q*QPTR_W+:QPTR_W],
+                             size_q[q*QPTR_W+:QPTR_W]))) begin
+            submitted_q[q*MAXQ+s] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_offer_submitted :
+  assert property (@(posedge clk) !rst_n || !leave ||
+      ((leave_slot < 12'(MAXQ)) &&
+       submitted_q[pop_sqid[1:0]*MAXQ+leave_slot[3:0]]));
+
+  a_pop_submitted :
+  assert property (@(posedge clk) !rst_n || !pop ||
+      submitted_q[pop_sqid[1:0]*MAXQ+head_flat[pop_sqid[1:0]*QPTR_W+:4]]);
+
+  // ============================================================================
+  // Lemmas
+  // ============================================================================
+  // The lemmas below state the invariants that tie the pipeline, the rows and
+  // the staging ring to the reference state, so that induction closes. Each
+  // is asserted and proved with the properties.
+
+  // ----------------------------------------------------------------------------
+  // FIFO occupancy
+  // ----------------------------------------------------------------------------
+  a_pickq_shape :
+  assert property (@(posedge clk) !rst_n ||
+      ((u_fetch.u_pickq.fifo_count_q <= 3'd4) &&
+       (u_fetch.u_pickq.fifo_wr_ptr == 2'(u_fetch.u_pickq.fifo_rd_ptr + u_fetch.u_pickq.fifo_count_q)) &&
+       (u_fetch.u_pickq.fifo_full_q == (u_fetch.u_pickq.fifo_count_q == 3'd4)) &&
+       (u_fetch.u_pickq.fifo_nonempty_q == (u_fetch.u_pickq.fifo_count_q != 3'd0))));
+
+  a_pickd_shape :
+  assert property (@(posedge clk) !rst_n ||
+      ((u_fetch.u_pickd.fifo_count_q <= 3'd4) &&
+       (u_fetch.u_pickd.fifo_wr_ptr == 2'(u_fetch.u_pickd.fifo_rd_ptr + u_fetch.u_pickd.fifo_count_q)) &&
+       (u_fetch.u_pickd.fifo_full_q == (u_fetch.u_pickd.fifo_count_q == 3'd4)) &&
+       (u_fetch.u_pickd.fifo_nonempty_q == (u_fetch.u_pickd.fifo_count_q != 3'd0))));
+
+  wire [3:0] hrdq_end = 4'(u_fetch.u_hrdq.fifo_rd_ptr) + 4'(u_fetch.u_hrdq.fifo_count_q);
+
+  a_hrdq_shape :
+  assert property (@(posedge clk) !rst_n ||
+      ((u_fetch.u_hrdq.fifo_count_q <= 3'd6) && (u_fetch.u_hrdq.fifo_rd_ptr <= 3'd5) &&
+       (u_fetch.u_hrdq.fifo_wr_ptr == 3'((hrdq_end >= 4'd6) ? (hrdq_end - 4'd6) : hrdq_end)) &&
+       (u_fetch.u_hrdq.fifo_full_q == (u_fetch.u_hrdq.fifo_count_q == 3'd6)) &&
+       (u_fetch.u_hrdq.fifo_nonempty_q == (u_fetch.u_hrdq.fifo_count_q != 3'd0))));
+
+  // ----------------------------------------------------------------------------
+  // Row clear after reset
+  // ----------------------------------------------------------------------------
+  a_init_row :
+  assert property (@(posedge clk) !rst_n ||
+      (u_fetch.fetch_init_q ? (u_fetch.fetch_init_row_q < 6'd4) : (u_fetch.fetch_init_row_q == 6'd4)));
+
+  // ----------------------------------------------------------------------------
+  // Pick pipeline
+  // ----------------------------------------------------------------------------
+  wire [1:0] pq_rd    = u_fetch.u_pickq.fifo_rd_ptr;
+  wire [2:0] pq_count = u_fetch.u_pickq.fifo_count_q;
+  wire [1:0] pd_rd    = u_fetch.u_pickd.fifo_rd_ptr;
+  wire [2:0] pd_count = u_fetch.u_pickd.fifo_count_q;
+  wire       c1_pick   = u_fetch.fetch_c1_pick_q;
+  wire       c1_create = u_fetch.fetch_c1_create_q;
+  wire [5:0] c1_qid    = u_fetch.fetch_c1_qid_q;
+
+  logic [6:0]  pq_entry [4];
+  logic [32:0] pd_entry [4];
+
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      pq_entry[k] = u_fetch.u_pickq.fifo_mem[k];
+      pd_entry[k] = u_fetch.u_pickd.fifo_mem[k];
+    end
+  end
+
+  // Position i of the request FIFO, oldest first, and its rank among picks
+  logic [3:0]      pq_valid;
+  logic [3:0]      pq_create;
+  logic [4*6-1:0]  pq_qid;
+  logic [4*3-1:0]  pq_rank;
+  logic [2:0]      pq_picks;
+
+  always_comb begin
+    pq_picks = '0;
+    for (int i = 0; i < 4; i++) begin
+      pq_valid[i]       = (3'(i) < pq_count);
+      pq_create[i]      = pq_entry[2'(pq_rd + 2'(i))][6];
+      pq_qid[i*6+:6]    = pq_entry[2'(pq_rd + 2'(i))][5:0];
+      pq_rank[i*3+:3]   = pq_picks;
+      if (pq_valid[i] && !pq_create[i]) begin
+        pq_picks = pq_picks + 1'b1;
+      end
+    end
+  end
+
+  a_pq_qid :
+  assert property (@(posedge clk) !rst_n ||
+      ((!pq_valid[0] || ((pq_qid[0+:6] < 6'd4) && ready[pq_qid[0+:2]])) &&
+       (!pq_valid[1] || ((pq_qid[6+:6] < 6'd4) && ready[pq_qid[6+:2]])) &&
+       (!pq_valid[2] || ((pq_qid[12+:6] < 6'd4) && ready[pq_qid[12+:2]])) &&
+       (!pq_valid[3] || ((pq_qid[18+:6] < 6'd4) && ready[pq_qid[18+:2]]))));
+
+  // The row of a pick cannot return before its tail and pointer are queued,
+  // because its request is still waiting on the row read port.
+  wire [1:0] pq_last = 2'(pq_count - 3'd1);
+
+  a_pick_rd :
+  assert property (@(posedge clk) !rst_n || !u_fetch.fetch_pick_rd_q ||
+      (u_fetch.fetch_qrd_valid_q && (pq_count != 3'd0) && !pq_create[pq_last]));
+
+  a_rows_owed :
+  assert property (@(posedge clk) !rst_n || (32'(pq_count) == 32'(u_fetch.fetch_qrd_valid_q) + 32'(rows_owed_q)));
+
+  a_pend_count :
+  assert property (@(posedge clk) !rst_n || (32'(u_fetch.fetch_pend_q) == 32'(pq_picks) + 32'(c1_pick)));
+
+  a_pickd_count :
+  assert property (@(posedge clk) !rst_n || (32'(pd_count) + 32'(u_fetch.fetch_pick_rd_q) == 32'(pq_picks)));
+
+  a_sqt_valid :
+  assert property (@(posedge clk) !rst_n || (sqt_valid_q == u_fetch.fetch_pick_rd_q));
+
+  a_c1_one :
+  assert property (@(posedge clk) !rst_n || !(c1_pick && c1_create));
+
+  a_c1_qid :
+  assert property (@(posedge clk) !rst_n || !(c1_pick || c1_create) || ((c1_qid < 6'd4) && ready[c1_qid[1:0]]));
+
+  a_hrdq_room :
+  assert property (@(posedge clk) !rst_n || (32'(u_fetch.u_hrdq.fifo_count_q) + 32'(u_fetch.fetch_pend_q) <= 6));
+
+  a_retire_qids :
+  assert property (@(posedge clk) !rst_n ||
+      ((!u_fetch.fetch_r1_valid_q || ((u_fetch.fetch_r1_qid_q < 6'd4) && ready[u_fetch.fetch_r1_qid_q[1:0]])) &&
+       (!u_fetch.fetch_rw_valid_q || (u_fetch.fetch_rw_qid_q < 6'd4)) &&
+       (!u_fetch.fetch_iw_valid_q || (u_fetch.fetch_iw_qid_q < 6'd4))));
+
+  // Writes of the last cycle, kept for the retire bypass
+  a_retire_bypass :
+  assert property (@(posedge clk) !rst_n ||
+      ((!u_fetch.fetch_rw_valid_q ||
+        (u_fetch.fetch_rw_retired_q == ref_retired[u_fetch.fetch_rw_qid_q[1:0]*CNT_W+:CNT_W])) &&
+       (!u_fetch.fetch_iw_valid_q ||
+        (u_fetch.fetch_iw_issued_q == ref_issued[u_fetch.fetch_iw_qid_q[1:0]*CNT_W+:CNT_W]))));
+
+  a_retire_read :
+  assert property (@(posedge clk) !rst_n || !u_fetch.fetch_r1_valid_q ||
+      (((u_fetch.fetch_rw_valid_q && (u_fetch.fetch_rw_qid_q == u_fetch.fetch_r1_qid_q)) ||
+        (u_fetch.u_retired_ram.rdata_q == ref_retired[u_fetch.fetch_r1_qid_q[1:0]*CNT_W+:CNT_W])) &&
+       ((u_fetch.fetch_iw_valid_q && (u_fetch.fetch_iw_qid_q == u_fetch.fetch_r1_qid_q)) ||
+        (u_fetch.u_issued_ram.rdata_q == ref_issued[u_fetch.fetch_r1_qid_q[1:0]*CNT_W+:CNT_W]))));
+
+  // ----------------------------------------------------------------------------
+  // Staging ring
+  // ----------------------------------------------------------------------------
+  wire [5:0]          ring_head  = u_fetch.u_ring.ring_head_q;
+  wire [5:0]          ring_tail  = u_fetch.u_ring.ring_tail_q;
+  wire [5:0]          ring_used  = ring_tail - ring_head;
+  wire [SLOTS-1:0]    ring_rsv   = u_fetch.u_ring.ring_rsv_q;
+  wire [SLOTS-1:0]    ring_low   = u_fetch.u_ring.ring_low_q;
+  wire [SLOTS-1:0]    ring_high  = u_fetch.u_ring.ring_high_q;
+  wire [SLOTS-1:0]    ring_err   = u_fetch.u_ring.ring_err_q;
+  wire [SLOTS*6-1:0]  ring_sqid  = u_fetch.u_ring.ring_sqid_q;
+  wire [SLOTS*3-1:0]  ring_dist  = u_fetch.u_ring.ring_dist_q;
+  wire [SLOTS*12-1:0] table_rows = u_fetch.u_ring.u_slot_table.mem_q;
+  wire [1:0]          ring_state = u_fetch.u_ring.ring_state_q;
+  wire                out_valid  = u_fetch.u_ring.ring_out_valid_q;
+
+  a_ring_used :
+  assert property (@(posedge clk) !rst_n || (ring_used <= 6'(NCTX)));
 
   generate
-    for (gq = 0; gq < NQ; gq++) begin : g_row
-      wire [ROW_W-1:0] row     = u_fetch.u_row_ram.mem_q[gq*ROW_W+:ROW_W];
-      wire [CNT_W-1:0] issued  = row[14+:CNT_W];
-      wire [CNT_W-1:0] copy    = u_fetch.u_issued_ram.mem_q[gq*CNT_W+:CNT_W];
-      wire [CNT_W-1:0] retired = u_fetch.u_retired_ram.mem_q[gq*CNT_W+:CNT_W];
+    for (genvar gs = 0; gs < SLOTS; gs++) begin : g_slot
+      wire [4:0] rel = 5'(gs) - ring_head[4:0];
 
-      assign ptr_flat[gq*QPTR_W+:QPTR_W]     = row[0+:QPTR_W];
-      assign inflight_flat[gq*CNT_W+:CNT_W] = issued - retired - CNT_W'(r1_valid && (r1_qid == 6'(gq)));
+      a_slot_reserved :
+      assert property (@(posedge clk) !rst_n || (ring_rsv[gs] == ({1'b0, rel} < ring_used)));
 
-      // The issued copy follows the pick row
-      a_issued_copy :
-      assert property (@(posedge clk) !rst_n || !ready[gq] || (copy == issued));
+      a_slot_clean :
+      assert property (@(posedge clk) !rst_n || ring_rsv[gs] ||
+          !(ring_low[gs] || ring_high[gs] || ring_err[gs] || owed_low_q[gs] || owed_high_q[gs]));
 
-      // An SQ whose owed bit is clear has retired every entry it issued
-      a_owed_zero :
-      assert property (@(posedge clk) !rst_n || !ready[gq] || u_fetch.fetch_owed_q[gq] ||
-          ((issued == retired) && !(r1_valid && (r1_qid == 6'(gq)))));
+      a_slot_owed :
+      assert property (@(posedge clk) !rst_n || !((owed_low_q[gs] && ring_low[gs]) || (owed_high_q[gs] && ring_high[gs])));
     end
   endgenerate
 
-  // ----------------------------------------------------------------------------
-  // Accounting lemmas
-  // ----------------------------------------------------------------------------
-  // The in-flight count of an SQ (issued less retired, less a retirement in
-  // stage R1) equals its ring entries, its entry on fetch_cmd and its entries
-  // downstream. Stated here to make the proof close.
+  // Entry at position i from the ring head, its SQ and its rank in that SQ
+  logic [RUN-1:0]   run_valid;
+  logic [RUN*5-1:0] run_slot;
+  logic [RUN*2-1:0] run_sq;
+  logic [RUN*4-1:0] run_rank;
+  logic [NQ*4-1:0]  ring_count;
+
+  always_comb begin
+    ring_count = '0;
+    for (int i = 0; i < RUN; i++) begin
+      run_valid[i]      = (6'(i) < ring_used);
+      run_slot[i*5+:5]  = ring_head[4:0] + 5'(i);
+      run_sq[i*2+:2]    = ring_sqid[run_slot[i*5+:5]*6+:2];
+      run_rank[i*4+:4]  = ring_count[run_sq[i*2+:2]*4+:4];
+      if (run_valid[i]) begin
+        ring_count[run_sq[i*2+:2]*4+:4] = ring_count[run_sq[i*2+:2]*4+:4] + 1'b1;
+      end
+    end
+  end
+
   generate
-    for (gq = 0; gq < NQ; gq++) begin : g_count
-      logic [5:0] ring_count;
-      always_comb begin
-        ring_count = '0;
+    for (genvar gi = 0; gi < RUN; gi++) begin : g_run
+      wire [4:0]        slot  = run_slot[gi*5+:5];
+      wire [1:0]        sq    = run_sq[gi*2+:2];
+      wire [2:0]        gap   = ring_dist[slot*3+:3];
+      wire [4:0]        last  = slot + 5'(gap);
+      wire [4:0]        next  = slot + 5'd1;
+      wire [QPTR_W-1:0] entry = table_rows[last*12+:12];
+      wire [QPTR_W-1:0] size  = size_q[sq*QPTR_W+:QPTR_W];
+      wire [QPTR_W-1:0] head  = head_flat[sq*QPTR_W+:QPTR_W];
+
+      a_run_sqid :
+      assert property (@(posedge clk) !rst_n || !run_valid[gi] || (ring_sqid[slot*6+:6] < 6'd4));
+
+      // Entries of one read sit in consecutive slots, last one at distance 0
+      a_run_group :
+      assert property (@(posedge clk) !rst_n || !run_valid[gi] || (gap == 3'd0) ||
+          ((6'(gi + 1) < ring_used) && (ring_sqid[next*6+:6] == ring_sqid[slot*6+:6]) &&
+           (ring_dist[next*3+:3] == gap - 3'd1)));
+
+      // The slot table row of a read names the SQ slot of every entry in it
+      a_run_table :
+      assert property (@(posedge clk) !rst_n || !run_valid[gi] ||
+          ((entry <= size) && (entry >= 12'(gap)) && ((entry - 12'(gap)) == advance(head, 12'(run_rank[gi*4+:4]), size))));
+    end
+  endgenerate
+
+  // Consumption of the head entry
+  wire [2:0] head_dist = ring_dist[ring_head[4:0]*3+:3];
+
+  a_ring_busy :
+  assert property (@(posedge clk) !rst_n || (ring_state == 2'd0) ||
+      ((ring_used != 6'd0) && ring_low[ring_head[4:0]] && ring_high[ring_head[4:0]] && !ring_err[ring_head[4:0]] &&
+       !out_valid && (u_fetch.u_ring.u_slot_table.rdata_q == table_rows[5'(ring_head[4:0] + 5'(head_dist))*12+:12])));
+
+  a_out_sqid :
+  assert property (@(posedge clk) !rst_n || !out_valid || (u_fetch.u_ring.ring_out_sqid_q < 6'd4));
+
+  // ----------------------------------------------------------------------------
+  // Host reads waiting to issue
+  // ----------------------------------------------------------------------------
+  // The reads in the issue FIFO cover consecutive ring slots up to the ring
+  // tail, and none of those slots is owed or landed yet.
+  wire [2:0] hq_rd    = u_fetch.u_hrdq.fifo_rd_ptr;
+  wire [2:0] hq_count = u_fetch.u_hrdq.fifo_count_q;
+
+  logic [78:0] hq_entry [6];
+
+  always_comb begin
+    for (int k = 0; k < 6; k++) begin
+      hq_entry[k] = u_fetch.u_hrdq.fifo_mem[k];
+    end
+  end
+
+  logic [5:0]   hq_valid;
+  logic [6*5-1:0] hq_start;
+  logic [6*4-1:0] hq_n;
+  logic [5:0]   hq_shape_ok;
+  logic [SLOTS-1:0] hq_cover;
+  logic [5:0]   hq_total;
+  logic [4:0]   hq_next;
+
+  always_comb begin
+    hq_total    = '0;
+    hq_cover    = '0;
+    hq_next     = '0;
+    hq_shape_ok = '1;
+    for (int i = 0; i < 6; i++) begin
+      logic [3:0]  pos;
+      logic [78:0] entry;
+      pos              = 4'(hq_rd) + 4'(i);
+      if (pos >= 4'd6) pos = pos - 4'd6;
+      entry            = hq_entry[pos[2:0]];
+      hq_valid[i]      = (3'(i) < hq_count);
+      hq_start[i*5+:5] = entry[4:0];
+      hq_n[i*4+:4]     = entry[14:11];
+      if (hq_valid[i]) begin
+        if ((entry[9:5] != 5'd0) || entry[10] || (entry[14:11] == 4'd0) || (entry[14:11] > 4'd8) ||
+            ((i != 0) && (entry[4:0] != hq_next))) begin
+          hq_shape_ok[i] = 1'b0;
+        end
+        hq_next  = entry[4:0] + 5'(entry[14:11]);
+        hq_total = hq_total + 6'(entry[14:11]);
         for (int s = 0; s < SLOTS; s++) begin
-          ring_count = ring_count + 6'(u_fetch.u_ring.ring_rsv_q[s] &&
-                                       (u_fetch.u_ring.ring_sqid_q[s*6+:6] == 6'(gq)));
+          if (5'(5'(s) - entry[4:0]) < 5'(entry[14:11])) begin
+            hq_cover[s] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_hrdq_runs :
+  assert property (@(posedge clk) !rst_n ||
+      ((&hq_shape_ok) && (hq_total <= ring_used) && ((hq_count == 3'd0) || (hq_next == ring_tail[4:0]))));
+
+  a_hrdq_slots :
+  assert property (@(posedge clk) !rst_n ||
+      ((hq_cover & ~(ring_rsv & ~ring_low & ~ring_high & ~ring_err & ~owed_low_q & ~owed_high_q)) == '0));
+
+  // ----------------------------------------------------------------------------
+  // Per-SQ state
+  // ----------------------------------------------------------------------------
+  wire [NQ-1:0] busy        = u_fetch.fetch_busy_q;
+  wire [NQ-1:0] owed        = u_fetch.fetch_owed_q;
+  wire [NQ-1:0] create_want = u_fetch.fetch_create_want_q;
+  wire [NQ-1:0] pending     = u_fetch.fetch_pending_q;
+  wire [NQ-1:0] classed     = u_fetch.fetch_urgent_q | u_fetch.fetch_high_q | u_fetch.fetch_medium_q |
+                              u_fetch.fetch_low_q;
+
+  generate
+    for (genvar gq = 0; gq < NQ; gq++) begin : g_queue
+      wire [QPTR_W-1:0] size      = size_q[gq*QPTR_W+:QPTR_W];
+      wire [QPTR_W-1:0] tail      = tail_q[gq*QPTR_W+:QPTR_W];
+      wire [QPTR_W-1:0] head      = head_flat[gq*QPTR_W+:QPTR_W];
+      wire [QPTR_W-1:0] seen      = tail_seen_flat[gq*QPTR_W+:QPTR_W];
+      wire [QPTR_W-1:0] ptr       = ref_row[gq*ROW_W+:QPTR_W];
+      wire [CNT_W-1:0]  issued    = ref_issued[gq*CNT_W+:CNT_W];
+      wire [CNT_W-1:0]  retired   = ref_retired[gq*CNT_W+:CNT_W];
+      wire              in_r1     = u_fetch.fetch_r1_valid_q && (u_fetch.fetch_r1_qid_q == 6'(gq));
+      wire              in_cmd    = out_valid && (u_fetch.u_ring.ring_out_sqid_q == 6'(gq));
+      wire [3:0]        held      = held_q[gq*4+:4];
+      wire [3:0]        in_ring   = ring_count[gq*4+:4];
+
+      // Operations of this SQ between its row request and C2
+      logic [2:0] ops;
+      logic       create_op;
+      always_comb begin
+        ops       = 3'(((c1_pick || c1_create) && (c1_qid == 6'(gq))));
+        create_op = c1_create && (c1_qid == 6'(gq));
+        for (int i = 0; i < 4; i++) begin
+          if (pq_valid[i] && (pq_qid[i*6+:6] == 6'(gq))) begin
+            ops = ops + 1'b1;
+            if (pq_create[i]) create_op = 1'b1;
+          end
         end
       end
 
-      a_inflight_exact :
+      wire stale = create_want[gq] || create_op;
+      assign create_waiting[gq] = stale;
+      wire live  = ready[gq] && !stale;
+
+      a_rows_match :
       assert property (@(posedge clk) !rst_n || !ready[gq] ||
-          (inflight_flat[gq*CNT_W+:CNT_W] ==
-           9'(ring_count) + 9'(fetch_cmd_valid && (fetch_cmd_sqid == 6'(gq))) + 9'(held_q[gq*4+:4])));
-    end
-  endgenerate
+          ((u_fetch.u_row_ram.mem_q[gq*ROW_W+:ROW_W] == ref_row[gq*ROW_W+:ROW_W]) &&
+           (u_fetch.u_retired_ram.mem_q[gq*CNT_W+:CNT_W] == retired) &&
+           (u_fetch.u_issued_ram.mem_q[gq*CNT_W+:CNT_W] == issued)));
 
-  // Ring slots between the ring pointers are exactly the reserved ones, and
-  // the slot being read out is one of them.
-  wire [5:0] ring_used = u_fetch.u_ring.ring_tail_q - u_fetch.u_ring.ring_head_q;
+      a_busy_ops :
+      assert property (@(posedge clk) !rst_n || ((busy[gq] == (ops != 3'd0)) && (ops <= 3'd1)));
 
-  generate
-    for (gq = 0; gq < SLOTS; gq++) begin : g_slot
-      wire [4:0] rel = 5'(gq) - u_fetch.u_ring.ring_head_q[4:0];
-      a_slot_reserved :
+      a_create_want :
+      assert property (@(posedge clk) !rst_n || !create_want[gq] || (!busy[gq] && !classed[gq]));
+
+      a_lookup_want :
       assert property (@(posedge clk) !rst_n ||
-          (u_fetch.u_ring.ring_rsv_q[gq] == ({1'b0, rel} < ring_used)));
+          !(u_fetch.fetch_lookup_valid_q && (u_fetch.fetch_lookup_qid_q == 6'(gq)) && create_want[gq] && pending[gq]));
+
+      a_not_ready :
+      assert property (@(posedge clk) !rst_n || ready[gq] ||
+          (!busy[gq] && !owed[gq] && !known[gq] && (head == '0) && (seen == '0)));
+
+      // A created SQ has nothing in flight until its row is rewritten
+      a_stale :
+      assert property (@(posedge clk) !rst_n || !stale ||
+          (!owed[gq] && !known[gq] && (head == '0) && (seen == '0)));
+
+      a_in_flight :
+      assert property (@(posedge clk) !rst_n || !ready[gq] ||
+          (32'(CNT_W'(issued - retired)) - 32'(in_r1) == 32'(in_ring) + 32'(in_cmd) + 32'(held)));
+
+      a_nothing_held :
+      assert property (@(posedge clk) !rst_n || ready[gq] || ((in_ring == 4'd0) && !in_cmd && (held == 4'd0) && !in_r1));
+
+      a_known_size :
+      assert property (@(posedge clk) !rst_n || !known[gq] || (known_size[gq*QPTR_W+:QPTR_W] == size));
+
+      a_known_used :
+      assert property (@(posedge clk) !rst_n || known[gq] || ((in_ring == 4'd0) && !(c1_pick && (c1_qid == 6'(gq)))));
+
+      // Head, fetch pointer, last tail read and tail stay in order
+      a_ptr_order :
+      assert property (@(posedge clk) !rst_n || !live ||
+          ((ptr <= size) && (head <= size) && (seen <= size) && (tail <= size) &&
+           (span(ptr, head, size) <= span(seen, head, size)) &&
+           (span(seen, head, size) <= span(tail, head, size)) &&
+           (span(ptr, head, size) == 13'(in_ring))));
+
+      a_stale_tail :
+      assert property (@(posedge clk) !rst_n || live || (tail <= size));
+
+      a_ptr_tail :
+      assert property (@(posedge clk) !rst_n || !live || (span(ptr, head, size) <= span(tail, head, size)));
+
+      // Submitted entries lie between the consumed head and the tail
+      for (genvar gs = 0; gs < MAXQ; gs++) begin : g_sub
+        a_submitted :
+        assert property (@(posedge clk) !rst_n ||
+            (submitted_q[gq*MAXQ+gs] == ((12'(gs) <= size) && (span(12'(gs), head, size) < span(tail, head, size)))));
+      end
+
+      // Picks on the way to C2 carry the row and tail of their SQ
+      for (genvar gi = 0; gi < 4; gi++) begin : g_pick
+        wire [2:0]  rank  = pq_rank[gi*3+:3];
+        wire [32:0] pd    = pd_entry[2'(pd_rd + rank[1:0])];
+        wire        mine  = pq_valid[gi] && !pq_create[gi] && (pq_qid[gi*6+:6] == 6'(gq));
+        wire [22:0] rdata = u_fetch.u_row_ram.rdata_q;
+
+        a_pick_live :
+        assert property (@(posedge clk) !rst_n || !mine || live);
+
+        a_pick_queued :
+        assert property (@(posedge clk) !rst_n || !mine || (rank >= 3'(pd_count)) ||
+            ((pd[20:9] == ptr) && (pd[8:0] == ref_row[gq*ROW_W+14+:CNT_W]) && (pd[32:21] == seen)));
+
+        a_pick_reading :
+        assert property (@(posedge clk) !rst_n || !mine || (rank != 3'(pd_count)) ||
+            (u_fetch.fetch_pick_rd_q && (last_pick_qid == 6'(gq)) && (rdata[11:0] == ptr) &&
+             (rdata[22:14] == ref_row[gq*ROW_W+14+:CNT_W]) && (sqt_data_q <= size) &&
+             (span(ptr, head, size) <= span(sqt_data_q, head, size)) &&
+             (span(sqt_data_q, head, size) <= span(tail, head, size))));
+      end
+
+      // C2 holds the row fields of its SQ
+      a_c2_fields :
+      assert property (@(posedge clk) !rst_n || !(c1_pick && (c1_qid == 6'(gq))) ||
+          (live && (u_fetch.fetch_c1_size_q == size) &&
+           (u_fetch.fetch_c1_to_wrap_q == {1'b0, size} + 13'd1 - {1'b0, u_fetch.fetch_c1_ptr_q}) &&
+           (u_fetch.fetch_c1_diff_q == {1'b0, seen} - {1'b0, u_fetch.fetch_c1_ptr_q}) &&
+           (u_fetch.fetch_c1_diff_wrap_q == u_fetch.fetch_c1_diff_q + {1'b0, size} + 13'd1)));
+
+      a_held_max :
+      assert property (@(posedge clk) !rst_n || (held <= 4'(NCTX)));
     end
   endgenerate
-
-  a_credit_sum :
-  assert property (@(posedge clk) !rst_n || init ||
-      (32'(u_fetch.fetch_credits_q) + 32'(inflight_flat[0+:9]) + 32'(inflight_flat[9+:9]) +
-       32'(inflight_flat[18+:9]) + 32'(inflight_flat[27+:9]) == NCTX));
-
-  a_ring_used :
-  assert property (@(posedge clk) !rst_n || (ring_used <= 6'd32));
-
-  a_ring_read :
-  assert property (@(posedge clk) !rst_n || (u_fetch.u_ring.ring_state_q == 2'd0) ||
-      (u_fetch.u_ring.ring_head_ready && !u_fetch.u_ring.ring_head_err && !fetch_cmd_valid));
-
-  // ----------------------------------------------------------------------------
-  // Properties
-  // ----------------------------------------------------------------------------
-  csh_fetch_props #(
-      .NUM_QUEUES(NQ),
-      .QID_W     (6),
-      .QPTR_W    (QPTR_W),
-      .SLOTS     (SLOTS)
-  ) u_props (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .row_ready     (ready),
-      .create        (create),
-      .create_qid    (qctx_evt_qid),
-      .row_pick      (u_fetch.fetch_row_pick),
-      .row_qid       (u_fetch.fetch_row_qid),
-      .row_size      (u_fetch.fetch_row_size),
-      .tail_flat     (tail_q),
-      .ptr_flat      (ptr_flat),
-      .head_flat     (head_q),
-      .sq_idle       (fetch_sq_idle),
-      .ring_rsv      (u_fetch.u_ring.ring_rsv_q),
-      .ring_sqid_flat(u_fetch.u_ring.ring_sqid_q),
-      .cmd_valid     (fetch_cmd_valid),
-      .cmd_sqid      (fetch_cmd_sqid),
-      .leave         (u_fetch.u_ring.ring_leave),
-      .leave_sqid    (ring_sqid),
-      .leave_slot    (u_fetch.u_ring.ring_table_rdata - 12'(u_fetch.u_ring.ring_head_dist))
-  );
 
   // ----------------------------------------------------------------------------
   // Reachability
   // ----------------------------------------------------------------------------
-  c_slot_wrap :
-  cover property (@(posedge clk) rst_n && u_fetch.u_ring.ring_leave && (size_q[QPTR_W-1:0] != '0) &&
-      (ring_sqid == 6'd0) && (head_q[QPTR_W-1:0] == size_q[QPTR_W-1:0]));
+  // Wraps of the consumed head of SQ 0
+  logic [1:0] wraps_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wraps_q <= '0;
+    end else if (create && (qctx_evt_qid == 6'd0)) begin
+      wraps_q <= '0;
+    end else if (pop && (pop_sqid == 6'd0) && (head_flat[11:0] == size_q[11:0]) && (wraps_q != 2'd3)) begin
+      wraps_q <= wraps_q + 1'b1;
+    end
+  end
+
+  c_offer :
+  cover property (@(posedge clk) rst_n && fetch_cmd_valid && fetch_cmd_ready);
 
   c_free :
-  cover property (@(posedge clk) rst_n && !init && cpl_free_valid && (inflight_flat[8:0] == 9'd1));
+  cover property (@(posedge clk) rst_n && cpl_free_valid && (CNT_W'(ref_issued[8:0] - ref_retired[8:0]) == 9'd1) &&
+      (held_q[3:0] == 4'd1));
+
+  c_head_wrap :
+  cover property (@(posedge clk) rst_n && (wraps_q == 2'd1));
+
+  c_head_wrap_twice :
+  cover property (@(posedge clk) rst_n && (wraps_q == 2'd2));
 
 endmodule

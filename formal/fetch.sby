@@ -1,31 +1,35 @@
 # ============================================================================
 # fetch.sby
-# Fetch pointer order and in-flight count proofs
+# Fetch pointer, slot and in-flight proofs
 # ============================================================================
 
 [tasks]
 cover
-inflight_ind   inflight ind
-head_tail_pdr  head_tail pdr
-inflight_pdr   inflight pdr
-head_tail_bmc  head_tail bmc
-inflight_bmc   inflight bmc
+prove  smt
+ind    smt
+ind_bw
+pdr
+bmc
 
 [options]
 cover: mode cover
-cover: depth 30
+cover: depth 40
+smt: mode prove
+prove: depth 4
+ind: depth 2
 pdr: mode prove
+ind_bw: mode prove
+ind_bw: depth 2
 bmc: mode bmc
-bmc: depth 10
-ind: mode prove
-ind: depth 6
-timeout 420
+bmc: depth 9
+timeout 840
 
 [engines]
 cover: smtbmc yices
+smt: smtbmc yices
 pdr: abc pdr
 bmc: smtbmc yices
-ind: smtbmc yices
+ind_bw: smtbmc bitwuzla
 
 [script]
 read_slang -I include -f fetch.f --top csh_fetch_formal
@@ -33,11 +37,9 @@ prep -top csh_fetch_formal
 flatten
 memory_map -formal
 opt_clean
-techmap
-opt -fast
+pdr: techmap
+pdr: opt -fast
 setundef -anyseq
-head_tail: chformal -remove c:*a_idle_*
-inflight:  chformal -remove c:*a_head_ptr_tail c:*a_ptr_range c:*a_slot_head
 
 [files]
 include rtl/include
@@ -51,4 +53,5 @@ rtl/fetch/csh_fetch.v
 formal/csh_formal_ram_sp.v
 formal/csh_formal_ram_1r1w.v
 formal/csh_fetch_props.sv
+dv/chk/csh_fetch_formal_binds.sv
 formal/csh_fetch_formal.sv

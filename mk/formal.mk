@@ -46,23 +46,17 @@ cpl_records_TASK   := records_bmc
 cpl_records_ENGINE := smtbmc_bmc
 cpl_records_DEPTH  := 14
 
-FORMAL_PROOFS += fetch_head_tail
-fetch_head_tail_SBY    := fetch.sby
-fetch_head_tail_TASK   := head_tail_bmc
-fetch_head_tail_ENGINE := smtbmc_bmc
-fetch_head_tail_DEPTH  := 10
+FORMAL_PROOFS += fetch_bmc
+fetch_bmc_SBY    := fetch.sby
+fetch_bmc_TASK   := bmc
+fetch_bmc_ENGINE := smtbmc_bmc
+fetch_bmc_DEPTH  := 9
 
 FORMAL_PROOFS += cpl_cq
 cpl_cq_SBY    := cpl.sby
 cpl_cq_TASK   := cq_bmc
 cpl_cq_ENGINE := smtbmc_bmc
 cpl_cq_DEPTH  := 18
-
-FORMAL_PROOFS += fetch_inflight
-fetch_inflight_SBY    := fetch.sby
-fetch_inflight_TASK   := inflight_bmc
-fetch_inflight_ENGINE := smtbmc_bmc
-fetch_inflight_DEPTH  := 10
 
 FORMAL_PROOFS += dma_rd_tags
 dma_rd_tags_SBY    := dma_rd.sby

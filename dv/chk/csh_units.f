@@ -8,6 +8,8 @@ dv/chk/csh_qctx_chk.sv
 dv/chk/csh_qctx_binds.sv
 dv/chk/csh_fetch_chk.sv
 dv/chk/csh_fetch_binds.sv
+formal/csh_fetch_props.sv
+dv/chk/csh_fetch_formal_binds.sv
 dv/chk/csh_cmd_chk.sv
 dv/chk/csh_cmd_binds.sv
 formal/csh_cmd_props.sv
