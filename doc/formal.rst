@@ -42,13 +42,16 @@ free value on the read port in a write cycle.
 =============================  ==========================================  ========================
 Model                          Contents                                    Used by
 =============================  ==========================================  ========================
-``csh_formal_ram_sp.v``        None, every read returns a free value       fetch proofs, cpl_cq
+``csh_formal_ram_sp.v``        None, every read returns a free value       fetch (staging RAM),
+                                                                           cpl_cq
 ``csh_formal_ram_sp_exact.v``  Every row in flops                          cmd_owner, cpl_records
 ``csh_formal_ram_sp_watch.v``  One row at a symbolic address in flops,     prp_map
                                every other row reads a free value
 =============================  ==========================================  ========================
 
-``csh_ram_1r1w`` is used unchanged.
+The fetch proofs replace ``csh_ram_1r1w`` by ``csh_formal_ram_1r1w.v``,
+which keeps every row in flops as one flat vector, so that lemmas can name
+any row. The other proofs use ``csh_ram_1r1w`` unchanged.
 
 2 Proofs
 ========
@@ -65,20 +68,17 @@ requirement each one covers.
      - Property
      - Engine
      - Depth
-   * - fetch_head_tail
+   * - fetch_bmc
      - csh_fetch
      - Consumed head and fetch pointer of every SQ stay inside the queue,
-       and the fetch pointer never passes the tail, nor the head the fetch
-       pointer (``a_ptr_range``, ``a_head_ptr_tail``)
+       and the fetch pointer lies between the consumed head and the tail.
+       Every entry leaves with the SQ slot at the consumed head of its SQ,
+       and is offered or dropped only from a slot the host has submitted and
+       that has not been taken since. ``fetch_sq_idle`` is 0 while an entry
+       of the SQ is in flight. The count rows agree with what was written
+       (section 2.1)
      - smtbmc bmc
-     - 10
-   * - fetch_inflight
-     - csh_fetch
-     - ``fetch_sq_idle`` is never 1 while an entry of that SQ is reserved
-       in the staging ring or offered on ``fetch_cmd`` (``a_idle_ring``,
-       ``a_idle_cmd``)
-     - smtbmc bmc
-     - 10
+     - 9
    * - dma_rd_tags
      - csh_dma_rd_tag
      - No AR is issued on an ARID whose read is still outstanding, so at
@@ -153,12 +153,154 @@ k-induction proofs close with the lemmas ``a_lemma_*`` and
 ``a_count_exact``, which are asserted and proved with the property, never
 assumed. The abc pdr engine did not finish on the remaining proofs: on
 ``csh_cmd`` it ran for 20 minutes without a result, and earlier runs gave
-15 minutes to ``csh_fetch`` and ``csh_cpl``. Induction on
-``fetch_inflight`` failed from unreachable states of the staging pipeline.
+15 minutes to ``csh_fetch`` and ``csh_cpl``. Induction on ``csh_fetch``
+did not finish either (section 2.1).
 The abc bmc3 engine was slower than smtbmc with bitwuzla past step 28 on
 ``csh_cmd`` and past step 16 on ``csh_prp``, and the cost of each further
 step roughly doubles on both, which sets the depths of cmd_owner and
 prp_map.
+
+2.1 Fetch proofs
+----------------
+
+The fetch proofs run ``csh_fetch`` at four queues and eight contexts in
+``formal/csh_fetch_formal.sv``, with ``csh_ram_1r1w`` replaced by
+``csh_formal_ram_1r1w.v``, which keeps every row in flops. The pick row,
+the retired count row, the issued count copy and the SQ slot table of the
+staging ring therefore hold what was written, and the lemmas can name their
+rows. The staging RAM, which carries entry data only, returns free values.
+
+The properties are listed in the following table. Those of
+``csh_fetch_props`` are bound into ``csh_fetch`` by
+``dv/chk/csh_fetch_formal_binds.sv`` and run in simulation as well. Those of
+the wrapper need the host tail and the rules of the environment and run in
+the proof only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 62
+
+   * - Assertion
+     - Module
+     - Property
+   * - ``a_ptr_range``, ``a_head_ptr_tail``
+     - props
+     - The consumed head and the fetch pointer lie inside the queue, and
+       the fetch pointer lies between the consumed head and the last tail
+       read for the SQ
+   * - ``a_ptr_tail``, ``a_ptr_order``
+     - wrapper
+     - The same order against the tail the host has written, and the last
+       tail read lies between the consumed head and that tail
+   * - ``a_slot_head``
+     - props
+     - An entry leaves the staging ring with the SQ slot at the consumed
+       head of its SQ
+   * - ``a_offer_submitted``, ``a_pop_submitted``
+     - wrapper
+     - An entry is offered on ``fetch_cmd`` or dropped only from a slot
+       that the host has submitted and that has not been taken since
+   * - ``a_cmd_hold``, ``a_cmd_sqid``
+     - props
+     - ``fetch_cmd`` holds its SQ ID, slot, sequence number and entry until
+       taken, and its SQ ID names a queue
+   * - ``a_idle_ring``, ``a_idle_cmd``
+     - props
+     - ``fetch_sq_idle`` is 0 while an entry of the SQ is in the staging
+       ring or on ``fetch_cmd``
+   * - ``a_row_read``, ``a_retired_read``, ``a_issued_read``
+     - props
+     - A row read returns the row as last written before the read cycle
+   * - ``a_c2_row_fresh``, ``a_r1_retired_fresh``, ``a_r1_issued_fresh``
+     - props
+     - The pointer and issued count used at C2, and the counts used at R1
+       after the bypass, equal the rows as they are in that cycle, so no
+       write between the read and the write-back is lost
+   * - ``a_issued_copy``, ``a_owed_exact``, ``a_inflight_max``,
+       ``a_ready_written``
+     - props
+     - The issued count copy equals the issued count of the pick row, the
+       owed bit is 1 exactly while the issued and retired counts differ,
+       at most ``NUM_CTX`` entries of an SQ are in flight, and a row serves
+       operations only once the clear after reset has written it
+   * - ``a_credit_sum``, ``a_credit_pend``
+     - props
+     - Free credits and in-flight entries of all rows add up to
+       ``NUM_CTX``, and the credits cover every pick before C2
+
+The wrapper proves the following with the host tail it models:
+
+* ``a_ptr_tail``: the fetch pointer lies between the consumed head and the
+  tail the host has written.
+* ``a_offer_submitted``, ``a_pop_submitted``: an entry leaves the staging
+  ring, on ``fetch_cmd`` or as a drop, only from a slot that the host has
+  submitted and that has not been taken since. A slot counts as submitted
+  when the tail moves over it and as taken when the consumed head does.
+
+Together with ``a_slot_head`` these make the first link of the completion
+chain: every submitted entry is offered on ``fetch_cmd`` once, in slot
+order, with its own SQ ID and slot, or dropped after a read error, and a
+slot is offered again only after the host has submitted it again. That an
+entry is offered at all is a liveness property and is not proved. The link
+is listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 26 24 16
+
+   * - Link
+     - Unit
+     - Assertion proved
+     - Assumption it discharges
+     - Proof
+   * - An offered entry carries its own SQ ID and slot, once per
+       submission, and holds until taken
+     - csh_fetch
+     - ``a_slot_head``, ``a_offer_submitted``, ``a_cmd_hold``,
+       ``a_cmd_sqid``
+     - ``fetch_cmd_sqid < NQ`` in ``csh_cmd_formal.sv`` (the only rule
+       cmd_owner makes on ``fetch_cmd``)
+     - fetch_bmc, to depth 9, unproved beyond
+
+The cmd_owner proof leaves the slot, the entry and the handshake of
+``fetch_cmd`` free, so the stronger guarantee is not yet relied on by any
+proof.
+
+The wrapper keeps one rule that the unit does not guarantee on its own: a
+Create SQ comes only after the row read of the previous Create SQ of that
+SQ has left. ``fetch_create_rd_req`` does not look at ``fetch_busy_q``, and
+``fetch_sq_idle`` is 1 while a Create SQ waits for its row read. A second
+Create SQ given in the cycle in which the first one takes the row read port
+therefore puts two row reads of one SQ into the pipeline, and after the
+first has rewritten the row, a pick of the SQ can read the pointer before
+the second sets it to 0 again. The sequence needs Create SQ, Invalidate and
+Create SQ of one SQ while the first row read still waits for the row read
+port. The queue context engine takes several cycles per operation, but the
+RTL sets no bound on that wait, so the case is open. A bounded run without
+the rule found the two row reads at step 5.
+
+A k-induction proof needs the lemmas of ``formal/csh_fetch_formal.sv``.
+They tie the request, pick and issue FIFOs, the C2 registers, the retire
+bypass, the staging ring slots, the SQ slot table and the landing state to
+the reference rows, the consumed heads and the tail of the host. They are
+asserted in every fetch task, never assumed, and none failed in the runs
+below. The lemmas on the request FIFO, the pick data FIFO, C1 and C2 and
+the per-SQ flags (``layer_a``) close by induction at depth 2 in 2 minutes.
+With the staging ring and host read lemmas added (``layer_b``), and with
+the whole set (``ind``, ``prove``), induction at depth 2 ran into the
+14-minute limit with Yices, and at depth 2 with Bitwuzla, without a result,
+so the fetch properties stay bounded.
+
+The bounded proof fetch_bmc checks the properties and the lemmas to depth
+9. A run without the lemmas (``bmc_props``) passed step 10 in 95 seconds and
+was still checking step 11 after 3 minutes. The first entry cannot be
+offered before about step 13, because the rows of the SQs are cleared after
+reset, and the pick, row read, host read, two landing beats and the two
+staging reads each take a cycle or more. No bounded run therefore reaches an
+offered entry, a freed context or a wrap of the consumed head, and the
+fetch proofs do not meet the reachability rule for bounded proofs. The
+fetch unit tests, among them ``fetch_wrap`` and ``fetch_free_burst``, drive
+these events in simulation with ``csh_fetch_props`` bound.
 
 3 Assumptions
 =============
@@ -179,17 +321,19 @@ The further rules of each proof are listed in the following table. Section
 
    * - Proof
      - Rules assumed
-   * - fetch_head_tail, fetch_inflight
-     - An SQ has 1 to 16 entries and is created only while it is invalid and
-       ``fetch_sq_idle`` is 1. Its tail is 0 after reset and creation, and
-       otherwise moves forward from the old tail without reaching the
-       consumed head, inside the queue, in any cycle. Queue rows come back
-       in request order, one per accepted request, with the size of the
-       queue they were read for. A read beat lands only on a half slot of an
-       accepted SQ read that has not landed yet. ``cpl_free`` names an SQ
-       only while an entry of that SQ has left on ``fetch_cmd`` and is not
-       yet freed. Doorbell events, valid and deleting bits, arbitration
-       settings and the enable are free.
+   * - fetch_bmc
+     - An SQ has 1 to 16 entries and is created only while ``fetch_sq_idle``
+       is 1 and the row read of its previous Create SQ has left (section
+       2.1). Its tail is 0 after reset and creation, and otherwise moves
+       forward from the old tail without reaching the consumed head, inside
+       the queue, in any cycle. The SQ tail read returns, one cycle after
+       the pick, the tail of that cycle. Queue rows come back in request
+       order, one per accepted request, with the size of the queue they were
+       read for. A read beat lands only on a half slot of an accepted SQ
+       read that has not landed yet. ``cpl_free`` names an SQ only while an
+       entry of that SQ has left on ``fetch_cmd`` and is not yet freed.
+       Doorbell events, valid and deleting bits, arbitration settings, the
+       enable, ``fetch_hrd_ready`` and ``fetch_cmd_ready`` are free.
    * - dma_rd_tags
      - ``m_free_open``: a tag is released by the landing logic only while
        its read is outstanding on AR. Request inputs from fetch, PRP and the
@@ -321,10 +465,12 @@ Cover                      Task            Case                                 
 ``c_split_two_segments``   dma_rd_split    Chunk split over two segments ends                   5
 ``c_split_full_page``      dma_rd_split    4096-byte chunk split into reads ends                10
 ``c_two_segments``         prp             Chunk resolved into two segments                     8
-``c_free``                 fetch           Last entry of SQ 0 in flight is freed                14
 ``c_second_lap``           cpl             CQ entry written with phase 0 after a wrap           16
 ``c_full``                 cpl             CQ found full and parked                             10
-``c_head_wrap``            fetch           Consumed head of an SQ wraps to 0                    none
+``c_offer``                fetch           Entry taken on ``fetch_cmd``                         none
+``c_free``                 fetch           Last entry of SQ 0 in flight is freed                none
+``c_head_wrap``            fetch           Consumed head of SQ 0 wraps to 0                     none
+``c_head_wrap_twice``      fetch           Consumed head of SQ 0 wraps a second time            none
 =========================  ==============  ===================================================  ======
 
 The tag unit issues one AR every other cycle, so 28 data reads need at
@@ -362,8 +508,15 @@ The following are not run in simulation:
   whose qwords are a fixed function of their address, which holds only in
   the proof.
 * The cover points and rules written in the wrappers themselves.
-* ``csh_fetch_props`` and ``csh_cpl_props``. They are not yet bound in
-  simulation.
+* ``csh_cpl_props``. It is not yet bound in simulation.
+* The lemmas of ``formal/csh_fetch_formal.sv``. They name the host tail,
+  the landing and free rules of the environment and the flop rows of the
+  RAM model, none of which exist in a test.
+
+``csh_fetch_props`` is bound by ``dv/chk/csh_fetch_formal_binds.sv``, which
+is listed in ``dv/chk/csh_units.f`` and in the file list of the fetch unit
+tests. In simulation the last tail read at a pick stands for the host tail,
+and the checker learns each SQ size from its first row read after creation.
 
 7 Results
 =========
@@ -423,7 +576,11 @@ The following parts of the requirement list are not proved by these runs:
   and queue IDs. The proofs cover the pieces inside single units
   (``a_record_once`` in ``csh_cmd``, ``a_free_once`` and ``a_entry_ids`` in
   ``csh_cpl``). The link from a fetched entry to its record through the
-  tracker is left to simulation against the reference model.
+  tracker is left to simulation against the reference model. The first
+  link, from a submitted entry to its offer on ``fetch_cmd``, is proved by
+  fetch_bmc to depth 9 only, which is before the first offer (section 2.1).
+* A second Create SQ of one SQ while the row read of the first still waits
+  is excluded by a rule of the fetch wrapper, not by the RTL (section 2.1).
 * The links listed in section 4 as covered by simulation only.
 * The fetch, completion, context and PRP map proofs are bounded at the
   depths in section 2. They say nothing about states first reached later,

@@ -550,6 +550,13 @@ module csh_fetch_formal (
   a_ring_used :
   assert property (@(posedge clk) !rst_n || (ring_used <= 6'(NCTX)));
 
+  // Every context credit is free, or held by a ring entry, the offered entry
+  // or an entry downstream. Stated globally so that no window count is needed.
+  a_ring_credits :
+  assert property (@(posedge clk) !rst_n ||
+      (32'(u_fetch.fetch_credits_q) + 32'(ring_used) + 32'(u_fetch.u_ring.ring_out_valid_q) + 32'(held_q[3:0]) +
+       32'(held_q[7:4]) + 32'(held_q[11:8]) + 32'(held_q[15:12]) == NCTX));
+
   generate
     for (genvar gs = 0; gs < SLOTS; gs++) begin : g_slot
       wire [4:0] rel = 5'(gs) - ring_head[4:0];
@@ -585,6 +592,10 @@ module csh_fetch_formal (
       end
     end
   end
+
+  a_ring_total :
+  assert property (@(posedge clk) !rst_n ||
+      (6'(ring_count[3:0]) + 6'(ring_count[7:4]) + 6'(ring_count[11:8]) + 6'(ring_count[15:12]) == ring_used));
 
   generate
     for (genvar gi = 0; gi < RUN; gi++) begin : g_run
@@ -669,18 +680,18 @@ module csh_fetch_formal (
         end
         hq_next  = entry[4:0] + 5'(entry[14:11]);
         hq_total = hq_total + 6'(entry[14:11]);
-        for (int s = 0; s < SLOTS; s++) begin
-          if (5'(5'(s) - entry[4:0]) < 5'(entry[14:11])) begin
-            hq_cover[s] = 1'b1;
-          end
-        end
       end
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      hq_cover[s] = (6'(5'(ring_tail[4:0] - 5'(s) - 5'd1)) < hq_total);
     end
   end
 
   a_hrdq_runs :
   assert property (@(posedge clk) !rst_n ||
-      ((&hq_shape_ok) && (hq_total <= ring_used) && ((hq_count == 3'd0) || (hq_next == ring_tail[4:0]))));
+      ((&hq_shape_ok) && (hq_total <= ring_used) &&
+       ((hq_count == 3'd0) ? (hq_total == 6'd0) :
+        ((hq_next == ring_tail[4:0]) && (hq_start[0+:5] == 5'(ring_tail[4:0] - hq_total[4:0]))))));
 
   a_hrdq_slots :
   assert property (@(posedge clk) !rst_n ||
@@ -804,8 +815,11 @@ module csh_fetch_formal (
         a_pick_reading :
         assert property (@(posedge clk) !rst_n || !mine || (rank != 3'(pd_count)) ||
             (u_fetch.fetch_pick_rd_q && (last_pick_qid == 6'(gq)) && (rdata[11:0] == ptr) &&
-             (rdata[22:14] == ref_row[gq*ROW_W+14+:CNT_W]) && (sqt_data_q <= size) &&
-             (span(ptr, head, size) <= span(sqt_data_q, head, size)) &&
+             (rdata[22:14] == ref_row[gq*ROW_W+14+:CNT_W])));
+
+        a_pick_tail :
+        assert property (@(posedge clk) !rst_n || !mine || (rank != 3'(pd_count)) ||
+            ((sqt_data_q <= size) && (span(ptr, head, size) <= span(sqt_data_q, head, size)) &&
              (span(sqt_data_q, head, size) <= span(tail, head, size))));
       end
 
