@@ -135,7 +135,8 @@ figure, the table reports no results.
        in progress and its count is zero.
      - Unit test ``fetch_delete`` (deletion with an SQ read in flight, and a
        doorbell in the cycle the deleting bit rises). Formal proof
-       ``fetch_inflight``, bounded at 10 cycles. Top-level test
+       ``fetch_bmc`` (``a_idle_ring``, ``a_idle_cmd``), bounded at 9 cycles,
+       with the same assertions bound in every fetch test. Top-level test
        ``dr07_delete_sq_fetch_race``, which starts DELETE_SQ over APB 25
        times while a fetch of the same SQ is in flight, with a tail doorbell
        for four more entries written from 12 cycles before to 12 cycles after

@@ -228,14 +228,16 @@ the proof only.
      - Free credits and in-flight entries of all rows add up to
        ``NUM_CTX``, and the credits cover every pick before C2
 
-The wrapper proves the following with the host tail it models:
+In the wrapper a slot counts as submitted when the host tail moves over it
+and as taken when the consumed head does.
 
-* ``a_ptr_tail``: the fetch pointer lies between the consumed head and the
-  tail the host has written.
-* ``a_offer_submitted``, ``a_pop_submitted``: an entry leaves the staging
-  ring, on ``fetch_cmd`` or as a drop, only from a slot that the host has
-  submitted and that has not been taken since. A slot counts as submitted
-  when the tail moves over it and as taken when the consumed head does.
+The RAM-row properties of the per-queue state (architecture, section 3.1)
+are ``a_row_read``, ``a_retired_read`` and ``a_issued_read`` for the rows
+against the reference of what was written, ``a_c2_row_fresh`` and
+``a_r1_*_fresh`` for the read-modify-write hazards of the pick row and the
+count rows, ``a_issued_copy`` for the copy of the issued count, and
+``a_owed_exact`` and ``a_ready_written`` for the owed and ready bits against
+their rows.
 
 Together with ``a_slot_head`` these make the first link of the completion
 chain: every submitted entry is offered on ``fetch_cmd`` once, in slot
@@ -284,23 +286,42 @@ They tie the request, pick and issue FIFOs, the C2 registers, the retire
 bypass, the staging ring slots, the SQ slot table and the landing state to
 the reference rows, the consumed heads and the tail of the host. They are
 asserted in every fetch task, never assumed, and none failed in the runs
-below. The lemmas on the request FIFO, the pick data FIFO, C1 and C2 and
-the per-SQ flags (``layer_a``) close by induction at depth 2 in 2 minutes.
-With the staging ring and host read lemmas added (``layer_b``), and with
-the whole set (``ind``, ``prove``), induction at depth 2 ran into the
-14-minute limit with Yices, and at depth 2 with Bitwuzla, without a result,
-so the fetch properties stay bounded.
+below. The sby tasks that were run on them are listed in the following
+table. Each had the 840-second limit of the file.
+
+==========  ======================================  ==================  ============================
+Task        Lemmas asserted                         Engine              Result
+==========  ======================================  ==================  ============================
+layer_a     FIFOs, picks, C1 and C2, per-SQ flags   smtbmc yices, k=2   PASS in 2 minutes
+layer_b     layer_a, staging ring, host reads       smtbmc yices, k=2   no result, see below
+ind         all, with the properties                smtbmc yices, k=2   TIMEOUT (three runs)
+ind_bw      all, with the properties                smtbmc bitwuzla     TIMEOUT
+bmc_props   none, properties only                   smtbmc yices        step 10 in 95 s, step 11
+                                                                        open after 3 minutes
+==========  ======================================  ==================  ============================
+
+Every induction run that included the staging ring and host read lemmas
+stayed in the solver without a counterexample or a proof, so the fetch
+properties stay bounded. The three ``ind`` runs were made on successive
+versions of the lemma set, the last on the version in this revision. The
+``prove`` (depth 4) and ``pdr`` tasks of the file were not run on this
+version.
 
 The bounded proof fetch_bmc checks the properties and the lemmas to depth
 9. A run without the lemmas (``bmc_props``) passed step 10 in 95 seconds and
 was still checking step 11 after 3 minutes. The first entry cannot be
-offered before about step 13, because the rows of the SQs are cleared after
+offered before step 13, because the rows of the SQs are cleared after
 reset, and the pick, row read, host read, two landing beats and the two
-staging reads each take a cycle or more. No bounded run therefore reaches an
-offered entry, a freed context or a wrap of the consumed head, and the
+staging reads each take a cycle or more. A run of the cover task (depth 16,
+without the lemmas) reached ``c_offer`` at step 13 and ``c_free`` at step
+14, and was stopped after 6 minutes while checking step 15, without
+reaching a wrap of the consumed head. No bounded run of the assertions
+therefore reaches an offered entry, a freed context or a wrap, and the
 fetch proofs do not meet the reachability rule for bounded proofs. The
-fetch unit tests, among them ``fetch_wrap`` and ``fetch_free_burst``, drive
-these events in simulation with ``csh_fetch_props`` bound.
+cover task is not part of ``make formal``, because its wrap covers are not
+reached. The fetch unit tests, among them ``fetch_wrap`` and
+``fetch_free_burst``, drive these events in simulation with
+``csh_fetch_props`` bound.
 
 3 Assumptions
 =============
@@ -467,8 +488,8 @@ Cover                      Task            Case                                 
 ``c_two_segments``         prp             Chunk resolved into two segments                     8
 ``c_second_lap``           cpl             CQ entry written with phase 0 after a wrap           16
 ``c_full``                 cpl             CQ found full and parked                             10
-``c_offer``                fetch           Entry taken on ``fetch_cmd``                         none
-``c_free``                 fetch           Last entry of SQ 0 in flight is freed                none
+``c_offer``                fetch           Entry taken on ``fetch_cmd``                         13
+``c_free``                 fetch           Last entry of SQ 0 in flight is freed                14
 ``c_head_wrap``            fetch           Consumed head of SQ 0 wraps to 0                     none
 ``c_head_wrap_twice``      fetch           Consumed head of SQ 0 wraps a second time            none
 =========================  ==============  ===================================================  ======
@@ -535,14 +556,16 @@ cmd_owner        smtbmc bmc          28         PASS     274
 prp_map          smtbmc bmc          16         PASS     312
 prp_map_cover    smtbmc cover        18         PASS     303
 cpl_records      smtbmc bmc          14         PASS     3
-fetch_head_tail  smtbmc bmc          10         PASS     156
 cpl_cq           smtbmc bmc          18         PASS     54
-fetch_inflight   smtbmc bmc          10         PASS     148
+fetch_bmc        smtbmc bmc          9          PASS     150
 dma_rd_tags      smtbmc k-induction  unbounded  PASS     62
 dma_rd_split     smtbmc k-induction  unbounded  PASS     50
 prp_segments     smtbmc k-induction  unbounded  PASS     4
 ===============  ==================  =========  =======  ========
 
+The fetch_bmc row comes from a separate run of that row alone through
+``make -f mk/formal.mk formal-proofs FORMAL_PROOFS=fetch_bmc``, at a load
+average of about 30, after its properties and lemmas were last changed.
 In this run ``c_reuse`` of cmd_cover was reached at step 31. An earlier run,
 before the depth changes below, used ``FORMAL_JOBS=2`` at a load average of
 about 35 and ended with cmd_owner, prp_map and cpl_records at their time

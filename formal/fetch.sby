@@ -11,7 +11,8 @@ ind_bw
 layer_a
 layer_b
 pdr
-bmc
+bmc         bounded
+bmc_deep    bounded
 bmc_props
 
 [options]
@@ -27,17 +28,18 @@ layer_a: mode prove
 layer_a: depth 2
 layer_b: mode prove
 layer_b: depth 2
-bmc: mode bmc
+bounded: mode bmc
 bmc_props: mode bmc
 bmc_props: depth 16
 bmc: depth 9
+bmc_deep: depth 11
 timeout 840
 
 [engines]
 cover: smtbmc yices
 smt: smtbmc yices
 pdr: abc pdr
-bmc: smtbmc yices
+bounded: smtbmc yices
 bmc_props: smtbmc yices
 ind_bw: smtbmc bitwuzla
 layer_a: smtbmc yices

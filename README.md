@@ -175,13 +175,14 @@ test.
 |------|-------------------|
 | `make pnr` | Run for csh_be only, which met every figure. csh_dma_rd was still in detailed routing when this revision was made, and the other units have not been run, because one layout takes one to two hours on these machines. The glue of csh_dma between its two movers (return and error arbiters) is laid out in neither mover. Gate-level checks ran on the netlist before placement only. |
 | Gate-level checks | `make gl-test` and `make gl-reset` passed on the netlist of the revision before the per-queue state rework and have not been rerun on this RTL. |
-| Formal depth | `make formal` passes all eleven proofs (doc/formal.rst). Three are unbounded (dma_rd_tags, dma_rd_split, prp_segments) and the others are bounded: cmd_owner at 28 cycles, where a freed context is reused only at step 31, so the proof does not see a reuse; prp_map at 16, which stops one step before the first chunk resolved from a list entry; the fetch proofs at 10 and the cpl proofs at 18 and 14, which see no SQ slot wrap, no CQ wrap and no full CQ. abc pdr did not finish within 20 minutes on csh_cmd. doc/formal.rst gives each depth and the step at which each cover is reached. |
+| Formal depth | `make formal` runs ten proofs (doc/formal.rst). Three are unbounded (dma_rd_tags, dma_rd_split, prp_segments) and the others are bounded: cmd_owner at 28 cycles, where a freed context is reused only at step 31, so the proof does not see a reuse; prp_map at 16, which stops one step before the first chunk resolved from a list entry; the fetch proof (fetch_bmc, properties and induction lemmas) at 9, before the first entry is offered at step 13, and the cpl proofs at 18 and 14, which see no CQ wrap and no full CQ. Induction on csh_fetch did not close within 14 minutes with the lemmas of its wrapper. abc pdr did not finish within 20 minutes on csh_cmd. doc/formal.rst gives each depth and the step at which each cover is reached. |
 | Formal scope | Property 4 (PRP ranges) is proved as an assume-guarantee chain with bounded links and several links checked in simulation only. Property 1 (exactly one completion per fetched entry) is proved per unit only, and end to end it is checked by the reference model in simulation. No proof covers all 32 read tags busy or a chained PRP list. |
-| Formal properties in simulation | The proof properties of csh_cmd, csh_prp and csh_dma_rd are bound in every unit and top-level test. Those of csh_fetch and csh_cpl are instantiated in their formal wrappers only and do not run in Verilator. |
+| Formal properties in simulation | The proof properties of csh_cmd, csh_prp and csh_dma_rd are bound in every unit and top-level test. So are those of csh_fetch, through dv/chk/csh_fetch_formal_binds.sv. Those of csh_cpl are instantiated in its formal wrapper only and do not run in Verilator. |
 | Mutant m05 | Waived: it changes the write strobe of an MSI-X read, which no port can observe. The eqy proof of equivalence has not been run. |
 | Design-review coverage | DR-16 is covered for a stale R beat and a stale `be_done` but not for a stale B response, which the block never takes with no write outstanding. DR-25 (an armed CQ deleted) is covered by a unit test only. |
 | Staging ring and fairness | A pick is not charged a staging slot, so when the ring is the limit a pick can find no room, fetch nothing and lose its turn. Shares are exact whenever contexts, not ring slots, are the limit. |
 | PRP lookup | The list-window lookup handles one chunk at a time in six steps. It sustains one chunk per 6 cycles, far above the one per 128 cycles the targets need, but it is not a full pipeline. |
+| Repeated Create SQ | csh_fetch does not hold back the row read of a Create SQ while an earlier Create SQ of the same SQ still has its row read in flight, and `fetch_sq_idle` is 1 in that time. Create SQ, Invalidate and Create SQ of one SQ within that window would let a pick read the pointer before the second Create SQ clears it. The fetch proof excludes the case by a rule of its wrapper (doc/formal.rst, section 2.1), and no test drives it. |
 | Deleted CQ doorbell | A CQ head doorbell for a CQ deleted after csh_regs checked it is answered as accepted and changes nothing. |
 | Queue events | The queue events still carry the CQ ID of a created SQ, which no unit reads since csh_cpl takes it from the attribute row. It is waived in lint and checked by the queue context checker. |
 | CI time | A whole `.ci/run` of this revision was not timed. Its stages were run separately on a shared, loaded 8-core machine, where `make test` alone took 27 minutes, because the csh_cpl unit testbench needs over 10 minutes of C++ compile for one file and the mutant and coverage stages build it again. On 2 cores it would take roughly three times as long. |
