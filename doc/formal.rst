@@ -293,16 +293,19 @@ table. Each had the 840-second limit of the file.
 Task        Lemmas asserted                         Engine              Result
 ==========  ======================================  ==================  ============================
 layer_a     FIFOs, picks, C1 and C2, per-SQ flags   smtbmc yices, k=2   PASS in 2 minutes
-layer_b     layer_a, staging ring, host reads       smtbmc yices, k=2   no result, see below
+layer_b     layer_a, staging ring, host reads       smtbmc yices, k=2   TIMEOUT
 ind         all, with the properties                smtbmc yices, k=2   TIMEOUT (three runs)
 ind_bw      all, with the properties                smtbmc bitwuzla     TIMEOUT
+bmc_deep    all, with the properties                smtbmc yices        step 9 passed, step 10
+                                                                        open after 7 minutes
 bmc_props   none, properties only                   smtbmc yices        step 10 in 95 s, step 11
                                                                         open after 3 minutes
 ==========  ======================================  ==================  ============================
 
 Every induction run that included the staging ring and host read lemmas
 stayed in the solver without a counterexample or a proof, so the fetch
-properties stay bounded. The three ``ind`` runs were made on successive
+properties stay bounded. The lemma set as it stands is therefore neither
+shown inductive nor shown to miss an invariant. The three ``ind`` runs were made on successive
 versions of the lemma set, the last on the version in this revision. The
 ``prove`` (depth 4) and ``pdr`` tasks of the file were not run on this
 version.
