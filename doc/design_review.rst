@@ -16,7 +16,7 @@ failed under the plan, with its severity and the fix now in the design. Rows
 DR-1 to DR-11 come from the first review and rows DR-12 to DR-16 from the
 second. Rows DR-17 to DR-26 come from two reviews of the change that moved
 per-queue state into RAM rows, one of the plan before the change and one of
-the plan as the change was being built. Rows DR-27 and DR-28 record
+the plan as the change was being built. Rows DR-27 to DR-29 record
 weaknesses found while the block was built and tested, after those reviews.
 No finding eased a requirement or a target.
 
@@ -406,3 +406,14 @@ figure, the table reports no results.
        ABSENT required each time and both outcomes reached, then the pair
        created again and used). The csh_regs_chk assertions
        ``a_gone_reported`` and ``a_refusal_reported``.
+   * - DR-29
+     - Create SQ, Invalidate and Create SQ of one SQ follow each other while
+       the row read port is held, and the second Create SQ arrives in the
+       cycle in which the row read of the first leaves. Two row reads of
+       the SQ are then in the pipeline, and after the first has rewritten
+       the row a pick can read the old pointer before the second clears it.
+     - Medium, stale SQ pointer after re-creation
+     - ``fetch_create_rd_req`` waits while the SQ is busy, so the second row
+       read leaves only after the first has come back.
+     - Proof fetch_bmc (``a_busy_ops``, no rule on repeated Create SQ in
+       the wrapper), which found the case at step 5 before the fix.

@@ -514,18 +514,12 @@ The cmd_owner proof leaves the slot, the entry and the handshake of
 ``fetch_cmd`` free, so the stronger guarantee is not yet relied on by any
 proof.
 
-The wrapper keeps one rule that the unit does not guarantee on its own: a
-Create SQ comes only after the row read of the previous Create SQ of that
-SQ has left. ``fetch_create_rd_req`` does not look at ``fetch_busy_q``, and
-``fetch_sq_idle`` is 1 while a Create SQ waits for its row read. A second
-Create SQ given in the cycle in which the first one takes the row read port
-therefore puts two row reads of one SQ into the pipeline, and after the
-first has rewritten the row, a pick of the SQ can read the pointer before
-the second sets it to 0 again. The sequence needs Create SQ, Invalidate and
-Create SQ of one SQ while the first row read still waits for the row read
-port. The queue context engine takes several cycles per operation, but the
-RTL sets no bound on that wait, so the case is open. A bounded run without
-the rule found the two row reads at step 5.
+A Create SQ given in the cycle in which the row read of an earlier Create
+SQ of the same SQ leaves is not restricted by the wrapper. A bounded run
+that lacked the unit's hold on that second row read found two row reads of
+one SQ in the pipeline at step 5, and a pick could then read the pointer
+before the second Create SQ set it to 0. ``fetch_create_rd_req`` now waits
+while the SQ is busy, and fetch_bmc checks the case with ``a_busy_ops``.
 
 A k-induction proof needs the lemmas of ``formal/csh_fetch_formal.sv``.
 They tie the request, pick and issue FIFOs, the C2 registers, the retire
@@ -591,9 +585,8 @@ The further rules of each proof are listed in the following table. Section
    * - Proof
      - Rules assumed
    * - fetch_bmc
-     - An SQ has 1 to 16 entries and is created only while ``fetch_sq_idle``
-       is 1 and the row read of its previous Create SQ has left (section
-       2.1). Its tail is 0 after reset and creation, and otherwise moves
+     - An SQ has 1 to 16 entries and is created only while it is invalid
+       and ``fetch_sq_idle`` is 1. Its tail is 0 after reset and creation, and otherwise moves
        forward from the old tail without reaching the consumed head, inside
        the queue, in any cycle. The SQ tail read returns, one cycle after
        the pick, the tail of that cycle. Queue rows come back in request
@@ -1104,8 +1097,6 @@ The following parts of the requirement list are not proved by these runs:
   the CQ entry reaches host memory. The first link, from a submitted entry
   to its offer on ``fetch_cmd``, is proved by fetch_bmc to depth 9 only,
   which is before the first offer (section 2.2).
-* A second Create SQ of one SQ while the row read of the first still waits
-  is excluded by a rule of the fetch wrapper, not by the RTL (section 2.2).
 * The links marked unproved in section 4.
 * The fetch, completion, context and PRP map proofs are bounded at the
   depths in section 2. They say nothing about states first reached later,

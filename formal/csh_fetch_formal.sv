@@ -168,15 +168,10 @@ module csh_fetch_formal (
     end
   end
 
-  // The row read of a Create SQ must have left before the next Create SQ of
-  // the same SQ, because the unit does not hold back a second row read.
-  logic [3:0] create_waiting;
-
   always_comb begin
     if (rst_n && create) begin
       assume (!qctx_sq_valid[qctx_evt_qid[1:0]]);
       assume (fetch_sq_idle[qctx_evt_qid[1:0]]);
-      assume (!create_waiting[qctx_evt_qid[1:0]]);
     end
   end
 
@@ -736,7 +731,6 @@ module csh_fetch_formal (
       end
 
       wire stale = create_want[gq] || create_op;
-      assign create_waiting[gq] = stale;
       wire live  = ready[gq] && !stale;
 
       a_rows_match :
@@ -749,7 +743,7 @@ module csh_fetch_formal (
       assert property (@(posedge clk) !rst_n || ((busy[gq] == (ops != 3'd0)) && (ops <= 3'd1)));
 
       a_create_want :
-      assert property (@(posedge clk) !rst_n || !create_want[gq] || (!busy[gq] && !classed[gq]));
+      assert property (@(posedge clk) !rst_n || !create_want[gq] || !classed[gq]);
 
       a_lookup_want :
       assert property (@(posedge clk) !rst_n ||

@@ -172,14 +172,14 @@ module csh_fetch #(
   // Arbitration
   // ----------------------------------------------------------------------------
   wire [CSH_FETCH_RING_PTR_W-1:0] fetch_ring_free;
-  wire fetch_ring_empty;
-  reg fetch_qrd_valid_q;
-  reg [CSH_QID_W-1:0] fetch_qrd_qid_q;
-  reg fetch_c1_pick_q;
-  reg fetch_c1_create_q;
-  wire [2:0] fetch_pickq_count;
-  wire fetch_pickq_in_ready;
-  reg [CSH_FETCH_PEND_W-1:0] fetch_pend_q;
+  wire                            fetch_ring_empty;
+  reg                             fetch_qrd_valid_q;
+  reg  [           CSH_QID_W-1:0] fetch_qrd_qid_q;
+  reg                             fetch_c1_pick_q;
+  reg                             fetch_c1_create_q;
+  wire [                     2:0] fetch_pickq_count;
+  wire                            fetch_pickq_in_ready;
+  reg  [    CSH_FETCH_PEND_W-1:0] fetch_pend_q;
 
   // Every pick between the arbiter and C2 holds one context and one I/O
   // credit, so no pick reaches C2 with nothing left to fetch. A pick that
@@ -187,13 +187,13 @@ module csh_fetch #(
   // Each pick also holds ring slots for a whole burst at its own burst
   // limit, so the ring never cuts a read. Holding a single slot instead
   // would refill a nearly full ring one entry per read.
-  wire [CSH_FETCH_CNT_W-1:0] fetch_pend_cnt = {{(CSH_FETCH_CNT_W - CSH_FETCH_PEND_W) {1'b0}}, fetch_pend_q};
-  wire [CSH_FETCH_CNT_W-1:0] fetch_io_left = CSH_FETCH_IO_LIMIT[CSH_FETCH_CNT_W-1:0] - fetch_io_q;
-  wire [CSH_FETCH_CNT_W-1:0] fetch_ring_cnt = {{(CSH_FETCH_CNT_W - CSH_FETCH_RING_PTR_W) {1'b0}}, fetch_ring_free};
+  wire [     CSH_FETCH_CNT_W-1:0] fetch_pend_cnt = {{(CSH_FETCH_CNT_W - CSH_FETCH_PEND_W) {1'b0}}, fetch_pend_q};
+  wire [     CSH_FETCH_CNT_W-1:0] fetch_io_left = CSH_FETCH_IO_LIMIT[CSH_FETCH_CNT_W-1:0] - fetch_io_q;
+  wire [     CSH_FETCH_CNT_W-1:0] fetch_ring_cnt = {{(CSH_FETCH_CNT_W - CSH_FETCH_RING_PTR_W) {1'b0}}, fetch_ring_free};
 
-  wire fetch_io_room = (fetch_io_left > fetch_pend_cnt);
-  wire fetch_ctx_room = (fetch_credits_q > fetch_pend_cnt);
-  reg  [CSH_FETCH_N_W-1:0] fetch_burst_limit;
+  wire                            fetch_io_room = (fetch_io_left > fetch_pend_cnt);
+  wire                            fetch_ctx_room = (fetch_credits_q > fetch_pend_cnt);
+  reg  [       CSH_FETCH_N_W-1:0] fetch_burst_limit;
 
   always @(*) begin
     case (fw_arb_burst)
@@ -204,13 +204,13 @@ module csh_fetch #(
     endcase
   end
 
-  reg  [CSH_FETCH_CNT_W-1:0] fetch_ring_held_q;
-  wire [CSH_FETCH_CNT_W-1:0] fetch_burst_cnt = {{(CSH_FETCH_CNT_W - CSH_FETCH_N_W) {1'b0}}, fetch_burst_limit};
-  wire fetch_ring_room = (fetch_ring_cnt >= fetch_ring_held_q + fetch_burst_cnt);
+  reg     [CSH_FETCH_CNT_W-1:0] fetch_ring_held_q;
+  wire    [CSH_FETCH_CNT_W-1:0] fetch_burst_cnt = {{(CSH_FETCH_CNT_W - CSH_FETCH_N_W) {1'b0}}, fetch_burst_limit};
+  wire                          fetch_ring_room = (fetch_ring_cnt >= fetch_ring_held_q + fetch_burst_cnt);
 
-  reg [NUM_QUEUES-1:0] fetch_active;
-  reg [NUM_QUEUES-1:0] fetch_cand;
-  integer cand_index;
+  reg     [     NUM_QUEUES-1:0] fetch_active;
+  reg     [     NUM_QUEUES-1:0] fetch_cand;
+  integer                       cand_index;
 
   always @(*) begin
     for (cand_index = 0; cand_index < NUM_QUEUES; cand_index = cand_index + 1) begin
@@ -281,8 +281,10 @@ module csh_fetch #(
     .ffs_index (fetch_create_qid)
   );
 
-  assign fetch_create_rd_req = fetch_create_found && fetch_row_ready[fetch_create_qid] && fetch_qrd_free &&
-                               fetch_pickq_in_ready;
+  // A second Create SQ can arrive in the cycle the first one's row read
+  // leaves, so the next row read waits until the first has come back.
+  assign fetch_create_rd_req = fetch_create_found && fetch_row_ready[fetch_create_qid] &&
+                               !fetch_busy_q[fetch_create_qid] && fetch_qrd_free && fetch_pickq_in_ready;
 
   // ----------------------------------------------------------------------------
   // Queue row read request
@@ -317,15 +319,15 @@ module csh_fetch #(
     .WIDTH(PICKQ_W),
     .DEPTH(CSH_FETCH_PICKQ_DEPTH)
   ) u_pickq (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .in_valid  (fetch_pick || fetch_create_rd_req),
-    .in_ready  (fetch_pickq_in_ready),
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(fetch_pick || fetch_create_rd_req),
+    .in_ready(fetch_pickq_in_ready),
     .in_data   (fetch_create_rd_req ? {fetch_burst_limit, CSH_FETCH_RD_CREATE, fetch_create_qid} :
                                       {fetch_burst_limit, CSH_FETCH_RD_PICK, fetch_arb_qid}),
-    .out_valid (fetch_pickq_out_valid),
-    .out_ready (qctx_fetch_rd_valid),
-    .out_data  (fetch_pickq_out_data),
+    .out_valid(fetch_pickq_out_valid),
+    .out_ready(qctx_fetch_rd_valid),
+    .out_data(fetch_pickq_out_data),
     .fifo_count(fetch_pickq_count)
   );
 
@@ -579,9 +581,7 @@ module csh_fetch #(
   wire [CSH_FETCH_N_W-1:0] fetch_c2_res_alone = res_limit(
       fetch_c1_io, fetch_held_others, fetch_credits_q, fetch_io_left
   );
-  wire [CSH_FETCH_N_W-1:0] fetch_c2_res_pick = res_limit(
-      fetch_c1_io, fetch_pend_cnt, fetch_credits_q, fetch_io_left
-  );
+  wire [CSH_FETCH_N_W-1:0] fetch_c2_res_pick = res_limit(fetch_c1_io, fetch_pend_cnt, fetch_credits_q, fetch_io_left);
   wire [CSH_FETCH_N_W-1:0] fetch_c2_queue_n = min_n(
       min_n(sat_n(fetch_c2_avail), sat_n(fetch_c1_to_wrap_q)), min_n(fetch_c1_burst_q, fetch_c1_to_page_q)
   );

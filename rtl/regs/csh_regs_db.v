@@ -163,7 +163,7 @@ module csh_regs_db (
   // check and before the completion engine answers fails the doorbell with
   // ABSENT, whatever the answer. The completion engine leaves the row of a CQ
   // that is no longer valid alone and answers ok, so the verdict is made here.
-  reg  regs_db_gone_q;
+  reg regs_db_gone_q;
   wire regs_db_gone_evt = qctx_evt_valid && !regs_db_sq_s1 &&
                           ((qctx_evt_op == CSH_QOP_INVALIDATE) ||
                            ((qctx_evt_op == CSH_QOP_DELETE_CQ) && regs_db_same_row));

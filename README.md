@@ -181,5 +181,4 @@ test.
 | Mutant m05 | Waived: it changes the write strobe of an MSI-X read, which no port can observe. The eqy proof of equivalence has not been run. |
 | Design-review coverage | DR-16 is covered for a stale R beat and a stale `be_done` but not for a stale B response, which the block never takes with no write outstanding. DR-25 (an armed CQ deleted) is covered by a unit test only. |
 | PRP lookup | The list-window lookup handles one chunk at a time in six steps. It sustains one chunk per 6 cycles, far above the one per 128 cycles the targets need, but it is not a full pipeline. |
-| Repeated Create SQ | csh_fetch does not hold back the row read of a Create SQ while an earlier Create SQ of the same SQ still has its row read in flight, and `fetch_sq_idle` is 1 in that time. Create SQ, Invalidate and Create SQ of one SQ within that window would let a pick read the pointer before the second Create SQ clears it. The fetch proof excludes the case by a rule of its wrapper (doc/formal.rst, section 2.2), and no test drives it. |
 | CI time | A whole `.ci/run` was not timed, and neither was `make test` as a whole on this revision. Each generated C++ file of a testbench was compiled alone with the flags of `make test` on a shared, loaded 8-core machine. The largest file of the csh_regs unit testbench takes 214 s there (70 s of CPU time) and that of csh_fetch 120 s (34 s). The largest files of the csh_cpl, csh_fw, csh_irq and csh_qctx unit testbenches and of the top-level testbench take at most 92 s. The files of the cmd, dma_rd, dma_wr, prp and common unit testbenches are smaller and were not timed. |
