@@ -1,6 +1,6 @@
 // ============================================================================
 // csh_random_tests.sv
-// Constrained-random mixed traffic test
+// Constrained-random mixed traffic tests
 // ============================================================================
 
 `timescale 1ns / 1ps
@@ -63,6 +63,27 @@ module csh_random_tests;
   int unsigned     mask_at;
   int unsigned     mask_span;
 
+  // Extra stimulus of the other random tests, all off in random_mixed
+  string           test_name = "random_mixed";
+  bit              with_control;
+  bit              with_errors;
+  bit              with_resets;
+  int unsigned     control_gap;
+  int unsigned     churn_qid;
+  int unsigned     download_pct;
+  int unsigned     miss_abort_pct;
+  int unsigned     prp_error_pct;
+  int unsigned     host_error_pct;
+  int unsigned     list_error_pct;
+  int unsigned     buffer_windows;
+  int unsigned     buffer_span;
+  bit              reset_after[4];
+  int unsigned     reset_at;
+
+  localparam bit [1:0]  RESP_SLVERR = 2'b10;
+  localparam bit [1:0]  RESP_DECERR = 2'b11;
+  localparam bit [31:0] SLOT_SPAN   = BUF_SLOTS * CHUNK_BYTES;
+
   // --------------------------------------------------------------------------
   // Run state
   // --------------------------------------------------------------------------
@@ -84,6 +105,32 @@ module csh_random_tests;
   longint unsigned admin_sent;
   longint unsigned aborts_sent;
   longint unsigned identify_checked;
+
+  // Injected faults and control actions
+  typedef struct {
+    longint unsigned low;
+    longint unsigned high;
+    bit [1:0]        resp;
+    bit [2:0]        kind;
+  } host_fault_t;
+
+  host_fault_t     host_faults[$];
+  bit              buffer_read_fault;
+  bit              buffer_write_fault;
+  bit [1:0]        buffer_resp[$];
+  bit              buffer_window_open;
+  int unsigned     errors_logged_before;
+  int unsigned     extra_running;
+  longint unsigned host_errors_injected;
+  longint unsigned buffer_windows_opened;
+  longint unsigned doorbell_errors_checked;
+  longint unsigned mask_windows;
+  longint unsigned fn_mask_windows;
+  longint unsigned msix_off_windows;
+  longint unsigned churns;
+  longint unsigned downloads_checked;
+  longint unsigned missed_aborts;
+  longint unsigned resets_done;
 
   function automatic int unsigned pick(input int unsigned low, input int unsigned high);
     return low + $urandom % (high - low + 1);
@@ -214,6 +261,43 @@ module csh_random_tests;
                       csh_tb_top.u_host_mem.write_latency, csh_tb_top.u_host_mem.ready_gap_pct,
                       csh_tb_top.u_host_mem.valid_gap_pct, csh_tb_top.u_be.latency,
                       csh_tb_top.u_be.latency_jitter, csh_tb_top.u_be.early_done_pct));
+  endtask
+
+  // Settings of the other random tests, drawn after those of random_mixed so
+  // that random_mixed draws the same on every seed
+  task automatic choose_extras();
+    if (with_control) begin
+      bit used;
+      // The control thread owns the vector masks
+      mask_vector = 0;
+      csh_tb_top.u_ref.msix_aggregated = 1'b1;
+      control_gap = pick(400, 4000);
+      download_pct = pick(0, 30);
+      miss_abort_pct = pick(0, 15);
+      prp_error_pct = pick(0, 4);
+      do begin
+        churn_qid = pick(1, NUM_QUEUES - 1);
+        used = 1'b0;
+        foreach (qids[i]) if (qids[i] == churn_qid || cq_of[qids[i]] == churn_qid) used = 1'b1;
+      end while (used);
+      tb_info($sformatf("%s: control every %0d cycles, churn QID %0d, download %0d%%, missed abort %0d%%, PRP offset error %0d%%",
+                        test_name, control_gap, churn_qid, download_pct, miss_abort_pct, prp_error_pct));
+    end
+    if (with_errors) begin
+      host_error_pct = pick(2, 25);
+      list_error_pct = pick(0, 40);
+      buffer_windows = pick(0, 3);
+      buffer_span = pick(100, 3000);
+      tb_info($sformatf("%s: host error %0d%% (list pages %0d%%), %0d buffer windows of %0d cycles",
+                        test_name, host_error_pct, list_error_pct, buffer_windows, buffer_span));
+    end
+    if (with_resets) begin
+      phases = pick(2, 3);
+      victim_qid = 0;
+      foreach (reset_after[i]) reset_after[i] = $urandom % 100 < 75;
+      tb_info($sformatf("%s: %0d phases, reset after phase 0 %0d, after phase 1 %0d", test_name, phases,
+                        reset_after[0], reset_after[1]));
+    end
   endtask
 
   // --------------------------------------------------------------------------
@@ -442,6 +526,8 @@ module csh_random_tests;
       list_offset = 0;
       if ($urandom % 100 < list_offset_pct)
         list_offset = ($urandom % 3 == 0) ? 12'hFF8 - 8 * ($urandom % 16) : 8 * ($urandom % 512);
+      if (with_control && opcode == OPC_READ && $urandom % 100 < prp_error_pct)
+        prp1_offset = 4 * ($urandom % 1024) + 1 + $urandom % 3;
 
       if (opcode == OPC_FLUSH) begin
         sqe_t sqe;
@@ -453,6 +539,10 @@ module csh_random_tests;
       end else begin
         csh_tb_top.u_drv.submit_io(qid, opcode, nsid, slba, nlb, prp1_offset, list_offset, uid);
         if (opcode == OPC_WRITE && uid != 0) writes_open.push_back('{uid, nsid, slba, nlb});
+        if (with_errors && uid != 0) begin
+          if (buffer_window_open) csh_tb_top.u_ref.allow_status(uid, ST_INTERNAL_ERROR);
+          if ($urandom % 100 < host_error_pct) inject_host_error(uid, opcode, prp1_offset);
+        end
       end
       io_submitted++;
       batch++;
@@ -527,10 +617,18 @@ module csh_random_tests;
       bit [14:0] expected;
       bit [31:0] dw0;
       bit send;
+      int unsigned abort_uid;
 
       gap = admin_gap / 2 + $urandom % admin_gap;
       for (int unsigned i = 0; i < gap && !admin_stop; i++) @(posedge csh_tb_top.clk);
       if (admin_stop) break;
+
+      if (with_control && $urandom % 100 < download_pct + miss_abort_pct) begin
+        if ($urandom % (download_pct + miss_abort_pct) < download_pct) download_command();
+        else missed_abort();
+        admin_sent++;
+        continue;
+      end
 
       roll = $urandom % 100;
       if (roll < 20) begin
@@ -541,6 +639,7 @@ module csh_random_tests;
 
       send = 1'b1;
       expected = ST_SUCCESS;
+      abort_uid = 0;
       sqe = csh_tb_top.u_drv.admin_sqe(ADM_GET_FEATURES, 0);
       if (roll < 20 + abort_pct) begin
         int unsigned target;
@@ -551,6 +650,7 @@ module csh_random_tests;
           sqe = csh_tb_top.u_drv.admin_sqe(ADM_ABORT, 0);
           sqe[10] = (32'(csh_tb_top.u_drv.results[target].cid) << 16) | csh_tb_top.u_drv.results[target].sqid;
           aborts_sent++;
+          abort_uid = target;
         end
       end else begin
         case ($urandom % 5)
@@ -579,9 +679,11 @@ module csh_random_tests;
 
       if (send) begin
         csh_tb_top.u_drv.admin(sqe, status, dw0);
+        if (csh_tb_top.u_drv.halted) break;
         if (status != expected)
           tb_error($sformatf("random_mixed: admin opcode %02h completed with %s, expected %s", sqe[0][7:0],
                              status_name(status), status_name(expected)));
+        if (with_control && abort_uid != 0 && status == ST_SUCCESS && !dw0[0]) check_abort_hit(abort_uid);
         admin_sent++;
       end
     end
@@ -589,9 +691,416 @@ module csh_random_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // Admin actions of random_control
+  // --------------------------------------------------------------------------
+  // An Abort reported as a hit needs its target completed with 0007h
+  task automatic check_abort_hit(input int unsigned uid);
+    longint unsigned start;
+    start = cycle;
+    while (!csh_tb_top.u_drv.results[uid].done && !csh_tb_top.u_ref.commands[uid].implicit_ok &&
+           !csh_tb_top.u_drv.halted && cycle - start < 200000)
+      @(posedge csh_tb_top.clk);
+    if (csh_tb_top.u_drv.halted || csh_tb_top.u_ref.commands[uid].implicit_ok) return;
+    if (!csh_tb_top.u_drv.results[uid].done)
+      tb_error($sformatf("%s: abort target SQ %0d CID %0d never completed", test_name,
+                         csh_tb_top.u_drv.results[uid].sqid, csh_tb_top.u_drv.results[uid].cid));
+    else if (csh_tb_top.u_drv.results[uid].status != ST_ABORT_REQUESTED)
+      tb_error($sformatf("%s: Abort of SQ %0d CID %0d reported a hit, the command completed with %s", test_name,
+                         csh_tb_top.u_drv.results[uid].sqid, csh_tb_top.u_drv.results[uid].cid,
+                         status_name(csh_tb_top.u_drv.results[uid].status)));
+  endtask
+
+  // An Abort of a CID that no command of the SQ carries stays armed
+  task automatic missed_abort();
+    sqe_t sqe;
+    bit [14:0] status;
+    bit [31:0] dw0;
+    int unsigned sqid;
+    bit [15:0] cid;
+    sqid = qids[$urandom % qids.size()];
+    cid = 16'hFF00 | 16'($urandom % 256);
+    sqe = csh_tb_top.u_drv.admin_sqe(ADM_ABORT, 0);
+    sqe[10] = (32'(cid) << 16) | sqid;
+    csh_tb_top.u_drv.admin(sqe, status, dw0);
+    if (csh_tb_top.u_drv.halted) return;
+    if (status != ST_SUCCESS || !dw0[0])
+      tb_error($sformatf("%s: Abort of absent SQ %0d CID %h completed with %s DW0 %h, expected a miss", test_name,
+                         sqid, cid, status_name(status), dw0));
+    missed_aborts++;
+  endtask
+
+  // Firmware Image Download, moved by firmware DMA into the buffer
+  task automatic download_command();
+    int unsigned length;
+    int unsigned offset;
+    int unsigned list_offset;
+    int unsigned uid;
+    int unsigned expected_uid;
+    int record;
+    int unsigned bad;
+    bit [63:0] prp1;
+    bit [63:0] prp2;
+    sqe_t sqe;
+    bit ok;
+
+    length = 4 * (($urandom % 4 == 0) ? pick(1, 65536) : pick(1, 4096));
+    offset = ($urandom % 2) ? 4 * ($urandom % 1024) : 0;
+    list_offset = ($urandom % 2) ? 8 * ($urandom % 512) : 0;
+    expected_uid = csh_tb_top.u_ref.next_uid;
+    csh_tb_top.u_drv.build_prps(expected_uid, length, offset, list_offset, prp1, prp2);
+    csh_tb_top.u_drv.write_host_data(expected_uid, prp1, prp2, length);
+    sqe = csh_tb_top.u_drv.admin_sqe(ADM_FW_DOWNLOAD, csh_tb_top.u_drv.take_cid(0));
+    sqe[6] = prp1[31:0];
+    sqe[7] = prp1[63:32];
+    sqe[8] = prp2[31:0];
+    sqe[9] = prp2[63:32];
+    sqe[10] = length / 4 - 1;
+    csh_tb_top.u_drv.submit_sqe(0, sqe, uid);
+    if (uid == 0) return;
+    if (uid != expected_uid) tb_error($sformatf("%s: download got command number %0d, expected %0d", test_name, uid,
+                                                expected_uid));
+    csh_tb_top.u_ref.expect_host_pages(uid, prp1, prp2, length);
+    csh_tb_top.u_drv.ring(0);
+    csh_tb_top.u_drv.wait_done(uid, 400000, ok);
+    if (!ok) return;
+    expect_status(uid, ST_SUCCESS, $sformatf("%s download of %0d bytes", test_name, length));
+
+    record = -1;
+    foreach (csh_tb_top.u_fw.downloads[i])
+      if (csh_tb_top.u_fw.downloads[i].cid == sqe[0][31:16] && csh_tb_top.u_fw.downloads[i].sqid == 0) record = i;
+    if (record < 0) begin
+      tb_error($sformatf("%s: firmware has no record of the download of CID %h", test_name, sqe[0][31:16]));
+      return;
+    end
+    if (csh_tb_top.u_fw.downloads[record].requests != (length + PAGE_BYTES - 1) / PAGE_BYTES)
+      tb_error($sformatf("%s: download of %0d bytes took %0d DMA requests", test_name, length,
+                         csh_tb_top.u_fw.downloads[record].requests));
+    bad = 0;
+    for (int unsigned i = 0; i < length; i++) begin
+      bit [7:0] got;
+      got = csh_tb_top.u_buf_mem.read_byte(csh_tb_top.u_fw.downloads[record].buffer + i);
+      if (got != host_pattern(uid, i) && bad < 4) begin
+        tb_error($sformatf("%s: downloaded byte %0d of %0d (PRP1 offset %0d) is %h, host byte %h", test_name, i,
+                           length, offset, got, host_pattern(uid, i)));
+        bad++;
+      end
+    end
+    csh_tb_top.u_fw.downloads.delete(record);
+    downloads_checked++;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Control actions of random_control
+  // --------------------------------------------------------------------------
+  task automatic wait_span(input int unsigned span);
+    for (int unsigned i = 0; i < span && !admin_stop; i++) @(posedge csh_tb_top.clk);
+  endtask
+
+  // One invalid doorbell, then its capture through the firmware
+  task automatic bad_doorbell();
+    int unsigned candidates[$];
+    int unsigned qid;
+    int unsigned size;
+    int unsigned logged;
+    bit          sq;
+    bit [1:0]    reason;
+    bit [31:0]   value;
+    bit [31:0]   info;
+    longint unsigned start;
+
+    sq = $urandom % 2;
+    if ($urandom % 2) begin
+      for (int q = 1; q < NUM_QUEUES; q++) begin
+        bit used;
+        used = q == churn_qid || csh_tb_top.u_drv.sqs[q].valid || csh_tb_top.u_drv.cqs[q].valid;
+        foreach (qids[i]) if (qids[i] == q || cq_of[qids[i]] == q) used = 1'b1;
+        if (!used) candidates.push_back(q);
+      end
+      if (candidates.size() == 0) return;
+      qid = candidates[$urandom % candidates.size()];
+      value = $urandom % 256;
+      reason = CSH_APB_DBERR_ABSENT;
+    end else begin
+      foreach (qids[i]) if (qids[i] != victim_qid) candidates.push_back(qids[i]);
+      if (candidates.size() == 0) return;
+      qid = candidates[$urandom % candidates.size()];
+      if (!sq) qid = cq_of[qid];
+      size = sq ? csh_tb_top.u_drv.sqs[qid].size : csh_tb_top.u_drv.cqs[qid].size;
+      if (!(sq ? csh_tb_top.u_drv.sqs[qid].valid : csh_tb_top.u_drv.cqs[qid].valid)) return;
+      value = size + $urandom % 64;
+      reason = CSH_APB_DBERR_SIZE;
+    end
+
+    logged = csh_tb_top.u_fw.dberr_info_log.size();
+    csh_tb_top.u_axil.write(sq ? sq_tail_doorbell(qid) : cq_head_doorbell(qid), value);
+    start = cycle;
+    while (csh_tb_top.u_fw.dberr_info_log.size() == logged && cycle - start < 20000 && !csh_tb_top.u_drv.halted)
+      @(posedge csh_tb_top.clk);
+    if (csh_tb_top.u_drv.halted) return;
+    if (csh_tb_top.u_fw.dberr_info_log.size() == logged) begin
+      tb_error($sformatf("%s: %s doorbell of QID %0d with %h raised no DB_ERR", test_name, sq ? "SQ tail" : "CQ head",
+                         qid, value));
+      return;
+    end
+    info = csh_tb_top.u_fw.dberr_info_log[logged];
+    if (info[CSH_APB_DBERR_QID_LSB+:CSH_APB_DBERR_QID_W] != qid || info[CSH_APB_DBERR_SQ_LSB] != sq ||
+        info[CSH_APB_DBERR_REASON_LSB+:CSH_APB_DBERR_REASON_W] != reason || info[CSH_APB_DBERR_OVERFLOW_LSB] ||
+        csh_tb_top.u_fw.dberr_value_log[logged] != value)
+      tb_error($sformatf("%s: %s doorbell of QID %0d with %h captured as DBERR_INFO %h DBERR_VALUE %h, expected reason %0d",
+                         test_name, sq ? "SQ tail" : "CQ head", qid, value, info,
+                         csh_tb_top.u_fw.dberr_value_log[logged], reason));
+    if (csh_tb_top.u_fw.dberr_info_log.size() > logged + 1)
+      tb_error($sformatf("%s: %0d doorbell errors captured for one bad doorbell", test_name,
+                         csh_tb_top.u_fw.dberr_info_log.size() - logged));
+    doorbell_errors_checked++;
+  endtask
+
+  // A vector mask, the Function Mask or MSI-X Enable held for a while. Once a
+  // BAR0 read has returned, no message may go out until the release.
+  task automatic mask_window(input int unsigned kind);
+    int unsigned vectors[$];
+    int unsigned vector;
+    bit [31:0]   value;
+
+    case (kind)
+      0: begin
+        vectors.push_back(0);
+        for (int q = 1; q < NUM_QUEUES; q++)
+          if (csh_tb_top.u_drv.cqs[q].valid && csh_tb_top.u_drv.cqs[q].ien && q != churn_qid)
+            vectors.push_back(csh_tb_top.u_drv.cqs[q].vector);
+        vector = vectors[$urandom % vectors.size()];
+        csh_tb_top.u_drv.set_vector_mask(vector, 1'b1);
+        mask_windows++;
+      end
+      1: begin
+        @(negedge csh_tb_top.clk);
+        csh_tb_top.msix_fn_mask = 1'b1;
+        fn_mask_windows++;
+      end
+      default: begin
+        @(negedge csh_tb_top.clk);
+        csh_tb_top.msix_enable = 1'b0;
+        msix_off_windows++;
+      end
+    endcase
+    repeat (2) @(posedge csh_tb_top.clk);
+    csh_tb_top.u_axil.read(BAR_CSTS, value);
+    if (kind == 0) csh_tb_top.u_ref.quiet[vector] = 1'b1;
+    else csh_tb_top.u_ref.quiet_all = 1'b1;
+
+    wait_span(pick(100, 8000));
+
+    csh_tb_top.u_ref.quiet_all = 1'b0;
+    case (kind)
+      0: begin
+        csh_tb_top.u_ref.quiet[vector] = 1'b0;
+        csh_tb_top.u_drv.set_vector_mask(vector, 1'b0);
+      end
+      1: begin
+        @(negedge csh_tb_top.clk);
+        csh_tb_top.msix_fn_mask = 1'b0;
+        csh_tb_top.u_ref.fn_mask_fall();
+      end
+      default: begin
+        // Messages looked up while MSI-X was off are lost
+        @(negedge csh_tb_top.clk);
+        csh_tb_top.msix_enable = 1'b1;
+        for (int v = 0; v < NUM_VECTORS; v++) csh_tb_top.u_ref.vectors[v].owed = 0;
+      end
+    endcase
+  endtask
+
+  // A queue pair created, used, refused deletion of its CQ, then deleted
+  task automatic churn_queue();
+    bit [14:0] status;
+    int unsigned qid;
+    int unsigned count;
+    int unsigned uid;
+    longint unsigned posted;
+    longint unsigned start;
+
+    qid = churn_qid;
+    csh_tb_top.u_drv.program_vector(qid, 1'b0);
+    csh_tb_top.u_drv.create_cq(qid, pick_size(), qid, $urandom % 4 != 0, status);
+    if (csh_tb_top.u_drv.halted) return;
+    if (status != ST_SUCCESS) begin
+      tb_error($sformatf("%s: Create I/O CQ %0d failed with %s", test_name, qid, status_name(status)));
+      return;
+    end
+    csh_tb_top.u_drv.create_sq(qid, pick_size(), qid, $urandom % 4, status);
+    if (csh_tb_top.u_drv.halted) return;
+    if (status != ST_SUCCESS) tb_error($sformatf("%s: Create I/O SQ %0d failed with %s", test_name, qid,
+                                                 status_name(status)));
+
+    // A CQ with an SQ on it is not deleted
+    if ($urandom % 2) begin
+      csh_tb_top.u_drv.delete_cq(qid, status);
+      if (csh_tb_top.u_drv.halted) return;
+      if (status != ST_INVALID_QDEL)
+        tb_error($sformatf("%s: Delete I/O CQ %0d with its SQ valid completed with %s", test_name, qid,
+                           status_name(status)));
+    end
+
+    count = pick(1, 24);
+    for (int unsigned n = 0; n < count && !admin_stop && !csh_tb_top.u_drv.halted; n++) begin
+      int unsigned nlb;
+      nlb = $urandom % 32;
+      if (csh_tb_top.u_drv.sq_free(qid) == 0) csh_tb_top.u_drv.ring(qid);
+      csh_tb_top.u_drv.submit_io(qid, OPC_READ, 1, $urandom % (NS1_WRITE_BASE - nlb), nlb, -1, -1, uid);
+      if ($urandom % 3 == 0) csh_tb_top.u_drv.ring(qid);
+    end
+    csh_tb_top.u_drv.ring(qid);
+    wait_span(pick(0, 3000));
+    if (csh_tb_top.u_drv.halted) return;
+
+    // The SQ goes first, with commands possibly in flight, and the host
+    // reaps what was posted before the CQ goes
+    csh_tb_top.u_drv.delete_sq(qid, status);
+    if (csh_tb_top.u_drv.halted) return;
+    if (status != ST_SUCCESS) tb_error($sformatf("%s: Delete I/O SQ %0d completed with %s", test_name, qid,
+                                                 status_name(status)));
+    posted = csh_tb_top.u_ref.cqs[qid].entries;
+    start = cycle;
+    while (csh_tb_top.u_drv.cqs[qid].reaped < posted && cycle - start < 200000 && !csh_tb_top.u_drv.halted)
+      @(posedge csh_tb_top.clk);
+    if (csh_tb_top.u_drv.halted) return;
+    forget_open(qid);
+    csh_tb_top.u_drv.delete_cq(qid, status);
+    if (csh_tb_top.u_drv.halted) return;
+    if (status != ST_SUCCESS) tb_error($sformatf("%s: Delete I/O CQ %0d completed with %s", test_name, qid,
+                                                 status_name(status)));
+    // The deletion clears the aggregation count, so unsignalled entries get no message
+    csh_tb_top.u_ref.vectors[qid].owed = 0;
+    csh_tb_top.u_drv.set_vector_mask(qid, 1'b1);
+    churns++;
+  endtask
+
+  task automatic control_thread();
+    while (!admin_stop && !csh_tb_top.u_drv.halted) begin
+      int unsigned roll;
+      wait_span(control_gap / 2 + $urandom % control_gap);
+      if (admin_stop || csh_tb_top.u_drv.halted) break;
+      roll = $urandom % 100;
+      if (roll < 35) bad_doorbell();
+      else if (roll < 60) mask_window(0);
+      else if (roll < 72) mask_window(1);
+      else if (roll < 80) mask_window(2);
+      else churn_queue();
+    end
+    extra_running--;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Faults of random_errors
+  // --------------------------------------------------------------------------
+  // A host error response on one data or list page of a command. The pages
+  // are never freed, so the fault stays with this command.
+  function automatic void inject_host_error(input int unsigned uid, input bit [7:0] opcode, input int prp1_offset);
+    longint unsigned pages[$];
+    longint unsigned page;
+    int unsigned     data_pages;
+    bit              on_list;
+    host_fault_t     fault;
+
+    if (!csh_tb_top.u_drv.cmd_pages.exists(uid) || !csh_tb_top.u_ref.commands[uid].to_backend ||
+        csh_tb_top.u_ref.commands[uid].status != ST_SUCCESS || csh_tb_top.u_ref.commands[uid].length == 0)
+      return;
+    pages = csh_tb_top.u_drv.cmd_pages[uid];
+    data_pages = (prp1_offset + csh_tb_top.u_ref.commands[uid].length + PAGE_BYTES - 1) / PAGE_BYTES;
+    on_list = pages.size() > data_pages && $urandom % 100 < list_error_pct;
+    page = on_list ? pages[data_pages + $urandom % (pages.size() - data_pages)] : pages[$urandom % data_pages];
+    fault.low = page;
+    fault.high = page + PAGE_BYTES - 1;
+    fault.resp = ($urandom % 2) ? RESP_SLVERR : RESP_DECERR;
+    fault.kind = on_list ? CSH_APB_ERR_PRP_LIST : (opcode == OPC_WRITE) ? CSH_APB_ERR_DATA_READ : CSH_APB_ERR_DATA_WRITE;
+    csh_tb_top.u_host_mem.add_error(fault.low, fault.high, fault.resp, fault.kind != CSH_APB_ERR_DATA_WRITE,
+                                    fault.kind == CSH_APB_ERR_DATA_WRITE);
+    host_faults.push_back(fault);
+    csh_tb_top.u_ref.expect_status(uid, ST_DATA_XFER_ERROR);
+    csh_tb_top.u_drv.cmd_pages.delete(uid);
+    host_errors_injected++;
+  endfunction
+
+  // Buffer errors on every slot for a while. Every Read and Write that is
+  // open meanwhile may end with Internal Error.
+  task automatic buffer_fault_thread();
+    for (int unsigned w = 0; w < buffer_windows && !admin_stop; w++) begin
+      bit [1:0] resp;
+      bit       on_read;
+      bit       on_write;
+      wait_span(pick(2000, 30000));
+      if (admin_stop || csh_tb_top.u_drv.halted) break;
+      resp = ($urandom % 2) ? RESP_SLVERR : RESP_DECERR;
+      on_read = $urandom % 3 != 0;
+      on_write = !on_read || $urandom % 2;
+      buffer_window_open = 1'b1;
+      foreach (csh_tb_top.u_ref.commands[uid])
+        if (!csh_tb_top.u_ref.commands[uid].completed && csh_tb_top.u_ref.commands[uid].hw_path)
+          csh_tb_top.u_ref.allow_status(uid, ST_INTERNAL_ERROR);
+      csh_tb_top.u_buf_mem.add_error(BUF_SLOT_BASE, BUF_SLOT_BASE + SLOT_SPAN - 1, resp, on_read, on_write);
+      buffer_read_fault |= on_read;
+      buffer_write_fault |= on_write;
+      buffer_resp.push_back(resp);
+      buffer_windows_opened++;
+      wait_span(buffer_span);
+      csh_tb_top.u_buf_mem.clear_errors();
+      buffer_window_open = 1'b0;
+    end
+    extra_running--;
+  endtask
+
+  // Every capture that firmware read belongs to an injected fault
+  task automatic check_error_log();
+    int unsigned matched;
+    matched = 0;
+    for (int unsigned i = errors_logged_before; i < csh_tb_top.u_fw.err_log.size(); i++) begin
+      bit [31:0]       info;
+      longint unsigned addr;
+      bit [2:0]        kind;
+      bit [1:0]        resp;
+      bit              ok;
+      info = csh_tb_top.u_fw.err_log[i].info;
+      addr = csh_tb_top.u_fw.err_log[i].addr;
+      kind = info[CSH_APB_ERR_KIND_LSB+:CSH_APB_ERR_KIND_W];
+      resp = info[CSH_APB_ERR_RESP_LSB+:CSH_APB_ERR_RESP_W];
+      ok = 1'b0;
+      if (info[CSH_APB_ERR_BUF_LSB]) begin
+        ok = ((kind == CSH_APB_ERR_BUF_READ && buffer_read_fault) || (kind == CSH_APB_ERR_BUF_WRITE && buffer_write_fault)) &&
+             addr >= BUF_SLOT_BASE && addr < BUF_SLOT_BASE + SLOT_SPAN;
+        if (ok) begin
+          ok = 1'b0;
+          foreach (buffer_resp[r]) if (buffer_resp[r] == resp) ok = 1'b1;
+        end
+      end else begin
+        foreach (host_faults[f])
+          if (addr >= host_faults[f].low && addr <= host_faults[f].high && kind == host_faults[f].kind &&
+              resp == host_faults[f].resp)
+            ok = 1'b1;
+      end
+      if (!ok)
+        tb_error($sformatf("%s: captured ERR_INFO %h ERR_ADDR %h at cycle %0d matches no injected fault", test_name,
+                           info, addr, csh_tb_top.u_fw.err_log[i].at));
+      else matched++;
+    end
+    if (host_errors_injected + buffer_windows_opened != 0 && matched == 0) begin
+      bit any_failed;
+      any_failed = 1'b0;
+      foreach (csh_tb_top.u_drv.results[uid])
+        if (csh_tb_top.u_drv.results[uid].done && (csh_tb_top.u_drv.results[uid].status == ST_DATA_XFER_ERROR ||
+                                                   csh_tb_top.u_drv.results[uid].status == ST_INTERNAL_ERROR))
+          any_failed = 1'b1;
+      if (any_failed) tb_error($sformatf("%s: commands failed on injected faults but firmware read no capture",
+                                         test_name));
+    end
+    tb_info($sformatf("%s: %0d error captures read by firmware, all matched to %0d host faults and %0d buffer windows",
+                      test_name, matched, host_errors_injected, buffer_windows_opened));
+    errors_logged_before = csh_tb_top.u_fw.err_log.size();
+  endtask
+
+  // --------------------------------------------------------------------------
   // One phase of mixed traffic
   // --------------------------------------------------------------------------
-  task automatic run_phase(input int unsigned phase, input bit stop_early);
+  task automatic run_phase(input int unsigned phase, input bit stop_early, input bit for_reset);
     longint unsigned start;
     longint unsigned elapsed;
     bit held;
@@ -612,6 +1121,19 @@ module csh_random_tests;
     fork
       admin_thread();
     join_none
+    extra_running = 0;
+    if (with_control) begin
+      extra_running++;
+      fork
+        control_thread();
+      join_none
+    end
+    if (with_errors && buffer_windows != 0) begin
+      extra_running++;
+      fork
+        buffer_fault_thread();
+      join_none
+    end
 
     // Traffic is cut short before a disable or shutdown, so commands are in
     // flight, and otherwise after a fixed span to bound the run time
@@ -646,7 +1168,8 @@ module csh_random_tests;
     if (held) csh_tb_top.u_drv.hold_cq(hold_cqid, 1'b0);
     if (masked) csh_tb_top.u_drv.set_vector_mask(mask_vector, 1'b0);
     admin_stop = 1'b1;
-    while (admin_running != 0) @(posedge csh_tb_top.clk);
+    if (for_reset) return;
+    while (admin_running != 0 || extra_running != 0) @(posedge csh_tb_top.clk);
     tb_info($sformatf("random_mixed: phase %0d traffic ends with %0d commands open, %0d I/O and %0d admin sent",
                       phase, csh_tb_top.u_ref.outstanding(), io_submitted, admin_sent));
   endtask
@@ -675,6 +1198,23 @@ module csh_random_tests;
     repeat (200) @(posedge csh_tb_top.clk);
     forget_queues();
     for (int v = 0; v < NUM_VECTORS; v++) csh_tb_top.u_ref.vectors[v].owed = 0;
+  endtask
+
+  // The block is reset with commands in flight and brought up again
+  task automatic reset_in_traffic(input int unsigned phase);
+    tb_info($sformatf("%s: reset after phase %0d with %0d commands open", test_name, phase,
+                      csh_tb_top.u_ref.outstanding()));
+    stop_threads();
+    while (admin_running != 0 || extra_running != 0) @(posedge csh_tb_top.clk);
+    check_masks_first_cycle($sformatf("%s reset after phase %0d", test_name, phase));
+    writes_open.delete();
+    resets_done++;
+
+    start_threads();
+    csh_tb_top.u_fw.enable_events(32'h0000_3FFF);
+    setup_namespaces();
+    csh_tb_top.u_apb.write(CSH_APB_AGG_TICK, agg_tick);
+    csh_tb_top.u_drv.program_vector(0, 1'b0);
   endtask
 
   task automatic shutdown(input bit abrupt);
@@ -732,10 +1272,25 @@ module csh_random_tests;
       tb_error($sformatf("random_mixed: back end holds %0d commands at the end", csh_tb_top.u_be.commands.size()));
     tb_info($sformatf("random_mixed: %0d I/O commands, %0d admin commands, %0d aborts, %0d Identify pages checked",
                       io_submitted, admin_sent, aborts_sent, identify_checked));
+    if (with_control)
+      tb_info($sformatf("%s: %0d bad doorbells checked, %0d vector masks, %0d Function Masks, %0d MSI-X off, %0d queue churns, %0d downloads checked, %0d missed aborts, DB_ERR events %0d",
+                        test_name, doorbell_errors_checked, mask_windows, fn_mask_windows, msix_off_windows, churns,
+                        downloads_checked, missed_aborts, csh_tb_top.u_fw.events_seen[CSH_APB_EVT_DB_ERR]));
+    if (with_errors) begin
+      check_error_log();
+      tb_info($sformatf("%s: %0d host faults, %0d buffer windows, XFER_ERR events %0d", test_name,
+                        host_errors_injected, buffer_windows_opened, csh_tb_top.u_fw.events_seen[CSH_APB_EVT_XFER_ERR]));
+    end
+    if (with_resets) tb_info($sformatf("%s: %0d resets in traffic", test_name, resets_done));
   endtask
 
-  task automatic test_random_mixed();
+  task automatic test_random_mixed(input string name);
+    test_name = name;
+    with_control = name == "random_control";
+    with_errors = name == "random_errors";
+    with_resets = name == "random_reset";
     choose_settings();
+    choose_extras();
     next_write_lba[1] = NS1_WRITE_BASE;
     next_write_lba[2] = NS2_WRITE_BASE;
 
@@ -753,8 +1308,9 @@ module csh_random_tests;
       last = phase + 1 == phases;
       csh_tb_top.u_drv.enable(admin_size, ams);
       create_queues();
-      run_phase(phase, !last || ending != END_PLAIN);
-      if (!last || ending == END_DISABLE) clear_enable();
+      run_phase(phase, !last || ending != END_PLAIN, !last && reset_after[phase]);
+      if (!last && reset_after[phase]) reset_in_traffic(phase);
+      else if (!last || ending == END_DISABLE) clear_enable();
     end
     if (ending == END_SHUTDOWN || ending == END_ABRUPT) shutdown(ending == END_ABRUPT);
 
@@ -767,14 +1323,20 @@ module csh_random_tests;
   // --------------------------------------------------------------------------
   function automatic bit owns(input string name);
     case (name)
-      "random_mixed": return 1'b1;
+      "random_mixed",
+      "random_control",
+      "random_errors",
+      "random_reset": return 1'b1;
       default:        return 1'b0;
     endcase
   endfunction
 
   task automatic run_test(input string name);
     case (name)
-      "random_mixed": fork test_random_mixed(); join
+      "random_mixed",
+      "random_control",
+      "random_errors",
+      "random_reset": fork test_random_mixed(name); join
       default:        tb_error($sformatf("random test %s has no body", name));
     endcase
   endtask

@@ -70,6 +70,11 @@ class csh_ref_model;
   // accepts one message per entry when nothing was merged
   longint unsigned unpaired[NUM_VECTORS];
 
+  // Vectors that must send nothing, set by a test once its mask is known to
+  // be in effect (held BAR0 read)
+  bit      quiet[NUM_VECTORS];
+  bit      quiet_all;
+
   // --------------------------------------------------------------------------
   // Commands
   // --------------------------------------------------------------------------
@@ -174,7 +179,9 @@ class csh_ref_model;
     foreach (read_kind[i]) read_kind[i] = 0;
     foreach (cqs[i]) cqs[i].valid = 1'b0;
     foreach (sqs[i]) sqs[i].valid = 1'b0;
+    quiet_all = 1'b0;
     foreach (vectors[i]) begin
+      quiet[i] = 1'b0;
       vectors[i].masked = 1'b1;
       vectors[i].owed = 0;
       unpaired[i] = 0;
@@ -246,6 +253,13 @@ class csh_ref_model;
   function void set_mask(int unsigned vector, bit masked);
     if (vectors[vector].masked && !masked && vectors[vector].owed != 0) vectors[vector].unmask_grace = 1'b1;
     vectors[vector].masked = masked;
+  endfunction
+
+  // The fall of the Function Mask queues one message per pending vector, like
+  // an unmask of each
+  function void fn_mask_fall();
+    for (int v = 0; v < NUM_VECTORS; v++)
+      if (!vectors[v].masked && vectors[v].owed != 0) vectors[v].unmask_grace = 1'b1;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -780,6 +794,8 @@ class csh_ref_model;
       tb_error($sformatf("ref: MSI-X write at %h matches no programmed vector", addr));
       return;
     end
+    if (quiet_all || quiet[vector])
+      tb_error($sformatf("ref: MSI-X vector %0d message while the vector or the function is masked", vector));
     if (strb != (32'hF << addr[4:0])) begin
       tb_error($sformatf("ref: MSI-X write at %h has strobes %h, expected one dword", addr, strb));
     end
