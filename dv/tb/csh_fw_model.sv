@@ -27,6 +27,10 @@ module csh_fw_model
   int unsigned active;
   int unsigned generation;
   bit          complete_async = 1;
+  // Read a capture before clearing its event bit, so that INFO and ADDR
+  // belong to the same error
+  bit          capture_before_clear = 0;
+  int unsigned mailbox_takes;
 
   typedef struct {
     int unsigned ctx;
@@ -488,8 +492,13 @@ module csh_fw_model
 
   task automatic take_mailbox(input bit defer_admin);
     bit [31:0] count;
+    int unsigned left;
+    int unsigned my_take;
+    mailbox_takes++;
+    my_take = mailbox_takes;
     rd(CSH_APB_MBOX_COUNT, count);
-    for (int unsigned n = 0; n < count[CSH_APB_MBOX_COUNT_LSB+:CSH_APB_MBOX_COUNT_W]; n++) begin
+    left = count[CSH_APB_MBOX_COUNT_LSB+:CSH_APB_MBOX_COUNT_W];
+    while (left != 0) begin
       entry_t entry;
       bit [31:0] info;
       rd(CSH_APB_MBOX_INFO, info);
@@ -497,11 +506,21 @@ module csh_fw_model
       entry.sqid = info[CSH_APB_MBOX_SQID_LSB+:CSH_APB_MBOX_SQID_W];
       entry.seq = info[CSH_APB_MBOX_SEQ_LSB+:CSH_APB_MBOX_SEQ_W];
       for (int i = 0; i < 16; i++) rd(CSH_APB_MBOX_SQE + 12'(4 * i), entry.sqe[i]);
+      // A stop flushes the reads above, which then return 0
+      if (halted) return;
       wr(CSH_APB_MBOX_POP, 32'h1 << CSH_APB_MBOX_POP_LSB);
       mailbox_entries++;
       csh_tb_top.u_ref.observe_mailbox(entry.sqid, entry.sqe);
       if (defer_admin && entry.sqid == 0) deferred.push_back(entry);
       else serve(entry);
+      left--;
+
+      // A deletion served above takes entries itself, so the count is stale
+      if (mailbox_takes != my_take) begin
+        my_take = mailbox_takes;
+        rd(CSH_APB_MBOX_COUNT, count);
+        left = count[CSH_APB_MBOX_COUNT_LSB+:CSH_APB_MBOX_COUNT_W];
+      end
     end
   endtask
 
@@ -511,7 +530,7 @@ module csh_fw_model
     rd(CSH_APB_EVT_STATUS, events);
     for (int i = 0; i < CSH_APB_EVT_W; i++) if (events[i]) events_seen[i]++;
     clear = events & CSH_APB_EVT_W1C_MASK & ~(32'h1 << CSH_APB_EVT_QOP_DONE);
-    if (clear != 0) wr(CSH_APB_EVT_STATUS, clear);
+    if (clear != 0 && !capture_before_clear) wr(CSH_APB_EVT_STATUS, clear);
 
     if (events[CSH_APB_EVT_DB_ERR]) begin
       rd(CSH_APB_DBERR_INFO, last_dberr_info);
@@ -528,6 +547,7 @@ module csh_fw_model
       capture.at = cycle;
       err_log.push_back(capture);
     end
+    if (clear != 0 && capture_before_clear) wr(CSH_APB_EVT_STATUS, clear);
     if (events[CSH_APB_EVT_FWCPL_DROP]) fw_completions_dropped++;
     if (events[CSH_APB_EVT_SHN_NORMAL] || events[CSH_APB_EVT_SHN_ABRUPT]) shutdown_pending = 1'b1;
     if (events[CSH_APB_EVT_DISABLING] || events[CSH_APB_EVT_SHN_ABRUPT]) disable_pending = 1'b1;

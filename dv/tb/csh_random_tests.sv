@@ -266,6 +266,7 @@ module csh_random_tests;
   // Settings of the other random tests, drawn after those of random_mixed so
   // that random_mixed draws the same on every seed
   task automatic choose_extras();
+    csh_tb_top.u_fw.capture_before_clear = with_control || with_errors;
     if (with_control) begin
       bit used;
       // The control thread owns the vector masks

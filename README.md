@@ -102,22 +102,22 @@ PRP layouts, latencies and backpressure.
 
 | Feature | Top-level tests |
 |---------|-----------------|
-| BAR0 registers, enable, disable, normal and abrupt shutdown | `read_one`, `cc_en_clear_mid_transfer`, `shutdown_normal`, `shutdown_abrupt` |
-| Reset in mid-traffic, first access after reset, stale responses | `reset_mid_traffic`, `dr11_mask_reset`, `reset_block_stale`, `dr16_stale_response`, `random_init` |
-| Doorbells in pointer RAMs, invalid doorbells with firmware events | `doorbell_errors`, `doorbell_sq_size`, `dr17_sq_head_lag` |
-| 33 queue pairs, queue primitives, deletion under traffic | `queue_primitives`, `delete_sq_in_flight`, `dr07_delete_sq_fetch_race` |
-| Round robin, weighted round robin, urgent class, arbitration burst | `arb_rr`, `arb_wrr` |
-| SQ reads of up to eight entries within wrap, page and tail | `fetch_width`, `read_qsize2_wrap` |
-| Read, Write and Flush parsing with its checks, FUA, both LBA sizes, MDTS | `parse_errors`, `write_basic`, `cmd_flush_fua`, `cmd_lba_formats`, `cmd_mdts_limit` |
-| Admin and other commands to firmware, firmware DMA both ways | `identify_fw_dma`, `fw_dma_identify`, `fw_dma_to_buffer`, `fw_stray_completion` |
+| BAR0 registers, enable, disable, normal and abrupt shutdown | `read_one`, `cc_en_clear_mid_transfer`, `shutdown_normal`, `shutdown_abrupt`, `random_mixed` |
+| Reset in mid-traffic, first access after reset, stale responses | `reset_mid_traffic`, `dr11_mask_reset`, `reset_block_stale`, `dr16_stale_response`, `random_init`, `random_reset` |
+| Doorbells in pointer RAMs, invalid doorbells with firmware events | `doorbell_errors`, `doorbell_sq_size`, `dr17_sq_head_lag`, `random_control` |
+| 33 queue pairs, queue primitives, deletion under traffic | `queue_primitives`, `delete_sq_in_flight`, `dr07_delete_sq_fetch_race`, `random_mixed`, `random_control` |
+| Round robin, weighted round robin, urgent class, arbitration burst | `arb_rr`, `arb_wrr`, `random_mixed` |
+| SQ reads of up to eight entries within wrap, page and tail | `fetch_width`, `read_qsize2_wrap`, `random_mixed` |
+| Read, Write and Flush parsing with its checks, FUA, both LBA sizes, MDTS | `parse_errors`, `write_basic`, `cmd_flush_fua`, `cmd_lba_formats`, `cmd_mdts_limit`, `random_mixed`, `random_control` |
+| Admin and other commands to firmware, firmware DMA both ways | `identify_fw_dma`, `fw_dma_identify`, `fw_dma_to_buffer`, `fw_stray_completion`, `random_mixed`, `random_control` |
 | 256 contexts with an admin reserve of eight | `dr08_admin_reserve`, `aer_admin_reserve` |
-| PRP1, PRP2, lists at offsets, chained lists, offset errors | `prp_chain_across_page`, `prp_list_offset_chain`, `prp_entry_offset` |
-| Host DMA engine with read tags, residue store and realigner | `read_many`, `perf_seq_read`, `perf_seq_write`, `perf_seq_write_dword` |
-| Completion engine with per-SQ lists, phase tags, SQ head, CQ-full backpressure | `cq_full_pending`, `dr18_cq_release_burst`, `chunk_return_held` |
-| MSI-X table and PBA, aggregation, masking, Function Mask, MSI-X disabled | `agg_threshold`, `agg_time`, `msix_mask_pba`, `msix_fn_mask`, `msix_disabled`, `cq_ien_clear`, `msix_mask_queued` |
-| Aborts by SQID and CID | `abort_cid_reuse`, `abort_hit` |
-| Host and buffer error handling with error capture | `slverr_mid_write`, `sq_fetch_error`, `prp_list_read_error`, `host_b_error_read_data`, `host_b_error_cq_write`, `buf_read_error`, `buf_write_error`, `dr05_chunk_error_after_pass` |
-| Everything above, mixed at random | `random_mixed` on six seeds in CI, `make regress` on further seeds |
+| PRP1, PRP2, lists at offsets, chained lists, offset errors | `prp_chain_across_page`, `prp_list_offset_chain`, `prp_entry_offset`, `random_mixed`, `random_control` |
+| Host DMA engine with read tags, residue store and realigner | `read_many`, `perf_seq_read`, `perf_seq_write`, `perf_seq_write_dword`, `random_mixed` |
+| Completion engine with per-SQ lists, phase tags, SQ head, CQ-full backpressure | `cq_full_pending`, `dr18_cq_release_burst`, `chunk_return_held`, `random_mixed` |
+| MSI-X table and PBA, aggregation, masking, Function Mask, MSI-X disabled | `agg_threshold`, `agg_time`, `msix_mask_pba`, `msix_fn_mask`, `msix_disabled`, `cq_ien_clear`, `msix_mask_queued`, `random_mixed`, `random_control` |
+| Aborts by SQID and CID | `abort_cid_reuse`, `abort_hit`, `random_mixed`, `random_control` |
+| Host and buffer error handling with error capture | `slverr_mid_write`, `sq_fetch_error`, `prp_list_read_error`, `host_b_error_read_data`, `host_b_error_cq_write`, `buf_read_error`, `buf_write_error`, `dr05_chunk_error_after_pass`, `random_errors` |
+| Everything above, mixed at random | `random_mixed`, `random_control`, `random_errors` and `random_reset`, each on several seeds in CI and on further seeds with `make regress` |
 
 ## Measured results
 
