@@ -73,6 +73,8 @@ module csh_random_tests;
   int unsigned     download_pct;
   int unsigned     miss_abort_pct;
   int unsigned     prp_error_pct;
+  int unsigned     fua_pct;
+  int unsigned     unchecked_pct;
   int unsigned     host_error_pct;
   int unsigned     list_error_pct;
   int unsigned     buffer_windows;
@@ -276,13 +278,16 @@ module csh_random_tests;
       download_pct = pick(0, 30);
       miss_abort_pct = pick(0, 15);
       prp_error_pct = pick(0, 4);
+      fua_pct = pick(0, 50);
+      unchecked_pct = pick(0, 30);
       do begin
         churn_qid = pick(1, NUM_QUEUES - 1);
         used = 1'b0;
         foreach (qids[i]) if (qids[i] == churn_qid || cq_of[qids[i]] == churn_qid) used = 1'b1;
       end while (used);
-      tb_info($sformatf("%s: control every %0d cycles, churn QID %0d, download %0d%%, missed abort %0d%%, PRP offset error %0d%%",
-                        test_name, control_gap, churn_qid, download_pct, miss_abort_pct, prp_error_pct));
+      tb_info($sformatf("%s: control every %0d cycles, churn QID %0d, download %0d%%, missed abort %0d%%, PRP offset error %0d%%, FUA %0d%%, unchecked fields %0d%%",
+                        test_name, control_gap, churn_qid, download_pct, miss_abort_pct, prp_error_pct, fua_pct,
+                        unchecked_pct));
     end
     if (with_errors) begin
       host_error_pct = pick(2, 25);
@@ -540,6 +545,7 @@ module csh_random_tests;
       end else begin
         csh_tb_top.u_drv.submit_io(qid, opcode, nsid, slba, nlb, prp1_offset, list_offset, uid);
         if (opcode == OPC_WRITE && uid != 0) writes_open.push_back('{uid, nsid, slba, nlb});
+        if (with_control && uid != 0) rewrite_entry(qid, uid);
         if (with_errors && uid != 0) begin
           if (buffer_window_open) csh_tb_top.u_ref.allow_status(uid, ST_INTERNAL_ERROR);
           if ($urandom % 100 < host_error_pct) inject_host_error(uid, opcode, prp1_offset);
@@ -691,6 +697,21 @@ module csh_random_tests;
     admin_running--;
   endtask
 
+  // FUA and fields that the checks ignore, set in the entry before its doorbell
+  function automatic void rewrite_entry(input int unsigned qid, input int unsigned uid);
+    longint unsigned slot_addr;
+    int unsigned     junk[$];
+    slot_addr = csh_tb_top.u_drv.sqs[qid].base + 64'(csh_tb_top.u_ref.commands[uid].slot) * 64;
+    if ($urandom % 100 < fua_pct) csh_tb_top.u_ref.commands[uid].sqe[12][30] = 1'b1;
+    if ($urandom % 100 < unchecked_pct) begin
+      junk = '{2, 3, 4, 5, 13, 14, 15};
+      foreach (junk[i]) if ($urandom % 2) csh_tb_top.u_ref.commands[uid].sqe[junk[i]] = $urandom;
+      if ($urandom % 2) csh_tb_top.u_ref.commands[uid].sqe[0][9:8] = 2'($urandom);
+    end
+    for (int i = 0; i < 16; i++)
+      csh_tb_top.u_host_mem.write_dword(slot_addr + 4 * i, csh_tb_top.u_ref.commands[uid].sqe[i]);
+  endfunction
+
   // --------------------------------------------------------------------------
   // Admin actions of random_control
   // --------------------------------------------------------------------------
@@ -747,6 +768,11 @@ module csh_random_tests;
     length = 4 * (($urandom % 4 == 0) ? pick(1, 65536) : pick(1, 4096));
     offset = ($urandom % 2) ? 4 * ($urandom % 1024) : 0;
     list_offset = ($urandom % 2) ? 8 * ($urandom % 512) : 0;
+
+    // The host data carries the command number, so nothing may be submitted
+    // between here and the entry
+    while (csh_tb_top.u_drv.sq_free(0) == 0 && !csh_tb_top.u_drv.halted) @(posedge csh_tb_top.clk);
+    if (csh_tb_top.u_drv.halted) return;
     expected_uid = csh_tb_top.u_ref.next_uid;
     csh_tb_top.u_drv.build_prps(expected_uid, length, offset, list_offset, prp1, prp2);
     csh_tb_top.u_drv.write_host_data(expected_uid, prp1, prp2, length);
