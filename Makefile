@@ -134,18 +134,29 @@ clean:
 # Mutants
 # ----------------------------------------------------------------------------
 # Runs the active rows of dv/mutants/mutants.tsv, or the rows named in MUTANTS,
-# each on its own copy of the tree
-.PHONY: mutants
+# each on its own copy of the tree. A row with a config dv/mutants/<id>.eqy is
+# also proved equivalent to the unchanged RTL by eqy.
+.PHONY: mutants mutants-eqy
 
 MUTANTS         ?=
 MUTANT_MANIFEST := $(BUILD)/mutants/unit_tests.txt
+MUTANT_PROOFS   := $(basename $(notdir $(wildcard dv/mutants/*.eqy)))
+MUTANT_EQY      := $(if $(MUTANTS),$(filter $(MUTANTS),$(MUTANT_PROOFS)),$(MUTANT_PROOFS))
+MUTANT_PROVE     = $(PYTHON) scripts/mutants.py prove $(MUTANT_EQY) --work $(BUILD)/mutants --jobs $(NPROC)
 
+# A failed proof does not stop the runs, but it fails the target
 mutants:
 	$(shell mkdir -p $(BUILD)/mutants)
 	$(file >$(MUTANT_MANIFEST),$(UNIT_MANIFEST))
-	@$(PYTHON) scripts/mutants.py run $(MUTANTS) --manifest $(MUTANT_MANIFEST) --work $(BUILD)/mutants \
+	@status=0; \
+	$(if $(MUTANT_EQY),$(MUTANT_PROVE) || status=1;) \
+	$(PYTHON) scripts/mutants.py run $(MUTANTS) --manifest $(MUTANT_MANIFEST) --work $(BUILD)/mutants \
 	  --jobs $(NPROC) --timeout $(TOP_TIMEOUT) --top-tests $(TOP_TESTS) \
-	  --tb-flist $(TB_F) --tb-top $(TB_TOP)
+	  --tb-flist $(TB_F) --tb-top $(TB_TOP) || status=1; \
+	exit $$status
+
+mutants-eqy:
+	$(if $(MUTANT_EQY),@$(MUTANT_PROVE),$(error no eqy config for the rows in MUTANTS))
 
 # ----------------------------------------------------------------------------
 # Synthesis

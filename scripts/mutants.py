@@ -241,7 +241,16 @@ def draw(args):
     for unit in units:
         pool = {key: (line_class, found) for path in sorted(glob.glob("rtl/%s/*.v" % unit))
                 for key, line_class, found in candidates(path) if key not in taken}
-        for line_class, want in (("control", control[unit]), ("data", share[unit] - control[unit])):
+        wants = {"control": control[unit], "data": share[unit] - control[unit]}
+
+        # A unit short of lines of one class takes the rest from the other
+        for line_class, other in (("control", "data"), ("data", "control")):
+            short = wants[line_class] - sum(1 for key in pool if pool[key][0] == line_class)
+            if short > 0:
+                wants[line_class] -= short
+                wants[other] += short
+
+        for line_class, want in wants.items():
             listing = os.path.join(work, "candidates.txt")
             with open(listing, "w", encoding="utf-8") as handle:
                 handle.write("".join(key + "\n" for key in pool if pool[key][0] == line_class))
@@ -408,6 +417,51 @@ def run(args):
     return 1 if failed else 0
 
 
+# ----------------------------------------------------------------------------
+# Equivalence proofs
+# ----------------------------------------------------------------------------
+def prove(args):
+    # The gold tree is the RTL as it is and the gate tree carries the mutant
+    rows, _ = read_table()
+    failed = 0
+    for name in args.ids:
+        row = next((row for row in rows if row["id"] == name), None)
+        config = os.path.abspath(os.path.join(os.path.dirname(TABLE), name + ".eqy"))
+        if row is None or not os.path.exists(config):
+            print("%s: no row or no %s" % (name, config))
+            failed += 1
+            continue
+        work = os.path.abspath(os.path.join(args.work, "eqy_" + name))
+        shutil.rmtree(work, ignore_errors=True)
+        for tree in ("gold", "gate"):
+            shutil.copytree("rtl", os.path.join(work, tree, "rtl"))
+        shutil.copytree(os.path.dirname(TABLE), os.path.join(work, os.path.dirname(TABLE)))
+        try:
+            apply_change(os.path.join(work, "gate", row["file"]), row)
+        except ValueError as error:
+            print("%s: %s" % (name, error))
+            failed += 1
+            continue
+
+        command = ["eqy", "-j", str(max(1, args.jobs)), "-f", config, "-d", "eqy"]
+        environment = dict(os.environ, TMPDIR="/tmp")
+        try:
+            done = subprocess.run(command, cwd=work, env=environment, capture_output=True, text=True,
+                                  timeout=args.timeout, check=False)
+            log = done.stdout + done.stderr
+            status_path = os.path.join(work, "eqy", "status")
+            status = open(status_path, encoding="utf-8").read().split()[0] if os.path.exists(status_path) else ""
+            result = "PASS" if done.returncode == 0 and status == "PASS" else (status or "ERROR")
+        except subprocess.TimeoutExpired:
+            log, result = "", "TIMEOUT"
+        with open(os.path.join(work, "eqy.log"), "w", encoding="utf-8") as handle:
+            handle.write(log)
+        print("%s: eqy %s, log in %s" % (name, result, os.path.join(work, "eqy.log")))
+        failed += result != "PASS"
+    print("%d passed, %d failed" % (len(args.ids) - failed, failed))
+    return 1 if failed else 0
+
+
 def main():
     parser = argparse.ArgumentParser(description="Draw and run one-line RTL mutants")
     common = argparse.ArgumentParser(add_help=False)
@@ -434,10 +488,15 @@ def main():
     command.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     command.add_argument("--timeout", type=int, default=600)
 
+    command = commands.add_parser("prove", parents=[common], help="prove mutants equivalent with eqy")
+    command.add_argument("ids", nargs="+", help="rows with a config dv/mutants/<id>.eqy")
+    command.add_argument("--jobs", type=int, default=2)
+    command.add_argument("--timeout", type=int, default=1800)
+
     args = parser.parse_args()
     if not os.path.isdir("rtl"):
         sys.exit("ERROR run from the repository root")
-    return {"draw": draw, "relines": relines, "mark": mark, "run": run}[args.command](args)
+    return {"draw": draw, "relines": relines, "mark": mark, "run": run, "prove": prove}[args.command](args)
 
 
 if __name__ == "__main__":
