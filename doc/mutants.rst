@@ -73,6 +73,11 @@ already in the table. Option ``--units`` limits such a draw to the named
 units, and it is needed when N is smaller than the number of units. New rows
 are pending.
 
+A unit with fewer candidate lines of one class than its share takes the rest
+from the other class. This happens for ``csh_be``, whose qualifying lines are
+all control lines, so its row m39 is a control row although a draw of one row
+asks for a data line.
+
 The catching test is set from the file the line is in. It is a unit test
 of that unit's testbench, or the top-level test ``read_many`` for
 ``csh_dma.v``, which no unit testbench covers. Two rows were moved to
@@ -119,6 +124,16 @@ most two waivers are accepted, and one is in use (section 6).
 A row is active when the unit tests of its testbench pass under
 ``make test-unit``. Pending rows are not run. Rows are moved with
 ``scripts/mutants.py mark active|pending <id>...``.
+
+A row that survives because no port can observe it is proved equivalent
+with eqy. Its config is ``dv/mutants/<id>.eqy``, and
+``scripts/mutants.py prove <id>`` copies ``rtl/`` unchanged into
+``build/mutants/eqy_<id>/gold/`` and with the mutant into ``gate/`` and runs
+eqy there with ``NPROC`` jobs. ``make mutants`` runs every such proof before
+the mutants, ``make mutants-eqy`` runs the proofs alone, and ``MUTANTS``
+selects among them as for the runs. A proof passes only when eqy proves every
+partition. An unproved partition, an error or the time-out of 30 minutes
+fails the target.
 
 The old text is compared with alignment spaces collapsed, because Verible
 realigns lines when a file is edited. When the old text is no longer at the
@@ -184,7 +199,25 @@ pending and have not been run. Each joins CI once a run has killed it.
 ===========
 
 Row m05 sets the write strobe of an MSI-X read request to all ones. The
-interrupt unit samples ``regs_msix_wstrb`` only together with
-``regs_msix_write``, so the fault cannot reach a port of ``csh_nvme``. It is
-waived in ``dv/mutants/waivers.txt``. The waiver should be replaced by an eqy
-proof over ``csh_regs`` and ``csh_irq`` together, which has not been run.
+interrupt unit uses ``regs_msix_wstrb`` only together with
+``regs_msix_write``, which is low for a read, so the simulation mutant
+survives. Inside ``csh_nvme`` the strobe runs from ``csh_regs_bar`` through
+``csh_regs`` to ``csh_irq`` and nowhere else. The mutant is therefore proved
+equivalent on ``csh_mut_bar_irq`` (``dv/mutants/``), which joins those two
+blocks and leaves every other port of either one free. The RAMs and the
+interrupt aggregation are black boxes in both designs, because none of them
+sees the MSI-X access port, and eqy proves their inputs equal like any other
+net.
+
+The strobe and the write flag are left unmatched, so both copies of each lie
+in the partitions of ``irq_acc_wr`` and ``irq_acc_rd``. Those two partitions
+are proved by abc pdr, which finds the invariant that the strobes differ only
+while the flag is low. Every other partition is proved by induction at depth 5.
+As in every eqy proof, an output is compared only where the unchanged design
+drives a known value, so state that is not reset counts from the first write
+on. The waiver in ``dv/mutants/waivers.txt`` cites this proof.
+
+To show that the proof can fail, it was run by hand with the strobe of an
+MSI-X write request set to all ones instead, a change that lets a partial
+write update the table. pdr then found a counterexample in the partition of
+``irq_acc_wr`` at step 2. That check is not part of ``make mutants``.

@@ -12,6 +12,7 @@ import os
 import random
 import re
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -443,17 +444,20 @@ def prove(args):
             failed += 1
             continue
 
+        # eqy runs in its own session, so a time-out also stops its solvers
         command = ["eqy", "-j", str(max(1, args.jobs)), "-f", config, "-d", "eqy"]
-        environment = dict(os.environ, TMPDIR="/tmp")
+        process = subprocess.Popen(command, cwd=work, env=dict(os.environ, TMPDIR="/tmp"), text=True,
+                                   stdout=subprocess.PIPE, stderr=subprocess.STDOUT, start_new_session=True)
         try:
-            done = subprocess.run(command, cwd=work, env=environment, capture_output=True, text=True,
-                                  timeout=args.timeout, check=False)
-            log = done.stdout + done.stderr
-            status_path = os.path.join(work, "eqy", "status")
-            status = open(status_path, encoding="utf-8").read().split()[0] if os.path.exists(status_path) else ""
-            result = "PASS" if done.returncode == 0 and status == "PASS" else (status or "ERROR")
+            log = process.communicate(timeout=args.timeout)[0]
+            # eqy leaves an empty file named after its verdict
+            verdicts = [verdict for verdict in ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT")
+                        if os.path.exists(os.path.join(work, "eqy", verdict))]
+            result = "PASS" if process.returncode == 0 and verdicts == ["PASS"] else \
+                next((verdict for verdict in verdicts if verdict != "PASS"), "ERROR")
         except subprocess.TimeoutExpired:
-            log, result = "", "TIMEOUT"
+            os.killpg(process.pid, signal.SIGKILL)
+            log, result = process.communicate()[0], "TIMEOUT"
         with open(os.path.join(work, "eqy.log"), "w", encoding="utf-8") as handle:
             handle.write(log)
         print("%s: eqy %s, log in %s" % (name, result, os.path.join(work, "eqy.log")))

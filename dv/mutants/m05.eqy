@@ -31,7 +31,7 @@ flatten
 # The strobe differs after a read request, so it is not matched. The write
 # flag is left unmatched too, so that the strobe and the flag it is used with
 # fall into one partition and are proved together over time.
-[match *]
+[match csh_mut_bar_irq]
 gold-nomatch u_bar.regs_mx_wstrb_q
 gold-nomatch u_bar.regs_msix_wstrb
 gold-nomatch u_irq.regs_msix_wstrb
@@ -40,6 +40,7 @@ gold-nomatch u_irq.irq_acc_full
 gold-nomatch u_bar.regs_mx_write_q
 gold-nomatch u_bar.regs_msix_write
 gold-nomatch u_irq.regs_msix_write
+gold-nomatch regs_msix_write
 
 # ----------------------------------------------------------------------------
 # Strategies
