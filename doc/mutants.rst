@@ -80,7 +80,7 @@ asks for a data line.
 
 The catching test is set from the file the line is in. It is a unit test
 of that unit's testbench, or the top-level test ``read_many`` for
-``csh_dma.v``, which no unit testbench covers. Two rows were moved to
+``csh_dma.v``, which no unit testbench covers. Three rows were moved to
 another test after the draw, as given in the following table.
 
 =====  ========================  ======================  ==================================================
@@ -89,6 +89,8 @@ Id     Drawn with                Now                     Reason
 m02    common_ram_1r1w_32x224    common_ram_1r1w_12x46   The line is built only for a RAM with fewer words
                                                          than one macro, so a test of that size was added
 m04    regs_doorbell             regs_enable             The doorbell test never reads CC
+m34    cpl_random                cpl_delete              The random test never deletes an SQ or stops the
+                                                         controller
 =====  ========================  ======================  ==================================================
 
 4 Running
@@ -146,15 +148,69 @@ removed only by ``relines --drop-gone``.
 5 Results
 =========
 
-The table holds 30 rows. The 22 active rows run in ``make mutants`` and so
-in CI, and every one of them was killed in the last CI run before this
-revision, apart from m05, which survives and is waived (section 6). Since
-that run the RTL was reworked and formatted with Verible. Rows whose text
-moved were followed to their new lines, and rows m06 and m10, whose
-statements Verible joined onto one line, now carry the joined line with the
-same operator change. Rows m03, m08, m09, m22, m23, m24, m25 and m26 left the
-table because the rework removed their lines, and rows m31 to m38 were drawn
-for the units that lost them. The rows are listed in the following table.
+The table holds 31 rows, and every active row runs in ``make mutants`` and so
+in CI. Every unit has at least one active row. The rows m01 to m30 that are
+still in the table were killed in the last CI run before the per-queue state
+rework, apart from m05, which survives and is waived (section 6). The rework
+and the Verible formatting that came with it moved many lines. Rows whose text
+moved were followed to their new lines, and rows m06 and m10, whose statements
+Verible joined onto one line, now carry the joined line with the same
+operator change. Rows m03, m08, m09, m22, m23, m24, m25 and m26 left the table
+because the rework removed their lines. Rows m31 to m38 were drawn for the
+units that lost them, and m39 for ``csh_be``, which had no row.
+
+For this revision every row's old text was checked against the RTL. It was
+found at the row's line for every row but m31, which was followed to its new
+line with ``relines``. The rows listed in the following table were run with
+``make mutants MUTANTS="..." NPROC=2``. Row m19 was run again because its
+last run was made before the mutant copies carried ``formal/``.
+
+=====  ===============  ========  =======================================================
+Id     Test             Result    Cause
+=====  ===============  ========  =======================================================
+m19    slverr_mid_write killed    Wrong error information in ERR_INFO and ERR_ADDR
+m31    fetch_wrr        killed    No fetch progress for 20000 cycles
+m32    fetch_wrr        killed    Sequence number differs from the model
+m33    cpl_random       killed    Assertion ``a_sqhd_is_copy`` of ``csh_cpl_chk``
+m34    cpl_random       survived  No deletion or stop in the test, moved to cpl_delete
+m34    cpl_delete       killed    Deleting SQ waits for CQ space
+m35    irq_random       killed    Assertion ``a_send_clears_pba`` of ``csh_irq_chk``
+m36    irq_random       survived  Second PBA dword not read, test extended (below)
+m37    regs_doorbell    survived  Order of B and MSI-X answer not checked, checker extended
+m38    regs_shutdown    survived  Admin queue base not checked, checker extended
+m39    be_random        killed    Assertion of ``csh_be_chk``
+=====  ===============  ========  =======================================================
+
+Rows m34, m36, m37 and m38 survived their tests. None of them is equivalent,
+so each got a check that sees its fault, and the design was left as it is.
+
+* m34 makes a deleting SQ wait for CQ space unless the controller is also
+  stopping. ``cpl_random`` neither deletes an SQ nor stops the controller, so
+  the row was moved to ``cpl_delete``, which does both.
+* m36 sets the unused bits of the second PBA dword. ``irq_random`` now reads
+  both PBA dwords after its traffic and compares them with its model.
+* m37 lets the write engine answer an MSI-X table write on B before
+  ``csh_irq`` has answered the request. ``csh_regs_chk`` now asserts
+  (``a_msix_wr_bresp``) that no BAR0 write is answered while an MSI-X write
+  request is pending or unanswered.
+* m38 sets bits 11:0 of the admin queue base given to ``csh_qctx``.
+  ``csh_regs_chk`` now asserts (``a_prim_base_page``) that this base starts
+  on a page, because bits 11:0 of ASQ and ACQ are reserved.
+
+Row m34 was run against ``cpl_delete`` by the same trial code as
+``make mutants``, but ``cpl_delete`` was not first run on an unchanged copy
+in that run. It passes under ``make test-unit``.
+
+The run of m19 and m31 to m38 took 109 minutes of wall time on the shared 8-core
+machine, which was loaded far beyond its cores by other work during the run.
+Most of it was spent in C++ compiles: each build of the ``csh_cpl`` unit
+testbench took 30 to 40 minutes, and the build of the top-level testbench
+for m19 about 30 minutes, once for the unchanged copy and once for each
+mutant. Rows m33 and m34 add two ``csh_cpl`` builds to every CI run of
+``make mutants``. The eqy proof of m05 took 12 minutes of wall time with two
+jobs on the same machine, for 3.5 minutes of processor time.
+
+The rows are listed in the following table.
 
 =====  ======  =======  ===========  ======================  =======
 Id     Unit    Class    Operator     Test                    Status
@@ -181,19 +237,16 @@ m27    fw      control  eq_ne        fw_events               active
 m28    fw      control  eq_ne        fw_events               active
 m29    fw      data     const_flip   fw_mbox                 active
 m30    fw      data     const_flip   fw_abort                active
-m31    fetch   control  const_flip   fetch_wrr               pending
-m32    fetch   data     const_flip   fetch_wrr               pending
-m33    cpl     control  cond_negate  cpl_random              pending
-m34    cpl     data     and_or       cpl_random              pending
-m35    irq     control  land_lor     irq_random              pending
+m31    fetch   control  const_flip   fetch_wrr               active
+m32    fetch   data     const_flip   fetch_wrr               active
+m33    cpl     control  cond_negate  cpl_random              active
+m34    cpl     data     and_or       cpl_delete              active
+m35    irq     control  land_lor     irq_random              active
 m36    irq     data     const_flip   irq_random              pending
 m37    regs    control  land_lor     regs_doorbell           pending
 m38    regs    data     const_flip   regs_shutdown           pending
+m39    be      control  land_lor     be_random               active
 =====  ======  =======  ===========  ======================  =======
-
-A run of the new rows was started and stopped before any of them had
-finished, to leave the machine to the other checks, so rows m31 to m38 stay
-pending and have not been run. Each joins CI once a run has killed it.
 
 6 Survivors
 ===========

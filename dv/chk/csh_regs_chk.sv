@@ -182,6 +182,20 @@ module csh_regs_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) msix_rsp_valid |-> msix_open)
   else $error("csh_regs_chk: MSI-X answer without a request");
 
+  // MSI-X write answered on B only after the interrupt unit answered it
+  logic msix_wr_owed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) msix_wr_owed <= 1'b0;
+    else if (msix_valid && msix_write) msix_wr_owed <= 1'b1;
+    else if (msix_rsp_valid) msix_wr_owed <= 1'b0;
+  end
+
+  a_msix_wr_bresp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid |-> !msix_wr_owed && !(msix_valid && msix_write))
+  else $error("csh_regs_chk: BAR0 write answered before its MSI-X table write");
+
   a_prim_single :
   assert property (@(posedge clk) disable iff (!rst_n) prim_valid |-> !prim_open)
   else $error("csh_regs_chk: second primitive while one is open");
@@ -189,6 +203,11 @@ module csh_regs_chk #(
   a_prim_done_owed :
   assert property (@(posedge clk) disable iff (!rst_n) prim_done |-> prim_open)
   else $error("csh_regs_chk: primitive done without a primitive");
+
+  // Bits 11:0 of ASQ and ACQ are reserved, so an admin queue starts on a page
+  a_prim_base_page :
+  assert property (@(posedge clk) disable iff (!rst_n) prim_valid |-> (prim_base[11:0] == 12'h000))
+  else $error("csh_regs_chk: admin queue base %h not page aligned", prim_base);
 
   a_qrd_single :
   assert property (@(posedge clk) disable iff (!rst_n) qrd_valid |-> !qrd_open)

@@ -875,6 +875,8 @@ module tb_csh_irq;
         fail($sformatf("masked vector %0d was sent", v));
       end
     end
+    bar0_expect(PBA0, pba_word(0), "PBA after traffic");
+    bar0_expect(PBA1, pba_word(1), "PBA upper after traffic");
   endtask
 
   // ----------------------------------------------------------------------------

@@ -178,7 +178,7 @@ test.
 | Formal depth | `make formal` passes all eleven proofs (doc/formal.rst). Three are unbounded (dma_rd_tags, dma_rd_split, prp_segments) and the others are bounded: cmd_owner at 28 cycles, where a freed context is reused only at step 31, so the proof does not see a reuse; prp_map at 16, which stops one step before the first chunk resolved from a list entry; the fetch proofs at 10 and the cpl proofs at 18 and 14, which see no SQ slot wrap, no CQ wrap and no full CQ. abc pdr did not finish within 20 minutes on csh_cmd. doc/formal.rst gives each depth and the step at which each cover is reached. |
 | Formal scope | Property 4 (PRP ranges) is proved as an assume-guarantee chain with bounded links and several links checked in simulation only. Property 1 (exactly one completion per fetched entry) is proved per unit only, and end to end it is checked by the reference model in simulation. No proof covers all 32 read tags busy or a chained PRP list. |
 | Formal properties in simulation | The proof properties of csh_cmd, csh_prp and csh_dma_rd are bound in every unit and top-level test. Those of csh_fetch and csh_cpl are instantiated in their formal wrappers only and do not run in Verilator. |
-| Mutant m05 | Waived: it changes the write strobe of an MSI-X read, which no port can observe. The eqy proof of equivalence has not been run. |
+| Mutant m05 | Waived: it changes the write strobe of an MSI-X read, which no port can observe. `make mutants-eqy` proves it equivalent with eqy over csh_regs_bar and csh_irq together, with the RAMs and the interrupt aggregation as black boxes (doc/mutants.rst, section 6). |
 | Design-review coverage | DR-16 is covered for a stale R beat and a stale `be_done` but not for a stale B response, which the block never takes with no write outstanding. DR-25 (an armed CQ deleted) is covered by a unit test only. |
 | Staging ring and fairness | A pick is not charged a staging slot, so when the ring is the limit a pick can find no room, fetch nothing and lose its turn. Shares are exact whenever contexts, not ring slots, are the limit. |
 | PRP lookup | The list-window lookup handles one chunk at a time in six steps. It sustains one chunk per 6 cycles, far above the one per 128 cycles the targets need, but it is not a full pipeline. |
