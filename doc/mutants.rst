@@ -198,14 +198,14 @@ so each got a check that sees its fault, and the design was left as it is.
   on a page, because bits 11:0 of ASQ and ACQ are reserved.
 
 Row m34 was run against ``cpl_delete`` by the same trial code as
-``make mutants``, but ``cpl_delete`` was not first run on an unchanged copy
-in that run. It passes under ``make test-unit``.
+``make mutants``, but without the run of ``cpl_delete`` on an unchanged copy
+that ``make mutants`` makes first.
 
-The run of m19 and m31 to m38 took 109 minutes of wall time on the shared 8-core
-machine, which was loaded far beyond its cores by other work during the run.
+The run of m19 and m31 to m38 took 109 minutes of wall time on the shared
+8-core machine, which was loaded far beyond its cores by other work during the run.
 Most of it was spent in C++ compiles: each build of the ``csh_cpl`` unit
 testbench took 30 to 40 minutes, and the build of the top-level testbench
-for m19 about 30 minutes, once for the unchanged copy and once for each
+for m19 about 30 minutes, once for the unchanged copy and once for the
 mutant. Rows m33 and m34 add two ``csh_cpl`` builds to every CI run of
 ``make mutants``. The eqy proof of m05 took 12 minutes of wall time with two
 jobs on the same machine, for 3.5 minutes of processor time.
@@ -267,8 +267,8 @@ in the partitions of ``irq_acc_wr`` and ``irq_acc_rd``. Those two partitions
 are proved by abc pdr, which finds the invariant that the strobes differ only
 while the flag is low. Every other partition is proved by induction at depth 5.
 As in every eqy proof, an output is compared only where the unchanged design
-drives a known value, so state that is not reset counts from the first write
-on. The waiver in ``dv/mutants/waivers.txt`` cites this proof.
+drives a known value, so a register without reset is compared only once it
+has been written. The waiver in ``dv/mutants/waivers.txt`` cites this proof.
 
 To show that the proof can fail, it was run by hand with the strobe of an
 MSI-X write request set to all ones instead, a change that lets a partial
