@@ -176,6 +176,7 @@ m34    cpl_random       survived  No deletion or stop in the test, moved to cpl_
 m34    cpl_delete       killed    Deleting SQ waits for CQ space
 m35    irq_random       killed    Assertion ``a_send_clears_pba`` of ``csh_irq_chk``
 m36    irq_random       survived  Second PBA dword not read, test extended (below)
+m36    irq_random       killed    Second PBA dword read as ff..., after the extension
 m37    regs_doorbell    survived  Order of B and MSI-X answer not checked, checker extended
 m38    regs_shutdown    survived  Admin queue base not checked, checker extended
 m39    be_random        killed    Assertion of ``csh_be_chk``
@@ -242,7 +243,7 @@ m32    fetch   data     const_flip   fetch_wrr               active
 m33    cpl     control  cond_negate  cpl_random              active
 m34    cpl     data     and_or       cpl_delete              active
 m35    irq     control  land_lor     irq_random              active
-m36    irq     data     const_flip   irq_random              pending
+m36    irq     data     const_flip   irq_random              active
 m37    regs    control  land_lor     regs_doorbell           pending
 m38    regs    data     const_flip   regs_shutdown           pending
 m39    be      control  land_lor     be_random               active
