@@ -80,7 +80,7 @@ asks for a data line.
 
 The catching test is set from the file the line is in. It is a unit test
 of that unit's testbench, or the top-level test ``read_many`` for
-``csh_dma.v``, which no unit testbench covers. Three rows were moved to
+``csh_dma.v``, which no unit testbench covers. Four rows were moved to
 another test after the draw, as given in the following table.
 
 =====  ========================  ======================  ==================================================
@@ -91,6 +91,7 @@ m02    common_ram_1r1w_32x224    common_ram_1r1w_12x46   The line is built only 
 m04    regs_doorbell             regs_enable             The doorbell test never reads CC
 m34    cpl_random                cpl_delete              The random test never deletes an SQ or stops the
                                                          controller
+m37    regs_doorbell             regs_msix               The doorbell test makes no MSI-X access
 =====  ========================  ======================  ==================================================
 
 4 Running
@@ -176,9 +177,12 @@ m34    cpl_random       survived  No deletion or stop in the test, moved to cpl_
 m34    cpl_delete       killed    Deleting SQ waits for CQ space
 m35    irq_random       killed    Assertion ``a_send_clears_pba`` of ``csh_irq_chk``
 m36    irq_random       survived  Second PBA dword not read, test extended (below)
-m36    irq_random       killed    Second PBA dword read as ff..., after the extension
-m37    regs_doorbell    survived  Order of B and MSI-X answer not checked, checker extended
+m36    irq_random       killed    Second PBA dword wrong, once the test reads it
+m37    regs_doorbell    survived  No MSI-X access in the test, checker extended
+m37    regs_doorbell    survived  Again with the extended checker, moved to regs_msix
+m37    regs_msix        killed    Assertion ``a_msix_wr_bresp`` of ``csh_regs_chk``
 m38    regs_shutdown    survived  Admin queue base not checked, checker extended
+m38    regs_shutdown    killed    Assertion ``a_prim_base_page`` of ``csh_regs_chk``
 m39    be_random        killed    Assertion of ``csh_be_chk``
 =====  ===============  ========  =======================================================
 
@@ -193,14 +197,18 @@ so each got a check that sees its fault, and the design was left as it is.
 * m37 lets the write engine answer an MSI-X table write on B before
   ``csh_irq`` has answered the request. ``csh_regs_chk`` now asserts
   (``a_msix_wr_bresp``) that no BAR0 write is answered while an MSI-X write
-  request is pending or unanswered.
+  request is pending or unanswered. ``regs_doorbell`` makes no MSI-X access,
+  so the row was also moved to ``regs_msix``.
 * m38 sets bits 11:0 of the admin queue base given to ``csh_qctx``.
   ``csh_regs_chk`` now asserts (``a_prim_base_page``) that this base starts
   on a page, because bits 11:0 of ASQ and ACQ are reserved.
 
-Row m34 was run against ``cpl_delete`` by the same trial code as
-``make mutants``, but without the run of ``cpl_delete`` on an unchanged copy
-that ``make mutants`` makes first.
+Rows m34 and m37 were run against ``cpl_delete`` and ``regs_msix`` by the
+same trial code as ``make mutants``, but without the run of the test on an
+unchanged copy that ``make mutants`` makes first. ``regs_msix`` passed in a
+run of the regs and irq unit tests with the new checks, and ``cpl_delete``
+was not run on this revision. Row m38 and rows m36 and m37 on their old tests were run
+with ``make mutants`` again after the checks were added.
 
 The run of m19 and m31 to m38 took 109 minutes of wall time on the shared
 8-core machine, which was loaded far beyond its cores by other work during the run.
@@ -244,8 +252,8 @@ m33    cpl     control  cond_negate  cpl_random              active
 m34    cpl     data     and_or       cpl_delete              active
 m35    irq     control  land_lor     irq_random              active
 m36    irq     data     const_flip   irq_random              active
-m37    regs    control  land_lor     regs_doorbell           pending
-m38    regs    data     const_flip   regs_shutdown           pending
+m37    regs    control  land_lor     regs_msix               active
+m38    regs    data     const_flip   regs_shutdown           active
 m39    be      control  land_lor     be_random               active
 =====  ======  =======  ===========  ======================  =======
 
