@@ -166,25 +166,25 @@ line with ``relines``. The rows listed in the following table were run with
 ``make mutants MUTANTS="..." NPROC=2``. Row m19 was run again because its
 last run was made before the mutant copies carried ``formal/``.
 
-=====  ===============  ========  =======================================================
-Id     Test             Result    Cause
-=====  ===============  ========  =======================================================
-m19    slverr_mid_write killed    Wrong error information in ERR_INFO and ERR_ADDR
-m31    fetch_wrr        killed    No fetch progress for 20000 cycles
-m32    fetch_wrr        killed    Sequence number differs from the model
-m33    cpl_random       killed    Assertion ``a_sqhd_is_copy`` of ``csh_cpl_chk``
-m34    cpl_random       survived  No deletion or stop in the test, moved to cpl_delete
-m34    cpl_delete       killed    Deleting SQ waits for CQ space
-m35    irq_random       killed    Assertion ``a_send_clears_pba`` of ``csh_irq_chk``
-m36    irq_random       survived  Second PBA dword not read, test extended (below)
-m36    irq_random       killed    Second PBA dword wrong, once the test reads it
-m37    regs_doorbell    survived  No MSI-X access in the test, checker extended
-m37    regs_doorbell    survived  Again with the extended checker, moved to regs_msix
-m37    regs_msix        killed    Assertion ``a_msix_wr_bresp`` of ``csh_regs_chk``
-m38    regs_shutdown    survived  Admin queue base not checked, checker extended
-m38    regs_shutdown    killed    Assertion ``a_prim_base_page`` of ``csh_regs_chk``
-m39    be_random        killed    Assertion of ``csh_be_chk``
-=====  ===============  ========  =======================================================
+=====  ================  ========  =========================================================
+Id     Test              Result    Cause
+=====  ================  ========  =========================================================
+m19    slverr_mid_write  killed    Wrong error information in ERR_INFO and ERR_ADDR
+m31    fetch_wrr         killed    No fetch progress for 20000 cycles
+m32    fetch_wrr         killed    Sequence number differs from the model
+m33    cpl_random        killed    Assertion ``a_sqhd_is_copy`` of ``csh_cpl_chk``
+m34    cpl_random        survived  No deletion or stop in the test, moved to cpl_delete
+m34    cpl_delete        killed    Deleting SQ waits for CQ space
+m35    irq_random        killed    Assertion ``a_send_clears_pba`` of ``csh_irq_chk``
+m36    irq_random        survived  Second PBA dword not read, test extended (below)
+m36    irq_random        killed    Second PBA dword wrong, once the test reads it
+m37    regs_doorbell     survived  No MSI-X access in the test, checker extended
+m37    regs_doorbell     survived  Again with the extended checker, moved to regs_msix
+m37    regs_msix         killed    Assertion ``a_msix_wr_bresp`` of ``csh_regs_chk``
+m38    regs_shutdown     survived  Admin queue base not checked, checker extended
+m38    regs_shutdown     killed    Assertion ``a_prim_base_page`` of ``csh_regs_chk``
+m39    be_random         killed    Assertion of ``csh_be_chk``
+=====  ================  ========  =========================================================
 
 Rows m34, m36, m37 and m38 survived their tests. None of them is equivalent,
 so each got a check that sees its fault, and the design was left as it is.
