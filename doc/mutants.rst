@@ -73,9 +73,14 @@ already in the table. Option ``--units`` limits such a draw to the named
 units, and it is needed when N is smaller than the number of units. New rows
 are pending.
 
+A unit with fewer candidate lines of one class than its share takes the rest
+from the other class. This happens for ``csh_be``, whose qualifying lines are
+all control lines, so its row m39 is a control row although a draw of one row
+asks for a data line.
+
 The catching test is set from the file the line is in. It is a unit test
 of that unit's testbench, or the top-level test ``read_many`` for
-``csh_dma.v``, which no unit testbench covers. Two rows were moved to
+``csh_dma.v``, which no unit testbench covers. Four rows were moved to
 another test after the draw, as given in the following table.
 
 =====  ========================  ======================  ==================================================
@@ -84,6 +89,9 @@ Id     Drawn with                Now                     Reason
 m02    common_ram_1r1w_32x224    common_ram_1r1w_12x46   The line is built only for a RAM with fewer words
                                                          than one macro, so a test of that size was added
 m04    regs_doorbell             regs_enable             The doorbell test never reads CC
+m34    cpl_random                cpl_delete              The random test never deletes an SQ or stops the
+                                                         controller
+m37    regs_doorbell             regs_msix               The doorbell test makes no MSI-X access
 =====  ========================  ======================  ==================================================
 
 4 Running
@@ -120,6 +128,16 @@ A row is active when the unit tests of its testbench pass under
 ``make test-unit``. Pending rows are not run. Rows are moved with
 ``scripts/mutants.py mark active|pending <id>...``.
 
+A row that survives because no port can observe it is proved equivalent
+with eqy. Its config is ``dv/mutants/<id>.eqy``, and
+``scripts/mutants.py prove <id>`` copies ``rtl/`` unchanged into
+``build/mutants/eqy_<id>/gold/`` and with the mutant into ``gate/`` and runs
+eqy there with ``NPROC`` jobs. ``make mutants`` runs every such proof before
+the mutants, ``make mutants-eqy`` runs the proofs alone, and ``MUTANTS``
+selects among them as for the runs. A proof passes only when eqy proves every
+partition. An unproved partition, an error or the time-out of 30 minutes
+fails the target.
+
 The old text is compared with alignment spaces collapsed, because Verible
 realigns lines when a file is edited. When the old text is no longer at the
 row's line but is found on exactly one other line of the file, the run
@@ -131,15 +149,77 @@ removed only by ``relines --drop-gone``.
 5 Results
 =========
 
-The table holds 30 rows. The 22 active rows run in ``make mutants`` and so
-in CI, and every one of them was killed in the last CI run before this
-revision, apart from m05, which survives and is waived (section 6). Since
-that run the RTL was reworked and formatted with Verible. Rows whose text
-moved were followed to their new lines, and rows m06 and m10, whose
-statements Verible joined onto one line, now carry the joined line with the
-same operator change. Rows m03, m08, m09, m22, m23, m24, m25 and m26 left the
-table because the rework removed their lines, and rows m31 to m38 were drawn
-for the units that lost them. The rows are listed in the following table.
+The table holds 31 rows, and every active row runs in ``make mutants`` and so
+in CI. Every unit has at least one active row. The rows m01 to m30 that are
+still in the table were killed in the last CI run before the per-queue state
+rework, apart from m05, which survives and is waived (section 6). The rework
+and the Verible formatting that came with it moved many lines. Rows whose text
+moved were followed to their new lines, and rows m06 and m10, whose statements
+Verible joined onto one line, now carry the joined line with the same
+operator change. Rows m03, m08, m09, m22, m23, m24, m25 and m26 left the table
+because the rework removed their lines. Rows m31 to m38 were drawn for the
+units that lost them, and m39 for ``csh_be``, which had no row.
+
+For this revision every row's old text was checked against the RTL. It was
+found at the row's line for every row but m31, which was followed to its new
+line with ``relines``. The rows listed in the following table were run with
+``make mutants MUTANTS="..." NPROC=2``. Row m19 was run again because its
+last run was made before the mutant copies carried ``formal/``.
+
+=====  ================  ========  =========================================================
+Id     Test              Result    Cause
+=====  ================  ========  =========================================================
+m19    slverr_mid_write  killed    Wrong error information in ERR_INFO and ERR_ADDR
+m31    fetch_wrr         killed    No fetch progress for 20000 cycles
+m32    fetch_wrr         killed    Sequence number differs from the model
+m33    cpl_random        killed    Assertion ``a_sqhd_is_copy`` of ``csh_cpl_chk``
+m34    cpl_random        survived  No deletion or stop in the test, moved to cpl_delete
+m34    cpl_delete        killed    Deleting SQ waits for CQ space
+m35    irq_random        killed    Assertion ``a_send_clears_pba`` of ``csh_irq_chk``
+m36    irq_random        survived  Second PBA dword not read, test extended (below)
+m36    irq_random        killed    Second PBA dword wrong, once the test reads it
+m37    regs_doorbell     survived  No MSI-X access in the test, checker extended
+m37    regs_doorbell     survived  Again with the extended checker, moved to regs_msix
+m37    regs_msix         killed    Assertion ``a_msix_wr_bresp`` of ``csh_regs_chk``
+m38    regs_shutdown     survived  Admin queue base not checked, checker extended
+m38    regs_shutdown     killed    Assertion ``a_prim_base_page`` of ``csh_regs_chk``
+m39    be_random         killed    Assertion of ``csh_be_chk``
+=====  ================  ========  =========================================================
+
+Rows m34, m36, m37 and m38 survived their tests. None of them is equivalent,
+so each got a check that sees its fault, and the design was left as it is.
+
+* m34 makes a deleting SQ wait for CQ space unless the controller is also
+  stopping. ``cpl_random`` neither deletes an SQ nor stops the controller, so
+  the row was moved to ``cpl_delete``, which does both.
+* m36 sets the unused bits of the second PBA dword. ``irq_random`` now reads
+  both PBA dwords after its traffic and compares them with its model.
+* m37 lets the write engine answer an MSI-X table write on B before
+  ``csh_irq`` has answered the request. ``csh_regs_chk`` now asserts
+  (``a_msix_wr_bresp``) that no BAR0 write is answered while an MSI-X write
+  request is pending or unanswered. ``regs_doorbell`` makes no MSI-X access,
+  so the row was also moved to ``regs_msix``.
+* m38 sets bits 11:0 of the admin queue base given to ``csh_qctx``.
+  ``csh_regs_chk`` now asserts (``a_prim_base_page``) that this base starts
+  on a page, because bits 11:0 of ASQ and ACQ are reserved.
+
+Rows m34 and m37 were run against ``cpl_delete`` and ``regs_msix`` by the
+same trial code as ``make mutants``, but without the run of the test on an
+unchanged copy that ``make mutants`` makes first. ``regs_msix`` passed in a
+run of the regs and irq unit tests with the new checks, and ``cpl_delete``
+was not run on this revision. Row m38 and rows m36 and m37 on their old tests were run
+with ``make mutants`` again after the checks were added.
+
+The run of m19 and m31 to m38 took 109 minutes of wall time on the shared
+8-core machine, which was loaded far beyond its cores by other work during the run.
+Most of it was spent in C++ compiles: each build of the ``csh_cpl`` unit
+testbench took 30 to 40 minutes, and the build of the top-level testbench
+for m19 about 30 minutes, once for the unchanged copy and once for the
+mutant. Rows m33 and m34 add two ``csh_cpl`` builds to every CI run of
+``make mutants``. The eqy proof of m05 took 12 minutes of wall time with two
+jobs on the same machine, for 3.5 minutes of processor time.
+
+The rows are listed in the following table.
 
 =====  ======  =======  ===========  ======================  =======
 Id     Unit    Class    Operator     Test                    Status
@@ -166,25 +246,40 @@ m27    fw      control  eq_ne        fw_events               active
 m28    fw      control  eq_ne        fw_events               active
 m29    fw      data     const_flip   fw_mbox                 active
 m30    fw      data     const_flip   fw_abort                active
-m31    fetch   control  const_flip   fetch_wrr               pending
-m32    fetch   data     const_flip   fetch_wrr               pending
-m33    cpl     control  cond_negate  cpl_random              pending
-m34    cpl     data     and_or       cpl_random              pending
-m35    irq     control  land_lor     irq_random              pending
-m36    irq     data     const_flip   irq_random              pending
-m37    regs    control  land_lor     regs_doorbell           pending
-m38    regs    data     const_flip   regs_shutdown           pending
+m31    fetch   control  const_flip   fetch_wrr               active
+m32    fetch   data     const_flip   fetch_wrr               active
+m33    cpl     control  cond_negate  cpl_random              active
+m34    cpl     data     and_or       cpl_delete              active
+m35    irq     control  land_lor     irq_random              active
+m36    irq     data     const_flip   irq_random              active
+m37    regs    control  land_lor     regs_msix               active
+m38    regs    data     const_flip   regs_shutdown           active
+m39    be      control  land_lor     be_random               active
 =====  ======  =======  ===========  ======================  =======
-
-A run of the new rows was started and stopped before any of them had
-finished, to leave the machine to the other checks, so rows m31 to m38 stay
-pending and have not been run. Each joins CI once a run has killed it.
 
 6 Survivors
 ===========
 
 Row m05 sets the write strobe of an MSI-X read request to all ones. The
-interrupt unit samples ``regs_msix_wstrb`` only together with
-``regs_msix_write``, so the fault cannot reach a port of ``csh_nvme``. It is
-waived in ``dv/mutants/waivers.txt``. The waiver should be replaced by an eqy
-proof over ``csh_regs`` and ``csh_irq`` together, which has not been run.
+interrupt unit uses ``regs_msix_wstrb`` only together with
+``regs_msix_write``, which is low for a read, so the simulation mutant
+survives. Inside ``csh_nvme`` the strobe runs from ``csh_regs_bar`` through
+``csh_regs`` to ``csh_irq`` and nowhere else. The mutant is therefore proved
+equivalent on ``csh_mut_bar_irq`` (``dv/mutants/``), which joins those two
+blocks and leaves every other port of either one free. The RAMs and the
+interrupt aggregation are black boxes in both designs, because none of them
+sees the MSI-X access port, and eqy proves their inputs equal like any other
+net.
+
+The strobe and the write flag are left unmatched, so both copies of each lie
+in the partitions of ``irq_acc_wr`` and ``irq_acc_rd``. Those two partitions
+are proved by abc pdr, which finds the invariant that the strobes differ only
+while the flag is low. Every other partition is proved by induction at depth 5.
+As in every eqy proof, an output is compared only where the unchanged design
+drives a known value, so a register without reset is compared only once it
+has been written. The waiver in ``dv/mutants/waivers.txt`` cites this proof.
+
+To show that the proof can fail, it was run by hand with the strobe of an
+MSI-X write request set to all ones instead, a change that lets a partial
+write update the table. pdr then found a counterexample in the partition of
+``irq_acc_wr`` at step 2. That check is not part of ``make mutants``.
