@@ -96,9 +96,9 @@ net of the top level is counted as top level.
 =========  ============  ==========
 Unit       Instance      Flip-flops
 =========  ============  ==========
-csh_regs   ``u_regs``    578
+csh_regs   ``u_regs``    579
 csh_qctx   ``u_qctx``    697
-csh_fetch  ``u_fetch``   2,548
+csh_fetch  ``u_fetch``   2,573
 csh_cmd    ``u_cmd``     2,214
 csh_prp    ``u_prp``     1,149
 csh_dma    ``u_dma``     7,738
@@ -107,7 +107,7 @@ csh_cpl    ``u_cpl``     3,165
 csh_irq    ``u_irq``     504
 csh_fw     ``u_fw``      1,213
 Top level                3
-Total                    20,243
+Total                    20,269
 =========  ============  ==========
 
 The macros in the netlist are given in the following table.
@@ -125,7 +125,7 @@ fakeregfile_64x64   11     2,522.6
 ==================  =====  ==========
 
 The per-queue state held in RAM rows accounts for the extra register-file
-macros and for most of the 2,572 flip-flops fewer than before that rework.
+macros and for most of the 2,546 flip-flops fewer than before that rework.
 
 The figures and their targets are given in the following table. Slack is taken with ideal clocks and no wire load, so it
 measures logic depth only.
@@ -133,18 +133,16 @@ measures logic depth only.
 =========================  ===========  ============  ===========
 Figure                     Result       Target        Status
 =========================  ===========  ============  ===========
-Flip-flops                 20,243       < 24,000      MET
-Standard-cell area         16,673 um²   < 30,000 um²  MET
-Worst setup slack, WC      +1,304 ps    ≥ 0 ps        MET
+Flip-flops                 20,269       < 24,000      MET
+Standard-cell area         16,704 um²   < 30,000 um²  MET
+Worst setup slack, WC      +1,181 ps    ≥ 0 ps        MET
 Worst hold slack, BC       -2 ps        none          not checked
 =========================  ===========  ============  ===========
 
-The worst setup path runs from a flush flag of the read landing stage in
-csh_dma to ``m_axi_host_rready`` and carries the output budget. The worst
-path between flops has 1,552 ps of slack, from a CQ row read of csh_cpl to
-its fresh-entry register. The hold result is from flops that drive macro
-write-data pins directly, with ideal clocks, and is left to hold repair
-after clock tree synthesis.
+The worst setup path runs from ``m_axi_buf_arready`` into the address of
+the next buffer read burst in csh_dma and carries the input budget. The hold
+result is from flops that drive macro write-data pins directly, with ideal
+clocks, and is left to hold repair after clock tree synthesis.
 
 5 Gate-level checks
 ===================
@@ -235,31 +233,32 @@ prints the pairs and fails when the list is missing or incomplete. Cells made
 by the mapper carry no unit name, so the split of a path is not visible in
 this netlist, and section 6.2 gives it.
 
-The pairs found on the netlist of this revision are given in the following
-table. They were measured by the search of ``syn/synth_timing.tcl``, run
-alone on the database written by ``make synth`` for this revision.
+The pairs found by ``make synth`` on the RTL of this revision are given in
+the following table, worst path of each pair.
 
-=========  =========  =======  ==================================  ==================================
-From       To         Length   Start flop                          End pin
+=========  =========  =======  ============================================
+From       To         Length   End pin
                       (ps)
-=========  =========  =======  ==================================  ==================================
-csh_qctx   csh_fetch  1,499    qctx_sq_deleting[29]                u_row_ram/wdata_in[10]
-csh_regs   csh_fetch  1,480    u_db.regs_db_state_q[4]             u_row_ram/wdata_in[10]
-csh_cpl    csh_fetch  1,473    u_attr.cpl_qrd_valid                u_row_ram/wdata_in[10]
-csh_irq    csh_fetch  1,417    u_agg.irq_qrd_valid                 u_row_ram/wdata_in[10]
-csh_fetch  csh_regs   1,299    fetch_pend_q[2]                     u_db.u_tail_ram/raddr_in[0]
-csh_fw     csh_cmd    1,290    u_abort.fw_abort_seq_flat[16]       u_track.cmd_fw_abort_result/D
-csh_dma    csh_fetch  1,257    u_rd.u_tag.g_tag[3].dma_rd_busy_q   u_hrdq.fifo_mem[2][38]/D
-csh_dma    csh_prp    1,240    u_rd.u_tag.g_tag[3].dma_rd_busy_q   u_pending.prp_pend_state_flat[2]/D
-csh_prp    csh_dma    1,226    u_lookup.prp_chunk_seg0_len[0]      u_wr.u_seg.intake_len0_m1_q[11]/D
-csh_qctx   csh_regs   1,222    qctx_sq_deleting[2]                 u_db.u_tail_ram/raddr_in[4]
-csh_fetch  csh_cmd    1,219    u_ring.fetch_cmd_sqe[384]           u_parse.cmd_end_lo_s1[31]/D
-csh_qctx   csh_cpl    1,179    qctx_sq_deleting[0]                 cpl_sq_busy_q[32]/D
-csh_regs   csh_cpl    1,176    u_ctrl.regs_ctrl_stop               cpl_sq_busy_q[32]/D
-csh_regs   csh_irq    1,173    u_bar.regs_msix_addr[2]             u_table/wmask_in[0]
-csh_cpl    csh_cmd    1,115    u_attr.cpl_qrd_qid[1]               u_track.u_outbuf.u_cpl_out.fifo_mem[1][93]/D
-csh_regs   csh_cmd    1,036    u_ctrl.regs_ctrl_stop               u_track.u_outbuf.u_cpl_out.fifo_mem[1][93]/D
-=========  =========  =======  ==================================  ==================================
+=========  =========  =======  ============================================
+csh_qctx   csh_fetch  1,414    u_row_ram/wdata_in[10]
+csh_fw     csh_fetch  1,324    u_row_ram/wdata_in[10]
+csh_cpl    csh_fetch  1,296    u_row_ram/wdata_in[10]
+csh_regs   csh_fetch  1,295    u_row_ram/wdata_in[10]
+csh_irq    csh_fetch  1,239    u_row_ram/wdata_in[10]
+csh_dma    csh_fetch  1,197    u_hrdq.fifo_mem[1][63]/D
+csh_regs   csh_irq    1,174    u_table/wmask_in[0]
+csh_fetch  csh_regs   1,169    u_db.u_tail_ram/raddr_in[1]
+csh_fetch  csh_cmd    1,154    u_parse.cmd_end_lo_s1[31]/D
+csh_dma    csh_prp    1,137    u_pending.prp_pend_state_flat[10]/D
+csh_cpl    csh_cmd    1,119    u_track.u_outbuf.cmd_cpl_rd_ptr_q/D
+csh_regs   csh_cpl    1,113    cpl_sq_busy_q[32]/D
+csh_qctx   csh_regs   1,107    u_db.u_tail_ram/raddr_in[4]
+csh_prp    csh_dma    1,097    u_wr.u_seg.intake_buf1_q[31]/D
+csh_fw     csh_cmd    1,076    u_track.u_outbuf.u_cpl_out.fifo_mem[1][100]/D
+csh_qctx   csh_cpl    1,043    cpl_sq_busy_q[4]/D
+csh_regs   csh_cmd    1,015    u_track.u_outbuf.cmd_cpl_rd_ptr_q/D
+csh_dma    csh_cmd    1,010    u_track.u_outbuf.cmd_res_cpl_q[1]/D
+=========  =========  =======  ============================================
 
 6.2 Parts per unit
 ------------------
@@ -274,7 +273,10 @@ unit, and ``make pnr-report`` prints the worst input and output part of each
 unit and flags a part over 1000 ps.
 
 The parts were measured on each unit's netlist from the synthesis step of
-the flow with ``PNR_UNIT`` set, on the RTL of this revision. The unit
+the flow with ``PNR_UNIT`` set. The RTL was that of this revision except
+for the ring reservation of csh_fetch, the CQ doorbell verdict of csh_regs,
+the Create SQ hold of csh_fetch (DR-27 to DR-29) and the CQ ID dropped from
+the queue events of csh_qctx, which came later and were not measured. The unit
 connections of the top level pair them into the paths of the following
 table, which lists every path with a part over 1000 ps and every path whose
 two parts add up to more than 1000 ps.

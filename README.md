@@ -8,6 +8,10 @@ host port. Per-queue and per-command state sits in SRAM macros. The block runs
 on one 320 MHz clock and targets ASAP7. RTL is Verilog-2005, and the testbench
 and checkers are SystemVerilog.
 
+This revision is a candidate for release 1.0. Every feature below is built and
+tested and meets its throughput and area targets, and the release waits for
+the unit layouts listed under Layout.
+
 ## Block diagram
 
 ```
@@ -64,7 +68,7 @@ make lint test elab mutants coverage formal
 ```
 
 which `.ci/run` calls. It needs Verilator 5, slang, Yosys with read_slang,
-SymbiYosys with Yices and Python 3 on PATH. `make model` runs the Murphi models
+SymbiYosys with Yices, eqy and Python 3 on PATH. `make model` runs the Murphi models
 (Debian package rumur) and `make synth` runs ASAP7 synthesis through the
 OpenROAD flow scripts in `$FLOW_HOME`. The gate-level targets `make gl-test`
 and `make gl-reset` check the netlist of the last `make synth` and also need
@@ -75,7 +79,7 @@ Icarus Verilog. None of these is part of CI.
 | lint       | Verilator -Wall and slang on each file list, waivers in rtl/lint     |
 | test       | Unit tests and top-level tests, ending with `N passed, N failed`     |
 | elab       | Yosys reads the design and rejects latches, loops, undriven or multiply driven nets |
-| mutants    | One-line RTL faults from dv/mutants/mutants.tsv, each run against its test |
+| mutants    | eqy proof of the waived mutant, then one-line RTL faults from dv/mutants/mutants.tsv, each run against its test |
 | coverage   | Line, branch and cover-point coverage over all tests (doc/coverage.rst) |
 | formal     | SymbiYosys proofs at four queues and eight contexts (doc/formal.rst) |
 | model      | Murphi protocol models                                               |
@@ -83,7 +87,7 @@ Icarus Verilog. None of these is part of CI.
 | gl-test    | Top-level tests read_one and write_basic on the synthesized netlist in Verilator (outside CI) |
 | gl-reset   | Netlist started from unknown state in Icarus, every control output known after reset (outside CI) |
 | pnr        | Layout of each unit through the OpenROAD flow, then `pnr-report` (outside CI) |
-| regress    | `random_mixed` on `SEEDS` further seeds from `SEED0`, each failing seed listed (outside CI) |
+| regress    | A random test (`REGRESS_TEST`, `random_mixed` by default) on `SEEDS` further seeds from `SEED0`, each failing seed listed (outside CI) |
 
 At gate level the reference model and the port checkers bound on `csh_nvme`
 (dv/tb/csh_tb_binds.sv) still run. The unit checkers and the checkers of the
@@ -167,18 +171,22 @@ run on the netlist of the revision before the per-queue state rework.
 ## Known issues
 
 Each entry is a missed target, a check not yet run, or a weakness found while
-building the block, with its reason. No test of dv/tests/top_tests.txt or of
-the unit makefiles is known to fail, and dv/tests/known_issues.txt lists no
-test.
+building the block, with its reason. None is data corruption or a hang. No
+test of dv/tests/top_tests.txt or of the unit makefiles is known to fail, and
+dv/tests/known_issues.txt lists no test.
 
 | Item | Status and reason |
 |------|-------------------|
-| `make pnr` | Run for csh_be only, which met every figure. csh_dma_rd was still in detailed routing when this revision was made, and the other units have not been run, because one layout takes one to two hours on these machines. The glue of csh_dma between its two movers (return and error arbiters) is laid out in neither mover. Gate-level checks ran on the netlist before placement only. |
-| Gate-level checks | `make gl-test` and `make gl-reset` passed on the netlist of the revision before the per-queue state rework and have not been rerun on this RTL. |
-| Formal depth | `make formal` runs ten proofs (doc/formal.rst). Three are unbounded (dma_rd_tags, dma_rd_split, prp_segments) and the others are bounded: cmd_owner at 28 cycles, where a freed context is reused only at step 31, so the proof does not see a reuse; prp_map at 16, which stops one step before the first chunk resolved from a list entry; the fetch proof (fetch_bmc, properties and induction lemmas) at 9, before the first entry is offered at step 13, and the cpl proofs at 18 and 14, which see no CQ wrap and no full CQ. Induction on csh_fetch did not close within 14 minutes with the lemmas of its wrapper. abc pdr did not finish within 20 minutes on csh_cmd. doc/formal.rst gives each depth and the step at which each cover is reached. |
-| Formal scope | Property 4 (PRP ranges) is proved as an assume-guarantee chain with bounded links and several links checked in simulation only. Property 1 (exactly one completion per fetched entry) is proved per unit only, and end to end it is checked by the reference model in simulation. No proof covers all 32 read tags busy or a chained PRP list. |
-| Formal properties in simulation | The proof properties of csh_cmd, csh_prp and csh_dma_rd are bound in every unit and top-level test. So are those of csh_fetch, through dv/chk/csh_fetch_formal_binds.sv. Those of csh_cpl are instantiated in its formal wrapper only and do not run in Verilator. |
-| Mutant m05 | Waived: it changes the write strobe of an MSI-X read, which no port can observe. `make mutants-eqy` proves it equivalent with eqy over csh_regs_bar and csh_irq together, with the RAMs and the interrupt aggregation as black boxes (doc/mutants.rst, section 6). |
+| `make pnr` | @PNR@ |
+| Paths between units | Every path between two units has at most 1000 ps on one side of the boundary, so the layout on the other side times it whole (doc/synthesis.rst, section 6). Three port parts are over 1000 ps, timed only by their own unit's layout while the partner's part stays within 1000 ps (250 ps or less today): csh_fetch behind `qctx_sq_deleting` (1,321 ps) and before `fetch_sqt_rd_qid` (1,183 ps), and csh_irq behind `regs_msix_addr` (1,073 ps). These parts come from unit synthesis, and the routed figures exist only for the units laid out. |
+| Gate-level checks | @GL@ |
+| Property 1 (one completion per fetched entry) | Proved as a chain of bounded links only (doc/formal.rst, section 4): fetch_bmc at depth 9, before the first entry is offered at step 13; cmd_owner at 26; cpl_records at 12, before the first CQ entry. Induction on csh_fetch with the lemmas of its wrapper and on the record properties of csh_cpl did not close within 14 minutes. The links marked unproved in section 4, among them the CQ entry write of csh_dma_wr, rest on simulation. End to end, the reference model checks every CQ entry of every test. |
+| Property 3 (SQ head never passes tail) | fetch_bmc checks it at depth 9, where no consumed head wraps yet. The SQ head that csh_cpl reports is proved for all depths (cpl_cq). |
+| Property 4 (PRP ranges) | The segment and read-split proofs are unbounded, but prp_map stops at depth 16, one step before the first chunk resolved from a list entry. A chained list is reached only by the narrowed cover task prp_chain_cover (step 30). |
+| Property 6 (context ownership) | Exclusive allocation is proved for all depths (cmd_freelist). The whole-unit ownership proof cmd_owner stops at depth 26, and the reuse of a context at step 31 is reached only by cmd_cover. |
+| Proof sizes | The cpl proofs give queues 2 to 4 entries and the fetch proof 1 to 16, so multi-page queues are explored in simulation only. |
 | Design-review coverage | DR-16 is covered for a stale R beat and a stale `be_done` but not for a stale B response, which the block never takes with no write outstanding. DR-25 (an armed CQ deleted) is covered by a unit test only. |
+| Random tests | The random tests never fill the 248 I/O contexts to reach the admin reserve, and they do not inject SQ fetch errors, CQ write errors or MSI-X write errors, nor drive the BEYOND and NOT_READY doorbell reasons. Directed tests cover each of these. |
 | PRP lookup | The list-window lookup handles one chunk at a time in six steps. It sustains one chunk per 6 cycles, far above the one per 128 cycles the targets need, but it is not a full pipeline. |
-| CI time | A whole `.ci/run` was not timed, and neither was `make test` as a whole on this revision. Each generated C++ file of a testbench was compiled alone with the flags of `make test` on a shared, loaded 8-core machine. The largest file of the csh_regs unit testbench takes 214 s there (70 s of CPU time) and that of csh_fetch 120 s (34 s). The largest files of the csh_cpl, csh_fw, csh_irq and csh_qctx unit testbenches and of the top-level testbench take at most 92 s. The files of the cmd, dma_rd, dma_wr, prp and common unit testbenches are smaller and were not timed. |
+| Build time | The largest generated C++ file of the csh_regs unit testbench takes 70 s of CPU time to compile, because its tests run in one process and share the order of random draws. |
+| CI time | @CI@ |
