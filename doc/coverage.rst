@@ -83,11 +83,11 @@ File                                  Lines      Reason
 ``rtl/fw/csh_fw_qop.v``               200-201    Default arm of the queue operation state machine
 ``rtl/fw/csh_fw_xfer.v``              375-376    Default arm of the transfer read state machine
 ``rtl/prp/csh_prp_lookup.v``          328-329    Default arm of the lookup engine step machine
-``rtl/qctx/csh_qctx.v``               466-467    Default arm of a full case (all 8 states named)
+``rtl/qctx/csh_qctx.v``               456-457    Default arm of a full case (all 8 states named)
 ``rtl/regs/csh_regs_bar.v``           318-319    Default arm of the BAR0 write state machine
 ``rtl/regs/csh_regs_bar.v``           374-375    Default arm of the BAR0 read state machine
-``rtl/regs/csh_regs_ctrl.v``          351-352    Default arm of the controller state machine
-``rtl/regs/csh_regs_db.v``            239-240    Default arm of the doorbell state machine
+``rtl/regs/csh_regs_ctrl.v``          349-350    Default arm of the controller state machine
+``rtl/regs/csh_regs_db.v``            262-263    Default arm of the doorbell state machine
 ====================================  =========  ===============================================
 
 Every state register with an excluded default arm is reset and is only
@@ -98,29 +98,30 @@ besides the macro models and the constant functions.
 4 Results
 =========
 
-The figures below were measured by ``make coverage`` on the tree with all
-171 tests in place, every one of which left data. The run was made on the
-RTL of this revision. In it aer_admin_reserve failed because the test aimed
-its Abort at a command that could still be aborted, which was corrected in
-the test afterwards.
+The figures below were measured by ``make coverage`` in a whole
+``.ci/run`` of this revision, on all 187 tests, every one of which passed and
+left data. Two lines of ``dv/coverage/exclusions.txt`` still named the old
+lines of the default arms in csh_qctx and the doorbell machine of csh_regs,
+and the report step of ``make coverage`` was run again on the same data
+after they were moved to the default arms.
 
 The overall figures are given in the following table.
 
 ============  ===========  ======  =====================================
 Metric        Measured     Target  Result
 ============  ===========  ======  =====================================
-Line          601/606      90%     PASS
+Line          606/611      90%     PASS
               (99.2%)
-Branch        1313/1320    90%     PASS
-              (99.5%)
-Cover points  114/116      100%    MISSED, both unhit points listed as
+Branch        1320/1328    90%     PASS
+              (99.4%)
+Cover points  115/117      100%    MISSED, both unhit points listed as
               (98.3%)              known misses
 ============  ===========  ======  =====================================
 
 The report lists the uncovered line and branch points by file and line
 (build/coverage/report.txt). In this run they are one branch of csh_cpl,
 two of csh_dma_rd_chunk, one of csh_dma_wr_align, one of csh_fw_qop, two of
-csh_regs_bar and five lines of csh_regs_ctrl.
+csh_regs_bar, one of csh_regs_db and five lines of csh_regs_ctrl.
 
 The cover points of every checker were hit except the two of the following
 table. Both are listed in ``dv/coverage/known_misses.txt`` with their reasons,
@@ -156,8 +157,10 @@ dma       ``csh_dma_wr_align.v`` 191              Aligner beat emitted without c
                                                   input
 fw        ``csh_fw_qop.v`` 194                    Flush step of a queue operation with an
                                                   abort still pending
-irq       ``csh_irq.v`` 355                       Resend flag held with neither an unmask nor
-                                                  a resend taken
+regs      ``csh_regs_db.v`` 240                   CQ head doorbell answered by csh_cpl in the
+                                                  cycle its request is taken
+cpl       ``csh_cpl.v`` 355                       One direction of the link test of the
+                                                  first-pick flag while a pick waits
 ========  ======================================  ===========================================
 
 6 Not Measured

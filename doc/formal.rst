@@ -995,93 +995,46 @@ and the checker learns each SQ size from its first row read after creation.
 7 Results
 =========
 
-The cpl rows of the following table come from the bounded tasks that
-``make formal`` ran before the cpl proofs were changed. The current cpl
-results are in section 2.1.
-
 The results of the last run of ``make formal`` (Yosys 0.69, SBY 0.68,
 Yices 2.7.0, Bitwuzla 0.8.2), on the RTL of this revision, are listed in the
-following table. The run used ``FORMAL_JOBS=4`` on a shared host with a load
-average of about 20 on eight cores, so the run times are longer than on an
-idle host. It ended with ``formal: 11 passed, 0 failed``.
+following table. The run was part of a whole ``.ci/run`` in a clean clone
+with ``FORMAL_JOBS=7`` on a shared eight-core host that was also running two
+layouts and a gate-level build, so the run times are longer than on an idle
+host. It ended with ``formal: 17 passed, 0 failed``. The time of a row is
+the elapsed time that SymbiYosys reports for its task.
 
-===============  ==================  =========  =======  ========
-Proof            Engine              Depth      Result   Time (s)
-===============  ==================  =========  =======  ========
-cmd_cover        smtbmc cover        34         PASS     421
-cmd_owner        smtbmc bmc          28         PASS     274
-prp_map          smtbmc bmc          16         PASS     312
-prp_map_cover    smtbmc cover        18         PASS     303
-cpl_records      smtbmc bmc          14         PASS     3
-cpl_cq           smtbmc bmc          18         PASS     54
-fetch_bmc        smtbmc bmc          9          PASS     150
-dma_rd_tags      smtbmc k-induction  unbounded  PASS     62
-dma_rd_split     smtbmc k-induction  unbounded  PASS     50
-prp_segments     smtbmc k-induction  unbounded  PASS     4
-===============  ==================  =========  =======  ========
+===================  ==================  =========  =======  ========
+Proof                Engine              Depth      Result   Time (s)
+===================  ==================  =========  =======  ========
+cmd_cover            smtbmc cover        34         PASS     220
+cmd_owner            smtbmc bmc          26         PASS     76
+cmd_freelist         smtbmc k-induction  unbounded  PASS     202
+cmd_freelist_cover   smtbmc cover        30         PASS     3
+cmd_stamp            smtbmc k-induction  unbounded  PASS     1
+cmd_stamp_cover      smtbmc cover        12         PASS     1
+prp_map              smtbmc bmc          16         PASS     162
+prp_map_cover        smtbmc cover        18         PASS     146
+cpl_cover            smtbmc cover        40         PASS     172
+prp_chain_cover      smtbmc cover        32         PASS     91
+cpl_records          smtbmc bmc          12         PASS     84
+fetch_bmc            smtbmc bmc          9          PASS     70
+cpl_cq               smtbmc k-induction  unbounded  PASS     29
+dma_rd_tags          smtbmc k-induction  unbounded  PASS     26
+dma_rd_cover         smtbmc cover        70         PASS     34
+dma_rd_split         smtbmc k-induction  unbounded  PASS     26
+prp_segments         smtbmc k-induction  unbounded  PASS     2
+===================  ==================  =========  =======  ========
 
-The fetch_bmc row comes from a separate run of that row alone through
-``make -f mk/formal.mk formal-proofs FORMAL_PROOFS=fetch_bmc``, at a load
-average of about 30, after its properties and lemmas were last changed.
-In this run ``c_reuse`` of cmd_cover was reached at step 31. An earlier run,
-before the depth changes below, used ``FORMAL_JOBS=2`` at a load average of
-about 35 and ended with cmd_owner, prp_map and cpl_records at their time
-limits.
-
-The cmd_owner proof ran on Yices in that run and reached the limit on its
-last step. Its task was then moved to Bitwuzla, and a separate run of
-``owner_bmc`` on the same host passed at depth 28 in 357 seconds. The
-prp_map proof found no counterexample up to step 16 and reached the limit
-while checking step 17, so its depth was then set to 16, where it finishes.
-The first chunk resolved from a list entry leaves at step 17, so at depth 16
-prp_map checks direct PRP1 and PRP2 chunks only, and list chunks are checked
-by the unit and top-level tests. The completion record stage that csh_cmd
-gained for the SQ head stamp delays records by one cycle, and cmd_cover at
-depth 31 then missed ``c_reuse``, so its depth was raised to 34. The table
-above is from the run after both changes. Yices was slower than
-Bitwuzla on this proof past step 12. The cpl_records proof reached its
-420-second limit under this load. The dma_rd_cover task was stopped at step
-55 of 64 once it was clear that 64 steps are too few, because the tag unit
-issues one AR every other cycle. Its depth was raised to 70, and a separate
-run of the task stopped after 7 minutes while checking step 55 without
-reaching either cover point, so the task was taken out of ``make formal``.
-No counterexample to a property was found by any run.
-
-The cmd and dma_rd proofs changed after that run, the prp_map cover tasks
-gained the chained list case, and cmd_freelist and cmd_stamp are new.
-The following table lists separate runs of their changed tasks on this
-revision, each started with ``sby`` on its own, at most two at a time, on
-the shared host at a load average of 12 to 31. ``make formal`` was not
-run on this revision. prp_map, prp_segments and dma_rd_split were not run
-again, because their wrappers, properties and RTL are unchanged apart from
-the cover rules behind ``CSH_MAP_CHAIN``.
-
-==================  ==================  =========  =======  ========
-Proof               Engine              Depth      Result   Time (s)
-==================  ==================  =========  =======  ========
-cmd_owner           smtbmc bmc          26         PASS     308
-cmd_cover           smtbmc cover        34         PASS     704
-cmd_freelist        smtbmc k-induction  unbounded  PASS     215
-cmd_freelist_cover  smtbmc cover        30         PASS     4
-cmd_stamp           smtbmc k-induction  unbounded  PASS     2
-cmd_stamp_cover     smtbmc cover        12         PASS     3
-prp_map_cover       smtbmc cover        18         PASS     671
-prp_chain_cover     smtbmc cover        32         PASS     313
-dma_rd_cover        smtbmc cover        70         PASS     28
-dma_rd_tags         smtbmc k-induction  unbounded  PASS     119
-==================  ==================  =========  =======  ========
-
-cmd_owner at depth 28, with the record and handshake assertions and the
-stamp properties then still in it, reached its 840-second limit while
-checking step 26 at a load average of about 30, without a counterexample
-up to step 25. The stamp properties were then moved to cmd_stamp and the
-depth of cmd_owner set to 26, which passed in the run above. Depth 28 was
-not tried again. A first run found ``a_disp_len`` too strict, because a
-Flush is dispatched with length 0, and the assertion was corrected.
-dma_rd_cover is back in ``make formal`` with the narrowed rules of section
-3. With all assertions in it, cmd_cover reached its limit at step 31 in
-one run at a load average of about 31, and it passed in the run above
-after its assertions were removed.
+No counterexample to a property was found by any run. The depths were set
+by earlier runs on the same host at load averages of 20 to 35. cmd_owner at
+depth 28 reached its 840-second limit while checking step 26, so its depth
+is 26. prp_map found no counterexample up to step 16 and reached the limit
+at step 17, so its depth is 16. cmd_cover with all assertions in it reached
+its limit at step 31, so the task keeps the cover points only, and
+cmd_owner checks the assertions. dma_rd_cover needs 70 steps because the
+tag unit issues one AR every other cycle, and it passes only with the
+narrowed rules of section 3. The covers reached by each cover task and
+their steps are given in section 5.
 
 8 Not proved
 ============

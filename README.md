@@ -132,13 +132,13 @@ figures by `make synth` (doc/synthesis.rst).
 
 | Target | Requirement | Measured | Measured by |
 |--------|-------------|----------|-------------|
-| Flip-flops | under 24,000 | 22,815 | `make synth` |
-| Standard-cell area, macros excluded | under 0.03 mm2 | 0.0192 mm2 (19,222 um2) | `make synth` |
+| Flip-flops | under 24,000 | 20,269 | `make synth` |
+| Standard-cell area, macros excluded | under 0.03 mm2 | 0.0167 mm2 (16,704 um2) | `make synth` |
 | Sequential 128 KiB reads, eight queues at QD 32, host W | at least 22 B/cycle | 31.7 B/cycle | `make test` (`perf_seq_read`) |
 | Sequential 128 KiB writes, 320-cycle host read latency, host R | at least 22 B/cycle | 31.1 B/cycle | `make test` (`perf_seq_write`) |
 | Same, PRP1 at a dword offset | at least 22 B/cycle | 29.0 B/cycle | `make test` (`perf_seq_write_dword`) |
 | Random 4 KiB reads, 32 queues, back end after 640 cycles | one completion per 160 cycles or better | one per 132 cycles | `make test` (`perf_rand_read`) |
-| Setup slack at the slow corner after synthesis, 320 MHz | not negative | +1000 ps (ideal clocks, before placement) | `make synth` |
+| Setup slack at the slow corner after synthesis, 320 MHz | not negative | +1,181 ps (ideal clocks, before placement) | `make synth` |
 
 The throughput figures come from the top-level tests of this revision, with
 every unit's per-queue state in RAM rows. The area figures come from the
@@ -156,17 +156,35 @@ third-of-period budgets as the top's ports, with separate minimum and
 maximum delays, counted from the clock as it reaches a flop of the unit
 because every partner sits on the same clock tree. `make pnr-report` reads
 the routed reports of each unit and fails when a figure is missing or cannot
-be read. Its slack figures use parasitics estimated from global routing,
-not extracted from the detailed routes. The units routed so far are given in the following table.
+be read. It also prints the worst part of a port path inside each unit,
+which must stay within the 1000 ps that the partner unit was laid out with
+(doc/synthesis.rst, section 6). Its slack figures use parasitics estimated
+from global routing, not extracted from the detailed routes. The units
+routed so far are given in the following table.
 
-| Unit | Cells | Area (um2) | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | DRC | Unrouted | Measured by |
-|------|-------|------------|---------------|---------------|--------------|--------------|-----|----------|-------------|
-| csh_be | 3,507 | 391.7 | +859.0 | +999.4 | +26.1 | +1.8 | 0 | 0 | `make pnr PNR_UNITS=csh_be` |
+| Unit | Cells | Area (um2) | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | DRC | Unrouted | Port in / out (ps) | Measured by |
+|------|-------|------------|---------------|---------------|--------------|--------------|-----|----------|--------------------|-------------|
+| csh_be | 3,507 | 391.7 | +859.0 | +999.4 | +26.1 | +1.8 | 0 | 0 | not measured | `make pnr PNR_UNITS=csh_be` |
+| csh_regs | 4,034 | 496.3 | +1,564.5 | +1,845.1 | +16.2 | +6.7 | 0 | 0 | 561 / 383 | `make pnr PNR_UNITS=csh_regs` |
+| csh_irq | 4,973 | 539.0 | +955.2 | +1,041.8 | +12.7 | +8.5 | 0 | 0 | 703 / 554 | `make pnr PNR_UNITS=csh_irq` |
 
-The netlist from `make synth` passes the top-level tests read_one and
-write_basic (`make gl-test`), and started from unknown values in Icarus it
-leaves reset with every control output known (`make gl-reset`). Both were
-run on the netlist of the revision before the per-queue state rework.
+The csh_be figures come from a layout of an earlier revision, before csh_be
+held a completion until its slot returns were taken, and before the port
+parts were measured. csh_regs was laid out from the RTL before its CQ
+doorbell verdict (DR-28), and csh_irq from the RTL of this revision. The port
+parts of both were measured on those layouts with the `syn/pnr_timing.tcl`
+of this revision.
+
+Synthesis of the full block (`make synth`) times every path between units,
+with ideal clocks and no wires. Eighteen pairs of units have a path over
+1000 ps, the worst 1,414 ps from csh_qctx into the row RAM of csh_fetch, and
+at every boundary one side stays within 1000 ps, so each such path is timed
+whole by one unit's layout (doc/synthesis.rst, section 6).
+
+The netlist that `make synth` writes for this revision passes the top-level
+tests read_one and write_basic (`make gl-test`), and started from unknown
+values in Icarus it leaves reset with every control output known
+(`make gl-reset`).
 
 ## Known issues
 
@@ -177,9 +195,8 @@ dv/tests/known_issues.txt lists no test.
 
 | Item | Status and reason |
 |------|-------------------|
-| `make pnr` | @PNR@ |
-| Paths between units | Every path between two units has at most 1000 ps on one side of the boundary, so the layout on the other side times it whole (doc/synthesis.rst, section 6). Three port parts are over 1000 ps, timed only by their own unit's layout while the partner's part stays within 1000 ps (250 ps or less today): csh_fetch behind `qctx_sq_deleting` (1,321 ps) and before `fetch_sqt_rd_qid` (1,183 ps), and csh_irq behind `regs_msix_addr` (1,073 ps). These parts come from unit synthesis, and the routed figures exist only for the units laid out. |
-| Gate-level checks | @GL@ |
+| `make pnr` | Routed so far: csh_regs and csh_irq, which meet every figure, and csh_be on an earlier revision of its RTL. csh_be was started again on this revision and csh_dma_rd for the second time, and neither had finished. csh_qctx, csh_fetch, csh_cmd, csh_prp, csh_dma_wr, csh_cpl and csh_fw have not been laid out, because each run took one to two hours on the shared machine used here, and up to two could run at once. The glue of csh_dma between its two movers (return and error arbiters) is laid out in neither mover. Release 1.0 waits for these layouts. |
+| Paths between units | Every path between two units has at most 1000 ps on one side of the boundary, so the layout on the other side times it whole (doc/synthesis.rst, section 6). Three port parts are over 1000 ps, timed only by their own unit's layout while the partner's part stays within 1000 ps (250 ps or less today): csh_fetch behind `qctx_sq_deleting` (1,321 ps) and before `fetch_sqt_rd_qid` (1,183 ps), and csh_irq behind `regs_msix_addr` (1,073 ps). These parts come from unit synthesis. Of the units laid out, csh_regs and csh_irq keep every port part within 1000 ps after layout (table under Layout), and the routed parts of the other units are not measured yet. |
 | Property 1 (one completion per fetched entry) | Proved as a chain of bounded links only (doc/formal.rst, section 4): fetch_bmc at depth 9, before the first entry is offered at step 13; cmd_owner at 26; cpl_records at 12, before the first CQ entry. Induction on csh_fetch with the lemmas of its wrapper and on the record properties of csh_cpl did not close within 14 minutes. The links marked unproved in section 4, among them the CQ entry write of csh_dma_wr, rest on simulation. End to end, the reference model checks every CQ entry of every test. |
 | Property 3 (SQ head never passes tail) | fetch_bmc checks it at depth 9, where no consumed head wraps yet. The SQ head that csh_cpl reports is proved for all depths (cpl_cq). |
 | Property 4 (PRP ranges) | The segment and read-split proofs are unbounded, but prp_map stops at depth 16, one step before the first chunk resolved from a list entry. A chained list is reached only by the narrowed cover task prp_chain_cover (step 30). |
@@ -189,4 +206,4 @@ dv/tests/known_issues.txt lists no test.
 | Random tests | The random tests never fill the 248 I/O contexts to reach the admin reserve, and they do not inject SQ fetch errors, CQ write errors or MSI-X write errors, nor drive the BEYOND and NOT_READY doorbell reasons. Directed tests cover each of these. |
 | PRP lookup | The list-window lookup handles one chunk at a time in six steps. It sustains one chunk per 6 cycles, far above the one per 128 cycles the targets need, but it is not a full pipeline. |
 | Build time | The largest generated C++ file of the csh_regs unit testbench takes 70 s of CPU time to compile, because its tests run in one process and share the order of random draws. |
-| CI time | @CI@ |
+| CI time | A whole `.ci/run` of this revision in a clean clone took 52 minutes (3,129 s) on the shared 8-core machine used here, with two layouts, a synthesis and a gate-level build running beside it. |
