@@ -91,7 +91,7 @@ figure, the table reports no results.
      - Top-level test ``fw_stray_completion`` (a firmware completion for the
        context of a Read held at the back end, and one for a free context).
        Unit test ``cmd_firmware`` with stray completions. Formal proof
-       ``cmd_owner`` at eight contexts, bounded at 28 cycles. Partly covered,
+       ``cmd_owner`` at eight contexts, bounded at 26 cycles. Partly covered,
        because the proof drives the firmware completion input of csh_cmd
        freely, not the APB port.
    * - DR-5

@@ -327,7 +327,7 @@ following table.
      - csh_cmd
      - ``a_record_once`` with ``a_pop_free``
      - ``m_rec_free`` of cpl_cq and cpl_records
-     - cmd_owner, bounded at 28. The step from the two assertions to the
+     - cmd_owner, bounded at 26. The step from the two assertions to the
        rule is argued, not proved
    * - A context is freed only after its record was taken and before it
        was freed
