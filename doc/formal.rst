@@ -338,8 +338,7 @@ following table.
    * - A free names the SQ of its record
      - csh_cpl
      - ``a_rec_free_sqid``
-     - the ``cpl_free`` rule of fetch_head_tail and fetch_inflight, for the
-       SQ ID only
+     - the ``cpl_free`` rule of fetch_bmc, for the SQ ID only
      - unproved (as above)
    * - One CQ entry per record with its own SQ ID and CID, never dropped
        while the CQ is full
