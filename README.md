@@ -164,16 +164,14 @@ routed so far are given in the following table.
 
 | Unit | Cells | Area (um2) | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | DRC | Unrouted | Port in / out (ps) | Measured by |
 |------|-------|------------|---------------|---------------|--------------|--------------|-----|----------|--------------------|-------------|
-| csh_be | 3,507 | 391.7 | +859.0 | +999.4 | +26.1 | +1.8 | 0 | 0 | not measured | `make pnr PNR_UNITS=csh_be` |
+| csh_be | 3,408 | 386.1 | +1,034.0 | +1,082.4 | +25.8 | +2.9 | 0 | 0 | 604 / 604 | `make pnr PNR_UNITS=csh_be` |
 | csh_regs | 4,034 | 496.3 | +1,564.5 | +1,845.1 | +16.2 | +6.7 | 0 | 0 | 561 / 383 | `make pnr PNR_UNITS=csh_regs` |
 | csh_irq | 4,973 | 539.0 | +955.2 | +1,041.8 | +12.7 | +8.5 | 0 | 0 | 703 / 554 | `make pnr PNR_UNITS=csh_irq` |
 
-The csh_be figures come from a layout of an earlier revision, before csh_be
-held a completion until its slot returns were taken, and before the port
-parts were measured. csh_regs was laid out from the RTL before its CQ
-doorbell verdict (DR-28), and csh_irq from the RTL of this revision. The port
-parts of both were measured on those layouts with the `syn/pnr_timing.tcl`
-of this revision.
+csh_be and csh_irq were laid out from the RTL of this revision. csh_regs was
+laid out from the RTL before its CQ doorbell verdict (DR-28), and its port
+parts were measured on that layout with the `syn/pnr_timing.tcl` of this
+revision.
 
 Synthesis of the full block (`make synth`) times every path between units,
 with ideal clocks and no wires. Eighteen pairs of units have a path over
@@ -195,8 +193,8 @@ dv/tests/known_issues.txt lists no test.
 
 | Item | Status and reason |
 |------|-------------------|
-| `make pnr` | Routed so far: csh_regs and csh_irq, which meet every figure, and csh_be on an earlier revision of its RTL. csh_be was started again on this revision and csh_dma_rd for the second time, and neither had finished. csh_qctx, csh_fetch, csh_cmd, csh_prp, csh_dma_wr, csh_cpl and csh_fw have not been laid out, because each run took one to two hours on the shared machine used here, and up to two could run at once. The glue of csh_dma between its two movers (return and error arbiters) is laid out in neither mover. Release 1.0 waits for these layouts. |
-| Paths between units | Every path between two units has at most 1000 ps on one side of the boundary, so the layout on the other side times it whole (doc/synthesis.rst, section 6). Three port parts are over 1000 ps, timed only by their own unit's layout while the partner's part stays within 1000 ps (250 ps or less today): csh_fetch behind `qctx_sq_deleting` (1,321 ps) and before `fetch_sqt_rd_qid` (1,183 ps), and csh_irq behind `regs_msix_addr` (1,073 ps). These parts come from unit synthesis. Of the units laid out, csh_regs and csh_irq keep every port part within 1000 ps after layout (table under Layout), and the routed parts of the other units are not measured yet. |
+| `make pnr` | Routed so far: csh_be, csh_regs and csh_irq, which meet every figure. csh_dma_rd was laid out for the second time and had not finished its detailed routing (6,811 violations after the first iteration), and csh_qctx had just started. csh_fetch, csh_cmd, csh_prp, csh_dma_wr, csh_cpl and csh_fw have not been laid out, because each run took one to two hours on the shared machine used here, and up to two could run at once. The glue of csh_dma between its two movers (return and error arbiters) is laid out in neither mover. Release 1.0 waits for these layouts. |
+| Paths between units | Every path between two units has at most 1000 ps on one side of the boundary, so the layout on the other side times it whole (doc/synthesis.rst, section 6). Three port parts are over 1000 ps, timed only by their own unit's layout while the partner's part stays within 1000 ps (250 ps or less today): csh_fetch behind `qctx_sq_deleting` (1,321 ps) and before `fetch_sqt_rd_qid` (1,183 ps), and csh_irq behind `regs_msix_addr` (1,073 ps). These parts come from unit synthesis. Of the units laid out, csh_be, csh_regs and csh_irq keep every port part within 1000 ps after layout (table under Layout), and the routed parts of the other units are not measured yet. |
 | Property 1 (one completion per fetched entry) | Proved as a chain of bounded links only (doc/formal.rst, section 4): fetch_bmc at depth 9, before the first entry is offered at step 13; cmd_owner at 26; cpl_records at 12, before the first CQ entry. Induction on csh_fetch with the lemmas of its wrapper and on the record properties of csh_cpl did not close within 14 minutes. The links marked unproved in section 4, among them the CQ entry write of csh_dma_wr, rest on simulation. End to end, the reference model checks every CQ entry of every test. |
 | Property 3 (SQ head never passes tail) | fetch_bmc checks it at depth 9, where no consumed head wraps yet. The SQ head that csh_cpl reports is proved for all depths (cpl_cq). |
 | Property 4 (PRP ranges) | The segment and read-split proofs are unbounded, but prp_map stops at depth 16, one step before the first chunk resolved from a list entry. A chained list is reached only by the narrowed cover task prp_chain_cover (step 30). |
