@@ -315,19 +315,23 @@ module csh_fetch #(
   wire [    CSH_QID_W-1:0] fetch_row_qid = fetch_pickq_out_data[CSH_QID_W-1:0];
   wire [CSH_FETCH_N_W-1:0] fetch_row_burst = fetch_pickq_out_data[CSH_QID_W+1+:CSH_FETCH_N_W];
 
+  wire [PICKQ_W-1:0] fetch_pickq_in_data = {
+    fetch_burst_limit,
+    fetch_create_rd_req ? {CSH_FETCH_RD_CREATE, fetch_create_qid} : {CSH_FETCH_RD_PICK, fetch_arb_qid}
+  };
+
   csh_fifo #(
     .WIDTH(PICKQ_W),
     .DEPTH(CSH_FETCH_PICKQ_DEPTH)
   ) u_pickq (
-    .clk(clk),
-    .rst_n(rst_n),
-    .in_valid(fetch_pick || fetch_create_rd_req),
-    .in_ready(fetch_pickq_in_ready),
-    .in_data   (fetch_create_rd_req ? {fetch_burst_limit, CSH_FETCH_RD_CREATE, fetch_create_qid} :
-                                      {fetch_burst_limit, CSH_FETCH_RD_PICK, fetch_arb_qid}),
-    .out_valid(fetch_pickq_out_valid),
-    .out_ready(qctx_fetch_rd_valid),
-    .out_data(fetch_pickq_out_data),
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (fetch_pick || fetch_create_rd_req),
+    .in_ready  (fetch_pickq_in_ready),
+    .in_data   (fetch_pickq_in_data),
+    .out_valid (fetch_pickq_out_valid),
+    .out_ready (qctx_fetch_rd_valid),
+    .out_data  (fetch_pickq_out_data),
     .fifo_count(fetch_pickq_count)
   );
 
