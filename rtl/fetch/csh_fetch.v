@@ -309,10 +309,10 @@ module csh_fetch #(
   // Rows come back in request order, so a FIFO of requests names each one
   localparam PICKQ_W = CSH_FETCH_N_W + CSH_QID_W + 1;
 
-  wire                     fetch_pickq_out_valid;
-  wire [      PICKQ_W-1:0] fetch_pickq_out_data;
-  wire                     fetch_row_kind = fetch_pickq_out_data[CSH_QID_W];
-  wire [    CSH_QID_W-1:0] fetch_row_qid = fetch_pickq_out_data[CSH_QID_W-1:0];
+  wire fetch_pickq_out_valid;
+  wire [PICKQ_W-1:0] fetch_pickq_out_data;
+  wire fetch_row_kind = fetch_pickq_out_data[CSH_QID_W];
+  wire [CSH_QID_W-1:0] fetch_row_qid = fetch_pickq_out_data[CSH_QID_W-1:0];
   wire [CSH_FETCH_N_W-1:0] fetch_row_burst = fetch_pickq_out_data[CSH_QID_W+1+:CSH_FETCH_N_W];
 
   wire [PICKQ_W-1:0] fetch_pickq_in_data = {
