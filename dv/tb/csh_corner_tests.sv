@@ -416,10 +416,6 @@ module csh_corner_tests;
   bit              corner_traffic_stop;
   longint unsigned corner_write_lba;
 
-  task automatic wait_cycles(input int unsigned count);
-    repeat (count) @(posedge csh_tb_top.clk);
-  endtask
-
   // Reads anywhere below the write region, Writes each to fresh LBAs of namespace 2
   task automatic corner_traffic(input int unsigned qid, input int unsigned count, input int unsigned depth,
                                 input int unsigned write_pct, input int unsigned max_nlb);

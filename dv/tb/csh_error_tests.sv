@@ -9,7 +9,6 @@ module csh_error_tests;
   import csh_tb_pkg::*;
 
   `include "dv/tb/csh_tb_steps.svh"
-  `include "csh_apb_map.vh"
 
   import "DPI-C" function int csh_tb_error_count();
   import "DPI-C" function void csh_tb_error_limit(input int limit);
@@ -460,16 +459,6 @@ module csh_error_tests;
   // --------------------------------------------------------------------------
   // Common steps
   // --------------------------------------------------------------------------
-  int unsigned tracked_uid[$];
-  bit [14:0]   tracked_status[$];
-  string       tracked_name[$];
-
-  function automatic void track(int unsigned uid, bit [14:0] status, string name);
-    tracked_uid.push_back(uid);
-    tracked_status.push_back(status);
-    tracked_name.push_back(name);
-  endfunction
-
   task automatic wait_tracked();
     foreach (tracked_uid[i]) wait_status(tracked_uid[i], 300000, tracked_status[i], tracked_name[i]);
     tracked_uid.delete();
@@ -530,10 +519,6 @@ module csh_error_tests;
     csh_tb_top.u_be.slot_gap_pct = pct;
     csh_tb_top.u_axil.resp_gap_pct = pct;
   endfunction
-
-  task automatic wait_cycles(input int unsigned count);
-    repeat (count) @(posedge csh_tb_top.clk);
-  endtask
 
   function automatic int unsigned ctx_of(int unsigned uid);
     return csh_tb_top.u_ref.commands[uid].be_ctx;
@@ -597,10 +582,6 @@ module csh_error_tests;
                          events));
   endtask
 
-  task automatic clear_event(input int bit_index);
-    csh_tb_top.u_apb.write(CSH_APB_EVT_STATUS, 32'h1 << bit_index);
-  endtask
-
   task automatic clear_injected();
     csh_tb_top.u_host_mem.clear_errors();
     csh_tb_top.u_buf_mem.clear_errors();
@@ -626,25 +607,6 @@ module csh_error_tests;
     if (addr < low || addr > high)
       tb_error($sformatf("%s: ERR_ADDR %h outside %h..%h", what, addr, low, high));
     tb_info($sformatf("%s: ERR_INFO %h ERR_ADDR %h", what, info, addr));
-  endtask
-
-  task automatic queue_primitive(input bit [2:0] op, input int unsigned qid, input longint unsigned base,
-                                 input int unsigned size0, input bit [31:0] attr, output bit [1:0] result);
-    bit [31:0] status;
-    longint unsigned start;
-    csh_tb_top.u_apb.write(CSH_APB_QOP_BASE_LO, base[31:0]);
-    csh_tb_top.u_apb.write(CSH_APB_QOP_BASE_HI, base[63:32]);
-    csh_tb_top.u_apb.write(CSH_APB_QOP_SIZE, size0);
-    csh_tb_top.u_apb.write(CSH_APB_QOP_ATTR, attr);
-    csh_tb_top.u_apb.write(CSH_APB_QOP_AGG, 32'h0);
-    csh_tb_top.u_apb.write(CSH_APB_QOP_CTRL, (32'(op) << CSH_APB_QOP_OP_LSB) | (32'(qid) << CSH_APB_QOP_QID_LSB) |
-                                             (32'h1 << CSH_APB_QOP_GO_LSB));
-    start = cycle;
-    do csh_tb_top.u_apb.read(CSH_APB_QOP_STATUS, status);
-    while (status[CSH_APB_QOP_BUSY_LSB] && cycle - start < 100000);
-    if (status[CSH_APB_QOP_BUSY_LSB]) tb_error($sformatf("queue primitive %0d on QID %0d still busy", op, qid));
-    result = status[CSH_APB_QOP_RESULT_LSB+:CSH_APB_QOP_RESULT_W];
-    clear_event(CSH_APB_EVT_QOP_DONE);
   endtask
 
   // Each good Flush reached the back end as opcode 00h, with no chunks, SLBA
@@ -1549,7 +1511,8 @@ module csh_error_tests;
     longint unsigned base;
     bit [1:0] result;
     base = csh_tb_top.u_drv.alloc_queue_pages(RACE_SQ_SIZE * 64);
-    queue_primitive(CSH_APB_QOP_CREATE_SQ, qid, base, RACE_SQ_SIZE - 1, 32'(cqid) << CSH_APB_QOP_CQID_LSB, result);
+    queue_primitive(CSH_APB_QOP_CREATE_SQ, qid, base, RACE_SQ_SIZE - 1, 32'(cqid) << CSH_APB_QOP_CQID_LSB, 100000,
+                    result);
     if (result != CSH_APB_QOP_OK) tb_error($sformatf("CREATE_SQ %0d returned %0d", qid, result));
     csh_tb_top.u_drv.sqs[qid].valid = 1'b1;
     csh_tb_top.u_drv.sqs[qid].base = base;

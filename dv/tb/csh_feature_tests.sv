@@ -9,7 +9,6 @@ module csh_feature_tests;
   import csh_tb_pkg::*;
 
   `include "dv/tb/csh_tb_steps.svh"
-  `include "csh_apb_map.vh"
 
   localparam int              FETCH_MAX   = 8;
   localparam int              SQE_BYTES   = 64;
@@ -158,10 +157,6 @@ module csh_feature_tests;
   bit          feed_stop;
   int unsigned feeders;
   int unsigned streams;
-
-  task automatic wait_cycles(input int unsigned count);
-    repeat (count) @(posedge csh_tb_top.clk);
-  endtask
 
   task automatic bring_up_ams(input int unsigned admin_size, input bit [2:0] ams);
     csh_tb_top.apply_reset(10);

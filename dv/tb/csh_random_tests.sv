@@ -9,7 +9,6 @@ module csh_random_tests;
   import csh_tb_pkg::*;
 
   `include "dv/tb/csh_tb_steps.svh"
-  `include "csh_apb_map.vh"
 
   // --------------------------------------------------------------------------
   // Settings drawn per seed

@@ -113,16 +113,6 @@ module csh_read_tests;
     $display("INFO  [%0d] parse_errors: %s submitted, expecting %s", cycle, what, status_name(status));
   endtask
 
-  int unsigned tracked_uid[$];
-  bit [14:0]   tracked_status[$];
-  string       tracked_name[$];
-
-  function automatic void track(int unsigned uid, bit [14:0] status, string name);
-    tracked_uid.push_back(uid);
-    tracked_status.push_back(status);
-    tracked_name.push_back(name);
-  endfunction
-
   task automatic test_parse_errors();
     int unsigned uid;
     sqe_t sqe;

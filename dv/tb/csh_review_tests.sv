@@ -9,7 +9,6 @@ module csh_review_tests;
   import csh_tb_pkg::*;
 
   `include "dv/tb/csh_tb_steps.svh"
-  `include "csh_apb_map.vh"
 
   // --------------------------------------------------------------------------
   // Helpers
@@ -149,33 +148,6 @@ module csh_review_tests;
   localparam int unsigned RACE_HEAD = 3;
   localparam int          RACE_SPAN = 16;
 
-  task automatic wait_cycles(input int unsigned count);
-    repeat (count) @(posedge csh_tb_top.clk);
-  endtask
-
-  task automatic clear_event(input int bit_index);
-    csh_tb_top.u_apb.write(CSH_APB_EVT_STATUS, 32'h1 << bit_index);
-  endtask
-
-  task automatic apb_primitive(input bit [2:0] op, input int unsigned qid, input longint unsigned base,
-                               input int unsigned size0, input bit [31:0] attr, output bit [1:0] result);
-    bit [31:0] status;
-    longint unsigned start;
-    csh_tb_top.u_apb.write(CSH_APB_QOP_BASE_LO, base[31:0]);
-    csh_tb_top.u_apb.write(CSH_APB_QOP_BASE_HI, base[63:32]);
-    csh_tb_top.u_apb.write(CSH_APB_QOP_SIZE, size0);
-    csh_tb_top.u_apb.write(CSH_APB_QOP_ATTR, attr);
-    csh_tb_top.u_apb.write(CSH_APB_QOP_AGG, 32'h0);
-    csh_tb_top.u_apb.write(CSH_APB_QOP_CTRL, (32'(op) << CSH_APB_QOP_OP_LSB) | (32'(qid) << CSH_APB_QOP_QID_LSB) |
-                                             (32'h1 << CSH_APB_QOP_GO_LSB));
-    start = cycle;
-    do csh_tb_top.u_apb.read(CSH_APB_QOP_STATUS, status);
-    while (status[CSH_APB_QOP_BUSY_LSB] && cycle - start < 10000);
-    if (status[CSH_APB_QOP_BUSY_LSB]) tb_error($sformatf("queue primitive %0d on QID %0d still busy", op, qid));
-    result = status[CSH_APB_QOP_RESULT_LSB+:CSH_APB_QOP_RESULT_W];
-    clear_event(CSH_APB_EVT_QOP_DONE);
-  endtask
-
   task automatic cq_delete_race(input longint unsigned base, input int offset, output bit [1:0] reason);
     bit [1:0] result;
     bit [31:0] status;
@@ -190,8 +162,8 @@ module csh_review_tests;
 
     what = $sformatf("doorbell_cq_delete_race, GO %0d cycles after the doorbell", offset);
     reason = CSH_APB_DBERR_ABSENT;
-    apb_primitive(CSH_APB_QOP_CREATE_CQ, RACE_CQ, base, 15,
-                  (32'(RACE_CQ) << CSH_APB_QOP_IV_LSB) | (32'h1 << CSH_APB_QOP_IEN_LSB), result);
+    queue_primitive(CSH_APB_QOP_CREATE_CQ, RACE_CQ, base, 15,
+                    (32'(RACE_CQ) << CSH_APB_QOP_IV_LSB) | (32'h1 << CSH_APB_QOP_IEN_LSB), 10000, result);
     if (result != CSH_APB_QOP_OK) tb_error($sformatf("%s: CREATE_CQ returned %0d", what, result));
     clear_event(CSH_APB_EVT_DB_ERR);
 

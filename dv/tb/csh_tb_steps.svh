@@ -3,6 +3,8 @@
 // Statistics and common steps shared by the test modules
 // ============================================================================
 
+  `include "csh_apb_map.vh"
+
   int unsigned     seed = 1;
   bit              traffic_stop;
   int unsigned     traffic_running;
@@ -181,6 +183,20 @@
     wait_status(uid, limit, status, what);
   endtask
 
+  task automatic wait_cycles(input int unsigned count);
+    repeat (count) @(posedge csh_tb_top.clk);
+  endtask
+
+  int unsigned tracked_uid[$];
+  bit [14:0]   tracked_status[$];
+  string       tracked_name[$];
+
+  function automatic void track(int unsigned uid, bit [14:0] status, string name);
+    tracked_uid.push_back(uid);
+    tracked_status.push_back(status);
+    tracked_name.push_back(name);
+  endfunction
+
   task automatic ring_pair(input int unsigned first, input int unsigned second);
     csh_tb_top.u_drv.ring(first);
     csh_tb_top.u_drv.ring(second);
@@ -201,4 +217,31 @@
     nlb = $urandom % (max_nlb + 1);
     slba = $urandom % (size - nlb);
     csh_tb_top.u_drv.submit_io(qid, OPC_READ, nsid, slba, nlb, -1, -1, uid);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Firmware queue primitives
+  // --------------------------------------------------------------------------
+  task automatic clear_event(input int bit_index);
+    csh_tb_top.u_apb.write(CSH_APB_EVT_STATUS, 32'h1 << bit_index);
+  endtask
+
+  task automatic queue_primitive(input bit [2:0] op, input int unsigned qid, input longint unsigned base,
+                                 input int unsigned size0, input bit [31:0] attr, input longint unsigned limit,
+                                 output bit [1:0] result);
+    bit [31:0] status;
+    longint unsigned start;
+    csh_tb_top.u_apb.write(CSH_APB_QOP_BASE_LO, base[31:0]);
+    csh_tb_top.u_apb.write(CSH_APB_QOP_BASE_HI, base[63:32]);
+    csh_tb_top.u_apb.write(CSH_APB_QOP_SIZE, size0);
+    csh_tb_top.u_apb.write(CSH_APB_QOP_ATTR, attr);
+    csh_tb_top.u_apb.write(CSH_APB_QOP_AGG, 32'h0);
+    csh_tb_top.u_apb.write(CSH_APB_QOP_CTRL, (32'(op) << CSH_APB_QOP_OP_LSB) | (32'(qid) << CSH_APB_QOP_QID_LSB) |
+                                             (32'h1 << CSH_APB_QOP_GO_LSB));
+    start = cycle;
+    do csh_tb_top.u_apb.read(CSH_APB_QOP_STATUS, status);
+    while (status[CSH_APB_QOP_BUSY_LSB] && cycle - start < limit);
+    if (status[CSH_APB_QOP_BUSY_LSB]) tb_error($sformatf("queue primitive %0d on QID %0d still busy", op, qid));
+    result = status[CSH_APB_QOP_RESULT_LSB+:CSH_APB_QOP_RESULT_W];
+    clear_event(CSH_APB_EVT_QOP_DONE);
   endtask
