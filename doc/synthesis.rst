@@ -270,7 +270,9 @@ are taken as the clock period less the 1000 ps port delay less the worst
 slack of that port. A path from an input straight to an output is given as
 its own logic delay. ``make pnr`` runs the same measurement on each routed
 unit, and ``make pnr-report`` prints the worst input and output part of each
-unit and flags a part over 1000 ps.
+unit and flags a part over 1000 ps. The timing scripts and the report take
+the 1000 ps from the ``set input_delay_max`` line of ``syn/constraint.sdc``
+and stop with an error when that line is missing or cannot be read.
 
 The parts were measured on each unit's netlist from the synthesis step of
 the flow with ``PNR_UNIT`` set. The RTL was that of this revision except

@@ -17,8 +17,21 @@ import sys
 TIMING_LINE = re.compile(r"^pnr_timing (setup|hold|unrouted) ?(WC|BC)? (-?[0-9.]+)\s*$")
 PORT_LINE = re.compile(r"^pnr_timing port worst (in|out) (-?[0-9.]+)\s*$")
 
-# Port delay of constraint.sdc that every partner unit is laid out with
-PORT_BUDGET_PS = 1000.0
+# Every partner unit is laid out with the maximum input delay of this SDC
+SDC_FILE = os.path.join(os.path.dirname(os.path.abspath(__file__)), os.pardir, "syn", "constraint.sdc")
+DELAY_SET = re.compile(r"^\s*set\s+input_delay_max(\s|$)")
+DELAY_VALUE = re.compile(r"^\s*set\s+input_delay_max\s+([0-9]+(\.[0-9]+)?)\s*$")
+
+
+def read_port_budget(path):
+    with open(path, encoding="utf-8") as handle:
+        found = [line.strip() for line in handle if DELAY_SET.match(line)]
+    if len(found) != 1:
+        raise ValueError("%s has %d set input_delay_max lines, expected one" % (path, len(found)))
+    match = DELAY_VALUE.match(found[0])
+    if not match:
+        raise ValueError("cannot read the value of '%s' in %s" % (found[0], path))
+    return float(match.group(1))
 
 
 def read_json(path, key):
@@ -58,6 +71,13 @@ def main():
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
+    sdc_file = os.path.normpath(SDC_FILE)
+    try:
+        port_budget_ps = read_port_budget(sdc_file)
+    except (OSError, ValueError) as error:
+        print("ERROR port delay: %s" % error)
+        return 1
+
     status = 0
     print("%-12s %8s %10s %9s %9s %9s %9s %5s %8s %8s %8s  %s" % (
         "unit", "cells", "area um2", "setup WC", "setup BC", "hold WC", "hold BC", "DRC", "unrouted",
@@ -74,12 +94,12 @@ def main():
         # A port part over the budget is flagged without setting the exit
         # status, because its path is still timed in full by this unit's own
         # layout when the partner's part is within the budget.
-        over = [name for name in ("port_in", "port_out") if fig[name] > PORT_BUDGET_PS]
+        over = [name for name in ("port_in", "port_out") if fig[name] > port_budget_ps]
         print("%-12s %8d %10.1f %9.1f %9.1f %9.1f %9.1f %5d %8d %8.1f %8.1f  %s%s" % (
             unit, fig["cells"], fig["area"], fig["setup_WC"], fig["setup_BC"], fig["hold_WC"],
             fig["hold_BC"], fig["drc"], fig["unrouted"], fig["port_in"], fig["port_out"],
             "MISSED " + ",".join(misses) if misses else "MET",
-            " (over %.0f ps: %s)" % (PORT_BUDGET_PS, ",".join(over)) if over else ""))
+            " (over %.0f ps: %s)" % (port_budget_ps, ",".join(over)) if over else ""))
         if misses and status == 0:
             status = 2
     return status

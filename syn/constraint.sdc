@@ -20,6 +20,8 @@ create_clock -name core_clk -period $clk_period [get_ports clk]
 # The minimum input delay is the fast-corner clock-to-output of that flop with
 # no wire credit. The minimum output delay is minus the hold time of the
 # receiving flop, so hold is met at its pin without any wire delay.
+# The timing scripts and the layout report read the input_delay_max line as
+# text for the port budget of a unit, so it must keep exactly this form.
 set input_delay_max   1000
 set input_delay_min   20
 set output_delay_max  1000

@@ -34,7 +34,7 @@ foreach scene {WC BC} {
 # Each unit must keep its part of a path between units within the port delay
 # that the partner unit was laid out with.
 source [file join [file dirname [info script]] port_paths.tcl]
-report_port_parts "pnr_timing port" 1000
+report_port_parts "pnr_timing port" [sdc_port_delay_ps]
 
 # ----------------------------------------------------------------------------
 # Path reports

@@ -4,6 +4,30 @@
 # ============================================================================
 
 # ----------------------------------------------------------------------------
+# Port delay
+# ----------------------------------------------------------------------------
+# The SDC that the flow writes for later stages keeps no Tcl variables, so the
+# maximum input delay is read as text from the SDC named by SDC_FILE.
+proc sdc_port_delay_ps {} {
+  if {![info exists ::env(SDC_FILE)] || $::env(SDC_FILE) eq {}} {
+    error "port_paths: SDC_FILE is not set"
+  }
+  set sdc_file $::env(SDC_FILE)
+  set handle [open $sdc_file r]
+  set lines [split [read $handle] "\n"]
+  close $handle
+
+  set found [lsearch -all -inline -regexp $lines {^\s*set\s+input_delay_max(\s|$)}]
+  if {[llength $found] != 1} {
+    error "port_paths: $sdc_file has [llength $found] set input_delay_max lines, expected one"
+  }
+  if {![regexp {^\s*set\s+input_delay_max\s+([0-9]+(\.[0-9]+)?)\s*$} [lindex $found 0] -> delay_ps]} {
+    error "port_paths: cannot read the value of '[string trim [lindex $found 0]]' in $sdc_file"
+  }
+  return $delay_ps
+}
+
+# ----------------------------------------------------------------------------
 # Port parts
 # ----------------------------------------------------------------------------
 # A unit's part of a port path is the clock period less the partner's port

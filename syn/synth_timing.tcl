@@ -25,14 +25,16 @@ puts "synth_timing hold BC [scene_slack_ps BC min]"
 # Paths between units
 # ----------------------------------------------------------------------------
 # Units are laid out one by one, and each assumes that the partner across any
-# of its ports takes at most the 1000 ps port delay of constraint.sdc. A path
+# of its ports takes at most the maximum input delay of constraint.sdc. A path
 # from a flop of one unit to a flop or macro of another is timed in full by
 # the layouts only when it is within that budget, or when at each boundary it
 # crosses one side is, which port_paths.tcl measures per unit. The length is
 # the clock period less the slack, so it counts clock-to-output and setup.
 # Flops keep their unit prefix in the flattened netlist, and cells without
 # one count as top level.
-set cross_budget_ps 1000
+source [file join [file dirname [info script]] port_paths.tcl]
+
+set cross_budget_ps [sdc_port_delay_ps]
 set period_ps       [get_property [get_clocks core_clk] period]
 set cross_limit_ps  [expr {$period_ps - $cross_budget_ps}]
 
