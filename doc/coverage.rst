@@ -78,10 +78,10 @@ File                                  Lines      Reason
                                                  black boxes in synthesis
 ``rtl/include/csh_clog2.vh``          all        Constant function, evaluated during elaboration
 ``rtl/include/csh_ram_shape_fn.vh``   all        Constant functions, evaluated during elaboration
-``rtl/fw/csh_fw_mbox.v``              141-142    Default arm of the mailbox write state machine
-``rtl/fw/csh_fw_mbox.v``              241-242    Default arm of the mailbox read state machine
-``rtl/fw/csh_fw_qop.v``               200-201    Default arm of the queue operation state machine
-``rtl/fw/csh_fw_xfer.v``              375-376    Default arm of the transfer read state machine
+``rtl/fw/csh_fw_mbox.v``              139-140    Default arm of the mailbox write state machine
+``rtl/fw/csh_fw_mbox.v``              239-240    Default arm of the mailbox read state machine
+``rtl/fw/csh_fw_qop.v``               199-200    Default arm of the queue operation state machine
+``rtl/fw/csh_fw_xfer.v``              374-375    Default arm of the transfer read state machine
 ``rtl/prp/csh_prp_lookup.v``          328-329    Default arm of the lookup engine step machine
 ``rtl/qctx/csh_qctx.v``               456-457    Default arm of a full case (all 8 states named)
 ``rtl/regs/csh_regs_bar.v``           318-319    Default arm of the BAR0 write state machine

@@ -175,8 +175,8 @@ figure, the table reports no results.
      - The free list is a 512 x 8 macro with a flop prefetch. Pending-list
        links live in the completion record rows and aggregation settings in the
        queue attribute rows.
-     - ``make synth``, which measured 22,815 flip-flops against the limit of
-       24,000.
+     - ``make synth``, which measured 20,269 flip-flops against the limit of
+       24,000 (doc/synthesis.rst, section 4).
    * - DR-11
      - The MSI-X table is a macro without reset, so Vector Control reads an
        unknown or stale unmasked value after reset and a message can go to a
@@ -270,10 +270,10 @@ figure, the table reports no results.
      - No head message passes from ``csh_fetch`` to ``csh_cpl``. Every
        completion record carries the head that covers its own entry (DR-19
        gives the final form), and ``csh_cpl`` sets its head copy at link.
-     - Top-level test ``dr17_sq_head_lag`` (40 commands on a two-slot SQ, each
-       failing the namespace check while another SQ drains eight-entry
-       fetches; the reference model checks that every SQHD lies past its own
-       slot). Unit tests ``cpl_dr17_size2`` and ``cpl_dr17_order``. The
+     - Top-level test ``dr17_sq_head_lag``, in which 40 commands on a
+       two-slot SQ fail the namespace check while another SQ drains
+       eight-entry fetches, and the reference model checks that every SQHD
+       lies past its own slot. Unit tests ``cpl_dr17_size2`` and ``cpl_dr17_order``. The
        csh_cpl_chk assertions on SQHD.
    * - DR-18
      - ``csh_cpl`` posts a burst after a CQ head doorbell and sends frees to
@@ -305,7 +305,7 @@ figure, the table reports no results.
        ``a_stamp_newest``. Unit test ``cpl_head_laps`` (one record held while
        its SQ wraps four times) and the csh_cpl_chk assertions
        ``a_sqhd_is_copy`` and ``a_head_forward``. Top-level test
-       ``random_mixed`` on 500 seeds (``make regress``).
+       ``random_mixed`` on the seeds of the top-level list (``make test``).
    * - DR-20
      - Without a starting value for the last-mover sequence number after
        Create SQ, the first record of a new SQ can compare as older and leave
@@ -347,8 +347,8 @@ figure, the table reports no results.
      - SQ rows and CQ rows sit in two RAMs, read in the same cycle. The
        pending-list links have a RAM of their own, because the record macro
        has no write mask.
-     - ``make lint`` and the RAM table of doc/architecture.rst. The csh_cpl
-       unit tests.
+     - The csh_cpl unit tests, in which every CQ entry is posted with both
+       rows read in one cycle.
    * - DR-24
      - SQ 1 has 500 records pending on CQ 1. Each post holds the CQ row and
        the scheduler picks SQ 1 again at once, so a CQ head doorbell waits

@@ -46,9 +46,9 @@ drawn. A constant default at the top of a combinational block
 overwrite it and the mutant would be equivalent.
 
 The first draw was made with wider rules, which also admitted continuation
-lines of an expression and ``case`` items, and had a tenth operator
-(``reset_rhs``) that replaced the right-hand side of a register by its reset
-value. Those rows stay in the table as drawn. Later draws use the rules above.
+lines of an expression and ``case`` items. Its script also offered an
+operator that replaced the right-hand side of a register by its reset value,
+which drew no row. Later draws use the rules above.
 
 3 Draw
 ======
@@ -80,7 +80,7 @@ asks for a data line.
 
 The catching test is set from the file the line is in. It is a unit test
 of that unit's testbench, or the top-level test ``read_many`` for
-``csh_dma.v``, which no unit testbench covers. Four rows were moved to
+``csh_dma.v``, which no unit testbench covers. Five rows were moved to
 another test after the draw, as given in the following table.
 
 =====  ========================  ======================  ==================================================
@@ -89,6 +89,8 @@ Id     Drawn with                Now                     Reason
 m02    common_ram_1r1w_32x224    common_ram_1r1w_12x46   The line is built only for a RAM with fewer words
                                                          than one macro, so a test of that size was added
 m04    regs_doorbell             regs_enable             The doorbell test never reads CC
+m19    read_many                 slverr_mid_write        ``read_many`` raises no host error, so the error
+                                                         arbiter is never exercised
 m34    cpl_random                cpl_delete              The random test never deletes an SQ or stops the
                                                          controller
 m37    regs_doorbell             regs_msix               The doorbell test makes no MSI-X access
@@ -205,9 +207,8 @@ so each got a check that sees its fault, and the design was left as it is.
 
 Rows m34 and m37 were run against ``cpl_delete`` and ``regs_msix`` by the
 same trial code as ``make mutants``, but without the run of the test on an
-unchanged copy that ``make mutants`` makes first. ``regs_msix`` passed in a
-run of the regs and irq unit tests with the new checks, and ``cpl_delete``
-was not run on this revision. Row m38 and rows m36 and m37 on their old tests were run
+unchanged copy that ``make mutants`` makes first. ``regs_msix`` and
+``cpl_delete`` pass in ``make test``. Row m38 and rows m36 and m37 on their old tests were run
 with ``make mutants`` again after the checks were added.
 
 The run of m19 and m31 to m38 took 109 minutes of wall time on the shared

@@ -294,8 +294,8 @@ is lost and never posted. Fix: D7. Test: the ``csh_cpl`` unit test
 ``cpl_c2_append_in_pipe``. It appends a second record to SQ 0 at each of
 six offsets from the submission of the first, so the append meets S1, S2
 and S3 in turn, and checks that all 12 records are posted.
-The bound checker assertion ``a_no_append_in_pipe`` flags an append while
-the SQ's head record is in the pipeline.
+The ``csh_cpl_chk`` assertion ``a_no_link_on_busy`` flags a record linked
+onto an SQ list while that SQ is in the row pipeline.
 
 **C3 Head doorbell in the S2 cycle (pipeline model).**
 Stimulus: CQ 0 holds one unreaped entry (tail 1, head doorbell 0) and
@@ -304,7 +304,7 @@ host reaps and its CQ 0 head doorbell write of 1 lands while S2 checks.
 Expected: the record is posted. Seen: S2 used the registered recheck bit,
 which was clear, and parked CQ 0. The event set recheck on a CQ that then
 left the pipeline, no further doorbell could come, and the record waited
-forever with the CQ empty. Fix: D3. Test: the ``csh_cpl`` unit test
+forever with the CQ empty. Fix: D1. Test: the ``csh_cpl`` unit test
 ``cpl_c3_db_in_s2``, which sets up this case with a CQ of two entries and
 lands the head doorbell while S2 checks. It fails if the race does not
 reach the full check or if the record is not posted.
