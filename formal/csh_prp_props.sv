@@ -7,19 +7,27 @@ module csh_prp_props (
     input logic        clk,
     input logic        rst_n,
     input logic        look_take,
-    input logic        eng_idle,
-    input logic [12:0] eng_nbytes,
-    input logic        eng_skip,
-    input logic        step_pointer,
-    input logic        step_arith,
-    input logic        step_locate,
-    input logic        step_select,
-    input logic        step_decide,
-    input logic [11:0] ofs_s2,
+    input logic        look_open,
+    input logic [12:0] look_nbytes,
+    input logic        valid_s1,
+    input logic        valid_s2,
+    input logic        valid_s3,
+    input logic        valid_s4,
+    input logic        valid_s5,
+    input logic [12:0] nbytes_s1,
+    input logic [12:0] nbytes_s2,
+    input logic [12:0] nbytes_s3,
+    input logic [12:0] nbytes_s4,
+    input logic [12:0] nbytes_s5,
+    input logic [11:0] ofs_s3,
     input logic        need_hi_s3,
     input logic [12:0] first_len_s3,
+    input logic [11:0] ofs_s4,
     input logic        seg1_s4,
     input logic [12:0] len0_s4,
+    input logic [11:0] ofs_s5,
+    input logic        seg1_s5,
+    input logic [12:0] len0_s5,
     input logic        chunk_valid,
     input logic        chunk_skip,
     input logic [12:0] chunk_nbytes,
@@ -34,65 +42,55 @@ module csh_prp_props (
   wire [12:0] seg1_len = chunk_nbytes - seg0_len;
 
   // ----------------------------------------------------------------------------
-  // Chunk held by the pending store
+  // Chunk taken from the pending store
   // ----------------------------------------------------------------------------
-  // The pending store holds the chunk under lookup, and the tracker never
-  // makes a chunk longer than one buffer slot. The engine fields switch to
-  // the taken entry one cycle after the take, so they are sampled in the
-  // pointer step.
-  wire after_pointer = step_arith || step_locate || step_select || step_decide;
-
-  logic [12:0] nbytes_q;
-  logic        skip_q;
-
-  always_ff @(posedge clk) begin
-    if (step_pointer) begin
-      nbytes_q <= eng_nbytes;
-      skip_q   <= eng_skip;
-    end
-  end
-
-  // These are assumed in the lookup proof and asserted in the proof of the
-  // whole walker, which contains the pending store.
+  // The tracker never makes a chunk longer than one buffer slot, and a chunk
+  // is taken only while S2 moves. These are assumed in the lookup proof and
+  // asserted in the proof of the whole walker, which contains the pending
+  // store.
 `ifdef CSH_PRP_WHOLE
   m_nbytes_max :
-  assert property (@(posedge clk) !rst_n || !step_pointer || (eng_nbytes <= 13'd4096));
+  assert property (@(posedge clk) !rst_n || !look_take || (look_nbytes <= 13'd4096));
 
-  m_take_idle :
-  assert property (@(posedge clk) !rst_n || !look_take || eng_idle);
-
-  m_chunk_held :
-  assert property (@(posedge clk) !rst_n || !after_pointer || ((eng_nbytes == nbytes_q) && (eng_skip == skip_q)));
+  m_take_open :
+  assert property (@(posedge clk) !rst_n || !look_take || look_open);
 `else
   m_nbytes_max :
-  assume property (@(posedge clk) !rst_n || !step_pointer || (eng_nbytes <= 13'd4096));
+  assume property (@(posedge clk) !rst_n || !look_take || (look_nbytes <= 13'd4096));
 
-  m_take_idle :
-  assume property (@(posedge clk) !rst_n || !look_take || eng_idle);
-
-  m_chunk_held :
-  assume property (@(posedge clk) !rst_n || !after_pointer || ((eng_nbytes == nbytes_q) && (eng_skip == skip_q)));
+  m_take_open :
+  assume property (@(posedge clk) !rst_n || !look_take || look_open);
 `endif
 
   // ----------------------------------------------------------------------------
-  // Step lemmas
+  // Stage lemmas
   // ----------------------------------------------------------------------------
-  // Values formed in earlier steps still match the held chunk, so the proof
-  // closes by induction while the engine waits.
-  wire [13:0] hi_sum       = {2'b00, ofs_s2} + {1'b0, nbytes_q};
-  wire        after_arith  = step_locate || step_select || step_decide;
-  wire        after_locate = step_select || step_decide;
+  // Every stage carries its own chunk length, and the values formed from it
+  // still match it, so the proof closes by induction while stages hold.
+  wire [13:0] hi_sum_s3 = {2'b00, ofs_s3} + {1'b0, nbytes_s3};
+  wire [13:0] hi_sum_s4 = {2'b00, ofs_s4} + {1'b0, nbytes_s4};
+  wire [13:0] hi_sum_s5 = {2'b00, ofs_s5} + {1'b0, nbytes_s5};
 
-  a_lemma_held :
-  assert property (@(posedge clk) !rst_n || !after_pointer || (nbytes_q <= 13'd4096));
+  a_lemma_s1 :
+  assert property (@(posedge clk) !rst_n || !valid_s1 || (nbytes_s1 <= 13'd4096));
 
-  a_lemma_arith :
-  assert property (@(posedge clk) !rst_n || !after_arith ||
-      ((need_hi_s3 == (hi_sum > 14'd4096)) && (first_len_s3 == 13'd4096 - {1'b0, ofs_s2})));
+  a_lemma_s2 :
+  assert property (@(posedge clk) !rst_n || !valid_s2 || (nbytes_s2 <= 13'd4096));
 
-  a_lemma_locate :
-  assert property (@(posedge clk) !rst_n || !after_locate ||
-      ((seg1_s4 == need_hi_s3) && (len0_s4 == (need_hi_s3 ? first_len_s3 : nbytes_q))));
+  a_lemma_s3 :
+  assert property (@(posedge clk) !rst_n || !valid_s3 ||
+      ((nbytes_s3 <= 13'd4096) && (need_hi_s3 == (hi_sum_s3 > 14'd4096)) &&
+       (first_len_s3 == 13'd4096 - {1'b0, ofs_s3})));
+
+  a_lemma_s4 :
+  assert property (@(posedge clk) !rst_n || !valid_s4 ||
+      ((nbytes_s4 <= 13'd4096) && (seg1_s4 == (hi_sum_s4 > 14'd4096)) &&
+       (len0_s4 == (seg1_s4 ? 13'd4096 - {1'b0, ofs_s4} : nbytes_s4))));
+
+  a_lemma_s5 :
+  assert property (@(posedge clk) !rst_n || !valid_s5 ||
+      ((nbytes_s5 <= 13'd4096) && (seg1_s5 == (hi_sum_s5 > 14'd4096)) &&
+       (len0_s5 == (seg1_s5 ? 13'd4096 - {1'b0, ofs_s5} : nbytes_s5))));
 
   // ----------------------------------------------------------------------------
   // Segments of a resolved chunk

@@ -8,7 +8,8 @@ bind csh_prp csh_prp_chk #(
     .CTX_AW  (CTX_AW),
     .PEND_NUM(CSH_PRP_PEND_NUM),
     .PEND_W  (CSH_PRP_PEND_W),
-    .PST_W   (CSH_PRP_PST_W)
+    .PST_W   (CSH_PRP_PST_W),
+    .STAGES  (CSH_PRP_STAGES)
 ) u_csh_prp_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -71,13 +72,22 @@ bind csh_prp csh_prp_chk #(
     .prp_next_ce         (prp_next_ce),
     .prp_next_we         (prp_next_we),
     .prp_win_addr        (prp_win_addr),
-    .prp_eng_idle        (prp_eng_idle),
-    .prp_ptr_free        (prp_ptr_free),
+    .prp_look_take       (prp_look_take),
+    .prp_look_open       (prp_look_open),
+    .prp_look_index      (prp_look_index),
+    .prp_rep_s1          (prp_rep_s1),
+    .prp_rep_s4          (prp_rep_s4),
+    .prp_pipe_valid      (prp_pipe_valid),
+    .prp_pipe_index      (prp_pipe_index),
+    .prp_win_read_s3     (prp_win_read_s3),
+    .prp_land_busy       (prp_land_busy),
     .prp_eng_out         (prp_eng_out),
     .prp_eng_fill        (prp_eng_fill),
     .prp_eng_wait        (prp_eng_wait),
-    .prp_eng_skip        (prp_eng_skip),
+    .prp_eng_blocked     (prp_eng_blocked),
+    .prp_eng_skip        (u_lookup.prp_skip_s5),
     .prp_eng_index       (prp_eng_index),
     .prp_pend_state_flat (prp_pend_state_flat),
-    .prp_pend_ctx_flat   (prp_pend_ctx_flat)
+    .prp_pend_ctx_flat   (prp_pend_ctx_flat),
+    .prp_pend_owner_flat (prp_pend_owner_flat)
 );

@@ -8,7 +8,8 @@ module csh_prp_chk #(
     parameter int CTX_AW   = 8,
     parameter int PEND_NUM = 4,
     parameter int PEND_W   = 2,
-    parameter int PST_W    = 3
+    parameter int PST_W    = 3,
+    parameter int STAGES   = 5
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -79,20 +80,35 @@ module csh_prp_chk #(
     input logic                      prp_next_ce,
     input logic                      prp_next_we,
     input logic [CTX_AW-1:0]         prp_win_addr,
-    input logic                      prp_eng_idle,
-    input logic                      prp_ptr_free,
+    input logic                      prp_look_take,
+    input logic                      prp_look_open,
+    input logic [PEND_W-1:0]         prp_look_index,
+    input logic                      prp_rep_s1,
+    input logic                      prp_rep_s4,
+    input logic [STAGES-1:0]         prp_pipe_valid,
+    input logic [STAGES*PEND_W-1:0]  prp_pipe_index,
+    input logic                      prp_win_read_s3,
+    input logic                      prp_land_busy,
     input logic                      prp_eng_out,
     input logic                      prp_eng_fill,
     input logic                      prp_eng_wait,
+    input logic                      prp_eng_blocked,
     input logic                      prp_eng_skip,
     input logic [PEND_W-1:0]         prp_eng_index,
     input logic [PEND_NUM*PST_W-1:0] prp_pend_state_flat,
-    input logic [PEND_NUM*8-1:0]     prp_pend_ctx_flat
+    input logic [PEND_NUM*8-1:0]     prp_pend_ctx_flat,
+    input logic [PEND_NUM-1:0]       prp_pend_owner_flat
 );
 
   localparam logic [PST_W-1:0] PST_FREE = 3'd0;
+  localparam logic [PST_W-1:0] PST_LOOK = 3'd1;
   localparam logic [PST_W-1:0] PST_BUSY = 3'd2;
+  localparam logic [PST_W-1:0] PST_WAIT = 3'd3;
   localparam logic [PST_W-1:0] PST_FILL = 3'd4;
+
+  localparam int S1 = 0;
+  localparam int S4 = 3;
+  localparam int S5 = 4;
 
   localparam logic [14:0] STS_DATA_XFER  = 15'h0004;
   localparam logic [14:0] STS_PRP_OFFSET = 15'h4013;
@@ -275,19 +291,9 @@ module csh_prp_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) one_fill_per_ctx)
   else $error("csh_prp_chk: two list fills outstanding for one context");
 
-  a_engine_owns_one :
-  assert property (@(posedge clk) disable iff (!rst_n) busy_count == (prp_eng_idle ? 0 : 1))
-  else $error("csh_prp_chk: %0d entries busy with engine idle=%0d", busy_count, prp_eng_idle);
-
   a_ready_means_free :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_chunk_ready |-> (free_count != 0))
   else $error("csh_prp_chk: chunk taken with no free entry");
-
-  // The engine reads the pointer row once and uses the held macro output for
-  // several cycles, so nothing else may touch that RAM meanwhile
-  a_pointer_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !prp_ptr_free |-> !prp_ptr_ce)
-  else $error("csh_prp_chk: pointer RAM accessed while the engine holds its output");
 
   a_response_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(dma_prp_rsp_valid))
@@ -304,6 +310,127 @@ module csh_prp_chk #(
   a_skip_never_fetches :
   assert property (@(posedge clk) disable iff (!rst_n) prp_eng_fill |-> !prp_eng_skip)
   else $error("csh_prp_chk: skip chunk started a list read");
+
+  // ----------------------------------------------------------------------------
+  // Lookup pipeline
+  // ----------------------------------------------------------------------------
+  function automatic logic [PEND_W-1:0] pipe_index(input int stage);
+    pipe_index = prp_pipe_index[stage*PEND_W+:PEND_W];
+  endfunction
+
+  logic stages_own_busy;
+  logic stages_distinct;
+  logic one_owner_per_ctx;
+  logic waiters_covered;
+  logic disp_ctx_idle;
+  logic later_past_window;
+
+  always_comb begin
+    stages_own_busy   = 1'b1;
+    stages_distinct   = 1'b1;
+    one_owner_per_ctx = 1'b1;
+    waiters_covered   = 1'b1;
+    disp_ctx_idle     = 1'b1;
+    for (int s = 0; s < STAGES; s++) begin
+      if (prp_pipe_valid[s] && (pend_state(int'(pipe_index(s))) != PST_BUSY)) stages_own_busy = 1'b0;
+      for (int t = s + 1; t < STAGES; t++) begin
+        if (prp_pipe_valid[s] && prp_pipe_valid[t] && (pipe_index(s) == pipe_index(t))) stages_distinct = 1'b0;
+      end
+    end
+    for (int i = 0; i < PEND_NUM; i++) begin
+      logic covered;
+      covered = 1'b0;
+      if ((pend_state(i) != PST_FREE) && (pend_ctx(i) == cmd_disp_ctx)) disp_ctx_idle = 1'b0;
+      for (int j = 0; j < PEND_NUM; j++) begin
+        if ((j != i) && (pend_ctx(i) == pend_ctx(j)) &&
+            ((pend_state(j) == PST_FILL) || prp_pend_owner_flat[j])) begin
+          covered = 1'b1;
+          if ((j > i) && ((pend_state(i) == PST_FILL) || prp_pend_owner_flat[i])) one_owner_per_ctx = 1'b0;
+        end
+      end
+      if ((pend_state(i) == PST_WAIT) && !covered) waiters_covered = 1'b0;
+    end
+    later_past_window = prp_pipe_valid[S4] && (pend_ctx(int'(pipe_index(S4))) == pend_ctx(int'(prp_eng_index)));
+  end
+
+  wire s5_stall = prp_pipe_valid[S5] && !(prp_eng_out || prp_eng_fill || prp_eng_wait);
+
+  a_busy_in_pipeline :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_count == $countones(prp_pipe_valid))
+  else $error("csh_prp_chk: %0d entries busy with %0d stages valid", busy_count, $countones(prp_pipe_valid));
+
+  a_stage_entry_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) stages_own_busy && stages_distinct)
+  else $error("csh_prp_chk: a stage holds an entry that is not busy or is held twice");
+
+  a_take_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prp_look_take |-> prp_look_open && (pend_state(int'(prp_look_index)) == PST_LOOK))
+  else $error("csh_prp_chk: lookup taken into a held pipeline or from a non-waiting entry");
+
+  // Each RAM row is used exactly in the cycle after its read
+  a_s1_after_pointer_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prp_pipe_valid[S1] |-> $past(ptr_read) && ($past(prp_ptr_addr) == CTX_AW'(pend_ctx(int'(pipe_index(S1))))))
+  else $error("csh_prp_chk: S1 without the pointer row of its context");
+
+  a_s4_after_window_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prp_pipe_valid[S4] |-> $past(prp_win_read_s3) && $past(win_read) && !$past(land_write) &&
+                                          ($past(prp_win_addr) == CTX_AW'(pend_ctx(int'(pipe_index(S4))))))
+  else $error("csh_prp_chk: S4 without the window of its context");
+
+  a_window_read_yields :
+  assert property (@(posedge clk) disable iff (!rst_n) prp_win_read_s3 |-> !prp_land_busy && !prp_disp_write)
+  else $error("csh_prp_chk: window read beside a landing or a dispatch");
+
+  a_dispatch_context_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) prp_disp_write |-> disp_ctx_idle)
+  else $error("csh_prp_chk: row of context %0d rewritten while a chunk of it is inside", cmd_disp_ctx);
+
+  a_decision_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s5_stall |=> prp_pipe_valid[S5] && (pipe_index(S5) == $past(pipe_index(S5))))
+  else $error("csh_prp_chk: stalled decision stage lost its chunk");
+
+  a_no_read_into_stall :
+  assert property (@(posedge clk) disable iff (!rst_n) prp_win_read_s3 |-> !s5_stall)
+  else $error("csh_prp_chk: window read while the decision stage stalls");
+
+  a_s4_sent_back :
+  assert property (@(posedge clk) disable iff (!rst_n) prp_rep_s4 == (prp_pipe_valid[S4] && s5_stall))
+  else $error("csh_prp_chk: S4 chunk kept or sent back wrongly");
+
+  a_s1_sent_back :
+  assert property (@(posedge clk) disable iff (!rst_n) prp_rep_s1 |-> prp_pipe_valid[S1] && !prp_look_open)
+  else $error("csh_prp_chk: S1 chunk sent back while the pipeline moves");
+
+  a_sent_back_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prp_rep_s1 |=> (pend_state(int'($past(pipe_index(S1)))) == PST_LOOK))
+  else $error("csh_prp_chk: S1 chunk sent back did not return to the table");
+
+  a_out_into_free :
+  assert property (@(posedge clk) disable iff (!rst_n) prp_eng_out |-> !prp_chunk_valid || prp_chunk_ready)
+  else $error("csh_prp_chk: chunk passed into a full output register");
+
+  a_fill_into_free :
+  assert property (@(posedge clk) disable iff (!rst_n) prp_eng_fill |-> !prp_hrd_valid || prp_hrd_ready)
+  else $error("csh_prp_chk: list read passed into a full request register");
+
+  a_wait_only_blocked :
+  assert property (@(posedge clk) disable iff (!rst_n) (prp_eng_wait || prp_eng_fill) |-> (prp_eng_wait == prp_eng_blocked))
+  else $error("csh_prp_chk: miss waited without a blocker or filled beside one");
+
+  // One entry of a context at a time may fill or own the window, and every
+  // waiting entry has such an entry to wake it
+  a_one_owner_per_ctx :
+  assert property (@(posedge clk) disable iff (!rst_n) one_owner_per_ctx)
+  else $error("csh_prp_chk: two entries of one context fill or own the window");
+
+  a_waiter_has_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) waiters_covered)
+  else $error("csh_prp_chk: waiting entry with no fill or owner of its context to wake it");
 
   // ----------------------------------------------------------------------------
   // List reads and their responses
@@ -439,6 +566,14 @@ module csh_prp_chk #(
   c_two_segments :
   cover property (@(posedge clk) disable iff (!rst_n)
                   prp_chunk_valid && prp_chunk_ready && !prp_chunk_skip && (prp_chunk_seg0_len < prp_chunk_nbytes));
+  c_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  prp_look_take ##1 prp_look_take ##1 prp_look_take ##1 prp_look_take);
+  c_full_stall : cover property (@(posedge clk) disable iff (!rst_n) s5_stall && (busy_count == PEND_NUM));
+  c_s4_sent_back : cover property (@(posedge clk) disable iff (!rst_n) prp_rep_s4);
+  c_s1_sent_back : cover property (@(posedge clk) disable iff (!rst_n) prp_rep_s1);
+  c_dispatch_in_flight : cover property (@(posedge clk) disable iff (!rst_n) prp_disp_write && (|prp_pipe_valid));
+  c_fill_past_window : cover property (@(posedge clk) disable iff (!rst_n) prp_eng_fill && later_past_window);
   c_dispatch_behind_landing :
   cover property (@(posedge clk) disable iff (!rst_n) disp_seen_now && land_write);
 

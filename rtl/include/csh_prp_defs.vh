@@ -17,15 +17,14 @@ localparam CSH_PRP_PST_WAIT       = 3'd3;
 localparam CSH_PRP_PST_FILL       = 3'd4;
 
 // ----------------------------------------------------------------------------
-// Lookup engine steps
+// Lookup pipeline stages, bit positions in the stage vectors
 // ----------------------------------------------------------------------------
-localparam CSH_PRP_ENG_W          = 3;
-localparam CSH_PRP_ENG_IDLE       = 3'd0;
-localparam CSH_PRP_ENG_POINTER    = 3'd1;
-localparam CSH_PRP_ENG_ARITH      = 3'd2;
-localparam CSH_PRP_ENG_LOCATE     = 3'd3;
-localparam CSH_PRP_ENG_SELECT     = 3'd4;
-localparam CSH_PRP_ENG_DECIDE     = 3'd5;
+localparam CSH_PRP_STAGES         = 5;
+localparam CSH_PRP_STAGE_S1       = 0;
+localparam CSH_PRP_STAGE_S2       = 1;
+localparam CSH_PRP_STAGE_S3       = 2;
+localparam CSH_PRP_STAGE_S4       = 3;
+localparam CSH_PRP_STAGE_S5       = 4;
 
 // ----------------------------------------------------------------------------
 // List geometry

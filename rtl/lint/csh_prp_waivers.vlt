@@ -17,6 +17,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/prp/csh_prp.v" -match "*'cmd_disp_len'*"
 // Pending entry states and contexts are read only by the bound checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/prp/csh_prp.v" -match "*'prp_pend_state_flat'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/prp/csh_prp.v" -match "*'prp_pend_ctx_flat'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/prp/csh_prp.v" -match "*'prp_pend_owner_flat'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/prp/csh_prp.v" -match "*'prp_pipe_valid'*"
+
+// Only the stages that send chunks back name their entries to the pending table
+lint_off -rule UNUSEDSIGNAL -file "*rtl/prp/csh_prp.v" -match "*'prp_pipe_index'*"
 
 // Only the page count above the 4 KiB offset bits is used
 lint_off -rule UNUSEDSIGNAL -file "*rtl/prp/csh_prp_lookup.v" -match "*'prp_npages_sum'*"

@@ -159,21 +159,25 @@ module csh_prp #(
   // Internal nets
   // ----------------------------------------------------------------------------
   wire                                      prp_look_valid;
-  wire [                     CSH_CTX_W-1:0] prp_look_ctx;
   wire                                      prp_look_take;
-  wire                                      prp_eng_idle;
-  wire                                      prp_ptr_free;
+  wire                                      prp_look_open;
+  wire [                            IW-1:0] prp_look_index;
+  wire [                     CSH_CTX_W-1:0] prp_look_ctx;
+  wire [                   CSH_CHUNK_W-1:0] prp_look_chunk;
+  wire [               CSH_CHUNK_LEN_W-1:0] prp_look_nbytes;
+  wire [                    CSH_XFER_W-1:0] prp_look_total_len;
+  wire                                      prp_look_skip;
+  wire                                      prp_look_host_err;
+  wire                                      prp_rep_s1;
+  wire                                      prp_rep_s4;
+  wire [                CSH_PRP_STAGES-1:0] prp_pipe_valid;
+  wire [             CSH_PRP_STAGES*IW-1:0] prp_pipe_index;
 
   wire [                            IW-1:0] prp_eng_index;
-  wire [                     CSH_CTX_W-1:0] prp_eng_ctx;
   wire [                   CSH_CHUNK_W-1:0] prp_eng_chunk;
   wire                                      prp_eng_dir;
   wire [                    CSH_BUF_AW-1:0] prp_eng_buf_addr;
-  wire [               CSH_CHUNK_LEN_W-1:0] prp_eng_nbytes;
-  wire [                    CSH_XFER_W-1:0] prp_eng_total_len;
   wire                                      prp_eng_fw;
-  wire                                      prp_eng_skip;
-  wire                                      prp_eng_host_err;
   wire                                      prp_eng_blocked;
   wire                                      prp_eng_out;
   wire                                      prp_eng_fill;
@@ -185,8 +189,10 @@ module csh_prp #(
 
   wire [CSH_PRP_PEND_NUM*CSH_PRP_PST_W-1:0] prp_pend_state_flat;
   wire [    CSH_PRP_PEND_NUM*CSH_CTX_W-1:0] prp_pend_ctx_flat;
+  wire [              CSH_PRP_PEND_NUM-1:0] prp_pend_owner_flat;
 
   wire                                      prp_win_read_s3;
+  wire [                     CSH_CTX_W-1:0] prp_win_ctx_s3;
   wire [                 CSH_PRP_PTR_W-1:0] prp_ptr_rdata;
   wire [                CSH_PRP_BANK_W-1:0] prp_bank0_rdata;
   wire [                CSH_PRP_BANK_W-1:0] prp_bank1_rdata;
@@ -264,7 +270,7 @@ module csh_prp #(
 
   wire prp_disp_offered = prp_disp_be_q || prp_disp_mbox_q;
   wire prp_disp_want = cmd_disp_valid && !prp_disp_offered;
-  wire prp_disp_write = prp_disp_want && prp_ptr_free && !prp_land_busy;
+  wire prp_disp_write = prp_disp_want && !prp_land_busy && !prp_win_read_s3;
 
   assign cmd_disp_ready = (prp_disp_be_q && prp_bedesc_ready) || (prp_disp_mbox_q && prp_mbox_ready);
 
@@ -307,15 +313,17 @@ module csh_prp #(
   // RAM port selection
   // ----------------------------------------------------------------------------
   // Landing beats cannot wait, so they own the window banks in their cycle.
-  // Dispatch comes next and new lookups last.
-  assign prp_look_take     = prp_look_valid && prp_eng_idle && !prp_disp_want;
+  // The window read of S3 comes next and a dispatch after it. A waiting
+  // dispatch stops new lookups, so S3 drains within three cycles and the
+  // dispatch never waits on the chunk output.
+  assign prp_look_take     = prp_look_valid && prp_look_open && !prp_disp_want;
 
   wire [CTX_AW-1:0] prp_disp_addr = cmd_disp_ctx[CTX_AW-1:0];
   wire [CTX_AW-1:0] prp_look_addr = prp_look_ctx[CTX_AW-1:0];
   wire [CTX_AW-1:0] prp_land_addr = prp_land_ctx_s1[CTX_AW-1:0];
-  wire [CTX_AW-1:0] prp_eng_addr = prp_eng_ctx[CTX_AW-1:0];
+  wire [CTX_AW-1:0] prp_look_win_addr = prp_win_ctx_s3[CTX_AW-1:0];
 
-  wire [CTX_AW-1:0] prp_win_addr = prp_disp_write ? prp_disp_addr : prp_land_busy ? prp_land_addr : prp_eng_addr;
+  wire [CTX_AW-1:0] prp_win_addr = prp_disp_write ? prp_disp_addr : prp_land_busy ? prp_land_addr : prp_look_win_addr;
 
   wire prp_ptr_ce = prp_disp_write || prp_look_take;
   wire prp_ptr_we = prp_disp_write;
@@ -409,18 +417,23 @@ module csh_prp #(
     .cmd_chunk_skip     (cmd_chunk_skip),
     .cmd_chunk_fw       (cmd_chunk_fw),
     .prp_look_valid     (prp_look_valid),
-    .prp_look_ctx       (prp_look_ctx),
     .prp_look_take      (prp_look_take),
+    .prp_look_index     (prp_look_index),
+    .prp_look_ctx       (prp_look_ctx),
+    .prp_look_chunk     (prp_look_chunk),
+    .prp_look_nbytes    (prp_look_nbytes),
+    .prp_look_total_len (prp_look_total_len),
+    .prp_look_skip      (prp_look_skip),
+    .prp_look_host_err  (prp_look_host_err),
+    .prp_rep_s1         (prp_rep_s1),
+    .prp_rep_s4         (prp_rep_s4),
+    .prp_rep_index_s1   (prp_pipe_index[CSH_PRP_STAGE_S1*IW+:IW]),
+    .prp_rep_index_s4   (prp_pipe_index[CSH_PRP_STAGE_S4*IW+:IW]),
     .prp_eng_index      (prp_eng_index),
-    .prp_eng_ctx        (prp_eng_ctx),
     .prp_eng_chunk      (prp_eng_chunk),
     .prp_eng_dir        (prp_eng_dir),
     .prp_eng_buf_addr   (prp_eng_buf_addr),
-    .prp_eng_nbytes     (prp_eng_nbytes),
-    .prp_eng_total_len  (prp_eng_total_len),
     .prp_eng_fw         (prp_eng_fw),
-    .prp_eng_skip       (prp_eng_skip),
-    .prp_eng_host_err   (prp_eng_host_err),
     .prp_eng_blocked    (prp_eng_blocked),
     .prp_eng_out        (prp_eng_out),
     .prp_eng_fill       (prp_eng_fill),
@@ -433,34 +446,41 @@ module csh_prp #(
     .prp_land_ctx_s1    (prp_land_ctx_s1),
     .prp_land_tag_s1    (prp_land_tag_s1),
     .prp_pend_state_flat(prp_pend_state_flat),
-    .prp_pend_ctx_flat  (prp_pend_ctx_flat)
+    .prp_pend_ctx_flat  (prp_pend_ctx_flat),
+    .prp_pend_owner_flat(prp_pend_owner_flat)
   );
 
   // ----------------------------------------------------------------------------
-  // Lookup engine
+  // Lookup pipeline
   // ----------------------------------------------------------------------------
   csh_prp_lookup u_lookup (
     .clk                (clk),
     .rst_n              (rst_n),
     .prp_look_take      (prp_look_take),
-    .prp_eng_idle       (prp_eng_idle),
-    .prp_ptr_free       (prp_ptr_free),
+    .prp_look_index     (prp_look_index),
+    .prp_look_ctx       (prp_look_ctx),
+    .prp_look_chunk     (prp_look_chunk),
+    .prp_look_nbytes    (prp_look_nbytes),
+    .prp_look_total_len (prp_look_total_len),
+    .prp_look_skip      (prp_look_skip),
+    .prp_look_host_err  (prp_look_host_err),
+    .prp_look_open      (prp_look_open),
+    .prp_rep_s1         (prp_rep_s1),
+    .prp_rep_s4         (prp_rep_s4),
+    .prp_pipe_valid     (prp_pipe_valid),
+    .prp_pipe_index     (prp_pipe_index),
     .prp_ptr_rdata      (prp_ptr_rdata),
     .prp_land_busy      (prp_land_busy),
     .prp_win_read_s3    (prp_win_read_s3),
+    .prp_win_ctx_s3     (prp_win_ctx_s3),
     .prp_bank0_rdata    (prp_bank0_rdata),
     .prp_bank1_rdata    (prp_bank1_rdata),
     .prp_next_rdata     (prp_next_rdata),
     .prp_eng_index      (prp_eng_index),
-    .prp_eng_ctx        (prp_eng_ctx),
     .prp_eng_chunk      (prp_eng_chunk),
     .prp_eng_dir        (prp_eng_dir),
     .prp_eng_buf_addr   (prp_eng_buf_addr),
-    .prp_eng_nbytes     (prp_eng_nbytes),
-    .prp_eng_total_len  (prp_eng_total_len),
     .prp_eng_fw         (prp_eng_fw),
-    .prp_eng_skip       (prp_eng_skip),
-    .prp_eng_host_err   (prp_eng_host_err),
     .prp_eng_blocked    (prp_eng_blocked),
     .prp_eng_out        (prp_eng_out),
     .prp_eng_fill       (prp_eng_fill),

@@ -17,18 +17,23 @@ module csh_prp_pending (
   cmd_chunk_skip,
   cmd_chunk_fw,
   prp_look_valid,
-  prp_look_ctx,
   prp_look_take,
+  prp_look_index,
+  prp_look_ctx,
+  prp_look_chunk,
+  prp_look_nbytes,
+  prp_look_total_len,
+  prp_look_skip,
+  prp_look_host_err,
+  prp_rep_s1,
+  prp_rep_s4,
+  prp_rep_index_s1,
+  prp_rep_index_s4,
   prp_eng_index,
-  prp_eng_ctx,
   prp_eng_chunk,
   prp_eng_dir,
   prp_eng_buf_addr,
-  prp_eng_nbytes,
-  prp_eng_total_len,
   prp_eng_fw,
-  prp_eng_skip,
-  prp_eng_host_err,
   prp_eng_blocked,
   prp_eng_out,
   prp_eng_fill,
@@ -41,7 +46,8 @@ module csh_prp_pending (
   prp_land_ctx_s1,
   prp_land_tag_s1,
   prp_pend_state_flat,
-  prp_pend_ctx_flat
+  prp_pend_ctx_flat,
+  prp_pend_owner_flat
 );
 
   `include "csh_params.vh"
@@ -65,19 +71,24 @@ module csh_prp_pending (
   input wire cmd_chunk_fw;
 
   output wire prp_look_valid;
-  output wire [CSH_CTX_W-1:0] prp_look_ctx;
   input wire prp_look_take;
+  output wire [IW-1:0] prp_look_index;
+  output wire [CSH_CTX_W-1:0] prp_look_ctx;
+  output wire [CSH_CHUNK_W-1:0] prp_look_chunk;
+  output wire [CSH_CHUNK_LEN_W-1:0] prp_look_nbytes;
+  output wire [CSH_XFER_W-1:0] prp_look_total_len;
+  output wire prp_look_skip;
+  output wire prp_look_host_err;
+  input wire prp_rep_s1;
+  input wire prp_rep_s4;
+  input wire [IW-1:0] prp_rep_index_s1;
+  input wire [IW-1:0] prp_rep_index_s4;
 
-  output wire [IW-1:0] prp_eng_index;
-  output wire [CSH_CTX_W-1:0] prp_eng_ctx;
+  input wire [IW-1:0] prp_eng_index;
   output wire [CSH_CHUNK_W-1:0] prp_eng_chunk;
   output wire prp_eng_dir;
   output wire [CSH_BUF_AW-1:0] prp_eng_buf_addr;
-  output wire [CSH_CHUNK_LEN_W-1:0] prp_eng_nbytes;
-  output wire [CSH_XFER_W-1:0] prp_eng_total_len;
   output wire prp_eng_fw;
-  output wire prp_eng_skip;
-  output wire prp_eng_host_err;
   output wire prp_eng_blocked;
   input wire prp_eng_out;
   input wire prp_eng_fill;
@@ -93,6 +104,7 @@ module csh_prp_pending (
 
   output wire [NUM*CSH_PRP_PST_W-1:0] prp_pend_state_flat;
   output wire [NUM*CSH_CTX_W-1:0] prp_pend_ctx_flat;
+  output wire [NUM-1:0] prp_pend_owner_flat;
 
   // ----------------------------------------------------------------------------
   // Table
@@ -109,8 +121,6 @@ module csh_prp_pending (
   reg                       prp_pend_fw      [0:NUM-1];
   reg                       prp_pend_skip    [0:NUM-1];
   reg [  CSH_PRP_TAG_W-1:0] prp_pend_tag     [0:NUM-1];
-
-  reg [             IW-1:0] prp_eng_index_q;
 
   // Lowest set bit of a request vector as an index
   function [IW-1:0] first_index;
@@ -145,17 +155,17 @@ module csh_prp_pending (
       assign prp_pend_free[entry] = (prp_pend_state[entry] == CSH_PRP_PST_FREE);
       assign prp_pend_look[entry] = (prp_pend_state[entry] == CSH_PRP_PST_LOOK);
 
-      assign prp_pend_block[entry] = (ENTRY_ID != prp_eng_index_q) &&
-                                     (prp_pend_ctx[entry] == prp_pend_ctx[prp_eng_index_q]) &&
-                                     ((prp_pend_state[entry] == CSH_PRP_PST_FILL) ||
-                                      (prp_pend_look[entry] && prp_pend_owner[entry]));
+      assign prp_pend_block[entry] = (ENTRY_ID != prp_eng_index) &&
+                                     (prp_pend_ctx[entry] == prp_pend_ctx[prp_eng_index]) &&
+                                     ((prp_pend_state[entry] == CSH_PRP_PST_FILL) || prp_pend_owner[entry]);
 
       assign prp_pend_wake[entry] = prp_eng_out &&
                                     (prp_pend_state[entry] == CSH_PRP_PST_WAIT) &&
-                                    (prp_pend_ctx[entry] == prp_pend_ctx[prp_eng_index_q]);
+                                    (prp_pend_ctx[entry] == prp_pend_ctx[prp_eng_index]);
 
       assign prp_pend_state_flat[entry*CSH_PRP_PST_W+:CSH_PRP_PST_W] = prp_pend_state[entry];
       assign prp_pend_ctx_flat[entry*CSH_CTX_W+:CSH_CTX_W] = prp_pend_ctx[entry];
+      assign prp_pend_owner_flat[entry] = prp_pend_owner[entry];
     end
   endgenerate
 
@@ -183,7 +193,6 @@ module csh_prp_pending (
   // Lookup selection
   // ----------------------------------------------------------------------------
   wire [NUM-1:0] prp_look_grant;
-  wire [ IW-1:0] prp_look_index = first_index(prp_look_grant);
 
   csh_rr_arb #(
     .NUM(NUM)
@@ -195,31 +204,23 @@ module csh_prp_pending (
     .arb_accept(prp_look_take)
   );
 
-  assign prp_look_valid = |prp_pend_look;
-  assign prp_look_ctx   = prp_pend_ctx[prp_look_index];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prp_eng_index_q <= {IW{1'b0}};
-    end else if (prp_look_take) begin
-      prp_eng_index_q <= prp_look_index;
-    end
-  end
+  assign prp_look_valid     = |prp_pend_look;
+  assign prp_look_index     = first_index(prp_look_grant);
+  assign prp_look_ctx       = prp_pend_ctx[prp_look_index];
+  assign prp_look_chunk     = prp_pend_chunk[prp_look_index];
+  assign prp_look_nbytes    = prp_pend_nbytes[prp_look_index];
+  assign prp_look_total_len = prp_pend_total[prp_look_index];
+  assign prp_look_skip      = prp_pend_skip[prp_look_index];
+  assign prp_look_host_err  = prp_pend_host_err[prp_look_index];
 
   // ----------------------------------------------------------------------------
-  // Engine view of its entry
+  // Decision stage view of its entry
   // ----------------------------------------------------------------------------
-  assign prp_eng_index     = prp_eng_index_q;
-  assign prp_eng_ctx       = prp_pend_ctx[prp_eng_index_q];
-  assign prp_eng_chunk     = prp_pend_chunk[prp_eng_index_q];
-  assign prp_eng_dir       = prp_pend_dir[prp_eng_index_q];
-  assign prp_eng_buf_addr  = prp_pend_buf_addr[prp_eng_index_q];
-  assign prp_eng_nbytes    = prp_pend_nbytes[prp_eng_index_q];
-  assign prp_eng_total_len = prp_pend_total[prp_eng_index_q];
-  assign prp_eng_fw        = prp_pend_fw[prp_eng_index_q];
-  assign prp_eng_skip      = prp_pend_skip[prp_eng_index_q];
-  assign prp_eng_host_err  = prp_pend_host_err[prp_eng_index_q];
-  assign prp_eng_blocked   = |prp_pend_block;
+  assign prp_eng_chunk      = prp_pend_chunk[prp_eng_index];
+  assign prp_eng_dir        = prp_pend_dir[prp_eng_index];
+  assign prp_eng_buf_addr   = prp_pend_buf_addr[prp_eng_index];
+  assign prp_eng_fw         = prp_pend_fw[prp_eng_index];
+  assign prp_eng_blocked    = |prp_pend_block;
 
   // ----------------------------------------------------------------------------
   // Landing view of its entry
@@ -236,7 +237,8 @@ module csh_prp_pending (
 
       wire entry_alloc = prp_alloc && (prp_alloc_index == ENTRY_ID);
       wire entry_take = prp_look_take && (prp_look_index == ENTRY_ID);
-      wire entry_eng = (prp_eng_index_q == ENTRY_ID);
+      wire entry_eng = (prp_eng_index == ENTRY_ID);
+      wire entry_rep = (prp_rep_s1 && (prp_rep_index_s1 == ENTRY_ID)) || (prp_rep_s4 && (prp_rep_index_s4 == ENTRY_ID));
       wire entry_land = prp_land_valid_s1 && (prp_land_index_s1 == ENTRY_ID);
 
       always @(posedge clk or negedge rst_n) begin
@@ -253,19 +255,25 @@ module csh_prp_pending (
 
           if (entry_take) begin
             prp_pend_state[entry] <= CSH_PRP_PST_BUSY;
-            prp_pend_owner[entry] <= 1'b0;
+          end
+
+          if (entry_rep) begin
+            prp_pend_state[entry] <= CSH_PRP_PST_LOOK;
           end
 
           if (entry_eng && prp_eng_out) begin
             prp_pend_state[entry] <= CSH_PRP_PST_FREE;
+            prp_pend_owner[entry] <= 1'b0;
           end
 
           if (entry_eng && prp_eng_fill) begin
             prp_pend_state[entry] <= CSH_PRP_PST_FILL;
+            prp_pend_owner[entry] <= 1'b0;
           end
 
           if (entry_eng && prp_eng_wait) begin
             prp_pend_state[entry] <= CSH_PRP_PST_WAIT;
+            prp_pend_owner[entry] <= 1'b0;
           end
 
           if (prp_pend_wake[entry]) begin
@@ -277,7 +285,8 @@ module csh_prp_pending (
           end
 
           // The owner flag keeps other fills of this context away until the
-          // replay has read the window it paid for
+          // entry has passed the decision stage once more, so the window it
+          // paid for is read before anyone else can evict it
           if (entry_land && prp_land_last_s1) begin
             prp_pend_state[entry] <= CSH_PRP_PST_LOOK;
             prp_pend_owner[entry] <= 1'b1;

@@ -194,6 +194,8 @@ module tb_csh_prp;
   bit perf_mode;
   bit perf_prp1_ofs;
   bit expect_no_reads;
+  bit in_order;
+  bit chunks_after_dispatch;
 
   task automatic configure();
     num_cmds        = 400;
@@ -219,6 +221,8 @@ module tb_csh_prp;
     perf_mode       = 1'b0;
     perf_prp1_ofs   = 1'b0;
     expect_no_reads = 1'b0;
+    in_order        = 1'b0;
+    chunks_after_dispatch = 1'b0;
 
     case (test_name)
       "prp_random": begin
@@ -276,6 +280,59 @@ module tb_csh_prp;
         pct_chunk_gap   = 0;
         perf_mode       = 1'b1;
         perf_prp1_ofs   = (test_name == "prp_perf_offset");
+      end
+      // Short direct commands, all dispatched before any chunk, every ready high
+      "prp_stream": begin
+        num_cmds              = 96;
+        max_inflight          = 96;
+        max_blocks            = 16;
+        pct_fw                = 0;
+        pct_skip              = 0;
+        pct_prp1_ofs          = 0;
+        pct_hrd_ready         = 100;
+        pct_chunk_ready       = 100;
+        pct_desc_ready        = 100;
+        pct_chunk_gap         = 0;
+        chunks_after_dispatch = 1'b1;
+      end
+      // Chunks of one listed command in order, close behind each other
+      "prp_fill_behind": begin
+        num_cmds        = 150;
+        max_inflight    = 2;
+        max_blocks      = 256;
+        pct_skip        = 0;
+        pct_fw          = 0;
+        pct_chain       = 30;
+        lat_min         = 4;
+        lat_max         = 40;
+        pct_hrd_ready   = 100;
+        pct_chunk_ready = 100;
+        pct_desc_ready  = 100;
+        pct_rsp_idle    = 0;
+        pct_chunk_gap   = 0;
+        in_order        = 1'b1;
+      end
+      // Many short commands, so dispatches meet chunks inside the pipeline
+      "prp_disp_behind": begin
+        num_cmds        = 400;
+        max_inflight    = 24;
+        max_blocks      = 24;
+        pct_desc_ready  = 100;
+        pct_chunk_ready = 100;
+        pct_hrd_ready   = 100;
+        pct_chunk_gap   = 0;
+        lat_min         = 2;
+        lat_max         = 30;
+      end
+      // A slow chunk output behind a full pending table
+      "prp_out_stall": begin
+        num_cmds        = 200;
+        max_inflight    = 16;
+        max_blocks      = 64;
+        pct_chunk_ready = 8;
+        pct_chunk_gap   = 0;
+        lat_min         = 2;
+        lat_max         = 60;
       end
       default: begin
         $display("FAIL %s: unknown test", test_name);
@@ -636,6 +693,18 @@ module tb_csh_prp;
   int     read_count;
   int     fail_count;
 
+  // Pipeline events
+  int     take_count;
+  int     take_run;
+  int     take_run_max;
+  longint take_first;
+  longint out_last;
+  int     out_count;
+  int     fill_behind_count;
+  int     disp_inside_count;
+  int     full_stall_count;
+  int     sent_back_count;
+
   function automatic void fail(string why);
     if (fail_count == 0) $display("FAIL %s: %s (cycle %0d)", test_name, why, cycle);
     fail_count++;
@@ -746,6 +815,26 @@ module tb_csh_prp;
 
       if (dut.prp_eng_wait) wait_count++;
 
+      // Pipeline events, read from the walker for the hazard tests
+      if (dut.prp_look_take) begin
+        if (take_count == 0) take_first = cycle;
+        take_count++;
+        take_run++;
+        if (take_run > take_run_max) take_run_max = take_run;
+      end else begin
+        take_run = 0;
+      end
+      if (dut.prp_eng_fill && dut.prp_pipe_valid[3] &&
+          (dut.u_lookup.prp_ctx_s4 == dut.u_lookup.prp_ctx_s5)) begin
+        fill_behind_count++;
+      end
+      if (dut.prp_disp_write && (|dut.prp_pipe_valid)) disp_inside_count++;
+      if (dut.prp_pipe_valid[4] && !(dut.prp_eng_out || dut.prp_eng_fill || dut.prp_eng_wait) &&
+          ($countones(dut.prp_pipe_valid) == 4)) begin
+        full_stall_count++;
+      end
+      if (dut.prp_rep_s1 || dut.prp_rep_s4) sent_back_count++;
+
       // Row write seen for the dispatch on offer
       if (disp_active && cmd_disp_valid && dut.prp_disp_write) begin
         if (dut.prp_ptr_addr != 8'(disp_cmd.ctx)) fail("row written for the wrong context");
@@ -822,6 +911,8 @@ module tb_csh_prp;
           end
           expect_map.delete(key);
           last_progress = cycle;
+          out_count++;
+          out_last = cycle;
           if (prp_chunk_status == STS_XFER) status_count[LOOK_HOST]++;
           else if (prp_chunk_status == STS_OFFSET) status_count[LOOK_OFFSET]++;
           else status_count[LOOK_OK]++;
@@ -919,14 +1010,15 @@ module tb_csh_prp;
       end
 
       // New chunk, shuffled across commands
-      if (!chunk_active && (avail_cmd.size() > 0) && !chance(pct_chunk_gap)) begin
+      if (!chunk_active && (avail_cmd.size() > 0) && !chance(pct_chunk_gap) &&
+          (!chunks_after_dispatch || ((started == num_cmds) && !disp_active))) begin
         int          pick;
         int          k;
         int          nbytes;
         bit          skip;
         logic [31:0] buf_addr;
         cmd_t        c;
-        pick     = perf_mode ? 0 : $urandom_range(avail_cmd.size() - 1, 0);
+        pick     = (perf_mode || in_order) ? 0 : $urandom_range(avail_cmd.size() - 1, 0);
         c        = cmds[avail_cmd[pick]];
         k        = avail_chunk[pick];
         avail_cmd.delete(pick);
@@ -993,6 +1085,16 @@ module tb_csh_prp;
     last_progress = 0;
     resets_done   = 0;
     release_dispatch = 1'b0;
+    take_count        = 0;
+    take_run          = 0;
+    take_run_max      = 0;
+    take_first        = 0;
+    out_last          = 0;
+    out_count         = 0;
+    fill_behind_count = 0;
+    disp_inside_count = 0;
+    full_stall_count  = 0;
+    sent_back_count   = 0;
     clear_state();
 
     #1 rst_n = 1'b0;
@@ -1048,7 +1150,28 @@ module tb_csh_prp;
                test_name, wait_count, status_count[LOOK_OK], status_count[LOOK_HOST], status_count[LOOK_OFFSET]);
     end
 
+    $display("prp %s: %0d takes, longest run %0d, %0d fills behind a chunk past its window,", test_name,
+             take_count, take_run_max, fill_behind_count);
+    $display("prp %s: %0d dispatches inside, %0d stalled cycles with four chunks inside, %0d chunks sent back",
+             test_name, disp_inside_count, full_stall_count, sent_back_count);
+    if ((fail_count == 0) && (test_name == "prp_stream")) begin
+      real rate;
+      rate = real'(out_count) / real'(out_last - take_first + 1);
+      $display("prp %s: %0d chunks in %0d cycles, %.3f chunks per cycle", test_name, out_count,
+               out_last - take_first + 1, rate);
+      if (take_run_max < 4) fail($sformatf("longest run of takes on consecutive cycles is %0d", take_run_max));
+    end
+
     // The corner cases each test is there for must have happened
+    if ((fail_count == 0) && (test_name == "prp_fill_behind") && ((fill_behind_count == 0) || (wait_count == 0))) begin
+      fail("no fill was issued with a chunk of its context past its window read, or no chunk waited");
+    end
+    if ((fail_count == 0) && (test_name == "prp_disp_behind") && (disp_inside_count == 0)) begin
+      fail("no dispatch wrote a row while chunks were inside");
+    end
+    if ((fail_count == 0) && (test_name == "prp_out_stall") && ((full_stall_count == 0) || (sent_back_count == 0))) begin
+      fail("the decision stage never stalled with four chunks inside, or no chunk was sent back");
+    end
     if ((fail_count == 0) && (test_name == "prp_chain") && ((cross_count == 0) || (chain_reads == 0))) begin
       fail("no chunk crossed a chained list page");
     end
