@@ -358,6 +358,84 @@ the record on its SQ's pending list, writes the CQ entry when the CQ has
 space, frees the context after ``csh_dma`` accepts the write, and notifies
 ``csh_irq``.
 
+4.1 PRP lookup pipeline
+-----------------------
+
+``csh_prp`` keeps each chunk it receives in one of four pending entries
+until the chunk leaves on ``prp_chunk_*``. The entry index is the low part
+of the list read cookie, which fixes the number of entries. Entries that are
+ready for a lookup are offered round robin, and one is taken into the lookup
+pipeline in every cycle in which the pipeline is open and no dispatch waits.
+Each stage holds its own chunk with a valid bit and the fields that later
+stages need, so one chunk can enter per cycle. The stages are listed in the
+following table.
+
+=====  ====================================  ==========================================
+Stage  Reads                                 Forms
+=====  ====================================  ==========================================
+S0     Pending entry (round robin)           Pointer row read at the context
+S1     Pointer row (macro output)            PRP1 offset and page, PRP2 list position,
+                                             page and offset checks
+S2     S2 registers                          Page count, chunk split, list positions
+S3     S3 registers                          Needed entries, lines and tags, window and
+                                             chained-pointer read at the context
+S4     Window banks and chained pointer      Tag hits, entry pages, offset bits, fill
+       (macro output)                        page
+S5     S5 registers, pending entry           Output, list read or wait
+=====  ====================================  ==========================================
+
+The decision in S5 has three outcomes. A chunk whose entries hit, or that
+needs no list entry, or that has failed, is written to the output register
+and its entry is freed. A chunk that misses issues one list read of one or
+two beats through the request register and waits for it in its entry. When
+another entry of the same context already has a list read outstanding or
+owns a window it has just filled, the chunk waits instead and is woken when
+a chunk of that context leaves. A landed read makes its entry ready again
+and marks it as the owner of the window until it passes S5 once more.
+
+A chunk leaves the pipeline in three ways besides S5. The pointer row and the
+window row are valid in the macro outputs only in the cycle after their read,
+so S1 and S4 never hold. A chunk in S1 or S4 that cannot move is sent back to
+its entry, which is offered again. The other stages hold their chunk while
+the stage ahead of them holds. The pipeline stalls on the cases in the
+following table.
+
+======================================  =========================================================
+Hazard                                  Handling
+======================================  =========================================================
+Output register or request register     S5 holds. S3 does not read the window while S5 holds, so
+full (``prp_chunk_ready``,              S3 and S2 hold and no chunk is taken. The chunk in S4 when
+``prp_hrd_ready``)                      the stall starts, and a chunk in S1 behind a holding S2,
+                                        are sent back.
+Landing list beat                       The beat writes the window in its cycle and S3 does not
+                                        read. S2 holds behind S3 and S1 is sent back.
+Dispatch writing a PRP row              The dispatch takes the pointer RAM in a cycle without a
+                                        take, and the window RAMs in a cycle without a landing
+                                        beat or an S3 read. A waiting dispatch stops new takes,
+                                        so S3 empties within three cycles, and the dispatch
+                                        never waits on the chunk output. The context of a
+                                        dispatch has no chunk in the walker, because a context is
+                                        reused only after all of its chunks have returned.
+Fill while a later chunk of the same    The later chunk keeps the window it read in S3. A hit is
+context is past its window read         correct, because a tag names exactly the line that is in
+                                        the bank. A miss finds the fill outstanding in S5 and
+                                        waits for it.
+Chunk waiting on another fill           Its entry waits and is woken when a chunk of the context
+(``prp_eng_wait``,                      leaves. At most one entry of a context has a read
+``prp_eng_blocked``)                    outstanding or owns the window, so a waiting entry always
+                                        has one to wake it.
+======================================  =========================================================
+
+Chunks of one command may leave in any order, including chunks sent back or
+woken. A chunk that issued a list read leaves only after the read has
+landed, and a chunk with a host error on its list read leaves with Data
+Transfer Error.
+
+With every ready high, a chunk entry stays in the table for seven cycles from
+its handshake on ``cmd_chunk_*`` to its output, so four entries give at most
+four chunks in seven cycles. ``prp_stream`` in ``make test-unit`` measures
+0.56 chunks per cycle, with four takes on consecutive cycles.
+
 5 Unit interfaces
 =================
 

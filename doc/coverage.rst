@@ -82,7 +82,6 @@ File                                  Lines      Reason
 ``rtl/fw/csh_fw_mbox.v``              241-242    Default arm of the mailbox read state machine
 ``rtl/fw/csh_fw_qop.v``               200-201    Default arm of the queue operation state machine
 ``rtl/fw/csh_fw_xfer.v``              375-376    Default arm of the transfer read state machine
-``rtl/prp/csh_prp_lookup.v``          328-329    Default arm of the lookup engine step machine
 ``rtl/qctx/csh_qctx.v``               456-457    Default arm of a full case (all 8 states named)
 ``rtl/regs/csh_regs_bar.v``           318-319    Default arm of the BAR0 write state machine
 ``rtl/regs/csh_regs_bar.v``           374-375    Default arm of the BAR0 read state machine
@@ -92,7 +91,7 @@ File                                  Lines      Reason
 
 Every state register with an excluded default arm is reset and is only
 assigned named states, so its default arm can be reached only from an
-illegal encoding. The exclusions remove 10 line points from the design RTL,
+illegal encoding. The exclusions remove 8 line points from the design RTL,
 besides the macro models and the constant functions.
 
 4 Results

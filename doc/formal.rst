@@ -190,7 +190,9 @@ ring, the prefetch FIFO, the fill after reset, the copies of the RAM rows
 and prefetch slots, and the pool occupancy. cmd_stamp closes at depth 4
 with lemmas that the stamp rows of SQs with an accepted entry hold the
 newest slot, and that the read data register holds the stamp of the
-waiting record. The abc pdr engine did not finish on the remaining proofs: on
+waiting record. prp_segments closes with a lemma per lookup stage that ties
+the chunk split formed there to the length and offset that the stage
+carries. The abc pdr engine did not finish on the remaining proofs: on
 ``csh_cmd`` it ran for 20 minutes without a result, and earlier runs gave
 15 minutes to ``csh_fetch`` and ``csh_cpl``. Induction on ``csh_fetch``
 did not finish either (section 2.2).
@@ -649,11 +651,10 @@ The further rules of each proof are listed in the following table. Section
        not above the SQ size. Slot and sequence number are free. Deleting
        bits, stop, the CQ valid bits and the ready inputs are free.
    * - prp_segments
-     - ``m_nbytes_max``, ``m_take_idle``, ``m_chunk_held``: a chunk is taken
-       only while the engine is idle, is at most 4096 bytes long, and keeps
-       its length and skip bit from the pointer step until the engine is
-       idle again. Pointer rows, list windows and the chained pointer are
-       free.
+     - ``m_nbytes_max``, ``m_take_open``: a chunk is taken only while the
+       pipeline is open and is at most 4096 bytes long. Each stage carries
+       its own copy of the chunk length. Pointer rows, list windows, the
+       chained pointer and the pending entry fields read by S5 are free.
    * - prp_map
      - ``cmd_disp`` and ``cmd_chunk`` hold valid and payload until ready.
        Chunks are at most 4096 bytes long and transfers at most 256 KiB.
@@ -833,7 +834,7 @@ command through ``csh_cmd`` and ``csh_prp`` to the read and write movers.
      - prp_map (bounded, 16)
    * - pending store to lookup
      - csh_prp
-     - ``m_nbytes_max``, ``m_take_idle``, ``m_chunk_held`` as assertions
+     - ``m_nbytes_max``, ``m_take_open`` as assertions
      - the same rules of prp_segments
      - prp_map (bounded, 16)
    * - segment shape

@@ -202,6 +202,6 @@ dv/tests/known_issues.txt lists no test.
 | Proof sizes | The cpl proofs give queues 2 to 4 entries and the fetch proof 1 to 16, so multi-page queues are explored in simulation only. |
 | Design-review coverage | DR-16 is covered for a stale R beat and a stale `be_done` but not for a stale B response, which the block never takes with no write outstanding. DR-25 (an armed CQ deleted) is covered by a unit test only. |
 | Random tests | The random tests never fill the 248 I/O contexts to reach the admin reserve, and they do not inject SQ fetch errors, CQ write errors or MSI-X write errors, nor drive the BEYOND and NOT_READY doorbell reasons. Directed tests cover each of these. |
-| PRP lookup | The list-window lookup handles one chunk at a time in six steps. It sustains one chunk per 6 cycles, far above the one per 128 cycles the targets need, but it is not a full pipeline. |
+| PRP lookup | The lookup is a five-stage pipeline that can take a chunk in every cycle, but the walker holds four chunks, one per list-read cookie value, so a stream that never stalls reaches four chunks in seven cycles (0.56 per cycle in prp_stream, `make test-unit`). This is far above the one chunk per 128 cycles that the targets need. A chunk in S4 when the output stalls is sent back and looked up again, which costs power but no throughput. |
 | Build time | The largest generated C++ file of the csh_regs unit testbench takes 70 s of CPU time to compile, because its tests run in one process and share the order of random draws. |
 | CI time | A whole `.ci/run` of this revision in a clean clone took 52 minutes (3,129 s) on the shared 8-core machine used here, with two layouts, a synthesis and a gate-level build running beside it. |
