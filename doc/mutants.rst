@@ -158,7 +158,10 @@ moved were followed to their new lines, and rows m06 and m10, whose statements
 Verible joined onto one line, now carry the joined line with the same
 operator change. Rows m03, m08, m09, m22, m23, m24, m25 and m26 left the table
 because the rework removed their lines. Rows m31 to m38 were drawn for the
-units that lost them, and m39 for ``csh_be``, which had no row.
+units that lost them, and m39 for ``csh_be``, which had no row. When the
+PRP lookup became a pipeline, the line of m14 was removed and the row left
+the table, and m40 was drawn for ``csh_prp`` in draw 4. Row m15 was followed
+to its new line.
 
 For this revision every row's old text was checked against the RTL. It was
 found at the row's line for every row but m31, which was followed to its new
@@ -234,7 +237,6 @@ m10    cmd     control  land_lor     cmd_traffic             active
 m11    cmd     control  land_lor     cmd_traffic             active
 m12    cmd     data     const_flip   cmd_traffic             active
 m13    cmd     data     land_lor     cmd_traffic             active
-m14    prp     control  land_lor     prp_random              active
 m15    prp     data     const_flip   prp_random              active
 m16    dma     control  land_lor     dma_rd_random           active
 m17    dma     control  cond_negate  dma_wr_misc             active
@@ -255,6 +257,7 @@ m36    irq     data     const_flip   irq_random              active
 m37    regs    control  land_lor     regs_msix               active
 m38    regs    data     const_flip   regs_shutdown           active
 m39    be      control  land_lor     be_random               active
+m40    prp     data     const_flip   prp_random              active
 =====  ======  =======  ===========  ======================  =======
 
 6 Survivors

@@ -136,7 +136,7 @@ module csh_prp_lookup (
   // that cannot leave S4 goes back to the pending table. S3 does not read
   // while S5 stalls, so this happens only when a stall starts.
   wire prp_s4_move = prp_valid_s4 && !prp_s5_stall;
-  assign prp_rep_s4 = prp_valid_s4 && prp_s5_stall;
+  assign prp_rep_s4      = prp_valid_s4 && prp_s5_stall;
 
   // Landing beats own the window banks in their cycle
   assign prp_win_read_s3 = prp_valid_s3 && !prp_land_busy && !prp_s5_stall;
@@ -191,25 +191,25 @@ module csh_prp_lookup (
     end
   end
 
-  wire [CSH_HADDR_W-1:0] prp_prp1 = prp_ptr_rdata[CSH_PRP_PTR_PRP1_LSB+:CSH_HADDR_W];
-  wire [CSH_HADDR_W-1:0] prp_prp2 = prp_ptr_rdata[CSH_PRP_PTR_PRP2_LSB+:CSH_HADDR_W];
+  wire [    CSH_HADDR_W-1:0] prp_prp1 = prp_ptr_rdata[CSH_PRP_PTR_PRP1_LSB+:CSH_HADDR_W];
+  wire [    CSH_HADDR_W-1:0] prp_prp2 = prp_ptr_rdata[CSH_PRP_PTR_PRP2_LSB+:CSH_HADDR_W];
 
   // ----------------------------------------------------------------------------
   // S2 pointer fields
   // ----------------------------------------------------------------------------
-  reg [             IW-1:0] prp_index_s2;
-  reg [      CSH_CTX_W-1:0] prp_ctx_s2;
-  reg [    CSH_CHUNK_W-1:0] prp_chunk_s2;
-  reg [CSH_CHUNK_LEN_W-1:0] prp_nbytes_s2;
-  reg [     CSH_XFER_W-1:0] prp_total_s2;
-  reg                       prp_skip_s2;
-  reg                       prp_host_err_s2;
-  reg [ CSH_PAGE_OFS_W-1:0] prp_ofs_s2;
-  reg [  CSH_PRP_POS_W-1:0] prp_pos0_s2;
-  reg                       prp_p2_ofs_bad_s2;
-  reg                       prp_p2_qword_bad_s2;
-  reg [ CSH_PRP_PAGE_W-1:0] prp_prp1_page_s2;
-  reg [ CSH_PRP_PAGE_W-1:0] prp_prp2_page_s2;
+  reg  [             IW-1:0] prp_index_s2;
+  reg  [      CSH_CTX_W-1:0] prp_ctx_s2;
+  reg  [    CSH_CHUNK_W-1:0] prp_chunk_s2;
+  reg  [CSH_CHUNK_LEN_W-1:0] prp_nbytes_s2;
+  reg  [     CSH_XFER_W-1:0] prp_total_s2;
+  reg                        prp_skip_s2;
+  reg                        prp_host_err_s2;
+  reg  [ CSH_PAGE_OFS_W-1:0] prp_ofs_s2;
+  reg  [  CSH_PRP_POS_W-1:0] prp_pos0_s2;
+  reg                        prp_p2_ofs_bad_s2;
+  reg                        prp_p2_qword_bad_s2;
+  reg  [ CSH_PRP_PAGE_W-1:0] prp_prp1_page_s2;
+  reg  [ CSH_PRP_PAGE_W-1:0] prp_prp2_page_s2;
 
   always @(posedge clk) begin
     if (prp_s1_move) begin
@@ -297,26 +297,26 @@ module csh_prp_lookup (
 
   assign prp_win_ctx_s3 = prp_ctx_s3;
 
-  reg [IW-1:0] prp_index_s4;
-  reg [CSH_CTX_W-1:0] prp_ctx_s4;
-  reg prp_chunk_zero_s4;
+  reg [             IW-1:0] prp_index_s4;
+  reg [      CSH_CTX_W-1:0] prp_ctx_s4;
+  reg                       prp_chunk_zero_s4;
   reg [CSH_CHUNK_LEN_W-1:0] prp_nbytes_s4;
-  reg prp_skip_s4;
-  reg prp_host_err_s4;
-  reg [CSH_PAGE_OFS_W-1:0] prp_ofs_s4;
-  reg prp_p2_ofs_bad_s4;
-  reg prp_p2_qword_bad_s4;
-  reg [CSH_PRP_PAGE_W-1:0] prp_prp1_page_s4;
-  reg [CSH_PRP_PAGE_W-1:0] prp_prp2_page_s4;
-  reg prp_need_lo_s4;
-  reg prp_need_hi_s4;
-  reg prp_seg1_s4;
-  reg prp_direct_s4;
-  reg prp_use_direct_s4;
-  reg prp_lo_second_s4;
-  reg prp_hi_second_s4;
-  reg [CSH_PRP_POS_W-1:0] prp_lo_pos_s4;
-  reg [CSH_PRP_POS_W-1:0] prp_hi_pos_s4;
+  reg                       prp_skip_s4;
+  reg                       prp_host_err_s4;
+  reg [ CSH_PAGE_OFS_W-1:0] prp_ofs_s4;
+  reg                       prp_p2_ofs_bad_s4;
+  reg                       prp_p2_qword_bad_s4;
+  reg [ CSH_PRP_PAGE_W-1:0] prp_prp1_page_s4;
+  reg [ CSH_PRP_PAGE_W-1:0] prp_prp2_page_s4;
+  reg                       prp_need_lo_s4;
+  reg                       prp_need_hi_s4;
+  reg                       prp_seg1_s4;
+  reg                       prp_direct_s4;
+  reg                       prp_use_direct_s4;
+  reg                       prp_lo_second_s4;
+  reg                       prp_hi_second_s4;
+  reg [  CSH_PRP_POS_W-1:0] prp_lo_pos_s4;
+  reg [  CSH_PRP_POS_W-1:0] prp_hi_pos_s4;
   reg [CSH_CHUNK_LEN_W-1:0] prp_len0_s4;
 
   always @(posedge clk) begin
@@ -451,21 +451,21 @@ module csh_prp_lookup (
   wire prp_out_free = !prp_out_valid_q || prp_chunk_ready;
   wire prp_hrd_free = !prp_hrd_valid_q || prp_hrd_ready;
 
-  assign prp_eng_out   = prp_valid_s5 && !prp_miss && prp_out_free;
-  assign prp_eng_fill  = prp_valid_s5 && prp_miss && !prp_eng_blocked && prp_hrd_free;
-  assign prp_eng_wait  = prp_valid_s5 && prp_miss && prp_eng_blocked;
-  assign prp_s5_done   = prp_eng_out || prp_eng_fill || prp_eng_wait;
+  assign prp_eng_out                             = prp_valid_s5 && !prp_miss && prp_out_free;
+  assign prp_eng_fill                            = prp_valid_s5 && prp_miss && !prp_eng_blocked && prp_hrd_free;
+  assign prp_eng_wait                            = prp_valid_s5 && prp_miss && prp_eng_blocked;
+  assign prp_s5_done                             = prp_eng_out || prp_eng_fill || prp_eng_wait;
 
-  assign prp_eng_index = prp_index_s5;
+  assign prp_eng_index                           = prp_index_s5;
 
   // ----------------------------------------------------------------------------
   // Stage vectors
   // ----------------------------------------------------------------------------
-  assign prp_pipe_valid[CSH_PRP_STAGE_S1] = prp_valid_s1;
-  assign prp_pipe_valid[CSH_PRP_STAGE_S2] = prp_valid_s2;
-  assign prp_pipe_valid[CSH_PRP_STAGE_S3] = prp_valid_s3;
-  assign prp_pipe_valid[CSH_PRP_STAGE_S4] = prp_valid_s4;
-  assign prp_pipe_valid[CSH_PRP_STAGE_S5] = prp_valid_s5;
+  assign prp_pipe_valid[CSH_PRP_STAGE_S1]        = prp_valid_s1;
+  assign prp_pipe_valid[CSH_PRP_STAGE_S2]        = prp_valid_s2;
+  assign prp_pipe_valid[CSH_PRP_STAGE_S3]        = prp_valid_s3;
+  assign prp_pipe_valid[CSH_PRP_STAGE_S4]        = prp_valid_s4;
+  assign prp_pipe_valid[CSH_PRP_STAGE_S5]        = prp_valid_s5;
 
   assign prp_pipe_index[CSH_PRP_STAGE_S1*IW+:IW] = prp_index_s1;
   assign prp_pipe_index[CSH_PRP_STAGE_S2*IW+:IW] = prp_index_s2;
@@ -479,17 +479,17 @@ module csh_prp_lookup (
   // A needed entry on the second list page waits for the pointer in the last
   // line of the first page. When the low entry is already in its bank, only the
   // high entry's line is fetched, so the fill cannot evict its partner.
-  wire prp_fill_second = prp_lo_miss ? prp_lo_second_s5 : prp_hi_second_s5;
+  wire                      prp_fill_second = prp_lo_miss ? prp_lo_second_s5 : prp_hi_second_s5;
   wire [CSH_PRP_LINE_W-1:0] prp_fill_pos_line = prp_lo_miss ? prp_lo_line_s5 : prp_hi_line_s5;
-  wire prp_fill_chain = prp_fill_second && !prp_next_valid_s5;
-  wire prp_fill_list = prp_fill_second && !prp_fill_chain;
+  wire                      prp_fill_chain = prp_fill_second && !prp_next_valid_s5;
+  wire                      prp_fill_list = prp_fill_second && !prp_fill_chain;
 
   wire [CSH_PRP_LINE_W-1:0] prp_fill_line = prp_fill_chain ? CSH_PRP_LAST_LINE : prp_fill_pos_line;
-  wire prp_fill_one = (prp_fill_line == CSH_PRP_LAST_LINE) || (!prp_lo_miss && prp_need_lo_s5);
+  wire                      prp_fill_one = (prp_fill_line == CSH_PRP_LAST_LINE) || (!prp_lo_miss && prp_need_lo_s5);
 
-  reg [CSH_HADDR_W-1:0] prp_hrd_addr_q;
-  reg [CSH_RD_BEATS_W-1:0] prp_hrd_beats_q;
-  reg [CSH_COOKIE_W-1:0] prp_hrd_cookie_q;
+  reg  [   CSH_HADDR_W-1:0] prp_hrd_addr_q;
+  reg  [CSH_RD_BEATS_W-1:0] prp_hrd_beats_q;
+  reg  [  CSH_COOKIE_W-1:0] prp_hrd_cookie_q;
 
   assign prp_eng_fill_tag = {prp_fill_list, prp_fill_line};
 

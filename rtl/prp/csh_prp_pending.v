@@ -225,8 +225,8 @@ module csh_prp_pending (
   // ----------------------------------------------------------------------------
   // Landing view of its entry
   // ----------------------------------------------------------------------------
-  assign prp_land_ctx_s1   = prp_pend_ctx[prp_land_index_s1];
-  assign prp_land_tag_s1   = prp_pend_tag[prp_land_index_s1];
+  assign prp_land_ctx_s1    = prp_pend_ctx[prp_land_index_s1];
+  assign prp_land_tag_s1    = prp_pend_tag[prp_land_index_s1];
 
   // ----------------------------------------------------------------------------
   // Entry control
