@@ -393,20 +393,19 @@ owns a window it has just filled, the chunk waits instead and is woken when
 a chunk of that context leaves. A landed read makes its entry ready again
 and marks it as the owner of the window until it passes S5 once more.
 
-A chunk leaves the pipeline in three ways besides S5. The pointer row and the
-window row are valid in the macro outputs only in the cycle after their read,
-so S1 and S4 never hold. A chunk in S1 or S4 that cannot move is sent back to
-its entry, which is offered again. The other stages hold their chunk while
-the stage ahead of them holds. The pipeline stalls on the cases in the
-following table.
+The pointer row and the window row are valid in the macro outputs only in
+the cycle after their read, so S1 and S4 never hold. A chunk in S1 or S4 that
+cannot move is sent back to its entry, which is offered again. The other
+stages hold their chunk while the stage ahead of them holds. The pipeline
+stalls on the cases in the following table.
 
 ======================================  =========================================================
 Hazard                                  Handling
 ======================================  =========================================================
 Output register or request register     S5 holds. S3 does not read the window while S5 holds, so
-full (``prp_chunk_ready``,              S3 and S2 hold and no chunk is taken. The chunk in S4 when
-``prp_hrd_ready``)                      the stall starts, and a chunk in S1 behind a holding S2,
-                                        are sent back.
+full (``prp_chunk_ready``,              S3 and S2 hold, and no chunk is taken while S2 holds. The
+``prp_hrd_ready``)                      chunk in S4 when the stall starts, and a chunk in S1
+                                        behind a holding S2, are sent back.
 Landing list beat                       The beat writes the window in its cycle and S3 does not
                                         read. S2 holds behind S3 and S1 is sent back.
 Dispatch writing a PRP row              The dispatch takes the pointer RAM in a cycle without a
