@@ -136,7 +136,7 @@ figures by `make synth` (doc/synthesis.rst).
 | Standard-cell area, macros excluded | under 0.03 mm2 | 0.0167 mm2 (16,704 um2) | `make synth` |
 | Sequential 128 KiB reads, eight queues at QD 32, host W | at least 22 B/cycle | 31.7 B/cycle | `make test` (`perf_seq_read`) |
 | Sequential 128 KiB writes, 320-cycle host read latency, host R | at least 22 B/cycle | 31.1 B/cycle | `make test` (`perf_seq_write`) |
-| Same, PRP1 at a dword offset | at least 22 B/cycle | 29.0 B/cycle | `make test` (`perf_seq_write_dword`) |
+| Same, PRP1 at a dword offset | at least 22 B/cycle | 29.9 B/cycle | `make test` (`perf_seq_write_dword`) |
 | Random 4 KiB reads, 32 queues, back end after 640 cycles | one completion per 160 cycles or better | one per 132 cycles | `make test` (`perf_rand_read`) |
 | Setup slack at the slow corner after synthesis, 320 MHz | not negative | +1,181 ps (ideal clocks, before placement) | `make synth` |
 
