@@ -160,8 +160,14 @@ operator change. Rows m03, m08, m09, m22, m23, m24, m25 and m26 left the table
 because the rework removed their lines. Rows m31 to m38 were drawn for the
 units that lost them, and m39 for ``csh_be``, which had no row. When the
 PRP lookup became a pipeline, the line of m14 was removed and the row left
-the table, and m40 was drawn for ``csh_prp`` in draw 4. Row m15 was followed
-to its new line.
+the table, and m40 was drawn for ``csh_prp`` in draw 4. The draw gave a data
+line, so the unit now has two data rows where it had one of each class. Row
+m15 was followed to its new line. Both prp rows were then run by
+``scripts/mutants.py run m15 m40``, which runs the test on an unchanged copy
+first as ``make mutants`` does, and both were killed. m15 made prp_random
+report a chunk with PRP Offset Invalid that the model expects to succeed, and
+m40, which lands every list line as invalid, left prp_random with no chunk
+out for 50,000 cycles.
 
 For this revision every row's old text was checked against the RTL. It was
 found at the row's line for every row but m31, which was followed to its new
