@@ -371,7 +371,8 @@ module csh_prp_chk #(
   // Each RAM row is used exactly in the cycle after its read
   a_s1_after_pointer_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   prp_pipe_valid[S1] |-> $past(ptr_read) && ($past(prp_ptr_addr) == CTX_AW'(pend_ctx(int'(pipe_index(S1))))))
+                   prp_pipe_valid[S1] |-> $past(ptr_read) &&
+                                          ($past(prp_ptr_addr) == CTX_AW'(pend_ctx(int'(pipe_index(S1))))))
   else $error("csh_prp_chk: S1 without the pointer row of its context");
 
   a_s4_after_window_read :
@@ -419,7 +420,8 @@ module csh_prp_chk #(
   else $error("csh_prp_chk: list read passed into a full request register");
 
   a_wait_only_blocked :
-  assert property (@(posedge clk) disable iff (!rst_n) (prp_eng_wait || prp_eng_fill) |-> (prp_eng_wait == prp_eng_blocked))
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (prp_eng_wait || prp_eng_fill) |-> (prp_eng_wait == prp_eng_blocked))
   else $error("csh_prp_chk: miss waited without a blocker or filled beside one");
 
   // One entry of a context at a time may fill or own the window, and every

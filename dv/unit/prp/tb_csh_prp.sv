@@ -703,7 +703,8 @@ module tb_csh_prp;
   int     fill_behind_count;
   int     disp_inside_count;
   int     full_stall_count;
-  int     sent_back_count;
+  int     sent_back_s1;
+  int     sent_back_s4;
 
   function automatic void fail(string why);
     if (fail_count == 0) $display("FAIL %s: %s (cycle %0d)", test_name, why, cycle);
@@ -833,7 +834,8 @@ module tb_csh_prp;
           ($countones(dut.prp_pipe_valid) == 4)) begin
         full_stall_count++;
       end
-      if (dut.prp_rep_s1 || dut.prp_rep_s4) sent_back_count++;
+      if (dut.prp_rep_s1) sent_back_s1++;
+      if (dut.prp_rep_s4) sent_back_s4++;
 
       // Row write seen for the dispatch on offer
       if (disp_active && cmd_disp_valid && dut.prp_disp_write) begin
@@ -1094,7 +1096,8 @@ module tb_csh_prp;
     fill_behind_count = 0;
     disp_inside_count = 0;
     full_stall_count  = 0;
-    sent_back_count   = 0;
+    sent_back_s1      = 0;
+    sent_back_s4      = 0;
     clear_state();
 
     #1 rst_n = 1'b0;
@@ -1152,8 +1155,9 @@ module tb_csh_prp;
 
     $display("prp %s: %0d takes, longest run %0d, %0d fills behind a chunk past its window,", test_name,
              take_count, take_run_max, fill_behind_count);
-    $display("prp %s: %0d dispatches inside, %0d stalled cycles with four chunks inside, %0d chunks sent back",
-             test_name, disp_inside_count, full_stall_count, sent_back_count);
+    $display("prp %s: %0d dispatches inside, %0d stalled cycles with four chunks inside,", test_name,
+             disp_inside_count, full_stall_count);
+    $display("prp %s: %0d and %0d chunks sent back from S1 and S4", test_name, sent_back_s1, sent_back_s4);
     if ((fail_count == 0) && (test_name == "prp_stream")) begin
       real rate;
       rate = real'(out_count) / real'(out_last - take_first + 1);
@@ -1163,14 +1167,16 @@ module tb_csh_prp;
     end
 
     // The corner cases each test is there for must have happened
-    if ((fail_count == 0) && (test_name == "prp_fill_behind") && ((fill_behind_count == 0) || (wait_count == 0))) begin
+    if ((fail_count == 0) && (test_name == "prp_fill_behind") &&
+        ((fill_behind_count == 0) || (wait_count == 0))) begin
       fail("no fill was issued with a chunk of its context past its window read, or no chunk waited");
     end
     if ((fail_count == 0) && (test_name == "prp_disp_behind") && (disp_inside_count == 0)) begin
       fail("no dispatch wrote a row while chunks were inside");
     end
-    if ((fail_count == 0) && (test_name == "prp_out_stall") && ((full_stall_count == 0) || (sent_back_count == 0))) begin
-      fail("the decision stage never stalled with four chunks inside, or no chunk was sent back");
+    if ((fail_count == 0) && (test_name == "prp_out_stall") &&
+        ((full_stall_count == 0) || (sent_back_s1 == 0) || (sent_back_s4 == 0))) begin
+      fail("the decision stage never stalled with four chunks inside, or S1 or S4 never sent a chunk back");
     end
     if ((fail_count == 0) && (test_name == "prp_chain") && ((cross_count == 0) || (chain_reads == 0))) begin
       fail("no chunk crossed a chained list page");
