@@ -160,7 +160,16 @@ moved were followed to their new lines, and rows m06 and m10, whose statements
 Verible joined onto one line, now carry the joined line with the same
 operator change. Rows m03, m08, m09, m22, m23, m24, m25 and m26 left the table
 because the rework removed their lines. Rows m31 to m38 were drawn for the
-units that lost them, and m39 for ``csh_be``, which had no row.
+units that lost them, and m39 for ``csh_be``, which had no row. When the
+PRP lookup became a pipeline, the line of m14 was removed and the row left
+the table, and m40 was drawn for ``csh_prp`` in draw 4. The draw gave a data
+line, so the unit now has two data rows where it had one of each class. Row
+m15 was followed to its new line. Both prp rows were then run by
+``scripts/mutants.py run m15 m40``, which runs the test on an unchanged copy
+first as ``make mutants`` does, and both were killed. m15 made prp_random
+report a chunk with PRP Offset Invalid that the model expects to succeed, and
+m40, which lands every list line as invalid, left prp_random with no chunk
+out for 50,000 cycles.
 
 For this revision every row's old text was checked against the RTL. It was
 found at the row's line for every row but m31, which was followed to its new
@@ -235,7 +244,6 @@ m10    cmd     control  land_lor     cmd_traffic             active
 m11    cmd     control  land_lor     cmd_traffic             active
 m12    cmd     data     const_flip   cmd_traffic             active
 m13    cmd     data     land_lor     cmd_traffic             active
-m14    prp     control  land_lor     prp_random              active
 m15    prp     data     const_flip   prp_random              active
 m16    dma     control  land_lor     dma_rd_random           active
 m17    dma     control  cond_negate  dma_wr_misc             active
@@ -256,6 +264,7 @@ m36    irq     data     const_flip   irq_random              active
 m37    regs    control  land_lor     regs_msix               active
 m38    regs    data     const_flip   regs_shutdown           active
 m39    be      control  land_lor     be_random               active
+m40    prp     data     const_flip   prp_random              active
 =====  ======  =======  ===========  ======================  =======
 
 6 Survivors
