@@ -362,8 +362,12 @@ figure, the table reports no results.
      - Low, spurious interrupt
      - Create CQ and Delete CQ clear the armed bit, and an unarmed CQ reads
        its count as zero.
-     - Unit test ``irq_sweep``. Partly covered, because no top-level test
-       deletes an armed CQ.
+     - Top-level test ``dr25_armed_cq_delete``, in which an I/O CQ with
+       three entries waiting for their timed message is deleted and created
+       again with the same vector, once after its old deadline and once
+       before it. No message may come from the old arming, and the new CQ
+       signals five entries by one timed message counted from its own first
+       entry. Unit test ``irq_sweep``.
    * - DR-26
      - The scheduler cannot see each SQ's CQ, which sits in a RAM row, so
        with 31 SQs on a full CQ it makes 31 wasted passes for every post to

@@ -66,6 +66,8 @@ module csh_be_model
   int unsigned done_gap_pct   = 0;
   int unsigned slot_limit     = BUF_SLOTS;
   int unsigned lba_shift[5]   = '{9, 9, 9, 9, 9};
+  // Withholds done for every command not aborted, so its context stays held
+  bit          hold_done      = 0;
 
   bit [14:0]   inject_status[int unsigned];
   int          inject_slot_err[int unsigned];
@@ -299,7 +301,7 @@ module csh_be_model
     bus_slot_last = (commands[ctx].pending.size() == 0);
 
     // Done may overtake the last slot while that slot waits at the port
-    if (bus_slot_last && early_done_pct != 0 && ($urandom % 100) < early_done_pct)
+    if (bus_slot_last && early_done_pct != 0 && !hold_done && ($urandom % 100) < early_done_pct)
       queue_done(ctx);
   endfunction
 
@@ -482,6 +484,7 @@ module csh_be_model
       foreach (commands[ctx]) begin
         if (!commands[ctx].done_queued && commands[ctx].pending.size() == 0 &&
             (commands[ctx].due <= cycle || commands[ctx].aborted) &&
+            (!hold_done || commands[ctx].aborted) &&
             (commands[ctx].slots_on_bus == 0 || commands[ctx].aborted))
           queue_done(ctx);
       end

@@ -31,6 +31,12 @@ module csh_fw_model
   // belong to the same error
   bit          capture_before_clear = 0;
   int unsigned mailbox_takes;
+  // Cycles of thought before each popped entry is served, drawn up to this
+  int unsigned answer_delay_max = 0;
+  // Held Asynchronous Event Requests to complete, with the DW0 they carry
+  int unsigned events_to_fire = 0;
+  bit [31:0]   event_dw0 = 32'h0000_0000;
+  longint unsigned events_fired;
 
   typedef struct {
     int unsigned ctx;
@@ -511,6 +517,7 @@ module csh_fw_model
       wr(CSH_APB_MBOX_POP, 32'h1 << CSH_APB_MBOX_POP_LSB);
       mailbox_entries++;
       csh_tb_top.u_ref.observe_mailbox(entry.sqid, entry.sqe);
+      if (answer_delay_max != 0) repeat ($urandom % (answer_delay_max + 1)) @(posedge clk);
       if (defer_admin && entry.sqid == 0) deferred.push_back(entry);
       else serve(entry);
       left--;
@@ -557,6 +564,13 @@ module csh_fw_model
     if (events[CSH_APB_EVT_DMA_RET]) drain_dma_returns();
     if (abort_waits.size() != 0) poll_aborts();
 
+    // Events raised by the test complete the oldest held requests
+    while (events_to_fire != 0 && held_events.size() != 0 && !disable_pending) begin
+      complete(held_events.pop_front(), ST_SUCCESS, event_dw0, 0);
+      events_to_fire--;
+      events_fired++;
+    end
+
     // Held commands are completed when the controller is disabled
     if (disable_pending) begin
       while (held_events.size() != 0) complete(held_events.pop_front(), ST_ABORT_REQUESTED, 32'h0, 0);
@@ -602,7 +616,7 @@ module csh_fw_model
   endtask
 
   function automatic bit held_or_idle();
-    return abort_waits.size() == 0 && !shutdown_pending;
+    return abort_waits.size() == 0 && !shutdown_pending && !(events_to_fire != 0 && held_events.size() != 0);
   endfunction
 
 

@@ -1346,6 +1346,559 @@ module csh_random_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // random_reserve
+  // --------------------------------------------------------------------------
+  localparam int unsigned IO_LIMIT          = NUM_CTX - ADMIN_RESERVE;
+  localparam int unsigned AER_LIMIT         = 4;
+  localparam int unsigned ADMIN_LIMIT       = 60000;
+  localparam int unsigned RESERVE_MAX_CYCLE = 1500000;
+
+  // Contexts held as the back-end and firmware ports show them. A context is
+  // held by the back end from its descriptor until its done and every slot
+  // counted in it are back, and by firmware from the pop of its mailbox entry
+  // until the firmware completion. Both are lower bounds of the block's own
+  // count, which also covers parsing and the wait for a CQ slot.
+  bit              reserve_watch;
+  bit              be_held[NUM_CTX];
+  bit              be_done_got[NUM_CTX];
+  int unsigned     be_done_slots[NUM_CTX];
+  int unsigned     be_returns[NUM_CTX];
+  bit              fw_io_held[NUM_CTX];
+  bit              fw_admin_held[NUM_CTX];
+  int unsigned     io_held;
+  int unsigned     io_held_max;
+  int unsigned     admin_held;
+  int unsigned     admin_held_max;
+  bit [31:0]       mbox_info_seen;
+  int unsigned     fwcpl_ctx_seen;
+  longint unsigned full_cycles;
+  longint unsigned below_cycles;
+  int unsigned     limit_errors;
+
+  // Stimulus and results
+  int unsigned     fw_io_pct;
+  int unsigned     admin_workers;
+  int unsigned     aer_outstanding;
+  int unsigned     aer_gap;
+  int unsigned     hold_windows;
+  int unsigned     hold_span_max;
+  int unsigned     workers_running;
+  int unsigned     aer_uids[$];
+  longint unsigned admin_done;
+  longint unsigned admin_while_full;
+  longint unsigned admin_latency_max;
+  longint unsigned aers_sent;
+  longint unsigned aers_while_full;
+  longint unsigned holds_done;
+
+  function automatic void reserve_clear();
+    foreach (be_held[i]) begin
+      be_held[i] = 1'b0;
+      be_done_got[i] = 1'b0;
+      be_done_slots[i] = 0;
+      be_returns[i] = 0;
+      fw_io_held[i] = 1'b0;
+      fw_admin_held[i] = 1'b0;
+    end
+    io_held = 0;
+    io_held_max = 0;
+    admin_held = 0;
+    admin_held_max = 0;
+    full_cycles = 0;
+    below_cycles = 0;
+    limit_errors = 0;
+  endfunction
+
+  function automatic void be_release(input int unsigned ctx);
+    if (be_held[ctx] && be_done_got[ctx] && be_returns[ctx] == be_done_slots[ctx]) begin
+      be_held[ctx] = 1'b0;
+      io_held--;
+    end
+  endfunction
+
+  // New holders are counted before this cycle's releases, because a context
+  // is freed only after its done or firmware completion
+  always @(posedge csh_tb_top.clk) begin
+    if (reserve_watch && csh_tb_top.rst_n) begin
+      bit apb_done;
+      int unsigned ctx;
+      apb_done = csh_tb_top.apb_psel && csh_tb_top.apb_penable && csh_tb_top.apb_pready;
+
+      // Holders taken on
+      if (csh_tb_top.be_cmd_valid && csh_tb_top.be_cmd_ready) begin
+        ctx = csh_tb_top.be_cmd_ctx;
+        if (be_held[ctx] || fw_io_held[ctx] || fw_admin_held[ctx])
+          tb_error($sformatf("random_reserve: descriptor for ctx %0d, which is still held", ctx));
+        if (csh_tb_top.be_cmd_sqid == 0)
+          tb_error($sformatf("random_reserve: descriptor for ctx %0d names the admin SQ", ctx));
+        if (!be_held[ctx]) io_held++;
+        be_held[ctx] = 1'b1;
+        be_done_got[ctx] = 1'b0;
+        be_returns[ctx] = 0;
+      end
+      if (apb_done && !csh_tb_top.apb_pwrite && csh_tb_top.apb_paddr == CSH_APB_MBOX_INFO)
+        mbox_info_seen = csh_tb_top.apb_prdata;
+      if (apb_done && csh_tb_top.apb_pwrite && csh_tb_top.apb_paddr == CSH_APB_MBOX_POP &&
+          csh_tb_top.apb_pwdata[CSH_APB_MBOX_POP_LSB]) begin
+        ctx = mbox_info_seen[CSH_APB_MBOX_CTX_LSB+:CSH_APB_MBOX_CTX_W];
+        if (be_held[ctx] || fw_io_held[ctx] || fw_admin_held[ctx])
+          tb_error($sformatf("random_reserve: mailbox entry for ctx %0d, which is still held", ctx));
+        if (mbox_info_seen[CSH_APB_MBOX_SQID_LSB+:CSH_APB_MBOX_SQID_W] != 0) begin
+          if (!fw_io_held[ctx]) io_held++;
+          fw_io_held[ctx] = 1'b1;
+        end else begin
+          if (!fw_admin_held[ctx]) admin_held++;
+          fw_admin_held[ctx] = 1'b1;
+        end
+      end
+
+      // The limit
+      if (io_held > io_held_max) io_held_max = io_held;
+      if (admin_held > admin_held_max) admin_held_max = admin_held;
+      if (io_held > IO_LIMIT && limit_errors < 5) begin
+        limit_errors++;
+        tb_error($sformatf("random_reserve: %0d I/O commands held at the back-end and firmware ports, above %0d",
+                           io_held, IO_LIMIT));
+      end
+      if (io_held >= IO_LIMIT) full_cycles++;
+      else below_cycles++;
+
+      // Holders released
+      if (csh_tb_top.be_done_valid && csh_tb_top.be_done_ready) begin
+        ctx = csh_tb_top.be_done_ctx;
+        be_done_got[ctx] = 1'b1;
+        be_done_slots[ctx] = csh_tb_top.be_done_slots;
+        be_release(ctx);
+      end
+      if (csh_tb_top.be_chunk_valid && csh_tb_top.be_chunk_ready) begin
+        ctx = csh_tb_top.be_chunk_ctx;
+        be_returns[ctx]++;
+        be_release(ctx);
+      end
+      if (apb_done && csh_tb_top.apb_pwrite && csh_tb_top.apb_paddr == CSH_APB_FWCPL_CTX)
+        fwcpl_ctx_seen = csh_tb_top.apb_pwdata[CSH_APB_FWCPL_CTX_LSB+:CSH_APB_FWCPL_CTX_W];
+      if (apb_done && csh_tb_top.apb_pwrite && csh_tb_top.apb_paddr == CSH_APB_FWCPL_CTRL &&
+          csh_tb_top.apb_pwdata[CSH_APB_FWCPL_GO_LSB]) begin
+        if (fw_io_held[fwcpl_ctx_seen]) begin
+          fw_io_held[fwcpl_ctx_seen] = 1'b0;
+          io_held--;
+        end
+        if (fw_admin_held[fwcpl_ctx_seen]) begin
+          fw_admin_held[fwcpl_ctx_seen] = 1'b0;
+          admin_held--;
+        end
+      end
+    end
+  end
+
+  // Deep queues on a slow back end, so that the I/O contexts fill
+  task automatic choose_reserve_settings();
+    int unsigned queue_count;
+    int unsigned total;
+    int unsigned reach;
+
+    ending = END_PLAIN;
+    phases = 1;
+    admin_size = pick(16, 32);
+    ams = ($urandom % 2) ? 3'b001 : 3'b000;
+    agg_tick = pick(16, 400);
+    max_agg_time = pick(0, 6);
+    coalescing = $urandom % 100 < 50;
+
+    queue_count = pick(3, 10);
+    qids.delete();
+    while (qids.size() < queue_count) begin
+      int unsigned qid;
+      bit used;
+      qid = pick(1, NUM_QUEUES - 1);
+      used = 1'b0;
+      foreach (qids[i]) if (qids[i] == qid) used = 1'b1;
+      if (!used) qids.push_back(qid);
+    end
+    total = pick(900, 1600);
+    reach = 0;
+    foreach (qids[i]) begin
+      int unsigned qid;
+      int unsigned sizes[4];
+      qid = qids[i];
+      sizes = '{64, 128, 256, 512};
+      sq_size[qid] = sizes[$urandom % 4];
+      cq_size[qid] = sizes[$urandom % 4];
+      cq_of[qid] = (i != 0 && $urandom % 4 == 0) ? cq_of[qids[$urandom % i]] : qid;
+      prio_of[qid] = $urandom % 4;
+      ien_of[qid] = $urandom % 10 != 0;
+      depth_of[qid] = pick(32, sq_size[qid] - 1);
+      commands_of[qid] = total / queue_count + 1;
+      reach += depth_of[qid];
+    end
+    // The queues together must hold more than the I/O contexts
+    while (reach < IO_LIMIT + 64) begin
+      int unsigned qid;
+      qid = qids[$urandom % qids.size()];
+      if (depth_of[qid] < sq_size[qid] - 1) begin
+        depth_of[qid]++;
+        reach++;
+      end
+    end
+    max_batch = pick(4, 16);
+    victim_qid = ($urandom % 100 < 30) ? qids[$urandom % qids.size()] : 0;
+    victim_at = (victim_qid != 0) ? pick(commands_of[victim_qid] / 4, commands_of[victim_qid] / 2) : 0;
+
+    write_pct = pick(0, 30);
+    flush_pct = pick(0, 5);
+    bad_pct = pick(0, 3);
+    fw_io_pct = pick(0, 4);
+    readback_pct = pick(0, 30);
+    large_pct = pick(0, 3);
+    prp1_offset_pct = pick(0, 50);
+    list_offset_pct = pick(0, 50);
+    abort_pct = pick(0, 25);
+    admin_gap = pick(200, 3000);
+    admin_workers = pick(1, 4);
+    aer_outstanding = pick(1, AER_LIMIT);
+    aer_gap = pick(1000, 20000);
+    hold_windows = pick(1, 3);
+    hold_span_max = pick(5000, 30000);
+
+    // Host memory
+    csh_tb_top.u_host_mem.read_latency = pick(10, 300);
+    csh_tb_top.u_host_mem.read_jitter = ($urandom % 2) ? pick(1, 300) : 0;
+    csh_tb_top.u_host_mem.write_latency = pick(2, 100);
+    csh_tb_top.u_host_mem.reorder = $urandom % 4 != 0;
+    csh_tb_top.u_host_mem.interleave = $urandom % 3 != 0;
+    csh_tb_top.u_host_mem.ready_gap_pct = pick(0, 35);
+    csh_tb_top.u_host_mem.valid_gap_pct = pick(0, 35);
+
+    // Buffer memory
+    csh_tb_top.u_buf_mem.read_latency = pick(1, 24);
+    csh_tb_top.u_buf_mem.write_latency = pick(1, 12);
+    csh_tb_top.u_buf_mem.ready_gap_pct = pick(0, 35);
+    csh_tb_top.u_buf_mem.valid_gap_pct = pick(0, 35);
+
+    // A slow back end
+    csh_tb_top.u_be.latency = pick(4000, 9000);
+    csh_tb_top.u_be.latency_jitter = pick(0, 3000);
+    csh_tb_top.u_be.shuffle = $urandom % 4 != 0;
+    csh_tb_top.u_be.early_done_pct = ($urandom % 2) ? pick(1, 40) : 0;
+    csh_tb_top.u_be.cmd_gap_pct = pick(0, 35);
+    csh_tb_top.u_be.chunk_gap_pct = pick(0, 35);
+    csh_tb_top.u_be.slot_gap_pct = pick(0, 35);
+    csh_tb_top.u_be.abort_gap_pct = pick(0, 35);
+    csh_tb_top.u_be.done_gap_pct = pick(0, 35);
+
+    // Host and firmware
+    csh_tb_top.u_axil.skew_pct = pick(0, 40);
+    csh_tb_top.u_axil.resp_gap_pct = pick(0, 40);
+    csh_tb_top.u_apb.idle_gap_pct = pick(0, 30);
+    csh_tb_top.u_drv.reap_interval = pick(1, 24);
+    csh_tb_top.u_fw.use_irq = $urandom % 4 != 0;
+    csh_tb_top.u_fw.poll_interval = pick(4, 64);
+    csh_tb_top.u_fw.answer_delay_max = pick(0, 600);
+    csh_tb_top.u_ref.msix_aggregated = coalescing;
+
+    tb_info($sformatf("random_reserve: admin size %0d, AMS %0d, AGG_TICK %0d, coalescing %0d, %0d queues reaching %0d deep",
+                      admin_size, ams, agg_tick, coalescing, qids.size(), reach));
+    foreach (qids[i])
+      tb_info($sformatf("random_reserve: SQ %0d size %0d prio %0d depth %0d on CQ %0d size %0d IEN %0d, %0d commands",
+                        qids[i], sq_size[qids[i]], prio_of[qids[i]], depth_of[qids[i]], cq_of[qids[i]],
+                        cq_size[cq_of[qids[i]]], ien_of[cq_of[qids[i]]], commands_of[qids[i]]));
+    tb_info($sformatf("random_reserve: write %0d%%, flush %0d%%, bad %0d%%, firmware I/O %0d%%, abort %0d%%, SQ %0d deleted after %0d",
+                      write_pct, flush_pct, bad_pct, fw_io_pct, abort_pct, victim_qid, victim_at));
+    tb_info($sformatf("random_reserve: %0d admin workers every %0d cycles, %0d AERs fired every %0d cycles, %0d done holds up to %0d cycles, firmware delay up to %0d",
+                      admin_workers, admin_gap, aer_outstanding, aer_gap, hold_windows, hold_span_max,
+                      csh_tb_top.u_fw.answer_delay_max));
+    tb_info($sformatf("random_reserve: host R latency %0d+%0d, W latency %0d, gaps %0d/%0d, back end %0d+%0d, early done %0d%%",
+                      csh_tb_top.u_host_mem.read_latency, csh_tb_top.u_host_mem.read_jitter,
+                      csh_tb_top.u_host_mem.write_latency, csh_tb_top.u_host_mem.ready_gap_pct,
+                      csh_tb_top.u_host_mem.valid_gap_pct, csh_tb_top.u_be.latency,
+                      csh_tb_top.u_be.latency_jitter, csh_tb_top.u_be.early_done_pct));
+  endtask
+
+  // I/O on one SQ, kept at its depth
+  task automatic reserve_io_thread(input int unsigned qid);
+    int unsigned batch;
+    batch = 0;
+    for (int unsigned n = 0; n < commands_of[qid] && !phase_stop; n++) begin
+      int unsigned uid;
+      int unsigned nsid;
+      int unsigned nlb;
+      int unsigned roll;
+      longint unsigned slba;
+      bit [7:0] opcode;
+      int prp1_offset;
+      int list_offset;
+      sqe_t sqe;
+
+      if (qid == victim_qid && n == victim_at) begin
+        csh_tb_top.u_drv.ring(qid);
+        batch = 0;
+        delete_and_recreate(qid);
+      end
+
+      if (csh_tb_top.u_drv.live_per_sq[qid] >= depth_of[qid] || csh_tb_top.u_drv.sq_free(qid) == 0 ||
+          batch >= max_batch) begin
+        csh_tb_top.u_drv.ring(qid);
+        batch = 0;
+        repeat ($urandom % 20) @(posedge csh_tb_top.clk);
+      end
+      while ((csh_tb_top.u_drv.live_per_sq[qid] >= depth_of[qid] || csh_tb_top.u_drv.sq_free(qid) == 0) &&
+             !phase_stop)
+        @(posedge csh_tb_top.clk);
+      if (phase_stop) break;
+
+      roll = $urandom % 100;
+      if (roll < flush_pct) begin
+        int unsigned targets[4];
+        targets = '{1, 2, 4, 32'hFFFF_FFFF};
+        sqe = csh_tb_top.u_drv.io_sqe(OPC_FLUSH, csh_tb_top.u_drv.take_cid(qid), targets[$urandom % 4], 0, 0, 0, 0);
+        csh_tb_top.u_drv.submit_sqe(qid, sqe, uid);
+      end else if (roll < flush_pct + fw_io_pct) begin
+        // Compare, Write Zeroes and Dataset Management are served by firmware
+        bit [7:0] others[3];
+        others = '{8'h05, 8'h08, 8'h09};
+        sqe = csh_tb_top.u_drv.io_sqe(others[$urandom % 3], csh_tb_top.u_drv.take_cid(qid), 1, 0, 0, 0, 0);
+        csh_tb_top.u_drv.submit_sqe(qid, sqe, uid);
+      end else begin
+        opcode = OPC_READ;
+        nsid = ($urandom % 2) ? 1 : 2;
+        nlb = pick_nlb(nsid);
+        slba = 0;
+        if (roll < flush_pct + fw_io_pct + bad_pct) begin
+          nsid = 3;
+          nlb = $urandom % 8;
+        end else if (roll < flush_pct + fw_io_pct + bad_pct + write_pct) begin
+          opcode = OPC_WRITE;
+          slba = next_write_lba[nsid];
+          next_write_lba[nsid] += nlb + 1;
+          if (next_write_lba[nsid] + 512 > csh_tb_top.u_ref.ns_size[nsid]) begin
+            opcode = OPC_READ;
+            slba = 0;
+          end
+        end else if ($urandom % 100 < readback_pct && writes_done.size() != 0) begin
+          extent_t target;
+          target = writes_done[$urandom % writes_done.size()];
+          nsid = target.nsid;
+          slba = target.slba;
+          nlb = target.nlb;
+        end else begin
+          slba = $urandom % (((nsid == 1) ? NS1_WRITE_BASE : NS2_WRITE_BASE) - nlb);
+        end
+        prp1_offset = ($urandom % 100 < prp1_offset_pct) ? 4 * ($urandom % 1024) : 0;
+        list_offset = ($urandom % 100 < list_offset_pct) ? 8 * ($urandom % 512) : 0;
+        csh_tb_top.u_drv.submit_io(qid, opcode, nsid, slba, nlb, prp1_offset, list_offset, uid);
+        if (opcode == OPC_WRITE && uid != 0) writes_open.push_back('{uid, nsid, slba, nlb});
+      end
+      io_submitted++;
+      batch++;
+      if ((io_submitted & 15) == 0) retire_writes();
+      if ($urandom % 8 == 0) repeat ($urandom % 40) @(posedge csh_tb_top.clk);
+    end
+    csh_tb_top.u_drv.ring(qid);
+    io_running--;
+  endtask
+
+  // One admin command, timed, with its status checked
+  task automatic reserve_admin_command();
+    longint unsigned start;
+    longint unsigned below_before;
+    longint unsigned latency;
+    bit              full_before;
+    int unsigned     roll;
+    sqe_t            sqe;
+    bit [14:0]       status;
+    bit [14:0]       expected;
+    bit [31:0]       dw0;
+    int unsigned     target;
+
+    start = cycle;
+    below_before = below_cycles;
+    full_before = io_held >= IO_LIMIT;
+    roll = $urandom % 100;
+    if (roll < 20) begin
+      identify_command();
+    end else begin
+      expected = ST_SUCCESS;
+      sqe = csh_tb_top.u_drv.admin_sqe(ADM_GET_FEATURES, 0);
+      sqe[10] = FID_NUM_QUEUES;
+      target = (roll < 20 + abort_pct) ? abort_target() : 0;
+      if (target != 0) begin
+        csh_tb_top.u_ref.allow_status(target, ST_ABORT_REQUESTED);
+        sqe = csh_tb_top.u_drv.admin_sqe(ADM_ABORT, 0);
+        sqe[10] = (32'(csh_tb_top.u_drv.results[target].cid) << 16) | csh_tb_top.u_drv.results[target].sqid;
+        aborts_sent++;
+      end else begin
+        case ($urandom % 4)
+          0: sqe[10] = FID_ARBITRATION;
+          1: begin
+            sqe = csh_tb_top.u_drv.admin_sqe(ADM_SET_FEATURES, 0);
+            sqe[10] = FID_ARBITRATION;
+            sqe[11] = $urandom & 32'hFFFF_FF07;
+          end
+          2: begin
+            if (coalescing) begin
+              sqe = csh_tb_top.u_drv.admin_sqe(ADM_SET_FEATURES, 0);
+              sqe[10] = FID_INT_COALESCING;
+              sqe[11] = (pick(0, max_agg_time) << 8) | pick(0, 7);
+            end else begin
+              sqe[10] = FID_INT_COALESCING;
+            end
+          end
+          default: begin
+            sqe = csh_tb_top.u_drv.admin_sqe(8'hC0 | 8'($urandom % 64), 0);
+            expected = ST_INVALID_OPCODE;
+          end
+        endcase
+      end
+      csh_tb_top.u_drv.admin(sqe, status, dw0);
+      if (status != expected)
+        tb_error($sformatf("random_reserve: admin opcode %02h completed with %s, expected %s", sqe[0][7:0],
+                           status_name(status), status_name(expected)));
+    end
+
+    latency = cycle - start;
+    if (latency > admin_latency_max) admin_latency_max = latency;
+    if (latency > ADMIN_LIMIT)
+      tb_error($sformatf("random_reserve: admin command took %0d cycles with %0d I/O commands held", latency,
+                         io_held));
+    admin_done++;
+    if (full_before && below_cycles == below_before) admin_while_full++;
+  endtask
+
+  task automatic reserve_admin_worker();
+    while (!admin_stop) begin
+      int unsigned gap;
+      gap = admin_gap / 2 + $urandom % admin_gap;
+      for (int unsigned i = 0; i < gap && !admin_stop; i++) @(posedge csh_tb_top.clk);
+      if (admin_stop) break;
+      reserve_admin_command();
+    end
+    workers_running--;
+  endtask
+
+  task automatic submit_aer();
+    sqe_t sqe;
+    int unsigned uid;
+    sqe = csh_tb_top.u_drv.admin_sqe(ADM_ASYNC_EVENT, csh_tb_top.u_drv.take_cid(0));
+    csh_tb_top.u_drv.admin_submit(sqe, uid);
+    if (uid != 0) aer_uids.push_back(uid);
+    aers_sent++;
+  endtask
+
+  // Firmware raises an event now and then, and the host sends a new AER
+  // for each one completed, up to the AER limit outstanding
+  task automatic reserve_aer_thread();
+    while (aer_uids.size() < aer_outstanding) submit_aer();
+    while (!admin_stop) begin
+      int unsigned uid;
+      bit ok;
+      for (int unsigned i = 0; i < aer_gap / 2 + $urandom % aer_gap && !admin_stop; i++) @(posedge csh_tb_top.clk);
+      if (admin_stop) break;
+      uid = aer_uids.pop_front();
+      csh_tb_top.u_fw.event_dw0 = {8'h00, 8'($urandom % 4), 8'($urandom), 8'($urandom % 8)};
+      csh_tb_top.u_fw.events_to_fire++;
+      csh_tb_top.u_drv.wait_done(uid, ADMIN_LIMIT, ok);
+      if (!ok) break;
+      expect_status(uid, ST_SUCCESS, "random_reserve AER");
+      if (csh_tb_top.u_drv.results[uid].dw0 != csh_tb_top.u_fw.event_dw0)
+        tb_error($sformatf("random_reserve: AER completed with DW0 %h, expected %h", csh_tb_top.u_drv.results[uid].dw0,
+                           csh_tb_top.u_fw.event_dw0));
+      if (io_held >= IO_LIMIT) aers_while_full++;
+      submit_aer();
+    end
+    workers_running--;
+  endtask
+
+  // The back end holds every done for a while, so no I/O context frees
+  task automatic reserve_hold_thread();
+    // The first hold starts once the queues are full, before much I/O is done
+    for (int unsigned w = 0; w < hold_windows && !admin_stop; w++) begin
+      wait_span((w == 0) ? pick(3000, 6000) : pick(5000, 60000));
+      if (admin_stop) break;
+      csh_tb_top.u_be.hold_done = 1'b1;
+      wait_span((w == 0) ? pick(15000, 30000) : pick(hold_span_max / 4, hold_span_max));
+      csh_tb_top.u_be.hold_done = 1'b0;
+      holds_done++;
+    end
+    csh_tb_top.u_be.hold_done = 1'b0;
+    workers_running--;
+  endtask
+
+  task automatic test_random_reserve();
+    longint unsigned start;
+    bit ok;
+
+    test_name = "random_reserve";
+    choose_reserve_settings();
+    next_write_lba[1] = NS1_WRITE_BASE;
+    next_write_lba[2] = NS2_WRITE_BASE;
+
+    csh_tb_top.apply_reset(10);
+    start_threads();
+    csh_tb_top.u_fw.check_id();
+    csh_tb_top.u_fw.enable_events(32'h0000_3FFF);
+    setup_namespaces();
+    csh_tb_top.u_apb.write(CSH_APB_AGG_TICK, agg_tick);
+    csh_tb_top.u_drv.program_vector(0, 1'b0);
+    stats_begin();
+    csh_tb_top.u_drv.enable(admin_size, ams);
+    create_queues();
+    reserve_clear();
+    reserve_watch = 1'b1;
+
+    // Traffic
+    phase_stop = 1'b0;
+    admin_stop = 1'b0;
+    io_running = qids.size();
+    foreach (qids[i]) begin
+      fork
+        automatic int unsigned qid = qids[i];
+        reserve_io_thread(qid);
+      join_none
+    end
+    workers_running = admin_workers + 2;
+    for (int unsigned w = 0; w < admin_workers; w++) begin
+      fork
+        reserve_admin_worker();
+      join_none
+    end
+    fork
+      reserve_aer_thread();
+      reserve_hold_thread();
+    join_none
+    start = cycle;
+    while (io_running != 0) begin
+      if (cycle - start >= RESERVE_MAX_CYCLE) phase_stop = 1'b1;
+      @(posedge csh_tb_top.clk);
+    end
+    admin_stop = 1'b1;
+    while (workers_running != 0) @(posedge csh_tb_top.clk);
+
+    // The AERs still held are answered
+    csh_tb_top.u_fw.events_to_fire = aer_uids.size();
+    foreach (aer_uids[i]) begin
+      csh_tb_top.u_drv.wait_done(aer_uids[i], ADMIN_LIMIT, ok);
+      if (ok) expect_status(aer_uids[i], ST_SUCCESS, "random_reserve AER at the end");
+    end
+    aer_uids.delete();
+
+    check_idle();
+    reserve_watch = 1'b0;
+    tb_info($sformatf("random_reserve: at most %0d I/O and %0d admin commands held at the ports, %0d cycles at the I/O limit and %0d below",
+                      io_held_max, admin_held_max, full_cycles, below_cycles));
+    tb_info($sformatf("random_reserve: %0d admin commands, %0d of them within a span at the I/O limit, slowest %0d cycles, %0d AERs, %0d answered at the limit, %0d done holds, %0d I/O submitted",
+                      admin_done, admin_while_full, admin_latency_max, aers_sent, aers_while_full, holds_done,
+                      io_submitted));
+    if (io_held_max < IO_LIMIT)
+      tb_error($sformatf("random_reserve: at most %0d I/O commands were held, the I/O limit of %0d was not reached",
+                         io_held_max, IO_LIMIT));
+    if (admin_while_full == 0) tb_error("random_reserve: no admin command ran within a span at the I/O limit");
+    if (io_held != 0 || admin_held != 0)
+      tb_error($sformatf("random_reserve: %0d I/O and %0d admin contexts still held at the ports at the end", io_held,
+                         admin_held));
+    end_test(1'b1);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Test selection
   // --------------------------------------------------------------------------
   function automatic bit owns(input string name);
@@ -1354,6 +1907,7 @@ module csh_random_tests;
       "random_control",
       "random_errors",
       "random_reset": return 1'b1;
+      "random_reserve": return 1'b1;
       default:        return 1'b0;
     endcase
   endfunction
@@ -1364,6 +1918,7 @@ module csh_random_tests;
       "random_control",
       "random_errors",
       "random_reset": fork test_random_mixed(name); join
+      "random_reserve": fork test_random_reserve(); join
       default:        tb_error($sformatf("random test %s has no body", name));
     endcase
   endtask

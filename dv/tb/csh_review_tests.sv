@@ -294,6 +294,179 @@ module csh_review_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // dr25_armed_cq_delete
+  // --------------------------------------------------------------------------
+  // CQ 5 aggregates eight entries or twenty ticks. It is deleted while three
+  // entries wait for their timed message, and created again with the same
+  // vector. The old arming must send nothing, and the new CQ counts its
+  // entries and its time from its own first entry.
+  localparam int unsigned ARMED_CQ        = 5;
+  localparam int unsigned ARMED_TICK      = 1000;
+  localparam int unsigned ARMED_THRESHOLD = 7;
+  localparam int unsigned ARMED_TIME      = 20;
+  localparam int unsigned ARMED_SLACK     = 400;
+
+  longint unsigned armed_messages[$];
+  bit              armed_watch;
+
+  task automatic watch_armed_vector();
+    longint unsigned seen;
+    seen = csh_tb_top.u_ref.vectors[ARMED_CQ].messages;
+    while (armed_watch) begin
+      @(posedge csh_tb_top.clk);
+      while (csh_tb_top.u_ref.vectors[ARMED_CQ].messages > seen) begin
+        armed_messages.push_back(cycle);
+        seen++;
+      end
+    end
+  endtask
+
+  task automatic armed_coalescing();
+    sqe_t sqe;
+    bit [14:0] status;
+    bit [31:0] dw0;
+    sqe = csh_tb_top.u_drv.admin_sqe(ADM_SET_FEATURES, 0);
+    sqe[10] = FID_INT_COALESCING;
+    sqe[11] = (ARMED_TIME << 8) | ARMED_THRESHOLD;
+    csh_tb_top.u_drv.admin(sqe, status, dw0);
+    if (status != ST_SUCCESS) tb_error($sformatf("dr25: Set Features coalescing ended with %s", status_name(status)));
+  endtask
+
+  // Reads on the armed pair, returning the cycle of the first CQ entry
+  task automatic armed_reads(input int unsigned count, output longint unsigned first_entry);
+    int unsigned uids[$];
+    longint unsigned posted;
+    bit ok;
+    posted = csh_tb_top.u_ref.cqs[ARMED_CQ].entries;
+    for (int unsigned n = 0; n < count; n++) begin
+      int unsigned uid;
+      csh_tb_top.u_drv.submit_io(ARMED_CQ, OPC_READ, 2, 64'($urandom % 4000), $urandom % 4, -1, -1, uid);
+      uids.push_back(uid);
+    end
+    csh_tb_top.u_drv.ring(ARMED_CQ);
+    while (csh_tb_top.u_ref.cqs[ARMED_CQ].entries == posted) @(posedge csh_tb_top.clk);
+    first_entry = cycle;
+    foreach (uids[i]) wait_status(uids[i], 40000, ST_SUCCESS, "dr25 read on CQ 5");
+  endtask
+
+  task automatic armed_delete();
+    bit [14:0] status;
+    csh_tb_top.u_drv.delete_sq(ARMED_CQ, status);
+    if (status != ST_SUCCESS) tb_error($sformatf("dr25: Delete I/O SQ ended with %s", status_name(status)));
+    csh_tb_top.u_drv.delete_cq(ARMED_CQ, status);
+    if (status != ST_SUCCESS) tb_error($sformatf("dr25: Delete I/O CQ ended with %s", status_name(status)));
+    // The deletion clears the count, so these entries are never signalled
+    csh_tb_top.u_ref.vectors[ARMED_CQ].owed = 0;
+  endtask
+
+  task automatic armed_create();
+    bit [14:0] status;
+    csh_tb_top.u_drv.create_cq(ARMED_CQ, 16, ARMED_CQ, 1'b1, status);
+    if (status != ST_SUCCESS) tb_error($sformatf("dr25: Create I/O CQ ended with %s", status_name(status)));
+    csh_tb_top.u_drv.create_sq(ARMED_CQ, 16, ARMED_CQ, 0, status);
+    if (status != ST_SUCCESS) tb_error($sformatf("dr25: Create I/O SQ ended with %s", status_name(status)));
+    armed_coalescing();
+  endtask
+
+  function automatic void expect_no_message(input string what);
+    if (armed_messages.size() != 0)
+      tb_error($sformatf("dr25: vector %0d message at cycle %0d %s", ARMED_CQ, armed_messages[0], what));
+    armed_messages.delete();
+  endfunction
+
+  // Five entries on a fresh CQ stay below the threshold, so the one message
+  // is the timed one, counted from the first of them
+  task automatic expect_fresh_timer(input string what);
+    longint unsigned first_entry;
+    longint unsigned earliest;
+    longint unsigned latest;
+    armed_messages.delete();
+    armed_reads(5, first_entry);
+    earliest = first_entry + (ARMED_TIME - 1) * ARMED_TICK - ARMED_SLACK;
+    latest = first_entry + ARMED_TIME * ARMED_TICK + 33 + ARMED_SLACK;
+    while (cycle < latest + 2 * ARMED_TICK) @(posedge csh_tb_top.clk);
+    if (armed_messages.size() != 1)
+      tb_error($sformatf("dr25: %s: %0d messages on vector %0d for five entries from cycle %0d, expected one timed message",
+                         what, armed_messages.size(), ARMED_CQ, first_entry));
+    else if (armed_messages[0] < earliest || armed_messages[0] > latest)
+      tb_error($sformatf("dr25: %s: timed message at cycle %0d, expected %0d to %0d from the first entry at %0d",
+                         what, armed_messages[0], earliest, latest, first_entry));
+    else
+      tb_info($sformatf("dr25: %s: timed message %0d cycles after the first entry", what,
+                        armed_messages[0] - first_entry));
+    armed_messages.delete();
+  endtask
+
+  task automatic test_dr25();
+    longint unsigned armed_at;
+    longint unsigned deadline;
+    longint unsigned first_entry;
+    longint unsigned start;
+
+    bring_up(16);
+    csh_tb_top.u_ref.msix_aggregated = 1'b1;
+    csh_tb_top.u_host_mem.ready_gap_pct = 20;
+    csh_tb_top.u_host_mem.valid_gap_pct = 20;
+    csh_tb_top.u_buf_mem.ready_gap_pct = 20;
+    csh_tb_top.u_buf_mem.valid_gap_pct = 20;
+    csh_tb_top.u_be.latency = 40;
+    csh_tb_top.u_be.cmd_gap_pct = 20;
+    csh_tb_top.u_be.slot_gap_pct = 20;
+    csh_tb_top.u_be.chunk_gap_pct = 20;
+    csh_tb_top.u_be.done_gap_pct = 20;
+    csh_tb_top.u_axil.skew_pct = 20;
+    csh_tb_top.u_axil.resp_gap_pct = 20;
+    csh_tb_top.u_apb.idle_gap_pct = 20;
+    csh_tb_top.u_apb.write(CSH_APB_AGG_TICK, ARMED_TICK);
+    csh_tb_top.u_drv.program_vector(ARMED_CQ, 1'b0);
+    armed_create();
+    armed_watch = 1'b1;
+    fork
+      watch_armed_vector();
+    join_none
+
+    // Armed CQ deleted, its old deadline passing while it is absent
+    armed_reads(3, armed_at);
+    deadline = armed_at + ARMED_TIME * ARMED_TICK + 33;
+    expect_no_message("below the threshold and before the time");
+    armed_delete();
+    if (cycle + ARMED_TICK + ARMED_SLACK > deadline)
+      tb_error($sformatf("dr25: deletion ended at cycle %0d, too close to the deadline %0d of the armed CQ", cycle,
+                         deadline));
+    while (cycle < deadline + 2 * ARMED_TICK) @(posedge csh_tb_top.clk);
+    expect_no_message("after its CQ was deleted");
+    armed_create();
+    expect_fresh_timer("CQ created after the old deadline");
+
+    // Armed CQ deleted and created again before its old deadline
+    armed_reads(3, armed_at);
+    deadline = armed_at + ARMED_TIME * ARMED_TICK + 33;
+    expect_no_message("below the threshold and before the time");
+    armed_delete();
+    expect_no_message("while its CQ was deleted");
+    armed_create();
+    start = cycle;
+    if (start + ARMED_SLACK > armed_at + (ARMED_TIME - 1) * ARMED_TICK)
+      tb_error($sformatf("dr25: CQ created again at cycle %0d, after the old deadline of the entry at %0d", start,
+                         armed_at));
+    if (start < armed_at + ARMED_TICK + ARMED_SLACK)
+      tb_error($sformatf("dr25: CQ created again at cycle %0d, too soon after the entry at %0d to tell the deadlines apart",
+                         start, armed_at));
+    expect_no_message("before the re-created CQ had an entry");
+    expect_fresh_timer("CQ created before the old deadline");
+
+    // Traffic goes on, eight entries reaching the threshold
+    armed_reads(8, first_entry);
+    start = cycle;
+    while (armed_messages.size() == 0 && cycle - start < 4 * ARMED_TICK) @(posedge csh_tb_top.clk);
+    if (armed_messages.size() != 1 || armed_messages[0] > first_entry + (ARMED_TIME - 1) * ARMED_TICK)
+      tb_error($sformatf("dr25: eight entries from cycle %0d gave %0d messages, expected one at the threshold",
+                         first_entry, armed_messages.size()));
+    armed_watch = 1'b0;
+    end_test(1'b1);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Test selection
   // --------------------------------------------------------------------------
   function automatic bit owns(input string name);
@@ -301,6 +474,7 @@ module csh_review_tests;
       "dr17_sq_head_lag":      return 1'b1;
       "dr18_cq_release_burst": return 1'b1;
       "doorbell_cq_delete_race": return 1'b1;
+      "dr25_armed_cq_delete":  return 1'b1;
       default:                 return 1'b0;
     endcase
   endfunction
@@ -310,6 +484,7 @@ module csh_review_tests;
       "dr17_sq_head_lag":      test_dr17();
       "dr18_cq_release_burst": test_dr18();
       "doorbell_cq_delete_race": test_cq_delete_race();
+      "dr25_armed_cq_delete":  test_dr25();
       default:                 tb_error($sformatf("review test %s has no body", name));
     endcase
   endtask

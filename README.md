@@ -114,7 +114,7 @@ PRP layouts, latencies and backpressure.
 | SQ reads of up to eight entries within wrap, page and tail | `fetch_width`, `read_qsize2_wrap`, `random_mixed` |
 | Read, Write and Flush parsing with its checks, FUA, both LBA sizes, MDTS | `parse_errors`, `write_basic`, `cmd_flush_fua`, `cmd_lba_formats`, `cmd_mdts_limit`, `random_mixed`, `random_control` |
 | Admin and other commands to firmware, firmware DMA both ways | `identify_fw_dma`, `fw_dma_identify`, `fw_dma_to_buffer`, `fw_stray_completion`, `random_mixed`, `random_control` |
-| 256 contexts with an admin reserve of eight | `dr08_admin_reserve`, `aer_admin_reserve` |
+| 256 contexts with an admin reserve of eight | `dr08_admin_reserve`, `aer_admin_reserve`, `random_reserve` |
 | PRP1, PRP2, lists at offsets, chained lists, offset errors | `prp_chain_across_page`, `prp_list_offset_chain`, `prp_entry_offset`, `random_mixed`, `random_control` |
 | Host DMA engine with read tags, residue store and realigner | `read_many`, `perf_seq_read`, `perf_seq_write`, `perf_seq_write_dword`, `random_mixed` |
 | Completion engine with per-SQ lists, phase tags, SQ head, CQ-full backpressure | `cq_full_pending`, `dr18_cq_release_burst`, `chunk_return_held`, `random_mixed` |
@@ -200,8 +200,8 @@ dv/tests/known_issues.txt lists no test.
 | Property 4 (PRP ranges) | The segment and read-split proofs are unbounded, but prp_map stops at depth 16, one step before the first chunk resolved from a list entry. A chained list is reached only by the narrowed cover task prp_chain_cover (step 30). |
 | Property 6 (context ownership) | Exclusive allocation is proved for all depths (cmd_freelist). The whole-unit ownership proof cmd_owner stops at depth 26, and the reuse of a context at step 31 is reached only by cmd_cover. |
 | Proof sizes | The cpl proofs give queues 2 to 4 entries and the fetch proof 1 to 16, so multi-page queues are explored in simulation only. |
-| Design-review coverage | DR-16 is covered for a stale R beat and a stale `be_done` but not for a stale B response, which the block never takes with no write outstanding. DR-25 (an armed CQ deleted) is covered by a unit test only. |
-| Random tests | The random tests never fill the 248 I/O contexts to reach the admin reserve, and they do not inject SQ fetch errors, CQ write errors or MSI-X write errors, nor drive the BEYOND and NOT_READY doorbell reasons. Directed tests cover each of these. |
+| Design-review coverage | DR-16 is covered for a stale R beat and a stale `be_done` but not for a stale B response, which the block never takes with no write outstanding. |
+| Random tests | The random tests do not inject SQ fetch errors, CQ write errors or MSI-X write errors, nor drive the BEYOND and NOT_READY doorbell reasons. Directed tests cover each of these. `random_reserve` fills the 248 I/O contexts, but it sees a command only from its descriptor or mailbox pop to its done or firmware completion, so the count it holds to the I/O limit is a lower bound of the block's own. |
 | PRP lookup | The list-window lookup handles one chunk at a time in six steps. It sustains one chunk per 6 cycles, far above the one per 128 cycles the targets need, but it is not a full pipeline. |
 | Build time | The largest generated C++ file of the csh_regs unit testbench takes 70 s of CPU time to compile, because its tests run in one process and share the order of random draws. |
 | CI time | A whole `.ci/run` of this revision in a clean clone took 52 minutes (3,129 s) on the shared 8-core machine used here, with two layouts, a synthesis and a gate-level build running beside it. |
