@@ -1515,7 +1515,7 @@ module csh_random_tests;
       foreach (qids[i]) if (qids[i] == qid) used = 1'b1;
       if (!used) qids.push_back(qid);
     end
-    total = pick(900, 1600);
+    total = pick(700, 1200);
     reach = 0;
     foreach (qids[i]) begin
       int unsigned qid;
@@ -1549,7 +1549,7 @@ module csh_random_tests;
     bad_pct = pick(0, 3);
     fw_io_pct = pick(0, 4);
     readback_pct = pick(0, 30);
-    large_pct = pick(0, 3);
+    large_pct = pick(0, 4);
     prp1_offset_pct = pick(0, 50);
     list_offset_pct = pick(0, 50);
     abort_pct = pick(0, 25);
@@ -1576,7 +1576,7 @@ module csh_random_tests;
     csh_tb_top.u_buf_mem.valid_gap_pct = pick(0, 35);
 
     // A slow back end
-    csh_tb_top.u_be.latency = pick(4000, 9000);
+    csh_tb_top.u_be.latency = pick(12000, 25000);
     csh_tb_top.u_be.latency_jitter = pick(0, 3000);
     csh_tb_top.u_be.shuffle = $urandom % 4 != 0;
     csh_tb_top.u_be.early_done_pct = ($urandom % 2) ? pick(1, 40) : 0;
@@ -1659,9 +1659,10 @@ module csh_random_tests;
         sqe = csh_tb_top.u_drv.io_sqe(others[$urandom % 3], csh_tb_top.u_drv.take_cid(qid), 1, 0, 0, 0, 0);
         csh_tb_top.u_drv.submit_sqe(qid, sqe, uid);
       end else begin
+        // Short transfers, so that the back end and not the host bus limits
         opcode = OPC_READ;
-        nsid = ($urandom % 2) ? 1 : 2;
-        nlb = pick_nlb(nsid);
+        nsid = ($urandom % 10 == 0) ? 2 : 1;
+        nlb = ($urandom % 100 < large_pct) ? pick_nlb(nsid) : (nsid == 1) ? $urandom % 4 : 0;
         slba = 0;
         if (roll < flush_pct + fw_io_pct + bad_pct) begin
           nsid = 3;
@@ -1761,6 +1762,7 @@ module csh_random_tests;
       tb_error($sformatf("random_reserve: admin command took %0d cycles with %0d I/O commands held", latency,
                          io_held));
     admin_done++;
+    admin_sent++;
     if (full_before && below_cycles == below_before) admin_while_full++;
   endtask
 
