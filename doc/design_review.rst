@@ -155,8 +155,8 @@ figure, the table reports no results.
      - High, hang
      - Context credits are taken at fetch, so allocation never waits. A
        reserve of contexts is kept for the admin queue.
-     - Top-level tests ``dr08_admin_reserve`` and ``aer_admin_reserve``. Unit
-       test ``fetch_credits``.
+     - Top-level tests ``dr08_admin_reserve``, ``aer_admin_reserve`` and
+       ``random_reserve``. Unit test ``fetch_credits``.
    * - DR-9
      - A 128 KiB Write with a dword-offset PRP1 needs two buffer beats per host
        beat, which caps the read channel at 16 bytes per cycle against the
