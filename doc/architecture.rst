@@ -1,3 +1,8 @@
+.. ============================================================================
+.. architecture.rst
+.. Block structure, RAMs and flows of csh_nvme
+.. ============================================================================
+
 =====================================
 Cashel-NVMe Architecture
 =====================================
@@ -24,26 +29,28 @@ The units are listed in the following table.
 =========  ==============================  ==============================================
 Module     Owns                            Job
 =========  ==============================  ==============================================
-csh_regs   BAR0 registers, SQ tail RAM     CAP, VS, CC, CSTS, AQA, ASQ, ACQ; enable,
-                                           disable and shutdown sequencing; doorbell checks
+csh_regs   BAR0 registers, SQ tail RAM     CAP, VS, CC, CSTS, AQA, ASQ and ACQ with the
+                                           enable, disable and shutdown sequences, and
+                                           doorbell checks
 csh_qctx   Queue attribute RAM, valid      Queue primitives, admin pair creation, shared
            and deleting bits               row read port
-csh_fetch  SQ row RAMs (fetch pointer,    RR and WRR arbitration, SQ reads of up to eight
+csh_fetch  SQ row RAMs (fetch pointer,     RR and WRR arbitration, SQ reads of up to eight
            class, issued and retired       entries, context credits, per-SQ in-flight
            counts), staging ring, credits  counts, fetch sequence numbers
 csh_cmd    Context table RAM, free list    Field checks, context allocation, dispatch,
                                            command tracker
-csh_prp    PRP RAM                         PRP row write before release, chunk resolution,
-                                           list windows and chained lists
+csh_prp    PRP pointer, chained pointer    PRP row write before release, chunk resolution,
+           and list window RAMs            list windows and chained lists
 csh_dma    Read tags, residue store,       Host read and write movers, buffer master,
            chunk tables, host write queue  realignment, MSI-X lookup
 csh_be     Descriptor and abort queues     Back-end ports
-csh_cpl    CQ and SQ row RAMs, record      CQ head checks, pending lists, scheduler,
-           RAM with pending lists          CQ entries, SQ head reporting, frees
-csh_irq    MSI-X table, mask and PBA       Aggregation, masking, message tokens
-           flops, aggregation row RAM
-csh_fw     Mailbox RAM, abort slots,       APB map, queue primitives for firmware,
-           error capture                   firmware completions and DMA, events
+csh_cpl    CQ and SQ row RAMs, attribute   CQ head checks, pending lists, scheduler,
+           copy, record RAM with pending   CQ entries, SQ head reporting, frees
+           lists
+csh_irq    MSI-X table RAM, mask and PBA   Aggregation, masking, message tokens
+           flops, aggregation row RAMs
+csh_fw     Mailbox RAM, DMA return FIFO,   APB map, queue primitives for firmware,
+           abort slots, error capture      firmware completions and DMA, events
 =========  ==============================  ==============================================
 
 2 Sizes
@@ -84,32 +91,45 @@ the address. The fakeram macros have no write mask, so a partial update of a
 row is a read-modify-write inside the owner unit. The project's own
 simulation models of the macros power up with random contents.
 
+A RAM wider than its macro is tiled from macros placed side by side, and the
+top bits of the last one are left unused. The wrappers would stack macros
+for a RAM deeper than its macro, but none is at the sizes of section 2.
+Several smaller RAMs are placed in macros as well. The CQ attribute copy of
+``csh_cpl`` is the only RAM in the table that stays in the flop array of
+``csh_ram_1r1w``. Shapes are given as elaborated at the sizes of section 2.
+
 The RAMs are listed in the following table.
 
 ======================  =========  ==============  ==========================
 RAM                     Owner      Shape           Macro
 ======================  =========  ==============  ==========================
-Context table           csh_cmd    256 x 256       fakeram7_256x256
-Free list               csh_cmd    512 x 8         fakeram_512x8
-PRP rows and windows    csh_prp    256 x 640       fakeram7_256x256, tiled
-Completion records      csh_cpl    256 x 95        fakeram_256x128
-Pending-list links      csh_cpl    256 x 8         fakeram_512x8
-Queue attributes        csh_qctx   64 x 256        fakeram7_64x256
-SQE staging ring        csh_fetch  64 x 256        fakeram7_64x256
-Mailbox                 csh_fw     32 x 256        fakeram7_64x256
-Per-tag residue         csh_dma    32 x 224        fakeregfile_32x46, tiled
-MSI-X address and data  csh_irq    33 x 96         flops
-SQ tail                 csh_regs   33 x 12         fakeregfile_64x64
-SQ pick rows            csh_fetch  33 x 23         fakeregfile_64x64
-SQ retire rows          csh_fetch  33 x 9          fakeregfile_64x64
-SQ issued count copy    csh_fetch  33 x 9          fakeregfile_64x64
-SQ slot table           csh_fetch  32 x 12         fakeregfile_32x46
-SQ rows (completion)    csh_cpl    33 x 51         fakeregfile_64x64
-CQ rows                 csh_cpl    33 x 25         fakeregfile_64x64
-Pending-list links      csh_cpl    256 x 8         fakeram_512x8
-Aggregation counts      csh_irq    33 x 8          fakeregfile_64x64
-Aggregation deadlines   csh_irq    33 x 10         fakeregfile_64x64
-Newest SQ slot          csh_cmd    33 x 12         fakeregfile_64x64
+SQ tail                 csh_regs   33 x 12         1 x fakeregfile_64x64
+Queue attributes        csh_qctx   64 x 256        1 x fakeram7_64x256
+SQ pick rows            csh_fetch  33 x 23         1 x fakeregfile_64x64
+SQ retire rows          csh_fetch  33 x 9          1 x fakeregfile_64x64
+SQ issued count copy    csh_fetch  33 x 9          1 x fakeregfile_64x64
+SQE staging ring        csh_fetch  64 x 256        1 x fakeram7_64x256
+SQ slot table           csh_fetch  32 x 12         1 x fakeregfile_32x46
+Context table           csh_cmd    256 x 204       1 x fakeram7_256x256
+Free list               csh_cmd    256 x 8         1 x fakeram_512x8
+Newest SQ slot          csh_cmd    33 x 12         1 x fakeregfile_64x64
+PRP pointers            csh_prp    256 x 128       1 x fakeram_256x128
+Chained pointers        csh_prp    256 x 54        1 x fakeram_256x64
+List window bank 0      csh_prp    256 x 221       1 x fakeram7_256x256
+List window bank 1      csh_prp    256 x 221       1 x fakeram7_256x256
+Read tag rows           csh_dma    32 x 85         2 x fakeregfile_32x46
+Per-tag residue         csh_dma    32 x 224        5 x fakeregfile_32x46
+Descriptor queue        csh_be     8 x 174         4 x fakeregfile_32x46
+SQ rows (completion)    csh_cpl    33 x 46         1 x fakeregfile_64x64
+CQ rows                 csh_cpl    33 x 25         1 x fakeregfile_64x64
+CQ attribute copy       csh_cpl    33 x 64         flops
+Completion records      csh_cpl    256 x 95        1 x fakeram_256x128
+Pending-list links      csh_cpl    256 x 8         1 x fakeram_512x8
+MSI-X table             csh_irq    33 x 96         2 x fakeregfile_64x64
+Aggregation counts      csh_irq    33 x 8          1 x fakeregfile_64x64
+Aggregation deadlines   csh_irq    33 x 10         1 x fakeregfile_64x64
+Mailbox                 csh_fw     64 x 256        1 x fakeram7_64x256
+DMA return FIFO         csh_fw     16 x 29         1 x fakeregfile_32x46
 ======================  =========  ==============  ==========================
 
 3.1 Per-queue state

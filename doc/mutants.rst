@@ -1,3 +1,8 @@
+.. ============================================================================
+.. mutants.rst
+.. One-line RTL faults and the tests that catch them
+.. ============================================================================
+
 =====================================
 Cashel-NVMe Mutants
 =====================================
