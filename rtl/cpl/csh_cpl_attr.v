@@ -34,7 +34,7 @@ module csh_cpl_attr (
   `include "csh_clog2.vh"
 
   localparam ATTR_AW = csh_clog2(NUM_QUEUES);
-  localparam ATTR_SHAPE = (NUM_QUEUES * CSH_CPL_ATTR_W <= CSH_FLOP_RAM_MAX_BITS) ? CSH_SHAPE_FLOP : CSH_SHAPE_RF_64X64;
+  localparam ATTR_SHAPE = (NUM_QUEUES <= 16) ? CSH_SHAPE_FLOP : CSH_SHAPE_RF_64X64;
 
   input wire clk;
   input wire rst_n;
