@@ -94,9 +94,9 @@ simulation models of the macros power up with random contents.
 A RAM wider than its macro is tiled from macros placed side by side, and the
 top bits of the last one are left unused. The wrappers would stack macros
 for a RAM deeper than its macro, but none is at the sizes of section 2.
-Several smaller RAMs are placed in macros as well. The CQ attribute copy of
-``csh_cpl`` is the only RAM in the table that stays in the flop array of
-``csh_ram_1r1w``. Shapes are given as elaborated at the sizes of section 2.
+Smaller RAMs that hold per-queue or per-command rows are placed in macros
+as well, so no multi-bit per-queue field is kept in flops. Shapes are given
+as elaborated at the sizes of section 2.
 
 The RAMs are listed in the following table.
 
@@ -122,7 +122,7 @@ Per-tag residue         csh_dma    32 x 224        5 x fakeregfile_32x46
 Descriptor queue        csh_be     8 x 174         4 x fakeregfile_32x46
 SQ rows (completion)    csh_cpl    33 x 46         1 x fakeregfile_64x64
 CQ rows                 csh_cpl    33 x 25         1 x fakeregfile_64x64
-CQ attribute copy       csh_cpl    33 x 64         flops
+CQ attribute copy       csh_cpl    33 x 64         1 x fakeregfile_64x64
 Completion records      csh_cpl    256 x 95        1 x fakeram_256x128
 Pending-list links      csh_cpl    256 x 8         1 x fakeram_512x8
 MSI-X table             csh_irq    33 x 96         2 x fakeregfile_64x64
