@@ -95,8 +95,7 @@ A RAM wider than its macro is tiled from macros placed side by side, and the
 top bits of the last one are left unused. The wrappers would stack macros
 for a RAM deeper than its macro, but none is at the sizes of section 2.
 Smaller RAMs that hold per-queue or per-command rows are placed in macros
-as well, so no multi-bit per-queue field is kept in flops. Shapes are given
-as elaborated at the sizes of section 2.
+as well. Shapes are given as elaborated at the sizes of section 2.
 
 The RAMs are listed in the following table.
 
