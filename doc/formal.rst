@@ -47,7 +47,8 @@ Model                          Contents                                    Used 
 ``csh_formal_ram_sp.v``        None, every read returns a free value       fetch (staging RAM),
                                                                            cpl_cq, cpl_cover
 ``csh_formal_ram_sp_exact.v``  Every row in flops                          cmd_owner, cmd_freelist,
-                                                                           cpl_records
+                                                                           cpl_records,
+                                                                           cpl_records_cover
 ``csh_formal_ram_sp_watch.v``  One row at a symbolic address in flops,     prp_map
                                every other row reads a free value
 =============================  ==========================================  ========================
@@ -153,8 +154,8 @@ requirement each one covers.
        entry carrying its own SQID, CID, status and dwords, in the order of
        its SQ, and is dropped only for a deleting SQ or a stopping
        controller (``a_rec_*``, section 2.1)
-     - smtbmc bmc
-     - 12
+     - abc bmc3
+     - 20
    * - prp_segments
      - csh_prp_lookup
      - Segment 0 of a resolved chunk is not longer than the chunk, is not
@@ -174,12 +175,12 @@ requirement each one covers.
      - smtbmc bmc, bitwuzla
      - 16
    * - cmd_cover, cmd_freelist_cover, cmd_stamp_cover, prp_map_cover,
-       prp_chain_cover, dma_rd_cover, cpl_cover
+       prp_chain_cover, dma_rd_cover, cpl_cover, cpl_records_cover
      - as above
      - Every cover point of the wrapper is reached within the depth (section
        5)
-     - smtbmc cover (cpl_cover with yices)
-     - 34, 30, 12, 18, 32, 70, 40
+     - smtbmc cover (cpl_cover and cpl_records_cover with yices)
+     - 34, 30, 12, 18, 32, 70, 40, 20
 
 A bounded proof shows that no counterexample exists within the stated
 number of cycles after reset and is not a proof for longer runs. The
@@ -197,7 +198,8 @@ did not finish either (section 2.2).
 The abc bmc3 engine was slower than smtbmc with bitwuzla past step 28 on
 ``csh_cmd`` and past step 16 on ``csh_prp``, and the cost of each further
 step roughly doubles on both, which sets the depths of cmd_owner and
-prp_map.
+prp_map. On ``csh_cpl`` it is the faster engine (section 2.1), so
+cpl_records uses it.
 
 2.1 Completion engine proofs
 ----------------------------

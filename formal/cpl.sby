@@ -4,40 +4,48 @@
 # ============================================================================
 
 [tasks]
-cover
-cq_prove     cq prove
-records_prove records prove
-records_bmc  records bmc
+cover         guide_free
+cq_prove      prove
+records_prove prove
+records_bmc
+records_cover cover
 
 [options]
 cover: mode cover
 cover: depth 40
+records_cover: depth 20
 prove: mode prove
-prove: depth 4
+cq_prove: depth 4
 records_prove: depth 2
-bmc: mode bmc
-records_bmc: depth 12
+records_bmc: mode bmc
+records_bmc: depth 20
 timeout 840
 
 [engines]
 cover: smtbmc yices
-bmc: smtbmc yices
 prove: smtbmc yices
+records_bmc: abc bmc3
 
 [script]
-cq:      read_slang -I include -f cpl.f csh_formal_ram_sp.v --top csh_cpl_formal
-records: read_slang -D CPL_RECORD_LEMMAS -I include -f cpl.f csh_formal_ram_sp_exact.v --top csh_cpl_formal
-cover:   read_slang -D CPL_COVER_GUIDE -I include -f cpl.f csh_formal_ram_sp.v --top csh_cpl_formal
+cq_prove:      read_slang -I include -f cpl.f csh_formal_ram_sp.v --top csh_cpl_formal
+records_prove: read_slang -D CPL_RECORD_LEMMAS -I include -f cpl.f csh_formal_ram_sp_exact.v --top csh_cpl_formal
+records_bmc:   read_slang -I include -f cpl.f csh_formal_ram_sp_exact.v --top csh_cpl_formal
+records_cover: read_slang -D CPL_COVER_GUIDE -I include -f cpl.f csh_formal_ram_sp_exact.v --top csh_cpl_formal
+guide_free:    read_slang -D CPL_COVER_GUIDE -I include -f cpl.f csh_formal_ram_sp.v --top csh_cpl_formal
 prep -top csh_cpl_formal
 flatten
-cq:      chformal -remove c:*a_rec_*
-records: chformal -assert2assume c:*a_cq_* c:*a_sq_* c:*a_lemma_*
-cover: memory_map -formal
-prove: memory_map -formal
-bmc: memory_map -formal
+cq_prove:      chformal -remove c:*a_rec_*
+records_prove: chformal -assert2assume c:*a_cq_* c:*a_sq_* c:*a_lemma_*
+records_bmc:   chformal -remove c:*a_cq_* c:*a_sq_* c:*a_lemma_*
+memory_map -formal
 prove: opt_clean
 cover: opt_clean
 cover: chformal -assert -remove
+records_cover: chformal -cover -remove c:*c_cq_* c:*c_sq_*
+records_bmc:   setundef -undriven -anyseq
+records_bmc:   opt -full
+records_bmc:   techmap
+records_bmc:   opt -fast
 setundef -anyseq
 
 [files]

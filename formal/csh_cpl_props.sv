@@ -461,4 +461,13 @@ module csh_cpl_props #(
   c_rec_dropped :
   cover property (@(posedge clk) rst_n && free_valid && !posted_q[free_ctx]);
 
+  c_rec_entry :
+  cover property (@(posedge clk) rst_n && pop_entry);
+
+  c_rec_freed :
+  cover property (@(posedge clk) rst_n && free_valid && posted_q[free_ctx]);
+
+  c_rec_list_next :
+  cover property (@(posedge clk) rst_n && post && !last_s2);
+
 endmodule

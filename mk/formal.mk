@@ -16,6 +16,12 @@ FORMAL_TIMEOUT ?= 900
 
 FORMAL_PROOFS :=
 
+FORMAL_PROOFS += cpl_records
+cpl_records_SBY    := cpl.sby
+cpl_records_TASK   := records_bmc
+cpl_records_ENGINE := abc_bmc3
+cpl_records_DEPTH  := 20
+
 FORMAL_PROOFS += cmd_cover
 cmd_cover_SBY    := cmd.sby
 cmd_cover_TASK   := cover
@@ -76,12 +82,6 @@ prp_chain_cover_TASK   := chain_cover
 prp_chain_cover_ENGINE := smtbmc_cover
 prp_chain_cover_DEPTH  := 32
 
-FORMAL_PROOFS += cpl_records
-cpl_records_SBY    := cpl.sby
-cpl_records_TASK   := records_bmc
-cpl_records_ENGINE := smtbmc_bmc
-cpl_records_DEPTH  := 12
-
 FORMAL_PROOFS += fetch_bmc
 fetch_bmc_SBY    := fetch.sby
 fetch_bmc_TASK   := bmc
@@ -117,6 +117,12 @@ prp_segments_SBY    := prp.sby
 prp_segments_TASK   := prove
 prp_segments_ENGINE := smtbmc_k-induction
 prp_segments_DEPTH  := unbounded
+
+FORMAL_PROOFS += cpl_records_cover
+cpl_records_cover_SBY    := cpl.sby
+cpl_records_cover_TASK   := records_cover
+cpl_records_cover_ENGINE := smtbmc_cover
+cpl_records_cover_DEPTH  := 20
 
 FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_PROOFS)))
 
