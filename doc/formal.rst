@@ -281,31 +281,84 @@ of the CQ, SQ
 and attribute RAM models to the reference whenever no operation holds them,
 keep the pending attribute read away from a valid copy, and give the
 contents of each pipeline stage. The ``a_rec_lemma_*`` lemmas, read only by
-cpl_records, number the records of each SQ list in a shadow of the wrapper
-and tie the record RAM, the link RAM, the list fields of the SQ rows, the
-output queue and the free register to the reference. cpl_cq uses the free
-model of ``csh_ram_sp`` for the record and link RAMs and drops the
-``a_rec_*`` assertions. cpl_records uses the model that holds every row.
-It assumes the assertions that cpl_cq proves (``a_cq_*``, ``a_sq_*``,
-``a_lemma_*``), which is sound because the free model allows every
-behaviour of the exact one.
+the induction task ``records_prove``, number the records of each SQ list in
+a shadow of the wrapper and tie the record RAM, the link RAM, the list
+fields of the SQ rows, the output queue and the free register to the
+reference. cpl_cq uses the free model of ``csh_ram_sp`` for the record and
+link RAMs and drops the ``a_rec_*`` assertions. cpl_records and
+cpl_records_cover use the model that holds every row. cpl_records drops the
+assertions that cpl_cq proves (``a_cq_*``, ``a_sq_*``, ``a_lemma_*``),
+which is sound because the free model allows every behaviour of the exact
+one, and it does not read the record lemmas, which a bounded proof does not
+need.
 
-cpl_records is not unbounded. Its k-induction task (``records_prove``,
-depth 2) passed the base case, but the induction step was still undecided
-when the 840-second limit was reached, in two runs with Yices on a host
-with a load average of about 36 (the second with the cpl_cq assertions
-assumed) and in one run each with Bitwuzla and Boolector. Every
-counterexample to induction found before that was removed by a lemma, and
-the lemmas are kept. ``make formal`` therefore runs the bounded task
-``records_bmc`` at depth 12, the deepest that finished in a few minutes on
-that host (step 11 alone took 4.5 minutes). This is a miss: in the cover
-traces the first CQ entry is written at step 15 and the first free follows
-at step 16 (a cover run without the guide also found the first full CQ
-at step 18), so
-within depth 12 the assertions on entries and frees (``a_rec_free_*``,
-``a_rec_entry_*``, ``a_rec_order``) are never exercised, and only the list
-properties of the records taken are checked. The entry and free properties
-are checked in simulation by the binds of section 6.
+cpl_records is a bounded proof of depth 20 (steps 0 to 19) with abc bmc3.
+The cover task cpl_records_cover reads the same wrapper with the same RAM
+models and the cover guide, and shows that this depth reaches the events
+that the record properties are about. The covers and the first step of
+each are listed in the following table.
+
+=====================  =================================================  ======
+Cover                  Case                                               Step
+=====================  =================================================  ======
+``c_rec_entry``        CQ entry taken by ``csh_dma_wr``                   15
+``c_rec_dropped``      Record freed without an entry                      16
+``c_rec_freed``        Record freed after its CQ entry                    16
+``c_rec_list_next``    Entry posted while a later record of its SQ waits  17
+=====================  =================================================  ======
+
+Within depth 20 the assertions on entries, frees and list order
+(``a_rec_free_*``, ``a_rec_entry_*``, ``a_rec_order``, ``a_rec_link``) are
+therefore exercised. The proof says nothing about states first reached
+after step 19, such as the second wrap of a CQ (step 30 in cpl_cover) or a
+list longer than the records taken by then.
+
+The depth is set by the engine. With the record lemmas asserted, smtbmc
+with Yices took 4.5 minutes for step 11 alone. Without them it reached
+step 17 in 3 minutes 20 seconds, and abc bmc3 reached step 19 in 194
+seconds, on a host with a load average of about 15. From step 16 on, each
+further step about doubles the time of abc bmc3, so depth 21 would need
+about 6 minutes more.
+
+The record link is not unbounded. Two k-induction tasks of ``cpl.sby``,
+which ``make formal`` does not run, hold the attempts. Both read the record
+lemmas and assume the assertions of cpl_cq. The record contents are data
+that never steers the unit, so their lemmas (``a_rec_lemma_data_*``: the
+record RAM rows of held contexts, the data in the output queue and the
+record read for a post) are kept apart from the list lemmas, and the proof
+is split in two layers, listed in the following table with the results
+of the runs made on this revision (Yices, depth 2, a load average of
+about 16 on eight cores).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 38 24 22
+
+   * - Task
+     - Asserted
+     - Assumed
+     - Result
+   * - records_lists
+     - Every other ``a_rec_*`` assertion and every other record lemma
+     - cpl_cq assertions
+     - TIMEOUT at 900 s, also at four contexts
+   * - records_data
+     - ``a_rec_entry_ids``, ``a_rec_entry_status`` and
+       ``a_rec_lemma_data_*``
+     - cpl_cq assertions and those of records_lists
+     - PASS in 4.5 minutes
+
+The data layer closes, so the record contents are proved for all depths
+once the list layer is. The list layer stayed in the solver without a
+counterexample or a proof, at eight contexts and, with the wrapper
+parameter ``NCTX`` set to 4, at four. Earlier runs of both layers in one
+task gave the same result with Yices (twice), Bitwuzla and Boolector,
+within 840 seconds each. At depth 1 the induction step fails at once,
+with a trace in which the failing lemma is already false in its first
+step, so depth 2 is the smallest depth at which the lemmas restrict the
+state the step starts from.
+abc pdr on cpl_records without lemmas was still at frame 19 with open
+obligations after about 6 minutes and was stopped.
 
 The rules assumed by both proofs are listed in section 3. Two of them are
 written in ``csh_cpl_props`` and so also run in simulation:
@@ -336,18 +389,18 @@ following table.
      - csh_cpl
      - ``a_rec_free_once``
      - ``m_free_recorded`` of cmd_owner
-     - unproved (cpl_records at depth 12 reaches no free)
+     - cpl_records, bounded at 20 (first frees at step 16)
    * - A free names the SQ of its record
      - csh_cpl
      - ``a_rec_free_sqid``
      - the ``cpl_free`` rule of fetch_bmc, for the SQ ID only
-     - unproved (as above)
+     - cpl_records, bounded at 20
    * - One CQ entry per record with its own SQ ID and CID, never dropped
        while the CQ is full
      - csh_cpl
      - ``a_rec_entry_once``, ``a_rec_entry_ids``, ``a_rec_free_entry``
      - requirement
-     - unproved (cpl_records at depth 12 reaches no entry)
+     - cpl_records, bounded at 20 (first entry at step 15)
    * - Head stamps lie inside the SQ and do not pass its tail
      - csh_cmd
      - none
@@ -637,7 +690,7 @@ The further rules of each proof are listed in the following table. Section
        entry, possibly the one accepted in the same cycle. Record data and
        ``cmd_cpl_ready`` are free. The wrapper adds ``a_lemma_rows`` and
        ``a_lemma_read`` on the flops of the RAM model.
-   * - cpl_cq, cpl_records, cpl_cover
+   * - cpl_cq, cpl_records, cpl_cover, cpl_records_cover
      - A CQ has 2 to 4 entries and is created only while it is invalid, the
        unit holds no record and its pipeline is empty. An SQ is created only
        while it holds no record and is not in the pipeline. Attribute rows
@@ -765,13 +818,13 @@ The depths of fetch_bmc and cpl_records are given in section 2.
        per record, with the SQ of its record
      - ``m_free_recorded``, ``m_free_ctx``, ``m_free_sqid`` of cmd_owner
        and ``m_free_held`` of cmd_freelist
-     - cpl_records
+     - cpl_records (bounded, 20)
    * - record to CQ entry
      - csh_cpl
      - ``a_rec_entry_once``, ``a_rec_entry_ids``, ``a_rec_entry_status``:
        one CQ entry per record, carrying its SQID, CID, status and dwords
      - requirement
-     - cpl_records
+     - cpl_records (bounded, 20)
    * - CQ entry to host
      - csh_dma_wr
      - none
@@ -952,8 +1005,8 @@ chain_cover task of prp_map at step 30 under the narrowed rules of section
 3, while prp_map itself stops at depth 16, before the first list-resolved
 chunk at step 17. The cover steps of the dma_rd_split, prp and fetch tasks
 come from separate runs of their cover tasks, which are not part of
-``make formal``. The cover points of cpl_cover, which ``make formal`` runs,
-are listed in section 2.1.
+``make formal``. The cover points of cpl_cover and cpl_records_cover, which
+``make formal`` runs, are listed in section 2.1.
 
 6 Assertions in simulation
 ==========================
@@ -1045,9 +1098,12 @@ The following parts of the requirement list are not proved by these runs:
 * Every fetched entry yields exactly one completion with its own command
   and queue IDs. The chain of section 4.1 shows at most one record per
   accepted entry, with its own IDs, within the bounded depth of cmd_owner
-  only. The record link of csh_cpl (one CQ entry per record) is checked in
-  simulation only, because cpl_records stops at depth 12, before the first
-  CQ entry. Nothing proves that every entry is completed at all, nor that
+  only. The record link of csh_cpl (one CQ entry per record with its own
+  SQ ID and CID, and one free per record) is proved by cpl_records to
+  depth 20 only. That depth covers the first CQ entry (step 15), the first
+  frees (step 16) and a post that follows a list link (step 17), but the
+  list lemmas that would make it unbounded are not shown inductive
+  (section 2.1). Nothing proves that every entry is completed at all, nor that
   the CQ entry reaches host memory. The first link, from a submitted entry
   to its offer on ``fetch_cmd``, is proved by fetch_bmc to depth 9 only,
   which is before the first offer (section 2.2).

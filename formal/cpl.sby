@@ -6,7 +6,8 @@
 [tasks]
 cover         guide_free
 cq_prove      prove
-records_prove prove
+records_lists prove lemmas
+records_data  prove lemmas
 records_bmc
 records_cover cover
 
@@ -16,7 +17,7 @@ cover: depth 40
 records_cover: depth 20
 prove: mode prove
 cq_prove: depth 4
-records_prove: depth 2
+lemmas: depth 2
 records_bmc: mode bmc
 records_bmc: depth 20
 timeout 840
@@ -28,14 +29,18 @@ records_bmc: abc bmc3
 
 [script]
 cq_prove:      read_slang -I include -f cpl.f csh_formal_ram_sp.v --top csh_cpl_formal
-records_prove: read_slang -D CPL_RECORD_LEMMAS -I include -f cpl.f csh_formal_ram_sp_exact.v --top csh_cpl_formal
+lemmas:        read_slang -D CPL_RECORD_LEMMAS -I include -f cpl.f csh_formal_ram_sp_exact.v --top csh_cpl_formal
 records_bmc:   read_slang -I include -f cpl.f csh_formal_ram_sp_exact.v --top csh_cpl_formal
 records_cover: read_slang -D CPL_COVER_GUIDE -I include -f cpl.f csh_formal_ram_sp_exact.v --top csh_cpl_formal
 guide_free:    read_slang -D CPL_COVER_GUIDE -I include -f cpl.f csh_formal_ram_sp.v --top csh_cpl_formal
 prep -top csh_cpl_formal
 flatten
 cq_prove:      chformal -remove c:*a_rec_*
-records_prove: chformal -assert2assume c:*a_cq_* c:*a_sq_* c:*a_lemma_*
+lemmas:        chformal -assert2assume c:*a_cq_* c:*a_sq_* c:*a_lemma_*
+records_lists: chformal -remove c:*a_rec_entry_ids c:*a_rec_entry_status c:*a_rec_lemma_data_*
+records_data:  chformal -assert2assume c:*a_rec_free_* c:*a_rec_entry_once c:*a_rec_list_* c:*a_rec_order
+records_data:  chformal -assert2assume c:*a_rec_link c:*a_rec_lemma_out_* c:*a_rec_lemma_free
+records_data:  chformal -assert2assume c:*a_rec_lemma_ctx c:*a_rec_lemma_list*
 records_bmc:   chformal -remove c:*a_cq_* c:*a_sq_* c:*a_lemma_*
 memory_map -formal
 prove: opt_clean
