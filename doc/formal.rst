@@ -441,19 +441,24 @@ needs four entries and three accepted doorbells, so it is reached at step
 about five steps more. The phase of that entry is covered by the
 unbounded proof, not by a cover.
 
-The three tasks were run by ``make -f mk/formal.mk formal-proofs`` with
-``FORMAL_PROOFS`` set to each of them, two at a time, on the revision of
-this section (Yosys 0.69, Yices 2.7.0), on a host with a load average of
-about 31 on eight cores. The results are listed in the following table.
-The whole of ``make formal`` was not run after these changes.
+cpl_cover also reaches the four record covers of the cpl_records_cover
+table, at the same steps.
 
-===========  ==================  =========  =======  ========
-Proof        Engine              Depth      Result   Time (s)
-===========  ==================  =========  =======  ========
-cpl_cq       smtbmc k-induction  unbounded  PASS     97
-cpl_records  smtbmc bmc          12         PASS     169
-cpl_cover    smtbmc cover        40         PASS     374
-===========  ==================  =========  =======  ========
+The four tasks were run by ``make -f mk/formal.mk formal-proofs`` with
+``FORMAL_PROOFS`` set to them and ``FORMAL_JOBS=1``, on the revision of
+this section (Yosys 0.69, SBY 0.68, Yices 2.7.0), on a host with a load
+average of about 15 on eight cores. The results are listed in the
+following table. The whole of ``make formal`` was not run after these
+changes.
+
+=================  ==================  =========  =======  ========
+Proof              Engine              Depth      Result   Time (s)
+=================  ==================  =========  =======  ========
+cpl_records        abc bmc3            20         PASS     228
+cpl_records_cover  smtbmc cover        20         PASS     17
+cpl_cq             smtbmc k-induction  unbounded  PASS     28
+cpl_cover          smtbmc cover        40         PASS     203
+=================  ==================  =========  =======  ========
 
 Before the induction lemmas were written, abc pdr ran on cpl_cq with these
 queue sizes for about 6 minutes without a result, and smtbmc bmc needed
@@ -1055,7 +1060,10 @@ following table. The run was part of a whole ``.ci/run`` in a clean clone
 with ``FORMAL_JOBS=7`` on a shared eight-core host that was also running two
 layouts and a gate-level build, so the run times are longer than on an idle
 host. It ended with ``formal: 17 passed, 0 failed``. The time of a row is
-the elapsed time that SymbiYosys reports for its task.
+the elapsed time that SymbiYosys reports for its task. The four cpl rows
+come from the later run of section 2.1, after cpl_records moved to abc bmc3
+at depth 20 and cpl_records_cover was added, so ``make formal`` now runs 18
+proofs.
 
 ===================  ==================  =========  =======  ========
 Proof                Engine              Depth      Result   Time (s)
@@ -1068,22 +1076,25 @@ cmd_stamp            smtbmc k-induction  unbounded  PASS     1
 cmd_stamp_cover      smtbmc cover        12         PASS     1
 prp_map              smtbmc bmc          16         PASS     162
 prp_map_cover        smtbmc cover        18         PASS     146
-cpl_cover            smtbmc cover        40         PASS     172
+cpl_cover            smtbmc cover        40         PASS     203
 prp_chain_cover      smtbmc cover        32         PASS     91
-cpl_records          smtbmc bmc          12         PASS     84
+cpl_records          abc bmc3            20         PASS     228
 fetch_bmc            smtbmc bmc          9          PASS     70
-cpl_cq               smtbmc k-induction  unbounded  PASS     29
+cpl_cq               smtbmc k-induction  unbounded  PASS     28
 dma_rd_tags          smtbmc k-induction  unbounded  PASS     26
 dma_rd_cover         smtbmc cover        70         PASS     34
 dma_rd_split         smtbmc k-induction  unbounded  PASS     26
 prp_segments         smtbmc k-induction  unbounded  PASS     2
+cpl_records_cover    smtbmc cover        20         PASS     17
 ===================  ==================  =========  =======  ========
 
 No counterexample to a property was found by any run. The depths were set
 by earlier runs on the same host at load averages of 20 to 35. cmd_owner at
 depth 28 reached its 840-second limit while checking step 26, so its depth
 is 26. prp_map found no counterexample up to step 16 and reached the limit
-at step 17, so its depth is 16. cmd_cover with all assertions in it reached
+at step 17, so its depth is 16. cpl_records stops at depth 20, which covers
+its cover events, because each further step about doubles its time
+(section 2.1). cmd_cover with all assertions in it reached
 its limit at step 31, so the task keeps the cover points only, and
 cmd_owner checks the assertions. dma_rd_cover needs 70 steps because the
 tag unit issues one AR every other cycle, and it passes only with the
