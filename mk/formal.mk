@@ -124,29 +124,29 @@ cpl_records_cover_TASK   := records_cover
 cpl_records_cover_ENGINE := smtbmc_cover
 cpl_records_cover_DEPTH  := 20
 
-FORMAL_PROOFS += cpl_cq_ctx2
-cpl_cq_ctx2_SBY    := cpl.sby
-cpl_cq_ctx2_TASK   := cq_ctx2
-cpl_cq_ctx2_ENGINE := smtbmc_k-induction
-cpl_cq_ctx2_DEPTH  := unbounded
+FORMAL_PROOFS += cpl_cq_ctx4
+cpl_cq_ctx4_SBY    := cpl.sby
+cpl_cq_ctx4_TASK   := cq_ctx4
+cpl_cq_ctx4_ENGINE := smtbmc_k-induction
+cpl_cq_ctx4_DEPTH  := unbounded
 
-FORMAL_PROOFS += cpl_lists_ctx2
-cpl_lists_ctx2_SBY    := cpl.sby
-cpl_lists_ctx2_TASK   := lists_ctx2
-cpl_lists_ctx2_ENGINE := smtbmc_k-induction
-cpl_lists_ctx2_DEPTH  := unbounded
+FORMAL_PROOFS += cpl_lists_ctx4
+cpl_lists_ctx4_SBY    := cpl.sby
+cpl_lists_ctx4_TASK   := lists_ctx4
+cpl_lists_ctx4_ENGINE := smtbmc_k-induction
+cpl_lists_ctx4_DEPTH  := unbounded
 
-FORMAL_PROOFS += cpl_data_ctx2
-cpl_data_ctx2_SBY    := cpl.sby
-cpl_data_ctx2_TASK   := data_ctx2
-cpl_data_ctx2_ENGINE := smtbmc_k-induction
-cpl_data_ctx2_DEPTH  := unbounded
+FORMAL_PROOFS += cpl_data_ctx4
+cpl_data_ctx4_SBY    := cpl.sby
+cpl_data_ctx4_TASK   := data_ctx4
+cpl_data_ctx4_ENGINE := smtbmc_k-induction
+cpl_data_ctx4_DEPTH  := unbounded
 
-FORMAL_PROOFS += cpl_cover_ctx2
-cpl_cover_ctx2_SBY    := cpl.sby
-cpl_cover_ctx2_TASK   := cover_ctx2
-cpl_cover_ctx2_ENGINE := smtbmc_cover
-cpl_cover_ctx2_DEPTH  := 20
+FORMAL_PROOFS += cpl_cover_ctx4
+cpl_cover_ctx4_SBY    := cpl.sby
+cpl_cover_ctx4_TASK   := cover_ctx4
+cpl_cover_ctx4_ENGINE := smtbmc_cover
+cpl_cover_ctx4_DEPTH  := 20
 
 FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_PROOFS)))
 
