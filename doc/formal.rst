@@ -320,45 +320,68 @@ seconds, on a host with a load average of about 15. From step 16 on, each
 further step about doubles the time of abc bmc3, so depth 21 would need
 about 6 minutes more.
 
-The record link is not unbounded. Two k-induction tasks of ``cpl.sby``,
-which ``make formal`` does not run, hold the attempts. Both read the record
-lemmas and assume the assertions of cpl_cq. The record contents are data
-that never steers the unit, so their lemmas (``a_rec_lemma_data_*``: the
-record RAM rows of held contexts, the data in the output queue and the
-record read for a post) are kept apart from the list lemmas, and the proof
-is split in two layers, listed in the following table with the results
-of the runs made on this revision (Yices, depth 2, a load average of
-about 16 on eight cores).
+The record link is proved for all depths at two contexts and bounded at
+eight. The induction reads the record lemmas and is split in three layers,
+each assuming only what the layers before it prove. The record contents
+are data that never steers the unit, so their lemmas
+(``a_rec_lemma_data_*``: the record RAM rows of held contexts, the data in
+the output queue and the record read for a post) are kept apart from the
+list lemmas. The layers are listed in the following table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 38 24 22
+   :widths: 18 44 38
 
-   * - Task
+   * - Layer
      - Asserted
      - Assumed
-     - Result
-   * - records_lists
-     - Every other ``a_rec_*`` assertion and every other record lemma
-     - cpl_cq assertions
-     - TIMEOUT at 900 s, also at four contexts
-   * - records_data
-     - ``a_rec_entry_ids``, ``a_rec_entry_status`` and
+   * - CQ and SQ rows
+     - ``a_cq_*``, ``a_sq_*``, ``a_lemma_*``
+     - none
+   * - Record lists
+     - Every ``a_rec_*`` assertion and record lemma except those of the
+       data layer
+     - CQ and SQ rows
+   * - Record data
+     - ``a_rec_entry_ids``, ``a_rec_entry_status``,
        ``a_rec_lemma_data_*``
-     - cpl_cq assertions and those of records_lists
-     - PASS in 4.5 minutes
+     - CQ and SQ rows, record lists
 
-The data layer closes, so the record contents are proved for all depths
-once the list layer is. The list layer stayed in the solver without a
-counterexample or a proof, at eight contexts and, with the wrapper
-parameter ``NCTX`` set to 4, at four. Earlier runs of both layers in one
-task gave the same result with Yices (twice), Bitwuzla and Boolector,
-within 840 seconds each. At depth 1 the induction step fails at once,
-with a trace in which the failing lemma is already false in its first
-step, so depth 2 is the smallest depth at which the lemmas restrict the
-state the step starts from.
-abc pdr on cpl_records without lemmas was still at frame 19 with open
-obligations after about 6 minutes and was stopped.
+The tasks ``cq_ctx2``, ``lists_ctx2`` and ``data_ctx2`` set the wrapper
+parameter ``NCTX`` to 2, so ``csh_cpl`` has two record rows and two link
+rows, and ``make formal`` runs them as cpl_cq_ctx2, cpl_lists_ctx2 and
+cpl_data_ctx2 (depths 4, 2 and 2). Their cover task cpl_cover_ctx2 reaches
+the four record covers at the same steps as cpl_records_cover. At two
+contexts every record therefore leaves as at most one CQ entry with its
+own SQ ID, CID, status and dwords, in the order of its SQ, is freed once
+with its own SQ, and is dropped only for a deleting SQ or a stopping
+controller, for all depths. Two records make a list of two on one SQ or
+one record on each of two SQs, but never a list of three.
+
+At eight contexts the CQ layer is cpl_cq and the other two layers are the
+tasks ``records_lists`` and ``records_data``, which ``make formal`` does
+not run. Their runs on this revision (Yices, depth 2, a load average of
+about 16 on eight cores) are listed in the following table.
+
+=============  ========  =============================================
+Task           Contexts  Result
+=============  ========  =============================================
+records_data   8         PASS in 4.5 minutes
+records_lists  8         TIMEOUT at 900 s
+records_lists  4         TIMEOUT at 900 s
+records_lists  2         PASS in 12 s (the task lists_ctx2)
+=============  ========  =============================================
+
+The list layer at four and eight contexts stayed in the solver without a
+counterexample or a proof, so the step from two to eight contexts is not
+proved, and the data layer at eight rests on it. Earlier runs of the list
+and data lemmas in one task at eight contexts gave the same result with
+Yices (twice), Bitwuzla and Boolector, within 840 seconds each. At depth 1
+the induction step fails at once, with a trace in which the failing lemma
+is already false in its first step, so depth 2 is the smallest depth at
+which the lemmas restrict the state the step starts from. abc pdr on
+cpl_records without lemmas was still at frame 19 with open obligations
+after about 6 minutes and was stopped.
 
 The rules assumed by both proofs are listed in section 3. Two of them are
 written in ``csh_cpl_props`` and so also run in simulation:

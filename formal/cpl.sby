@@ -6,12 +6,12 @@
 [tasks]
 cover         guide_free
 cq_prove      prove
-records_lists prove lemmas lists
+records_lists prove lemmas
 records_data  prove lemmas
 records_bmc
 records_cover cover
 cq_ctx4       prove
-lists_ctx4    prove lemmas_ctx4 lists
+lists_ctx4    prove lemmas_ctx4
 data_ctx4     prove lemmas_ctx4
 cover_ctx4    cover
 
@@ -33,9 +33,8 @@ timeout 840
 cover: smtbmc yices
 cq_prove: smtbmc yices
 cq_ctx4: smtbmc yices
-lists: smtbmc bitwuzla
-records_data: smtbmc yices
-data_ctx4: smtbmc yices
+lemmas: smtbmc bitwuzla
+lemmas_ctx4: smtbmc bitwuzla
 records_bmc: abc bmc3
 
 [script]
