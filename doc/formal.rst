@@ -156,6 +156,12 @@ requirement each one covers.
        controller (``a_rec_*``, section 2.1)
      - abc bmc3
      - 20
+   * - cpl_cq_ctx4, cpl_lists_ctx4, cpl_data_ctx4
+     - csh_cpl at four contexts
+     - The properties of cpl_cq and cpl_records, in three layers
+       (section 2.1)
+     - smtbmc k-induction (Yices for cpl_cq_ctx4, Bitwuzla for the others)
+     - unbounded
    * - prp_segments
      - csh_prp_lookup
      - Segment 0 of a resolved chunk is not longer than the chunk, is not
@@ -175,12 +181,13 @@ requirement each one covers.
      - smtbmc bmc, bitwuzla
      - 16
    * - cmd_cover, cmd_freelist_cover, cmd_stamp_cover, prp_map_cover,
-       prp_chain_cover, dma_rd_cover, cpl_cover, cpl_records_cover
+       prp_chain_cover, dma_rd_cover, cpl_cover, cpl_records_cover,
+       cpl_cover_ctx4
      - as above
      - Every cover point of the wrapper is reached within the depth (section
        5)
-     - smtbmc cover (cpl_cover and cpl_records_cover with yices)
-     - 34, 30, 12, 18, 32, 70, 40, 20
+     - smtbmc cover (the cpl covers with yices)
+     - 34, 30, 12, 18, 32, 70, 40, 20, 20
 
 A bounded proof shows that no counterexample exists within the stated
 number of cycles after reset and is not a proof for longer runs. The
@@ -213,7 +220,7 @@ set up and a head copy that is one past the stamp of the newest record
 taken. For every record it holds the SQ ID, CID, status and both dwords,
 and every SQ has a reference list of its records in the order they were
 taken. The wrapper gives CQs and SQs 2 to 4 entries, so wraps and full
-queues occur within a few entries. All three tasks replace ``csh_ram_1r1w``
+queues occur within a few entries. All cpl tasks replace ``csh_ram_1r1w``
 by ``csh_formal_ram_1r1w_cpl.v``, which holds the rows in flops with the
 timing of the wrapper.
 
@@ -320,7 +327,7 @@ seconds, on a host with a load average of about 15. From step 16 on, each
 further step about doubles the time of abc bmc3, so depth 21 would need
 about 6 minutes more.
 
-The record link is proved for all depths at two contexts and bounded at
+The record link is proved for all depths at four contexts and bounded at
 eight. The induction reads the record lemmas and is split in three layers,
 each assuming only what the layers before it prove. The record contents
 are data that never steers the unit, so their lemmas
@@ -347,41 +354,48 @@ list lemmas. The layers are listed in the following table.
        ``a_rec_lemma_data_*``
      - CQ and SQ rows, record lists
 
-The tasks ``cq_ctx2``, ``lists_ctx2`` and ``data_ctx2`` set the wrapper
-parameter ``NCTX`` to 2, so ``csh_cpl`` has two record rows and two link
-rows, and ``make formal`` runs them as cpl_cq_ctx2, cpl_lists_ctx2 and
-cpl_data_ctx2 (depths 4, 2 and 2). Their cover task cpl_cover_ctx2 reaches
-the four record covers at the same steps as cpl_records_cover. At two
-contexts every record therefore leaves as at most one CQ entry with its
-own SQ ID, CID, status and dwords, in the order of its SQ, is freed once
-with its own SQ, and is dropped only for a deleting SQ or a stopping
-controller, for all depths. Two records make a list of two on one SQ or
-one record on each of two SQs, but never a list of three.
+The tasks ``cq_ctx4``, ``lists_ctx4`` and ``data_ctx4`` set the wrapper
+parameter ``NCTX`` to 4, so ``csh_cpl`` has four record rows and four link
+rows at four queues and records name contexts below 4. ``make formal``
+runs them as cpl_cq_ctx4, cpl_lists_ctx4 and cpl_data_ctx4. The CQ layer
+uses Yices at depth 4, and the two record layers use Bitwuzla at depth 2.
+Their cover task
+cpl_cover_ctx4 reaches the four record covers at the same steps as
+cpl_records_cover. At four contexts every record therefore leaves as at
+most one CQ entry with its own SQ ID, CID, status and dwords, in the order
+of its SQ, is freed once with its own SQ, and is dropped only for a
+deleting SQ or a stopping controller, for all depths. Four records make
+lists of up to four on one SQ, so the list lemmas cover a post that leaves
+a list of two or more behind.
 
-At eight contexts the CQ layer is cpl_cq and the other two layers are the
-tasks ``records_lists`` and ``records_data``, which ``make formal`` does
-not run. Their runs on this revision (Yices, depth 2, a load average of
-about 16 on eight cores) are listed in the following table.
+At eight contexts the CQ layer is cpl_cq and the two record layers are the
+tasks ``records_lists`` and ``records_data``. Their runs on this revision
+(depth 2, a load average of about 16 on eight cores) are listed in the
+following table together with the runs at fewer contexts.
 
-=============  ========  =============================================
-Task           Contexts  Result
-=============  ========  =============================================
-records_data   8         PASS in 4.5 minutes
-records_lists  8         TIMEOUT at 900 s
-records_lists  4         TIMEOUT at 900 s
-records_lists  2         PASS in 12 s (the task lists_ctx2)
-=============  ========  =============================================
+=============  ========  =========  ===================================
+Task           Contexts  Solver     Result
+=============  ========  =========  ===================================
+records_data   8         Bitwuzla   PASS in 48 s
+records_data   8         Yices      PASS in 4.5 minutes
+records_lists  8         Bitwuzla   TIMEOUT at 900 s
+records_lists  8         Yices      TIMEOUT at 900 s
+records_lists  4         Bitwuzla   PASS in 55 s (the task lists_ctx4)
+records_lists  4         Yices      TIMEOUT at 900 s
+records_lists  2         Yices      PASS in 12 s
+=============  ========  =========  ===================================
 
-The list layer at four and eight contexts stayed in the solver without a
-counterexample or a proof, so the step from two to eight contexts is not
-proved, and the data layer at eight rests on it. Earlier runs of the list
-and data lemmas in one task at eight contexts gave the same result with
-Yices (twice), Bitwuzla and Boolector, within 840 seconds each. At depth 1
-the induction step fails at once, with a trace in which the failing lemma
-is already false in its first step, so depth 2 is the smallest depth at
-which the lemmas restrict the state the step starts from. abc pdr on
-cpl_records without lemmas was still at frame 19 with open obligations
-after about 6 minutes and was stopped.
+The list layer at eight contexts stayed in the solver without a
+counterexample or a proof, so ``make formal`` does not run
+``records_lists`` and ``records_data``, and the step from four to eight
+contexts is not proved. Earlier runs of the list and data lemmas in one
+task at eight contexts gave the same result with Yices (twice), Bitwuzla
+and Boolector, within 840 seconds each. At depth 1 the induction step
+fails at once, with a trace in which the failing lemma is already false in
+its first step, so depth 2 is the smallest depth at which the lemmas
+restrict the state the step starts from. abc pdr on cpl_records without
+lemmas was still at frame 19 with open obligations after about 6 minutes
+and was stopped.
 
 The rules assumed by both proofs are listed in section 3. Two of them are
 written in ``csh_cpl_props`` and so also run in simulation:
@@ -412,18 +426,20 @@ following table.
      - csh_cpl
      - ``a_rec_free_once``
      - ``m_free_recorded`` of cmd_owner
-     - cpl_records, bounded at 20 (first frees at step 16)
+     - cpl_lists_ctx4 at four contexts. cpl_records, bounded at 20 (first
+       frees at step 16), at eight
    * - A free names the SQ of its record
      - csh_cpl
      - ``a_rec_free_sqid``
      - the ``cpl_free`` rule of fetch_bmc, for the SQ ID only
-     - cpl_records, bounded at 20
+     - as above
    * - One CQ entry per record with its own SQ ID and CID, never dropped
        while the CQ is full
      - csh_cpl
      - ``a_rec_entry_once``, ``a_rec_entry_ids``, ``a_rec_free_entry``
      - requirement
-     - cpl_records, bounded at 20 (first entry at step 15)
+     - cpl_lists_ctx4 and cpl_data_ctx4 at four contexts. cpl_records,
+       bounded at 20 (first entry at step 15), at eight
    * - Head stamps lie inside the SQ and do not pass its tail
      - csh_cmd
      - none
@@ -467,20 +483,24 @@ unbounded proof, not by a cover.
 cpl_cover also reaches the four record covers of the cpl_records_cover
 table, at the same steps.
 
-The four tasks were run by ``make -f mk/formal.mk formal-proofs`` with
-``FORMAL_PROOFS`` set to them and ``FORMAL_JOBS=1``, on the revision of
-this section (Yosys 0.69, SBY 0.68, Yices 2.7.0), on a host with a load
-average of about 15 on eight cores. The results are listed in the
-following table. The whole of ``make formal`` was not run after these
+The eight cpl proofs were run by ``make -f mk/formal.mk formal-proofs``
+with ``FORMAL_PROOFS`` set to them and ``FORMAL_JOBS=2``, on the revision of
+this section (Yosys 0.69, SBY 0.68, Yices 2.7.0, Bitwuzla 0.8.2), on a host
+with a load average of about 24 on eight cores. The results are listed in
+the following table. The whole of ``make formal`` was not run after these
 changes.
 
 =================  ==================  =========  =======  ========
 Proof              Engine              Depth      Result   Time (s)
 =================  ==================  =========  =======  ========
-cpl_records        abc bmc3            20         PASS     228
+cpl_records        abc bmc3            20         PASS     213
+cpl_cover          smtbmc cover        40         PASS     238
 cpl_records_cover  smtbmc cover        20         PASS     17
-cpl_cq             smtbmc k-induction  unbounded  PASS     28
-cpl_cover          smtbmc cover        40         PASS     203
+cpl_cq             smtbmc k-induction  unbounded  PASS     23
+cpl_cq_ctx4        smtbmc k-induction  unbounded  PASS     21
+cpl_lists_ctx4     smtbmc k-induction  unbounded  PASS     46
+cpl_data_ctx4      smtbmc k-induction  unbounded  PASS     22
+cpl_cover_ctx4     smtbmc cover        20         PASS     14
 =================  ==================  =========  =======  ========
 
 Before the induction lemmas were written, abc pdr ran on cpl_cq with these
@@ -718,7 +738,7 @@ The further rules of each proof are listed in the following table. Section
        entry, possibly the one accepted in the same cycle. Record data and
        ``cmd_cpl_ready`` are free. The wrapper adds ``a_lemma_rows`` and
        ``a_lemma_read`` on the flops of the RAM model.
-   * - cpl_cq, cpl_records, cpl_cover, cpl_records_cover
+   * - all cpl proofs (section 2.1)
      - A CQ has 2 to 4 entries and is created only while it is invalid, the
        unit holds no record and its pipeline is empty. An SQ is created only
        while it holds no record and is not in the pipeline. Attribute rows
@@ -846,13 +866,14 @@ The depths of fetch_bmc and cpl_records are given in section 2.
        per record, with the SQ of its record
      - ``m_free_recorded``, ``m_free_ctx``, ``m_free_sqid`` of cmd_owner
        and ``m_free_held`` of cmd_freelist
-     - cpl_records (bounded, 20)
+     - cpl_lists_ctx4 (four contexts), cpl_records (bounded, 20)
    * - record to CQ entry
      - csh_cpl
      - ``a_rec_entry_once``, ``a_rec_entry_ids``, ``a_rec_entry_status``:
        one CQ entry per record, carrying its SQID, CID, status and dwords
      - requirement
-     - cpl_records (bounded, 20)
+     - cpl_lists_ctx4 and cpl_data_ctx4 (four contexts), cpl_records
+       (bounded, 20)
    * - CQ entry to host
      - csh_dma_wr
      - none
@@ -1083,10 +1104,10 @@ following table. The run was part of a whole ``.ci/run`` in a clean clone
 with ``FORMAL_JOBS=7`` on a shared eight-core host that was also running two
 layouts and a gate-level build, so the run times are longer than on an idle
 host. It ended with ``formal: 17 passed, 0 failed``. The time of a row is
-the elapsed time that SymbiYosys reports for its task. The four cpl rows
-come from the later run of section 2.1, after cpl_records moved to abc bmc3
-at depth 20 and cpl_records_cover was added, so ``make formal`` now runs 18
-proofs.
+the elapsed time that SymbiYosys reports for its task. The cpl rows come
+from the later run of section 2.1, after cpl_records moved to abc bmc3 at
+depth 20 and the record cover and the four-context proofs were added, so
+``make formal`` now runs 22 proofs.
 
 ===================  ==================  =========  =======  ========
 Proof                Engine              Depth      Result   Time (s)
@@ -1099,16 +1120,20 @@ cmd_stamp            smtbmc k-induction  unbounded  PASS     1
 cmd_stamp_cover      smtbmc cover        12         PASS     1
 prp_map              smtbmc bmc          16         PASS     162
 prp_map_cover        smtbmc cover        18         PASS     146
-cpl_cover            smtbmc cover        40         PASS     203
+cpl_cover            smtbmc cover        40         PASS     238
 prp_chain_cover      smtbmc cover        32         PASS     91
-cpl_records          abc bmc3            20         PASS     228
+cpl_records          abc bmc3            20         PASS     213
 fetch_bmc            smtbmc bmc          9          PASS     70
-cpl_cq               smtbmc k-induction  unbounded  PASS     28
+cpl_cq               smtbmc k-induction  unbounded  PASS     23
 dma_rd_tags          smtbmc k-induction  unbounded  PASS     26
 dma_rd_cover         smtbmc cover        70         PASS     34
 dma_rd_split         smtbmc k-induction  unbounded  PASS     26
 prp_segments         smtbmc k-induction  unbounded  PASS     2
 cpl_records_cover    smtbmc cover        20         PASS     17
+cpl_cq_ctx4          smtbmc k-induction  unbounded  PASS     21
+cpl_lists_ctx4       smtbmc k-induction  unbounded  PASS     46
+cpl_data_ctx4        smtbmc k-induction  unbounded  PASS     22
+cpl_cover_ctx4       smtbmc cover        20         PASS     14
 ===================  ==================  =========  =======  ========
 
 No counterexample to a property was found by any run. The depths were set
@@ -1133,11 +1158,12 @@ The following parts of the requirement list are not proved by these runs:
   and queue IDs. The chain of section 4.1 shows at most one record per
   accepted entry, with its own IDs, within the bounded depth of cmd_owner
   only. The record link of csh_cpl (one CQ entry per record with its own
-  SQ ID and CID, and one free per record) is proved by cpl_records to
-  depth 20 only. That depth covers the first CQ entry (step 15), the first
-  frees (step 16) and a post that follows a list link (step 17), but the
-  list lemmas that would make it unbounded are not shown inductive
-  (section 2.1). Nothing proves that every entry is completed at all, nor that
+  SQ ID and CID, and one free per record) is unbounded at four contexts
+  only. At eight contexts it is proved by cpl_records to depth 20, which
+  covers the first CQ entry (step 15), the first frees (step 16) and a
+  post that follows a list link (step 17), because the list layer of its
+  induction did not finish there (section 2.1). Nothing proves that every
+  entry is completed at all, nor that
   the CQ entry reaches host memory. The first link, from a submitted entry
   to its offer on ``fetch_cmd``, is proved by fetch_bmc to depth 9 only,
   which is before the first offer (section 2.2).
