@@ -211,8 +211,8 @@ cpl_records uses it.
 2.1 Completion engine proofs
 ----------------------------
 
-The cpl proofs check ``csh_cpl`` at four queues and eight contexts against a
-reference kept in ``csh_cpl_props``. For every CQ the reference holds the
+The cpl proofs check ``csh_cpl`` at four queues and eight contexts (four in
+the ``_ctx4`` proofs) against a reference kept in ``csh_cpl_props``. For every CQ the reference holds the
 size and base from the accepted attribute row, a tail and phase that count
 the entries written since creation, and the head of the last doorbell that
 was accepted. For every SQ it holds the size and CQ ID of the row that was
@@ -288,8 +288,8 @@ of the CQ, SQ
 and attribute RAM models to the reference whenever no operation holds them,
 keep the pending attribute read away from a valid copy, and give the
 contents of each pipeline stage. The ``a_rec_lemma_*`` lemmas, read only by
-the induction task ``records_prove``, number the records of each SQ list in
-a shadow of the wrapper and tie the record RAM, the link RAM, the list
+the record induction tasks described below, number the records of each SQ
+list in a shadow of the wrapper and tie the record RAM, the link RAM, the list
 fields of the SQ rows, the output queue and the free register to the
 reference. cpl_cq uses the free model of ``csh_ram_sp`` for the record and
 link RAMs and drops the ``a_rec_*`` assertions. cpl_records and
@@ -359,9 +359,8 @@ parameter ``NCTX`` to 4, so ``csh_cpl`` has four record rows and four link
 rows at four queues and records name contexts below 4. ``make formal``
 runs them as cpl_cq_ctx4, cpl_lists_ctx4 and cpl_data_ctx4. The CQ layer
 uses Yices at depth 4, and the two record layers use Bitwuzla at depth 2.
-Their cover task
-cpl_cover_ctx4 reaches the four record covers at the same steps as
-cpl_records_cover. At four contexts every record therefore leaves as at
+Their cover task cpl_cover_ctx4 reaches the four record covers at the same
+steps as cpl_records_cover. At four contexts every record therefore leaves as at
 most one CQ entry with its own SQ ID, CID, status and dwords, in the order
 of its SQ, is freed once with its own SQ, and is dropped only for a
 deleting SQ or a stopping controller, for all depths. Four records make
@@ -397,7 +396,7 @@ restrict the state the step starts from. abc pdr on cpl_records without
 lemmas was still at frame 19 with open obligations after about 6 minutes
 and was stopped.
 
-The rules assumed by both proofs are listed in section 3. Two of them are
+The rules assumed by the cpl proofs are listed in section 3. Two of them are
 written in ``csh_cpl_props`` and so also run in simulation:
 ``m_rec_free`` (a record names a context that the unit does not hold) and
 ``m_rec_stamp`` (the SQ of a record has been set up, and its head stamp is
