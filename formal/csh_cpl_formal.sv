@@ -338,10 +338,10 @@ module csh_cpl_formal #(
   // A shadow of each SQ list numbers its records in the order they were taken,
   // so that the list rows, the link RAM and the output queue can be tied to
   // the reference lists of csh_cpl_props. They need the record and link RAMs
-  // held in flops, so only the records task reads them.
+  // held in flops, so only the record induction tasks read them.
 `ifdef CPL_RECORD_LEMMAS
   localparam int SEQ_W = 4;
-  localparam int CW    = $clog2(NCTX);
+  localparam int CTX_W = $clog2(NCTX);
 
   wire [NCTX-1:0]      p_held    = u_cpl.u_csh_cpl_props.held_q;
   wire [NCTX-1:0]      p_posted  = u_cpl.u_csh_cpl_props.posted_q;
@@ -360,12 +360,12 @@ module csh_cpl_formal #(
   logic [NQ*SEQ_W-1:0]   hseq_q;
   logic [NQ*SEQ_W-1:0]   tseq_q;
 
-  wire       take      = cmd_cpl_valid && cmd_cpl_ready;
-  wire       push      = u_cpl.cpl_out_push;
-  wire [1:0] push_sq   = u_cpl.cpl_sq_s2[1:0];
-  wire [CW-1:0] push_ctx  = u_cpl.cpl_ctx_s2[CW-1:0];
-  wire [1:0] take_sq   = cmd_cpl_sqid[1:0];
-  wire [CW-1:0] take_ctx  = cmd_cpl_ctx[CW-1:0];
+  wire             take     = cmd_cpl_valid && cmd_cpl_ready;
+  wire             push     = u_cpl.cpl_out_push;
+  wire [1:0]       push_sq  = u_cpl.cpl_sq_s2[1:0];
+  wire [CTX_W-1:0] push_ctx = u_cpl.cpl_ctx_s2[CTX_W-1:0];
+  wire [1:0]       take_sq  = cmd_cpl_sqid[1:0];
+  wire [CTX_W-1:0] take_ctx = cmd_cpl_ctx[CTX_W-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -405,25 +405,25 @@ module csh_cpl_formal #(
   endfunction
 
   // Output queue slots
-  wire [1:0]   out_count = u_cpl.u_out_fifo.fifo_count_q;
-  wire         out_rd    = u_cpl.u_out_fifo.fifo_rd_ptr;
-  wire [212:0] out_slot0 = u_cpl.u_out_fifo.fifo_mem[0];
-  wire [212:0] out_slot1 = u_cpl.u_out_fifo.fifo_mem[1];
-  wire         out_used0 = (out_count == 2'd2) || ((out_count == 2'd1) && (out_rd == 1'b0));
-  wire         out_used1 = (out_count == 2'd2) || ((out_count == 2'd1) && (out_rd == 1'b1));
-  wire [CW-1:0]   out_ctx0  = out_slot0[192+:CW];
-  wire [CW-1:0]   out_ctx1  = out_slot1[192+:CW];
+  wire [1:0]       out_count = u_cpl.u_out_fifo.fifo_count_q;
+  wire             out_rd    = u_cpl.u_out_fifo.fifo_rd_ptr;
+  wire [212:0]     out_slot0 = u_cpl.u_out_fifo.fifo_mem[0];
+  wire [212:0]     out_slot1 = u_cpl.u_out_fifo.fifo_mem[1];
+  wire             out_used0 = (out_count == 2'd2) || ((out_count == 2'd1) && (out_rd == 1'b0));
+  wire             out_used1 = (out_count == 2'd2) || ((out_count == 2'd1) && (out_rd == 1'b1));
+  wire [CTX_W-1:0] out_ctx0  = out_slot0[192+:CTX_W];
+  wire [CTX_W-1:0] out_ctx1  = out_slot1[192+:CTX_W];
 
   function automatic logic slot_ok(input logic [212:0] slot);
     int c;
-    c = slot[192+:CW];
+    c = slot[192+:CTX_W];
     slot_ok = (slot[192+:8] < NCTX) && p_held[c] && !listed_q[c] && !p_posted[c] &&
               (slot[200+:6] == p_sqid[c*6+:6]) && (!slot[212] || p_excused[c]);
   endfunction
 
   function automatic logic slot_data_ok(input logic [212:0] slot);
     int c;
-    c = slot[192+:CW];
+    c = slot[192+:CTX_W];
     slot_data_ok = (slot[80+:16] == 16'(p_sqid[c*6+:6])) && (slot[96+:16] == p_cid[c*16+:16]) &&
                    (slot[113+:15] == p_status[c*15+:15]) && (slot[63:0] == p_dw[c*64+:64]);
   endfunction
@@ -458,10 +458,10 @@ module csh_cpl_formal #(
 
   a_rec_lemma_data_s2 :
   assert property (@(posedge clk) !rst_n || !u_cpl.cpl_valid_s2 || (u_cpl.cpl_op_s2 != 2'd1) ||
-      (u_cpl.cpl_rec_rdata == rec_of(u_cpl.cpl_ctx_s2[CW-1:0])));
+      (u_cpl.cpl_rec_rdata == rec_of(u_cpl.cpl_ctx_s2[CTX_W-1:0])));
 
   // Free register
-  wire [CW-1:0] free_ctx = u_cpl.cpl_free_ctx_q[CW-1:0];
+  wire [CTX_W-1:0] free_ctx = u_cpl.cpl_free_ctx_q[CTX_W-1:0];
 
   a_rec_lemma_free :
   assert property (@(posedge clk) !rst_n || !u_cpl.cpl_free_valid_q ||
@@ -474,14 +474,14 @@ module csh_cpl_formal #(
 
   always_comb begin
     for (int c = 0; c < NCTX; c++) begin
-      lemma_ctx[c] = (!p_posted[c] || !p_held[c] || (u_cpl.cpl_free_valid_q && (free_ctx == CW'(c)))) &&
+      lemma_ctx[c] = (!p_posted[c] || !p_held[c] || (u_cpl.cpl_free_valid_q && (free_ctx == CTX_W'(c)))) &&
                      (!listed_q[c] ||
                       (p_held[c] && !p_posted[c] && (p_sqid[c*6+:6] < NQ) &&
                        (seq_gap(seq_of(c), hseq_q[sq_of(c)*SEQ_W+:SEQ_W]) < p_count[sq_of(c)*9+:9]) &&
                        ((p_ltail[sq_of(c)*8+:8] == 8'(c)) ||
-                        (listed_q[p_next[c*8+:CW]] && (p_next[c*8+:8] < NCTX) &&
-                         (sq_of(p_next[c*8+:CW]) == sq_of(c)) && (p_sqid[p_next[c*8+:CW]*6+:6] == p_sqid[c*6+:6]) &&
-                         (seq_of(p_next[c*8+:CW]) == seq_of(c) + 1'b1) &&
+                        (listed_q[p_next[c*8+:CTX_W]] && (p_next[c*8+:8] < NCTX) &&
+                         (sq_of(p_next[c*8+:CTX_W]) == sq_of(c)) && (p_sqid[p_next[c*8+:CTX_W]*6+:6] == p_sqid[c*6+:6]) &&
+                         (seq_of(p_next[c*8+:CTX_W]) == seq_of(c) + 1'b1) &&
                          ((u_cpl.u_link.mem[c] == p_next[c*8+:8]) ||
                           (u_cpl.cpl_valid_s1 && (u_cpl.cpl_op_s1 == 2'd0) && u_cpl.cpl_join_s1 &&
                            (u_cpl.cpl_ltail_s1 == 8'(c))))))));
@@ -507,10 +507,10 @@ module csh_cpl_formal #(
                       (!u_cpl.cpl_sq_setup[s] || (p_count[s*9+:9] == '0)) &&
                       ((p_count[s*9+:9] == '0) ||
                        ((p_lhead[s*8+:8] < NCTX) && (p_ltail[s*8+:8] < NCTX) &&
-                        listed_q[p_lhead[s*8+:CW]] && (p_sqid[p_lhead[s*8+:CW]*6+:6] == 6'(s)) &&
-                        (seq_of(p_lhead[s*8+:CW]) == hseq_q[s*SEQ_W+:SEQ_W]) &&
-                        listed_q[p_ltail[s*8+:CW]] && (p_sqid[p_ltail[s*8+:CW]*6+:6] == 6'(s)) &&
-                        (seq_of(p_ltail[s*8+:CW]) == tseq_q[s*SEQ_W+:SEQ_W] - 1'b1) &&
+                        listed_q[p_lhead[s*8+:CTX_W]] && (p_sqid[p_lhead[s*8+:CTX_W]*6+:6] == 6'(s)) &&
+                        (seq_of(p_lhead[s*8+:CTX_W]) == hseq_q[s*SEQ_W+:SEQ_W]) &&
+                        listed_q[p_ltail[s*8+:CTX_W]] && (p_sqid[p_ltail[s*8+:CTX_W]*6+:6] == 6'(s)) &&
+                        (seq_of(p_ltail[s*8+:CTX_W]) == tseq_q[s*SEQ_W+:SEQ_W] - 1'b1) &&
                         (u_cpl.cpl_sq_busy_q[s] ||
                          ((u_cpl.u_sq_rows.mem[s][0+:8] == p_lhead[s*8+:8]) &&
                           (u_cpl.u_sq_rows.mem[s][8+:8] == p_ltail[s*8+:8])))));
@@ -551,9 +551,9 @@ module csh_cpl_formal #(
        (u_cpl.cpl_join_s1 == (s1_count > 9'd1)) &&
        (!u_cpl.cpl_join_s1 ||
         ((u_cpl.cpl_lhead_s1 == p_lhead[s1_sq*8+:8]) && (u_cpl.cpl_ltail_s1 < NCTX) &&
-         listed_q[u_cpl.cpl_ltail_s1[CW-1:0]] && (sq_of(u_cpl.cpl_ltail_s1[CW-1:0]) == s1_sq) &&
-         (p_next[u_cpl.cpl_ltail_s1[CW-1:0]*8+:8] == u_cpl.cpl_ctx_s1) &&
-         (seq_of(u_cpl.cpl_ltail_s1[CW-1:0]) == tseq_q[s1_sq*SEQ_W+:SEQ_W] - 4'd2)))));
+         listed_q[u_cpl.cpl_ltail_s1[CTX_W-1:0]] && (sq_of(u_cpl.cpl_ltail_s1[CTX_W-1:0]) == s1_sq) &&
+         (p_next[u_cpl.cpl_ltail_s1[CTX_W-1:0]*8+:8] == u_cpl.cpl_ctx_s1) &&
+         (seq_of(u_cpl.cpl_ltail_s1[CTX_W-1:0]) == tseq_q[s1_sq*SEQ_W+:SEQ_W] - 4'd2)))));
 
   a_rec_lemma_list_s2 :
   assert property (@(posedge clk) !rst_n || !u_cpl.cpl_valid_s2 ||
@@ -562,7 +562,7 @@ module csh_cpl_formal #(
        (s2_op == 2'd1) ?
        ((s2_count != '0) && (u_cpl.cpl_ctx_s2 == p_lhead[s2_sq*8+:8]) &&
         (s2_row[0+:8] == p_lhead[s2_sq*8+:8]) && (s2_row[8+:8] == p_ltail[s2_sq*8+:8]) &&
-        (!u_cpl.cpl_impl_s2 || p_excused[u_cpl.cpl_ctx_s2[CW-1:0]])) :
+        (!u_cpl.cpl_impl_s2 || p_excused[u_cpl.cpl_ctx_s2[CTX_W-1:0]])) :
        1'b1));
 `endif
 
