@@ -379,6 +379,7 @@ records_data   8         Bitwuzla   PASS in 48 s
 records_data   8         Yices      PASS in 4.5 minutes
 records_lists  8         Bitwuzla   TIMEOUT at 900 s
 records_lists  8         Yices      TIMEOUT at 900 s
+records_lists  8         Boolector  TIMEOUT at 900 s
 records_lists  4         Bitwuzla   PASS in 55 s (the task lists_ctx4)
 records_lists  4         Yices      TIMEOUT at 900 s
 records_lists  2         Yices      PASS in 12 s
