@@ -47,7 +47,8 @@ Model                          Contents                                    Used 
 ``csh_formal_ram_sp.v``        None, every read returns a free value       fetch (staging RAM),
                                                                            cpl_cq, cpl_cover
 ``csh_formal_ram_sp_exact.v``  Every row in flops                          cmd_owner, cmd_freelist,
-                                                                           cpl_records
+                                                                           cpl_records,
+                                                                           cpl_records_cover
 ``csh_formal_ram_sp_watch.v``  One row at a symbolic address in flops,     prp_map
                                every other row reads a free value
 =============================  ==========================================  ========================
@@ -153,8 +154,14 @@ requirement each one covers.
        entry carrying its own SQID, CID, status and dwords, in the order of
        its SQ, and is dropped only for a deleting SQ or a stopping
        controller (``a_rec_*``, section 2.1)
-     - smtbmc bmc
-     - 12
+     - abc bmc3
+     - 20
+   * - cpl_cq_ctx4, cpl_lists_ctx4, cpl_data_ctx4
+     - csh_cpl at four contexts
+     - The properties of cpl_cq and cpl_records, in three layers
+       (section 2.1)
+     - smtbmc k-induction (Yices for cpl_cq_ctx4, Bitwuzla for the others)
+     - unbounded
    * - prp_segments
      - csh_prp_lookup
      - Segment 0 of a resolved chunk is not longer than the chunk, is not
@@ -174,12 +181,13 @@ requirement each one covers.
      - smtbmc bmc, bitwuzla
      - 16
    * - cmd_cover, cmd_freelist_cover, cmd_stamp_cover, prp_map_cover,
-       prp_chain_cover, dma_rd_cover, cpl_cover
+       prp_chain_cover, dma_rd_cover, cpl_cover, cpl_records_cover,
+       cpl_cover_ctx4
      - as above
      - Every cover point of the wrapper is reached within the depth (section
        5)
-     - smtbmc cover (cpl_cover with yices)
-     - 34, 30, 12, 18, 32, 70, 40
+     - smtbmc cover (the cpl covers with yices)
+     - 34, 30, 12, 18, 32, 70, 40, 20, 20
 
 A bounded proof shows that no counterexample exists within the stated
 number of cycles after reset and is not a proof for longer runs. The
@@ -199,13 +207,14 @@ did not finish either (section 2.2).
 The abc bmc3 engine was slower than smtbmc with bitwuzla past step 28 on
 ``csh_cmd`` and past step 16 on ``csh_prp``, and the cost of each further
 step roughly doubles on both, which sets the depths of cmd_owner and
-prp_map.
+prp_map. On ``csh_cpl`` it is the faster engine (section 2.1), so
+cpl_records uses it.
 
 2.1 Completion engine proofs
 ----------------------------
 
-The cpl proofs check ``csh_cpl`` at four queues and eight contexts against a
-reference kept in ``csh_cpl_props``. For every CQ the reference holds the
+The cpl proofs check ``csh_cpl`` at four queues and eight contexts (four in
+the ``_ctx4`` proofs) against a reference kept in ``csh_cpl_props``. For every CQ the reference holds the
 size and base from the accepted attribute row, a tail and phase that count
 the entries written since creation, and the head of the last doorbell that
 was accepted. For every SQ it holds the size and CQ ID of the row that was
@@ -213,7 +222,7 @@ set up and a head copy that is one past the stamp of the newest record
 taken. For every record it holds the SQ ID, CID, status and both dwords,
 and every SQ has a reference list of its records in the order they were
 taken. The wrapper gives CQs and SQs 2 to 4 entries, so wraps and full
-queues occur within a few entries. All three tasks replace ``csh_ram_1r1w``
+queues occur within a few entries. All cpl tasks replace ``csh_ram_1r1w``
 by ``csh_formal_ram_1r1w_cpl.v``, which holds the rows in flops with the
 timing of the wrapper.
 
@@ -281,33 +290,116 @@ of the CQ, SQ
 and attribute RAM models to the reference whenever no operation holds them,
 keep the pending attribute read away from a valid copy, and give the
 contents of each pipeline stage. The ``a_rec_lemma_*`` lemmas, read only by
-cpl_records, number the records of each SQ list in a shadow of the wrapper
-and tie the record RAM, the link RAM, the list fields of the SQ rows, the
-output queue and the free register to the reference. cpl_cq uses the free
-model of ``csh_ram_sp`` for the record and link RAMs and drops the
-``a_rec_*`` assertions. cpl_records uses the model that holds every row.
-It assumes the assertions that cpl_cq proves (``a_cq_*``, ``a_sq_*``,
-``a_lemma_*``), which is sound because the free model allows every
-behaviour of the exact one.
+the record induction tasks described below, number the records of each SQ
+list in a shadow of the wrapper and tie the record RAM, the link RAM, the list
+fields of the SQ rows, the output queue and the free register to the
+reference. cpl_cq uses the free model of ``csh_ram_sp`` for the record and
+link RAMs and drops the ``a_rec_*`` assertions. cpl_records and
+cpl_records_cover use the model that holds every row. cpl_records drops the
+assertions that cpl_cq proves (``a_cq_*``, ``a_sq_*``, ``a_lemma_*``),
+which is sound because the free model allows every behaviour of the exact
+one, and it does not read the record lemmas, which a bounded proof does not
+need.
 
-cpl_records is not unbounded. Its k-induction task (``records_prove``,
-depth 2) passed the base case, but the induction step was still undecided
-when the 840-second limit was reached, in two runs with Yices on a host
-with a load average of about 36 (the second with the cpl_cq assertions
-assumed) and in one run each with Bitwuzla and Boolector. Every
-counterexample to induction found before that was removed by a lemma, and
-the lemmas are kept. ``make formal`` therefore runs the bounded task
-``records_bmc`` at depth 12, the deepest that finished in a few minutes on
-that host (step 11 alone took 4.5 minutes). This is a miss: in the cover
-traces the first CQ entry is written at step 15 and the first free follows
-at step 16 (a cover run without the guide also found the first full CQ
-at step 18), so
-within depth 12 the assertions on entries and frees (``a_rec_free_*``,
-``a_rec_entry_*``, ``a_rec_order``) are never exercised, and only the list
-properties of the records taken are checked. The entry and free properties
-are checked in simulation by the binds of section 6.
+cpl_records is a bounded proof of depth 20 (steps 0 to 19) with abc bmc3.
+The cover task cpl_records_cover reads the same wrapper with the same RAM
+models and the cover guide, and shows that this depth reaches the events
+that the record properties are about. The covers and the first step of
+each are listed in the following table.
 
-The rules assumed by both proofs are listed in section 3. Two of them are
+=====================  =================================================  ======
+Cover                  Case                                               Step
+=====================  =================================================  ======
+``c_rec_entry``        CQ entry taken by ``csh_dma_wr``                   15
+``c_rec_dropped``      Record freed without an entry                      16
+``c_rec_freed``        Record freed after its CQ entry                    16
+``c_rec_list_next``    Entry posted while a later record of its SQ waits  17
+=====================  =================================================  ======
+
+Within depth 20 the assertions on entries, frees and list order
+(``a_rec_free_*``, ``a_rec_entry_*``, ``a_rec_order``, ``a_rec_link``) are
+therefore exercised. The proof says nothing about states first reached
+after step 19, such as the second wrap of a CQ (step 30 in cpl_cover) or a
+list longer than the records taken by then.
+
+The depth is set by the engine. With the record lemmas asserted, smtbmc
+with Yices took 4.5 minutes for step 11 alone. Without them it reached
+step 17 in 3 minutes 20 seconds, and abc bmc3 reached step 19 in 194
+seconds, on a host with a load average of about 15. From step 16 on, each
+further step about doubles the time of abc bmc3, so depth 21 would need
+about 6 minutes more.
+
+The record link is proved for all depths at four contexts and bounded at
+eight. The induction reads the record lemmas and is split in three layers,
+each assuming only what the layers before it prove. The record contents
+are data that never steers the unit, so their lemmas
+(``a_rec_lemma_data_*``: the record RAM rows of held contexts, the data in
+the output queue and the record read for a post) are kept apart from the
+list lemmas. The layers are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 44 38
+
+   * - Layer
+     - Asserted
+     - Assumed
+   * - CQ and SQ rows
+     - ``a_cq_*``, ``a_sq_*``, ``a_lemma_*``
+     - none
+   * - Record lists
+     - Every ``a_rec_*`` assertion and record lemma except those of the
+       data layer
+     - CQ and SQ rows
+   * - Record data
+     - ``a_rec_entry_ids``, ``a_rec_entry_status``,
+       ``a_rec_lemma_data_*``
+     - CQ and SQ rows, record lists
+
+The tasks ``cq_ctx4``, ``lists_ctx4`` and ``data_ctx4`` set the wrapper
+parameter ``NCTX`` to 4, so ``csh_cpl`` has four record rows and four link
+rows at four queues and records name contexts below 4. ``make formal``
+runs them as cpl_cq_ctx4, cpl_lists_ctx4 and cpl_data_ctx4. The CQ layer
+uses Yices at depth 4, and the two record layers use Bitwuzla at depth 2.
+Their cover task cpl_cover_ctx4 reaches the four record covers at the same
+steps as cpl_records_cover. At four contexts every record therefore leaves as at
+most one CQ entry with its own SQ ID, CID, status and dwords, in the order
+of its SQ, is freed once with its own SQ, and is dropped only for a
+deleting SQ or a stopping controller, for all depths. Four records make
+lists of up to four on one SQ, so the list lemmas cover a post that leaves
+a list of two or more behind.
+
+At eight contexts the CQ layer is cpl_cq and the two record layers are the
+tasks ``records_lists`` and ``records_data``. Their runs on this revision
+(depth 2, a load average of about 16 on eight cores) are listed in the
+following table together with the runs at fewer contexts.
+
+=============  ========  =========  ===================================
+Task           Contexts  Solver     Result
+=============  ========  =========  ===================================
+records_data   8         Bitwuzla   PASS in 48 s
+records_data   8         Yices      PASS in 4.5 minutes
+records_lists  8         Bitwuzla   TIMEOUT at 900 s
+records_lists  8         Yices      TIMEOUT at 900 s
+records_lists  8         Boolector  TIMEOUT at 900 s
+records_lists  4         Bitwuzla   PASS in 55 s (the task lists_ctx4)
+records_lists  4         Yices      TIMEOUT at 900 s
+records_lists  2         Yices      PASS in 12 s
+=============  ========  =========  ===================================
+
+The list layer at eight contexts stayed in the solver without a
+counterexample or a proof, so ``make formal`` does not run
+``records_lists`` and ``records_data``, and the step from four to eight
+contexts is not proved. Earlier runs of the list and data lemmas in one
+task at eight contexts gave the same result with Yices (twice), Bitwuzla
+and Boolector, within 840 seconds each. At depth 1 the induction step
+fails at once, with a trace in which the failing lemma is already false in
+its first step, so depth 2 is the smallest depth at which the lemmas
+restrict the state the step starts from. abc pdr on cpl_records without
+lemmas was still at frame 19 with open obligations after about 6 minutes
+and was stopped.
+
+The rules assumed by the cpl proofs are listed in section 3. Two of them are
 written in ``csh_cpl_props`` and so also run in simulation:
 ``m_rec_free`` (a record names a context that the unit does not hold) and
 ``m_rec_stamp`` (the SQ of a record has been set up, and its head stamp is
@@ -336,18 +428,20 @@ following table.
      - csh_cpl
      - ``a_rec_free_once``
      - ``m_free_recorded`` of cmd_owner
-     - unproved (cpl_records at depth 12 reaches no free)
+     - cpl_lists_ctx4 at four contexts. cpl_records, bounded at 20 (first
+       frees at step 16), at eight
    * - A free names the SQ of its record
      - csh_cpl
      - ``a_rec_free_sqid``
      - the ``cpl_free`` rule of fetch_bmc, for the SQ ID only
-     - unproved (as above)
+     - as above
    * - One CQ entry per record with its own SQ ID and CID, never dropped
        while the CQ is full
      - csh_cpl
      - ``a_rec_entry_once``, ``a_rec_entry_ids``, ``a_rec_free_entry``
      - requirement
-     - unproved (cpl_records at depth 12 reaches no entry)
+     - cpl_lists_ctx4 and cpl_data_ctx4 at four contexts. cpl_records,
+       bounded at 20 (first entry at step 15), at eight
    * - Head stamps lie inside the SQ and do not pass its tail
      - csh_cmd
      - none
@@ -388,19 +482,28 @@ needs four entries and three accepted doorbells, so it is reached at step
 about five steps more. The phase of that entry is covered by the
 unbounded proof, not by a cover.
 
-The three tasks were run by ``make -f mk/formal.mk formal-proofs`` with
-``FORMAL_PROOFS`` set to each of them, two at a time, on the revision of
-this section (Yosys 0.69, Yices 2.7.0), on a host with a load average of
-about 31 on eight cores. The results are listed in the following table.
-The whole of ``make formal`` was not run after these changes.
+cpl_cover also reaches the four record covers of the cpl_records_cover
+table, at the same steps.
 
-===========  ==================  =========  =======  ========
-Proof        Engine              Depth      Result   Time (s)
-===========  ==================  =========  =======  ========
-cpl_cq       smtbmc k-induction  unbounded  PASS     97
-cpl_records  smtbmc bmc          12         PASS     169
-cpl_cover    smtbmc cover        40         PASS     374
-===========  ==================  =========  =======  ========
+The eight cpl proofs were run by ``make -f mk/formal.mk formal-proofs``
+with ``FORMAL_PROOFS`` set to them and ``FORMAL_JOBS=2``, on the revision of
+this section (Yosys 0.69, SBY 0.68, Yices 2.7.0, Bitwuzla 0.8.2), on a host
+with a load average of about 24 on eight cores. The results are listed in
+the following table. The whole of ``make formal`` was not run after these
+changes.
+
+=================  ==================  =========  =======  ========
+Proof              Engine              Depth      Result   Time (s)
+=================  ==================  =========  =======  ========
+cpl_records        abc bmc3            20         PASS     213
+cpl_cover          smtbmc cover        40         PASS     238
+cpl_records_cover  smtbmc cover        20         PASS     17
+cpl_cq             smtbmc k-induction  unbounded  PASS     23
+cpl_cq_ctx4        smtbmc k-induction  unbounded  PASS     21
+cpl_lists_ctx4     smtbmc k-induction  unbounded  PASS     46
+cpl_data_ctx4      smtbmc k-induction  unbounded  PASS     22
+cpl_cover_ctx4     smtbmc cover        20         PASS     14
+=================  ==================  =========  =======  ========
 
 Before the induction lemmas were written, abc pdr ran on cpl_cq with these
 queue sizes for about 6 minutes without a result, and smtbmc bmc needed
@@ -637,7 +740,7 @@ The further rules of each proof are listed in the following table. Section
        entry, possibly the one accepted in the same cycle. Record data and
        ``cmd_cpl_ready`` are free. The wrapper adds ``a_lemma_rows`` and
        ``a_lemma_read`` on the flops of the RAM model.
-   * - cpl_cq, cpl_records, cpl_cover
+   * - all cpl proofs (section 2.1)
      - A CQ has 2 to 4 entries and is created only while it is invalid, the
        unit holds no record and its pipeline is empty. An SQ is created only
        while it holds no record and is not in the pipeline. Attribute rows
@@ -764,13 +867,14 @@ The depths of fetch_bmc and cpl_records are given in section 2.
        per record, with the SQ of its record
      - ``m_free_recorded``, ``m_free_ctx``, ``m_free_sqid`` of cmd_owner
        and ``m_free_held`` of cmd_freelist
-     - cpl_records
+     - cpl_lists_ctx4 (four contexts), cpl_records (bounded, 20)
    * - record to CQ entry
      - csh_cpl
      - ``a_rec_entry_once``, ``a_rec_entry_ids``, ``a_rec_entry_status``:
        one CQ entry per record, carrying its SQID, CID, status and dwords
      - requirement
-     - cpl_records
+     - cpl_lists_ctx4 and cpl_data_ctx4 (four contexts), cpl_records
+       (bounded, 20)
    * - CQ entry to host
      - csh_dma_wr
      - none
@@ -951,8 +1055,8 @@ chain_cover task of prp_map at step 30 under the narrowed rules of section
 3, while prp_map itself stops at depth 16, before the first list-resolved
 chunk at step 17. The cover steps of the dma_rd_split, prp and fetch tasks
 come from separate runs of their cover tasks, which are not part of
-``make formal``. The cover points of cpl_cover, which ``make formal`` runs,
-are listed in section 2.1.
+``make formal``. The cover points of cpl_cover and cpl_records_cover, which
+``make formal`` runs, are listed in section 2.1.
 
 6 Assertions in simulation
 ==========================
@@ -1001,7 +1105,10 @@ following table. The run was part of a whole ``.ci/run`` in a clean clone
 with ``FORMAL_JOBS=7`` on a shared eight-core host that was also running two
 layouts and a gate-level build, so the run times are longer than on an idle
 host. It ended with ``formal: 17 passed, 0 failed``. The time of a row is
-the elapsed time that SymbiYosys reports for its task.
+the elapsed time that SymbiYosys reports for its task. The cpl rows come
+from the later run of section 2.1, after cpl_records moved to abc bmc3 at
+depth 20 and the record cover and the four-context proofs were added, so
+``make formal`` now runs 22 proofs.
 
 ===================  ==================  =========  =======  ========
 Proof                Engine              Depth      Result   Time (s)
@@ -1014,22 +1121,29 @@ cmd_stamp            smtbmc k-induction  unbounded  PASS     1
 cmd_stamp_cover      smtbmc cover        12         PASS     1
 prp_map              smtbmc bmc          16         PASS     162
 prp_map_cover        smtbmc cover        18         PASS     146
-cpl_cover            smtbmc cover        40         PASS     172
+cpl_cover            smtbmc cover        40         PASS     238
 prp_chain_cover      smtbmc cover        32         PASS     91
-cpl_records          smtbmc bmc          12         PASS     84
+cpl_records          abc bmc3            20         PASS     213
 fetch_bmc            smtbmc bmc          9          PASS     70
-cpl_cq               smtbmc k-induction  unbounded  PASS     29
+cpl_cq               smtbmc k-induction  unbounded  PASS     23
 dma_rd_tags          smtbmc k-induction  unbounded  PASS     26
 dma_rd_cover         smtbmc cover        70         PASS     34
 dma_rd_split         smtbmc k-induction  unbounded  PASS     26
 prp_segments         smtbmc k-induction  unbounded  PASS     2
+cpl_records_cover    smtbmc cover        20         PASS     17
+cpl_cq_ctx4          smtbmc k-induction  unbounded  PASS     21
+cpl_lists_ctx4       smtbmc k-induction  unbounded  PASS     46
+cpl_data_ctx4        smtbmc k-induction  unbounded  PASS     22
+cpl_cover_ctx4       smtbmc cover        20         PASS     14
 ===================  ==================  =========  =======  ========
 
 No counterexample to a property was found by any run. The depths were set
 by earlier runs on the same host at load averages of 20 to 35. cmd_owner at
 depth 28 reached its 840-second limit while checking step 26, so its depth
 is 26. prp_map found no counterexample up to step 16 and reached the limit
-at step 17, so its depth is 16. cmd_cover with all assertions in it reached
+at step 17, so its depth is 16. cpl_records stops at depth 20, which covers
+its cover events, because each further step about doubles its time
+(section 2.1). cmd_cover with all assertions in it reached
 its limit at step 31, so the task keeps the cover points only, and
 cmd_owner checks the assertions. dma_rd_cover needs 70 steps because the
 tag unit issues one AR every other cycle, and it passes only with the
@@ -1044,9 +1158,13 @@ The following parts of the requirement list are not proved by these runs:
 * Every fetched entry yields exactly one completion with its own command
   and queue IDs. The chain of section 4.1 shows at most one record per
   accepted entry, with its own IDs, within the bounded depth of cmd_owner
-  only. The record link of csh_cpl (one CQ entry per record) is checked in
-  simulation only, because cpl_records stops at depth 12, before the first
-  CQ entry. Nothing proves that every entry is completed at all, nor that
+  only. The record link of csh_cpl (one CQ entry per record with its own
+  SQ ID and CID, and one free per record) is unbounded at four contexts
+  only. At eight contexts it is proved by cpl_records to depth 20, which
+  covers the first CQ entry (step 15), the first frees (step 16) and a
+  post that follows a list link (step 17), because the list layer of its
+  induction did not finish there (section 2.1). Nothing proves that every
+  entry is completed at all, nor that
   the CQ entry reaches host memory. The first link, from a submitted entry
   to its offer on ``fetch_cmd``, is proved by fetch_bmc to depth 9 only,
   which is before the first offer (section 2.2).
