@@ -59,6 +59,7 @@ module csh_host_mem
     bit [1:0]        resp;
     bit              on_read;
     bit              on_write;
+    longint unsigned hits;
   } err_range_t;
 
   err_range_t err_ranges[$];
@@ -111,6 +112,7 @@ module csh_host_mem
     range.resp = resp;
     range.on_read = on_read;
     range.on_write = on_write;
+    range.hits = 0;
     err_ranges.push_back(range);
   endfunction
 
@@ -118,12 +120,36 @@ module csh_host_mem
     err_ranges.delete();
   endfunction
 
+  // Removes the ranges added with exactly these bounds and returns how many
+  // beats or bursts they failed
+  function automatic longint unsigned remove_error(longint unsigned low, longint unsigned high);
+    err_range_t kept[$];
+    longint unsigned hits;
+    hits = 0;
+    foreach (err_ranges[i]) begin
+      if (err_ranges[i].low == low && err_ranges[i].high == high) hits += err_ranges[i].hits;
+      else kept.push_back(err_ranges[i]);
+    end
+    err_ranges = kept;
+    return hits;
+  endfunction
+
+  function automatic longint unsigned error_hits(longint unsigned low, longint unsigned high);
+    longint unsigned hits;
+    hits = 0;
+    foreach (err_ranges[i])
+      if (err_ranges[i].low == low && err_ranges[i].high == high) hits += err_ranges[i].hits;
+    return hits;
+  endfunction
+
   function automatic bit [1:0] error_for(longint unsigned low, longint unsigned high,
                                          bit is_write);
     foreach (err_ranges[i]) begin
       if (low <= err_ranges[i].high && high >= err_ranges[i].low &&
-          (is_write ? err_ranges[i].on_write : err_ranges[i].on_read))
+          (is_write ? err_ranges[i].on_write : err_ranges[i].on_read)) begin
+        err_ranges[i].hits++;
         return err_ranges[i].resp;
+      end
     end
     return 2'b00;
   endfunction

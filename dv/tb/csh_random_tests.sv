@@ -81,6 +81,13 @@ module csh_random_tests;
   int unsigned     buffer_span;
   bit              reset_after[4];
   int unsigned     reset_at;
+  bit              with_host_faults;
+  int unsigned     fault_gap;
+  int unsigned     doorbell_pct;
+  int unsigned     msix_window;
+  int unsigned     fatal_budget;
+  int unsigned     spare_cqid;
+  int unsigned     spare_size;
 
   localparam bit [1:0]  RESP_SLVERR = 2'b10;
   localparam bit [1:0]  RESP_DECERR = 2'b11;
@@ -133,6 +140,28 @@ module csh_random_tests;
   longint unsigned downloads_checked;
   longint unsigned missed_aborts;
   longint unsigned resets_done;
+
+  // Fatal host faults and doorbell probes of random_host_faults
+  bit              admin_busy;
+  bit              fault_busy;
+  bit              fatal_armed;
+  bit              fatal_hit;
+  int unsigned     fatal_at;
+  int unsigned     fatal_used;
+  host_fault_t     fatal_fault;
+  int unsigned     fatal_qid;
+  bit              fatal_on_sq;
+  longint unsigned dropped_from;
+  longint unsigned phase_begin;
+  int unsigned     fetch_frozen[NUM_QUEUES];
+  longint unsigned sq_fetch_faults;
+  longint unsigned cq_write_faults;
+  longint unsigned faults_not_hit;
+  longint unsigned msix_faults;
+  longint unsigned msix_faults_hit;
+  longint unsigned captures_masked;
+  longint unsigned probes_checked[4];
+  longint unsigned unmapped_probes;
 
   function automatic int unsigned pick(input int unsigned low, input int unsigned high);
     return low + $urandom % (high - low + 1);
@@ -296,6 +325,23 @@ module csh_random_tests;
       buffer_span = pick(100, 3000);
       tb_info($sformatf("%s: host error %0d%% (list pages %0d%%), %0d buffer windows of %0d cycles",
                         test_name, host_error_pct, list_error_pct, buffer_windows, buffer_span));
+    end
+    if (with_host_faults) begin
+      bit used;
+      buffer_windows = 0;
+      victim_qid = 0;
+      fault_gap = pick(300, 3000);
+      doorbell_pct = pick(20, 80);
+      msix_window = pick(200, 6000);
+      fatal_budget = pick(1, 3);
+      do begin
+        spare_cqid = pick(1, NUM_QUEUES - 1);
+        used = 1'b0;
+        foreach (qids[i]) if (qids[i] == spare_cqid || cq_of[qids[i]] == spare_cqid) used = 1'b1;
+      end while (used);
+      spare_size = pick_size();
+      tb_info($sformatf("%s: fault every %0d cycles, doorbell probes %0d%%, MSI-X windows of %0d cycles, %0d fatal faults, spare CQ %0d size %0d",
+                        test_name, fault_gap, doorbell_pct, msix_window, fatal_budget, spare_cqid, spare_size));
     end
     if (with_resets) begin
       phases = pick(2, 3);
@@ -626,9 +672,15 @@ module csh_random_tests;
       bit send;
       int unsigned abort_uid;
 
+      admin_busy = 1'b0;
       gap = admin_gap / 2 + $urandom % admin_gap;
       for (int unsigned i = 0; i < gap && !admin_stop; i++) @(posedge csh_tb_top.clk);
       if (admin_stop) break;
+
+      // The fault thread may need the admin queue to itself
+      while (fault_busy && !admin_stop) @(posedge csh_tb_top.clk);
+      if (admin_stop) break;
+      admin_busy = 1'b1;
 
       if (with_control && $urandom % 100 < download_pct + miss_abort_pct) begin
         if ($urandom % (download_pct + miss_abort_pct) < download_pct) download_command();
@@ -694,6 +746,7 @@ module csh_random_tests;
         admin_sent++;
       end
     end
+    admin_busy = 1'b0;
     admin_running--;
   endtask
 
@@ -1125,6 +1178,476 @@ module csh_random_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // Faults of random_host_faults
+  // --------------------------------------------------------------------------
+  function automatic bit capture_matches(host_fault_t fault, int unsigned index);
+    bit [31:0]       info;
+    longint unsigned addr;
+    info = csh_tb_top.u_fw.err_log[index].info;
+    addr = csh_tb_top.u_fw.err_log[index].addr;
+    return !info[CSH_APB_ERR_BUF_LSB] && info[CSH_APB_ERR_KIND_LSB+:CSH_APB_ERR_KIND_W] == fault.kind &&
+           info[CSH_APB_ERR_RESP_LSB+:CSH_APB_ERR_RESP_W] == fault.resp && addr >= fault.low && addr <= fault.high;
+  endfunction
+
+  // A fault that failed a transfer shows in a capture. The capture may miss
+  // it only while another error held the registers, and that error was then
+  // read by firmware close to or after the fault.
+  task automatic expect_capture(input host_fault_t fault, input longint unsigned since, input string what);
+    longint unsigned start;
+    int unsigned     first;
+    bit              other;
+
+    first = 0;
+    while (first < csh_tb_top.u_fw.err_log.size() && csh_tb_top.u_fw.err_log[first].at + 100 < since) first++;
+    start = cycle;
+    forever begin
+      for (int unsigned i = first; i < csh_tb_top.u_fw.err_log.size(); i++)
+        if (capture_matches(fault, i)) return;
+      if (cycle - start >= 5000) break;
+      @(posedge csh_tb_top.clk);
+    end
+    other = 1'b0;
+    for (int unsigned i = first; i < csh_tb_top.u_fw.err_log.size(); i++)
+      if (!capture_matches(fault, i)) other = 1'b1;
+    if (!other)
+      tb_error($sformatf("%s: %s failed a host transfer in %h..%h but firmware read no capture of kind %0d",
+                         test_name, what, fault.low, fault.high, fault.kind));
+    else captures_masked++;
+  endtask
+
+  // One doorbell write that must fail with one of the reasons in the mask, or
+  // raise nothing when the mask is 0. With absent_if_off, ABSENT is also
+  // accepted once a CSTS read after the write finds RDY at 0.
+  task automatic doorbell_probe(input bit [13:0] addr, input bit [31:0] value, input int unsigned qid, input bit sq,
+                                input bit [3:0] reasons, input bit absent_if_off, input string what);
+    int unsigned     logged;
+    longint unsigned start;
+    bit [31:0]       info;
+    bit [31:0]       csts;
+    bit [1:0]        reason;
+
+    logged = csh_tb_top.u_fw.dberr_info_log.size();
+    csh_tb_top.u_axil.write(addr, value);
+    if (absent_if_off) begin
+      csh_tb_top.u_axil.read(BAR_CSTS, csts);
+      if (!csts[0]) reasons[CSH_APB_DBERR_ABSENT] = 1'b1;
+    end
+
+    if (reasons == 0) begin
+      repeat (2000) @(posedge csh_tb_top.clk);
+      if (csh_tb_top.u_fw.dberr_info_log.size() != logged)
+        tb_error($sformatf("%s: %s (write of %h to %h) raised DB_ERR, DBERR_INFO %h", test_name, what, value, addr,
+                           csh_tb_top.u_fw.dberr_info_log[logged]));
+      unmapped_probes++;
+      return;
+    end
+
+    start = cycle;
+    while (csh_tb_top.u_fw.dberr_info_log.size() == logged && cycle - start < 20000) @(posedge csh_tb_top.clk);
+    if (csh_tb_top.u_fw.dberr_info_log.size() == logged) begin
+      tb_error($sformatf("%s: %s (write of %h to %h) raised no DB_ERR", test_name, what, value, addr));
+      return;
+    end
+    repeat (100) @(posedge csh_tb_top.clk);
+    info = csh_tb_top.u_fw.dberr_info_log[logged];
+    reason = info[CSH_APB_DBERR_REASON_LSB+:CSH_APB_DBERR_REASON_W];
+    if (info[CSH_APB_DBERR_QID_LSB+:CSH_APB_DBERR_QID_W] != qid || info[CSH_APB_DBERR_SQ_LSB] != sq ||
+        !reasons[reason] || info[CSH_APB_DBERR_OVERFLOW_LSB] || csh_tb_top.u_fw.dberr_value_log[logged] != value)
+      tb_error($sformatf("%s: %s (QID %0d, value %h) captured as DBERR_INFO %h DBERR_VALUE %h, expected reasons %b",
+                         test_name, what, qid, value, info, csh_tb_top.u_fw.dberr_value_log[logged], reasons));
+    if (csh_tb_top.u_fw.dberr_info_log.size() > logged + 1)
+      tb_error($sformatf("%s: %s raised %0d doorbell errors", test_name, what,
+                         csh_tb_top.u_fw.dberr_info_log.size() - logged));
+    probes_checked[reason]++;
+  endtask
+
+  // An invalid doorbell while the controller runs
+  task automatic running_probe();
+    int unsigned candidates[$];
+    int unsigned qid;
+    int unsigned size;
+    int unsigned roll;
+    bit          sq;
+    bit [15:0]   low;
+    bit [31:0]   value;
+
+    roll = $urandom % 100;
+    sq = $urandom % 2;
+    value = $urandom;
+    if (roll < 20) begin
+      for (int q = 1; q < NUM_QUEUES; q++)
+        if (!(sq ? csh_tb_top.u_drv.sqs[q].valid : csh_tb_top.u_drv.cqs[q].valid)) candidates.push_back(q);
+      if (candidates.size() == 0) return;
+      qid = candidates[$urandom % candidates.size()];
+      doorbell_probe(sq ? sq_tail_doorbell(qid) : cq_head_doorbell(qid), value, qid, sq,
+                     4'b1 << CSH_APB_DBERR_ABSENT, 1'b0, sq ? "SQ tail of an absent SQ" : "CQ head of an absent CQ");
+
+    end else if (roll < 45) begin
+      for (int q = 0; q < NUM_QUEUES; q++)
+        if (sq ? csh_tb_top.u_drv.sqs[q].valid : csh_tb_top.u_drv.cqs[q].valid) candidates.push_back(q);
+      if (candidates.size() == 0) return;
+      qid = candidates[$urandom % candidates.size()];
+      size = sq ? csh_tb_top.u_drv.sqs[qid].size : csh_tb_top.u_drv.cqs[qid].size;
+      if ($urandom % 2) low = 16'(size + $urandom % 64);
+      else low = 16'((pick(1, 15) << 12) | $urandom % 4096);
+      value[15:0] = low;
+      doorbell_probe(sq ? sq_tail_doorbell(qid) : cq_head_doorbell(qid), value, qid, sq,
+                     4'b1 << CSH_APB_DBERR_SIZE, 1'b0, sq ? "SQ tail beyond the size" : "CQ head beyond the size");
+
+    end else if (roll < 80) begin
+      // Every entry of the CQ has been consumed, so any other head lies
+      // beyond the entries posted: the spare CQ, or the admin CQ once the
+      // admin queue is idle and reaped
+      if (($urandom % 2) && csh_tb_top.u_drv.cqs[spare_cqid].valid) begin
+        qid = spare_cqid;
+        size = csh_tb_top.u_drv.cqs[qid].size;
+        value[15:0] = 16'(1 + $urandom % (size - 1));
+        doorbell_probe(cq_head_doorbell(qid), value, qid, 1'b0, 4'b1 << CSH_APB_DBERR_BEYOND, 1'b0,
+                       "CQ head beyond the entries of the spare CQ");
+      end else begin
+        longint unsigned start;
+        while (admin_busy && !admin_stop) @(posedge csh_tb_top.clk);
+        if (admin_stop) return;
+        fault_busy = 1'b1;
+        start = cycle;
+        while ((csh_tb_top.u_drv.live_per_sq[0] != 0 || csh_tb_top.u_ref.cqs[0].tail != csh_tb_top.u_drv.cqs[0].head) &&
+               cycle - start < 20000)
+          @(posedge csh_tb_top.clk);
+        if (csh_tb_top.u_drv.live_per_sq[0] != 0 || csh_tb_top.u_ref.cqs[0].tail != csh_tb_top.u_drv.cqs[0].head) begin
+          tb_error($sformatf("%s: admin CQ not reaped while the admin queue is idle (tail %0d, host head %0d)", test_name,
+                             csh_tb_top.u_ref.cqs[0].tail, csh_tb_top.u_drv.cqs[0].head));
+          fault_busy = 1'b0;
+          return;
+        end
+        // Lets the head doorbell of the last reap take effect
+        repeat (300) @(posedge csh_tb_top.clk);
+        size = csh_tb_top.u_drv.cqs[0].size;
+        value[15:0] = 16'((csh_tb_top.u_drv.cqs[0].head + 1 + $urandom % (size - 1)) % size);
+        doorbell_probe(cq_head_doorbell(0), value, 0, 1'b0, 4'b1 << CSH_APB_DBERR_BEYOND, 1'b0,
+                       "CQ head beyond the entries of the admin CQ");
+        fault_busy = 1'b0;
+      end
+
+    end else begin
+      bit [13:0] addr;
+      addr = 14'h1108 + 14'(4 * ($urandom % ((14'h2000 - 14'h1108) / 4)));
+      doorbell_probe(addr, value, 0, 1'b0, 4'b0, 1'b0, "write above the doorbells of the 33 queue pairs");
+    end
+  endtask
+
+  // Error responses on the message writes of one vector for a while. The
+  // model fails every write that touches the 32-byte beat, so the vector that
+  // shares the beat may be hit as well.
+  task automatic msix_fault();
+    int unsigned     vectors[$];
+    int unsigned     vector;
+    host_fault_t     fault;
+    longint unsigned since;
+    longint unsigned fatal_before;
+    longint unsigned hits;
+    bit [31:0]       csts;
+
+    vectors.push_back(0);
+    for (int q = 1; q < NUM_QUEUES; q++)
+      if (csh_tb_top.u_drv.cqs[q].valid && csh_tb_top.u_drv.cqs[q].ien) vectors.push_back(csh_tb_top.u_drv.cqs[q].vector);
+    vector = vectors[$urandom % vectors.size()];
+    fault.low = msix_address(vector) & ~64'h1F;
+    fault.high = fault.low + 31;
+    fault.resp = ($urandom % 2) ? RESP_SLVERR : RESP_DECERR;
+    fault.kind = CSH_APB_ERR_MSIX_WRITE;
+    host_faults.push_back(fault);
+    fatal_before = csh_tb_top.u_fw.events_seen[CSH_APB_EVT_FATAL];
+    since = cycle;
+    csh_tb_top.u_host_mem.add_error(fault.low, fault.high, fault.resp, 1'b0, 1'b1);
+    msix_faults++;
+
+    wait_span(msix_window / 2 + $urandom % msix_window);
+    hits = csh_tb_top.u_host_mem.remove_error(fault.low, fault.high);
+
+    // A failed message changes nothing else
+    repeat (300) @(posedge csh_tb_top.clk);
+    csh_tb_top.u_axil.read(BAR_CSTS, csts);
+    if (csts[1] || csh_tb_top.u_fw.events_seen[CSH_APB_EVT_FATAL] != fatal_before)
+      tb_error($sformatf("%s: failed message writes of vector %0d made the controller fatal (CSTS %h)", test_name, vector,
+                         csts));
+    if (hits != 0) begin
+      msix_faults_hit++;
+      expect_capture(fault, since, $sformatf("MSI-X fault on vector %0d", vector));
+    end
+  endtask
+
+  // A host error on the reads of one SQ or the entry writes of one CQ. The
+  // admin queue needs an admin command to hit the fault, and an idle I/O queue
+  // gets a Flush.
+  task automatic host_fatal_fault();
+    int unsigned     qid;
+    int unsigned     nudge_sqid;
+    int unsigned     size;
+    int unsigned     uid;
+    int unsigned     candidates[$];
+    longint unsigned since;
+    longint unsigned start;
+    longint unsigned fatal_before;
+    longint unsigned hits;
+    bit              nudged;
+    bit [31:0]       csts;
+    sqe_t            sqe;
+
+    fatal_on_sq = $urandom % 2;
+    qid = ($urandom % 4 == 0) ? 0 : qids[$urandom % qids.size()];
+    if (!fatal_on_sq) qid = cq_of[qid];
+    fatal_qid = qid;
+    if (fatal_on_sq) begin
+      size = csh_tb_top.u_drv.sqs[qid].size;
+      fatal_fault.low = csh_tb_top.u_drv.sqs[qid].base;
+      fatal_fault.high = fatal_fault.low + 64 * size - 1;
+      fatal_fault.kind = CSH_APB_ERR_SQ_FETCH;
+      dropped_from = csh_tb_top.u_ref.sqs[qid].submitted -
+                     (csh_tb_top.u_drv.sqs[qid].tail + size - csh_tb_top.u_ref.sqs[qid].fetch) % size;
+      csh_tb_top.u_ref.sq_head_unknown[qid] = 1'b1;
+    end else begin
+      size = csh_tb_top.u_drv.cqs[qid].size;
+      fatal_fault.low = csh_tb_top.u_drv.cqs[qid].base;
+      fatal_fault.high = fatal_fault.low + 16 * size - 1;
+      fatal_fault.kind = CSH_APB_ERR_CQ_WRITE;
+    end
+    fatal_fault.resp = ($urandom % 2) ? RESP_SLVERR : RESP_DECERR;
+    host_faults.push_back(fatal_fault);
+    tb_info($sformatf("%s: %s fault on %s %0d at cycle %0d", test_name, fatal_fault.resp == RESP_SLVERR ? "SLVERR" : "DECERR",
+                      fatal_on_sq ? "SQ" : "CQ", qid, cycle));
+    fatal_before = csh_tb_top.u_fw.events_seen[CSH_APB_EVT_FATAL];
+    since = cycle;
+    csh_tb_top.u_host_mem.add_error(fatal_fault.low, fatal_fault.high, fatal_fault.resp, fatal_on_sq, !fatal_on_sq);
+
+    if (qid == 0) begin
+      sqe = csh_tb_top.u_drv.admin_sqe(ADM_GET_FEATURES, csh_tb_top.u_drv.take_cid(0));
+      sqe[10] = FID_NUM_QUEUES;
+      csh_tb_top.u_drv.submit_sqe(0, sqe, uid);
+      csh_tb_top.u_drv.ring(0);
+    end
+    foreach (qids[i]) if (fatal_on_sq ? qids[i] == qid : cq_of[qids[i]] == qid) candidates.push_back(qids[i]);
+    nudge_sqid = (qid == 0) ? 0 : candidates[$urandom % candidates.size()];
+    nudged = qid == 0;
+    start = cycle;
+    while (csh_tb_top.u_host_mem.error_hits(fatal_fault.low, fatal_fault.high) == 0 && cycle - start < 40000) begin
+      if (!nudged && cycle - start >= 3000 && csh_tb_top.u_drv.sq_free(nudge_sqid) != 0) begin
+        sqe = csh_tb_top.u_drv.io_sqe(OPC_FLUSH, csh_tb_top.u_drv.take_cid(nudge_sqid), 1, 0, 0, 0, 0);
+        csh_tb_top.u_drv.submit_sqe(nudge_sqid, sqe, uid);
+        csh_tb_top.u_drv.ring(nudge_sqid);
+        nudged = 1'b1;
+      end
+      @(posedge csh_tb_top.clk);
+    end
+    hits = csh_tb_top.u_host_mem.error_hits(fatal_fault.low, fatal_fault.high);
+
+    // Nothing failed: the range goes and the controller stays healthy
+    if (hits == 0) begin
+      hits = csh_tb_top.u_host_mem.remove_error(fatal_fault.low, fatal_fault.high);
+      if (hits == 0) begin
+        faults_not_hit++;
+        csh_tb_top.u_ref.sq_head_unknown[qid] = 1'b0;
+        repeat (300) @(posedge csh_tb_top.clk);
+        csh_tb_top.u_axil.read(BAR_CSTS, csts);
+        if (csts[1] || csh_tb_top.u_fw.events_seen[CSH_APB_EVT_FATAL] != fatal_before)
+          tb_error($sformatf("%s: controller fatal (CSTS %h) with no failed transfer", test_name, csts));
+        tb_info($sformatf("%s: fault on %s %0d failed no transfer", test_name, fatal_on_sq ? "SQ" : "CQ", qid));
+        return;
+      end
+    end
+
+    // CSTS.CFS, the FATAL event and the capture, and fetching stops
+    start = cycle;
+    do csh_tb_top.u_axil.read(BAR_CSTS, csts);
+    while (!csts[1] && cycle - start < 20000);
+    if (!csts[1])
+      tb_error($sformatf("%s: CSTS.CFS not set after the host error on %s %0d (CSTS %h)", test_name,
+                         fatal_on_sq ? "SQ" : "CQ", qid, csts));
+    if (!csts[0]) tb_error($sformatf("%s: CSTS.RDY fell after the host error (CSTS %h)", test_name, csts));
+    repeat (64) @(posedge csh_tb_top.clk);
+    for (int q = 0; q < NUM_QUEUES; q++) fetch_frozen[q] = csh_tb_top.u_ref.sqs[q].fetch;
+    start = cycle;
+    while (csh_tb_top.u_fw.events_seen[CSH_APB_EVT_FATAL] == fatal_before && cycle - start < 20000)
+      @(posedge csh_tb_top.clk);
+    if (csh_tb_top.u_fw.events_seen[CSH_APB_EVT_FATAL] == fatal_before)
+      tb_error($sformatf("%s: no FATAL event after the host error on %s %0d", test_name, fatal_on_sq ? "SQ" : "CQ", qid));
+    expect_capture(fatal_fault, since, fatal_on_sq ? "SQ fetch fault" : "CQ entry write fault");
+    if (fatal_on_sq) sq_fetch_faults++;
+    else cq_write_faults++;
+    fatal_hit = 1'b1;
+    phase_stop = 1'b1;
+  endtask
+
+  task automatic fault_thread();
+    longint unsigned start;
+    start = cycle;
+    while (!admin_stop && !fatal_hit) begin
+      int unsigned gap;
+      gap = fault_gap / 2 + $urandom % fault_gap;
+      for (int unsigned i = 0; i < gap && !admin_stop && !(fatal_armed && cycle - start >= fatal_at); i++)
+        @(posedge csh_tb_top.clk);
+      if (admin_stop) break;
+
+      if (fatal_armed && cycle - start >= fatal_at) begin
+        while (admin_busy) @(posedge csh_tb_top.clk);
+        fault_busy = 1'b1;
+        host_fatal_fault();
+        fatal_armed = 1'b0;
+        // A fatal fault keeps the admin thread out until the recovery
+        if (!fatal_hit) fault_busy = 1'b0;
+      end else if ($urandom % 100 < doorbell_pct) begin
+        running_probe();
+      end else begin
+        msix_fault();
+      end
+    end
+    extra_running--;
+  endtask
+
+  // CC.EN cleared with the host quiet and every CQ held, so the probes are
+  // the only doorbells. An SQ tail written during the drain fails with
+  // NOT_READY, and one written after it with ABSENT.
+  task automatic disable_with_probes();
+    int unsigned     candidates[$];
+    int unsigned     qid;
+    bit [31:0]       cc;
+    bit [31:0]       csts;
+    bit              sq;
+    longint unsigned start;
+
+    for (int q = 0; q < NUM_QUEUES; q++)
+      if (csh_tb_top.u_drv.cqs[q].valid) csh_tb_top.u_drv.hold_cq(q, 1'b1);
+    repeat (300) @(posedge csh_tb_top.clk);
+    csh_tb_top.u_ref.allow_implicit_all();
+
+    for (int q = 0; q < NUM_QUEUES; q++) if (csh_tb_top.u_drv.sqs[q].valid) candidates.push_back(q);
+    qid = candidates[$urandom % candidates.size()];
+    csh_tb_top.u_axil.read(BAR_CC, cc);
+    csh_tb_top.u_axil.write(BAR_CC, cc & ~32'h1);
+    doorbell_probe(sq_tail_doorbell(qid), $urandom, qid, 1'b1, 4'b1 << CSH_APB_DBERR_NOT_READY, 1'b1,
+                   "SQ tail during the disable");
+
+    start = cycle;
+    do csh_tb_top.u_axil.read(BAR_CSTS, csts);
+    while (csts[0] && cycle - start < 400000);
+    if (csts[0]) tb_error($sformatf("%s: CSTS.RDY still 1 %0d cycles after CC.EN was cleared", test_name, cycle - start));
+    if (csts[1]) tb_error($sformatf("%s: CSTS.CFS still set after the disable (CSTS %h)", test_name, csts));
+    tb_info($sformatf("%s: disabled after %0d cycles", test_name, cycle - start));
+
+    // The queues are gone
+    candidates.delete();
+    sq = $urandom % 2;
+    for (int q = 0; q < NUM_QUEUES; q++)
+      if (sq ? csh_tb_top.u_drv.sqs[q].valid : csh_tb_top.u_drv.cqs[q].valid) candidates.push_back(q);
+    qid = candidates[$urandom % candidates.size()];
+    doorbell_probe(sq ? sq_tail_doorbell(qid) : cq_head_doorbell(qid), $urandom, qid, sq,
+                   4'b1 << CSH_APB_DBERR_ABSENT, 1'b0, sq ? "SQ tail after the disable" : "CQ head after the disable");
+
+    repeat (200) @(posedge csh_tb_top.clk);
+    forget_queues();
+    for (int v = 0; v < NUM_VECTORS; v++) csh_tb_top.u_ref.vectors[v].owed = 0;
+  endtask
+
+  // The host resets the controller after CSTS.CFS
+  task automatic recover_from_fatal();
+    int unsigned dropped_seen;
+
+    // Fetching stopped, and no entry of the failed reads went on
+    for (int q = 0; q < NUM_QUEUES; q++)
+      if (csh_tb_top.u_ref.sqs[q].valid && csh_tb_top.u_ref.sqs[q].fetch != fetch_frozen[q])
+        tb_error($sformatf("%s: SQ %0d fetched from slot %0d to %0d after CSTS.CFS was set", test_name, q,
+                           fetch_frozen[q], csh_tb_top.u_ref.sqs[q].fetch));
+    dropped_seen = 0;
+    if (fatal_on_sq) begin
+      foreach (csh_tb_top.u_ref.commands[uid]) begin
+        if (csh_tb_top.u_ref.commands[uid].sqid == fatal_qid && csh_tb_top.u_ref.commands[uid].sq_index >= dropped_from &&
+            csh_tb_top.u_ref.commands[uid].submit_cycle >= phase_begin &&
+            (csh_tb_top.u_ref.commands[uid].be_seen || csh_tb_top.u_ref.commands[uid].completed)) begin
+          if (dropped_seen < 4)
+            tb_error($sformatf("%s: SQ %0d CID %0d went on after its fetch failed", test_name, fatal_qid,
+                               csh_tb_top.u_ref.commands[uid].cid));
+          dropped_seen++;
+        end
+      end
+    end
+
+    void'(csh_tb_top.u_host_mem.remove_error(fatal_fault.low, fatal_fault.high));
+    tb_info($sformatf("%s: recovery from the fatal state with %0d commands open", test_name,
+                      csh_tb_top.u_ref.outstanding()));
+    disable_with_probes();
+    fatal_used++;
+    fatal_hit = 1'b0;
+    fault_busy = 1'b0;
+  endtask
+
+  // An SQ tail after a shutdown request fails even though the SQ is valid
+  task automatic shutdown_probe();
+    int unsigned candidates[$];
+    int unsigned qid;
+    for (int q = 0; q < NUM_QUEUES; q++) if (csh_tb_top.u_drv.sqs[q].valid) candidates.push_back(q);
+    qid = candidates[$urandom % candidates.size()];
+    doorbell_probe(sq_tail_doorbell(qid), $urandom, qid, 1'b1, 4'b1 << CSH_APB_DBERR_NOT_READY, 1'b0,
+                   "SQ tail after the shutdown");
+  endtask
+
+  task automatic create_spare_cq();
+    bit [14:0] status;
+    csh_tb_top.u_drv.program_vector(spare_cqid, 1'b1);
+    csh_tb_top.u_drv.create_cq(spare_cqid, spare_size, spare_cqid, 1'b0, status);
+    if (status != ST_SUCCESS)
+      tb_error($sformatf("%s: Create I/O CQ %0d failed with %s", test_name, spare_cqid, status_name(status)));
+  endtask
+
+  task automatic test_random_host_faults();
+    int unsigned phase;
+
+    test_name = "random_host_faults";
+    with_errors = 1'b1;
+    with_host_faults = 1'b1;
+    choose_settings();
+    choose_extras();
+    next_write_lba[1] = NS1_WRITE_BASE;
+    next_write_lba[2] = NS2_WRITE_BASE;
+
+    csh_tb_top.apply_reset(10);
+    start_threads();
+    csh_tb_top.u_fw.check_id();
+    csh_tb_top.u_fw.enable_events(32'h0000_3FFF);
+    setup_namespaces();
+    csh_tb_top.u_apb.write(CSH_APB_AGG_TICK, agg_tick);
+    csh_tb_top.u_drv.program_vector(0, 1'b0);
+    stats_begin();
+
+    // Each fatal fault ends a phase, and the host resets the controller
+    phase = 0;
+    forever begin
+      phase_begin = cycle;
+      csh_tb_top.u_drv.enable(admin_size, ams);
+      create_queues();
+      create_spare_cq();
+      fatal_armed = fatal_used < fatal_budget;
+      fatal_at = pick(500, 20000);
+      run_phase(phase, ending != END_PLAIN, 1'b0);
+      if (!fatal_hit) break;
+      recover_from_fatal();
+      phase++;
+    end
+    if (ending == END_DISABLE) disable_with_probes();
+    if (ending == END_SHUTDOWN || ending == END_ABRUPT) begin
+      shutdown(ending == END_ABRUPT);
+      shutdown_probe();
+    end
+
+    check_idle();
+    tb_info($sformatf("%s: %0d SQ fetch and %0d CQ write faults recovered, %0d missed, %0d MSI-X windows (%0d hit), %0d captures masked by another",
+                      test_name, sq_fetch_faults, cq_write_faults, faults_not_hit, msix_faults, msix_faults_hit,
+                      captures_masked));
+    tb_info($sformatf("%s: doorbell probes ABSENT %0d, SIZE %0d, BEYOND %0d, NOT_READY %0d, unmapped %0d", test_name,
+                      probes_checked[CSH_APB_DBERR_ABSENT], probes_checked[CSH_APB_DBERR_SIZE],
+                      probes_checked[CSH_APB_DBERR_BEYOND], probes_checked[CSH_APB_DBERR_NOT_READY], unmapped_probes));
+    end_test(1'b1);
+  endtask
+
+  // --------------------------------------------------------------------------
   // One phase of mixed traffic
   // --------------------------------------------------------------------------
   task automatic run_phase(input int unsigned phase, input bit stop_early, input bit for_reset);
@@ -1161,6 +1684,12 @@ module csh_random_tests;
         buffer_fault_thread();
       join_none
     end
+    if (with_host_faults) begin
+      extra_running++;
+      fork
+        fault_thread();
+      join_none
+    end
 
     // Traffic is cut short before a disable or shutdown, so commands are in
     // flight, and otherwise after a fixed span to bound the run time
@@ -1169,7 +1698,7 @@ module csh_random_tests;
     masked = 1'b0;
     hold_done = hold_cqid == 0;
     mask_done = mask_vector == 0;
-    while (io_running != 0) begin
+    while (io_running != 0 || fatal_armed) begin
       elapsed = cycle - start;
       if (elapsed >= (stop_early ? stop_after : PHASE_CYCLES)) phase_stop = 1'b1;
       if (!hold_done && elapsed >= hold_at) begin
@@ -1353,8 +1882,9 @@ module csh_random_tests;
       "random_mixed",
       "random_control",
       "random_errors",
-      "random_reset": return 1'b1;
-      default:        return 1'b0;
+      "random_reset",
+      "random_host_faults": return 1'b1;
+      default:              return 1'b0;
     endcase
   endfunction
 
@@ -1363,8 +1893,9 @@ module csh_random_tests;
       "random_mixed",
       "random_control",
       "random_errors",
-      "random_reset": fork test_random_mixed(name); join
-      default:        tb_error($sformatf("random test %s has no body", name));
+      "random_reset":       fork test_random_mixed(name); join
+      "random_host_faults": fork test_random_host_faults(); join
+      default:              tb_error($sformatf("random test %s has no body", name));
     endcase
   endtask
 

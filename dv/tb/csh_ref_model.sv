@@ -50,6 +50,10 @@ class csh_ref_model;
   cq_t cqs[NUM_QUEUES];
   sq_t sqs[NUM_QUEUES];
 
+  // After a host error on an SQ fetch the heads reported for that SQ are
+  // undefined until the controller is disabled
+  bit  sq_head_unknown[NUM_QUEUES];
+
   typedef struct {
     longint unsigned addr;
     bit [31:0]       data;
@@ -222,6 +226,7 @@ class csh_ref_model;
     sqs[qid].tail = 0;
     sqs[qid].last_head = 0;
     sqs[qid].submitted = 0;
+    sq_head_unknown[qid] = 1'b0;
   endfunction
 
   function void remove_sq(int unsigned qid);
@@ -926,7 +931,7 @@ class csh_ref_model;
     end
 
     // Submission head reported
-    if (sqid < NUM_QUEUES && sqs[sqid].valid) begin
+    if (sqid < NUM_QUEUES && sqs[sqid].valid && !sq_head_unknown[sqid]) begin
       int unsigned size;
       int unsigned from;
       int unsigned d_head;
@@ -946,6 +951,8 @@ class csh_ref_model;
       if ((sqhd + size - sqs[sqid].last_head) % size > d_last)
         tb_error($sformatf("ref: SQ %0d head went back from %0d to %0d", sqid,
                            sqs[sqid].last_head, sqhd));
+      sqs[sqid].last_head = sqhd;
+    end else if (sqid < NUM_QUEUES && sqs[sqid].valid && sqhd < sqs[sqid].size) begin
       sqs[sqid].last_head = sqhd;
     end
 
