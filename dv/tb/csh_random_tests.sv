@@ -1189,6 +1189,21 @@ module csh_random_tests;
            info[CSH_APB_ERR_RESP_LSB+:CSH_APB_ERR_RESP_W] == fault.resp && addr >= fault.low && addr <= fault.high;
   endfunction
 
+  // A controller event seen by firmware since the count given, and the state
+  // that HWSTAT then holds
+  task automatic expect_event(input int bit_index, input longint unsigned count_before, input bit [2:0] state,
+                              input string what);
+    longint unsigned start;
+    bit [31:0]       hwstat;
+    start = cycle;
+    while (csh_tb_top.u_fw.events_seen[bit_index] == count_before && cycle - start < 20000) @(posedge csh_tb_top.clk);
+    if (csh_tb_top.u_fw.events_seen[bit_index] == count_before)
+      tb_error($sformatf("%s: firmware saw no event %0d %s", test_name, bit_index, what));
+    csh_tb_top.u_apb.read(CSH_APB_HWSTAT, hwstat);
+    if (hwstat[CSH_APB_HWSTAT_STATE_LSB+:CSH_APB_HWSTAT_STATE_W] != state)
+      tb_error($sformatf("%s: HWSTAT %h %s, expected state %0d", test_name, hwstat, what, state));
+  endtask
+
   // A fault that failed a transfer shows in a capture. The capture may miss
   // it only while another error held the registers, and that error was then
   // read by firmware close to or after the fault.
@@ -1465,11 +1480,7 @@ module csh_random_tests;
     if (!csts[0]) tb_error($sformatf("%s: CSTS.RDY fell after the host error (CSTS %h)", test_name, csts));
     repeat (64) @(posedge csh_tb_top.clk);
     for (int q = 0; q < NUM_QUEUES; q++) fetch_frozen[q] = csh_tb_top.u_ref.sqs[q].fetch;
-    start = cycle;
-    while (csh_tb_top.u_fw.events_seen[CSH_APB_EVT_FATAL] == fatal_before && cycle - start < 20000)
-      @(posedge csh_tb_top.clk);
-    if (csh_tb_top.u_fw.events_seen[CSH_APB_EVT_FATAL] == fatal_before)
-      tb_error($sformatf("%s: no FATAL event after the host error on %s %0d", test_name, fatal_on_sq ? "SQ" : "CQ", qid));
+    expect_event(CSH_APB_EVT_FATAL, fatal_before, CSH_APB_STATE_READY, "after the host error");
     expect_capture(fatal_fault, since, fatal_on_sq ? "SQ fetch fault" : "CQ entry write fault");
     if (fatal_on_sq) sq_fetch_faults++;
     else cq_write_faults++;
@@ -1513,6 +1524,8 @@ module csh_random_tests;
     bit [31:0]       csts;
     bit              sq;
     longint unsigned start;
+    longint unsigned disabling_before;
+    longint unsigned disabled_before;
 
     for (int q = 0; q < NUM_QUEUES; q++)
       if (csh_tb_top.u_drv.cqs[q].valid) csh_tb_top.u_drv.hold_cq(q, 1'b1);
@@ -1521,6 +1534,8 @@ module csh_random_tests;
 
     for (int q = 0; q < NUM_QUEUES; q++) if (csh_tb_top.u_drv.sqs[q].valid) candidates.push_back(q);
     qid = candidates[$urandom % candidates.size()];
+    disabling_before = csh_tb_top.u_fw.events_seen[CSH_APB_EVT_DISABLING];
+    disabled_before = csh_tb_top.u_fw.events_seen[CSH_APB_EVT_DISABLED];
     csh_tb_top.u_axil.read(BAR_CC, cc);
     csh_tb_top.u_axil.write(BAR_CC, cc & ~32'h1);
     doorbell_probe(sq_tail_doorbell(qid), $urandom, qid, 1'b1, 4'b1 << CSH_APB_DBERR_NOT_READY, 1'b1,
@@ -1532,6 +1547,8 @@ module csh_random_tests;
     if (csts[0]) tb_error($sformatf("%s: CSTS.RDY still 1 %0d cycles after CC.EN was cleared", test_name, cycle - start));
     if (csts[1]) tb_error($sformatf("%s: CSTS.CFS still set after the disable (CSTS %h)", test_name, csts));
     tb_info($sformatf("%s: disabled after %0d cycles", test_name, cycle - start));
+    expect_event(CSH_APB_EVT_DISABLING, disabling_before, CSH_APB_STATE_DISABLED, "for the start of the disable");
+    expect_event(CSH_APB_EVT_DISABLED, disabled_before, CSH_APB_STATE_DISABLED, "for the end of the disable");
 
     // The queues are gone
     candidates.delete();
@@ -1598,7 +1615,9 @@ module csh_random_tests;
   endtask
 
   task automatic test_random_host_faults();
-    int unsigned phase;
+    int unsigned     phase;
+    longint unsigned events_before;
+    int unsigned     kinds[8];
 
     test_name = "random_host_faults";
     with_errors = 1'b1;
@@ -1621,7 +1640,9 @@ module csh_random_tests;
     phase = 0;
     forever begin
       phase_begin = cycle;
+      events_before = csh_tb_top.u_fw.events_seen[CSH_APB_EVT_ENABLED];
       csh_tb_top.u_drv.enable(admin_size, ams);
+      expect_event(CSH_APB_EVT_ENABLED, events_before, CSH_APB_STATE_READY, "after the enable");
       create_queues();
       create_spare_cq();
       fatal_armed = fatal_used < fatal_budget;
@@ -1633,7 +1654,12 @@ module csh_random_tests;
     end
     if (ending == END_DISABLE) disable_with_probes();
     if (ending == END_SHUTDOWN || ending == END_ABRUPT) begin
+      int event_bit;
+      event_bit = (ending == END_ABRUPT) ? CSH_APB_EVT_SHN_ABRUPT : CSH_APB_EVT_SHN_NORMAL;
+      events_before = csh_tb_top.u_fw.events_seen[event_bit];
       shutdown(ending == END_ABRUPT);
+      expect_event(event_bit, events_before, (ending == END_ABRUPT) ? CSH_APB_STATE_SHN_ABRUPT : CSH_APB_STATE_SHN_NORMAL,
+                   "for the shutdown");
       shutdown_probe();
     end
 
@@ -1641,6 +1667,11 @@ module csh_random_tests;
     tb_info($sformatf("%s: %0d SQ fetch and %0d CQ write faults recovered, %0d missed, %0d MSI-X windows (%0d hit), %0d captures masked by another",
                       test_name, sq_fetch_faults, cq_write_faults, faults_not_hit, msix_faults, msix_faults_hit,
                       captures_masked));
+    foreach (csh_tb_top.u_fw.err_log[i])
+      if (!csh_tb_top.u_fw.err_log[i].info[CSH_APB_ERR_BUF_LSB])
+        kinds[csh_tb_top.u_fw.err_log[i].info[CSH_APB_ERR_KIND_LSB+:CSH_APB_ERR_KIND_W]]++;
+    tb_info($sformatf("%s: host captures SQ_FETCH %0d, PRP_LIST %0d, DATA_READ %0d, DATA_WRITE %0d, CQ_WRITE %0d, MSIX_WRITE %0d",
+                      test_name, kinds[0], kinds[1], kinds[2], kinds[3], kinds[4], kinds[5]));
     tb_info($sformatf("%s: doorbell probes ABSENT %0d, SIZE %0d, BEYOND %0d, NOT_READY %0d, unmapped %0d", test_name,
                       probes_checked[CSH_APB_DBERR_ABSENT], probes_checked[CSH_APB_DBERR_SIZE],
                       probes_checked[CSH_APB_DBERR_BEYOND], probes_checked[CSH_APB_DBERR_NOT_READY], unmapped_probes));

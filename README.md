@@ -108,7 +108,7 @@ PRP layouts, latencies and backpressure.
 |---------|-----------------|
 | BAR0 registers, enable, disable, normal and abrupt shutdown | `read_one`, `cc_en_clear_mid_transfer`, `shutdown_normal`, `shutdown_abrupt`, `random_mixed` |
 | Reset in mid-traffic, first access after reset, stale responses | `reset_mid_traffic`, `dr11_mask_reset`, `reset_block_stale`, `dr16_stale_response`, `random_init`, `random_reset` |
-| Doorbells in pointer RAMs, invalid doorbells with firmware events, reserved bits | `doorbell_errors`, `doorbell_sq_size`, `doorbell_reserved_bits`, `doorbell_cq_delete_race`, `dr17_sq_head_lag`, `random_control` |
+| Doorbells in pointer RAMs, invalid doorbells with firmware events, reserved bits | `doorbell_errors`, `doorbell_sq_size`, `doorbell_reserved_bits`, `doorbell_cq_delete_race`, `dr17_sq_head_lag`, `random_control`, `random_host_faults` |
 | 33 queue pairs, queue primitives, deletion under traffic | `queue_primitives`, `delete_sq_in_flight`, `dr07_delete_sq_fetch_race`, `random_mixed`, `random_control` |
 | Round robin, weighted round robin, urgent class, arbitration burst | `arb_rr`, `arb_wrr`, `arb_rr_ring_limit`, `arb_wrr_ring_limit`, `random_mixed` |
 | SQ reads of up to eight entries within wrap, page and tail | `fetch_width`, `read_qsize2_wrap`, `random_mixed` |
@@ -120,7 +120,7 @@ PRP layouts, latencies and backpressure.
 | Completion engine with per-SQ lists, phase tags, SQ head, CQ-full backpressure | `cq_full_pending`, `dr18_cq_release_burst`, `chunk_return_held`, `random_mixed` |
 | MSI-X table and PBA, aggregation, masking, Function Mask, MSI-X disabled | `agg_threshold`, `agg_time`, `msix_mask_pba`, `msix_fn_mask`, `msix_disabled`, `cq_ien_clear`, `msix_mask_queued`, `random_mixed`, `random_control` |
 | Aborts by SQID and CID | `abort_cid_reuse`, `abort_hit`, `random_mixed`, `random_control` |
-| Host and buffer error handling with error capture | `slverr_mid_write`, `sq_fetch_error`, `prp_list_read_error`, `host_b_error_read_data`, `host_b_error_cq_write`, `buf_read_error`, `buf_write_error`, `dr05_chunk_error_after_pass`, `random_errors` |
+| Host and buffer error handling with error capture | `slverr_mid_write`, `sq_fetch_error`, `prp_list_read_error`, `host_b_error_read_data`, `host_b_error_cq_write`, `buf_read_error`, `buf_write_error`, `dr05_chunk_error_after_pass`, `random_errors`, `random_host_faults` |
 | Everything above, mixed at random | `random_mixed`, `random_control`, `random_errors` and `random_reset`, each on several seeds in CI and on further seeds with `make regress` |
 
 ## Measured results
@@ -201,7 +201,7 @@ dv/tests/known_issues.txt lists no test.
 | Property 6 (context ownership) | Exclusive allocation is proved for all depths (cmd_freelist). The whole-unit ownership proof cmd_owner stops at depth 26, and the reuse of a context at step 31 is reached only by cmd_cover. |
 | Proof sizes | The cpl proofs give queues 2 to 4 entries and the fetch proof 1 to 16, so multi-page queues are explored in simulation only. |
 | Design-review coverage | DR-16 is covered for a stale R beat and a stale `be_done` but not for a stale B response, which the block never takes with no write outstanding. DR-25 (an armed CQ deleted) is covered by a unit test only. |
-| Random tests | The random tests never fill the 248 I/O contexts to reach the admin reserve, and they do not inject SQ fetch errors, CQ write errors or MSI-X write errors, nor drive the BEYOND and NOT_READY doorbell reasons. Directed tests cover each of these. |
+| Random tests | The random tests never fill the 248 I/O contexts to reach the admin reserve. Directed tests cover it. |
 | PRP lookup | The list-window lookup handles one chunk at a time in six steps. It sustains one chunk per 6 cycles, far above the one per 128 cycles the targets need, but it is not a full pipeline. |
 | Build time | The largest generated C++ file of the csh_regs unit testbench takes 70 s of CPU time to compile, because its tests run in one process and share the order of random draws. |
 | CI time | A whole `.ci/run` of this revision in a clean clone took 52 minutes (3,129 s) on the shared 8-core machine used here, with two layouts, a synthesis and a gate-level build running beside it. |
