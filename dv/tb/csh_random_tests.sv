@@ -1204,10 +1204,12 @@ module csh_random_tests;
       tb_error($sformatf("%s: HWSTAT %h %s, expected state %0d", test_name, hwstat, what, state));
   endtask
 
-  // A fault that failed a transfer shows in a capture. The capture may miss
-  // it only while another error held the registers, and that error was then
-  // read by firmware close to or after the fault.
-  task automatic expect_capture(input host_fault_t fault, input longint unsigned since, input string what);
+  // A fault that failed a transfer between since and until shows in a
+  // capture. The capture may miss it only while another error held the
+  // registers. Firmware then read that error with OVERFLOW set, or read it
+  // just before the fault and cleared the event after it.
+  task automatic expect_capture(input host_fault_t fault, input longint unsigned since, input longint unsigned until,
+                                input string what);
     longint unsigned start;
     int unsigned     first;
     bit              other;
@@ -1222,8 +1224,16 @@ module csh_random_tests;
       @(posedge csh_tb_top.clk);
     end
     other = 1'b0;
-    for (int unsigned i = first; i < csh_tb_top.u_fw.err_log.size(); i++)
-      if (!capture_matches(fault, i)) other = 1'b1;
+    for (int unsigned i = first; i < csh_tb_top.u_fw.err_log.size(); i++) begin
+      if (!capture_matches(fault, i) &&
+          (csh_tb_top.u_fw.err_log[i].info[CSH_APB_ERR_OVERFLOW_LSB] || csh_tb_top.u_fw.err_log[i].at <= until + 100)) begin
+        if (!other)
+          tb_info($sformatf("%s: %s at cycle %0d found ERR_INFO %h ERR_ADDR %h read at cycle %0d instead", test_name,
+                            what, since, csh_tb_top.u_fw.err_log[i].info, csh_tb_top.u_fw.err_log[i].addr,
+                            csh_tb_top.u_fw.err_log[i].at));
+        other = 1'b1;
+      end
+    end
     if (!other)
       tb_error($sformatf("%s: %s failed a host transfer in %h..%h but firmware read no capture of kind %0d",
                          test_name, what, fault.low, fault.high, fault.kind));
@@ -1360,6 +1370,7 @@ module csh_random_tests;
     longint unsigned since;
     longint unsigned fatal_before;
     longint unsigned hits;
+    longint unsigned until;
     bit [31:0]       csts;
 
     vectors.push_back(0);
@@ -1378,6 +1389,8 @@ module csh_random_tests;
 
     wait_span(msix_window / 2 + $urandom % msix_window);
     hits = csh_tb_top.u_host_mem.remove_error(fault.low, fault.high);
+    // The response of the last failed write may come a while after the removal
+    until = cycle + csh_tb_top.u_host_mem.write_latency + 1000;
 
     // A failed message changes nothing else
     repeat (300) @(posedge csh_tb_top.clk);
@@ -1387,7 +1400,7 @@ module csh_random_tests;
                          csts));
     if (hits != 0) begin
       msix_faults_hit++;
-      expect_capture(fault, since, $sformatf("MSI-X fault on vector %0d", vector));
+      expect_capture(fault, since, until, $sformatf("MSI-X fault on vector %0d", vector));
     end
   endtask
 
@@ -1404,6 +1417,7 @@ module csh_random_tests;
     longint unsigned start;
     longint unsigned fatal_before;
     longint unsigned hits;
+    longint unsigned cfs_seen;
     bit              nudged;
     bit [31:0]       csts;
     sqe_t            sqe;
@@ -1478,10 +1492,11 @@ module csh_random_tests;
       tb_error($sformatf("%s: CSTS.CFS not set after the host error on %s %0d (CSTS %h)", test_name,
                          fatal_on_sq ? "SQ" : "CQ", qid, csts));
     if (!csts[0]) tb_error($sformatf("%s: CSTS.RDY fell after the host error (CSTS %h)", test_name, csts));
+    cfs_seen = cycle;
     repeat (64) @(posedge csh_tb_top.clk);
     for (int q = 0; q < NUM_QUEUES; q++) fetch_frozen[q] = csh_tb_top.u_ref.sqs[q].fetch;
     expect_event(CSH_APB_EVT_FATAL, fatal_before, CSH_APB_STATE_READY, "after the host error");
-    expect_capture(fatal_fault, since, fatal_on_sq ? "SQ fetch fault" : "CQ entry write fault");
+    expect_capture(fatal_fault, since, cfs_seen, fatal_on_sq ? "SQ fetch fault" : "CQ entry write fault");
     if (fatal_on_sq) sq_fetch_faults++;
     else cq_write_faults++;
     fatal_hit = 1'b1;
