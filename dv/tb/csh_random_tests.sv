@@ -1204,11 +1204,11 @@ module csh_random_tests;
       tb_error($sformatf("%s: HWSTAT %h %s, expected state %0d", test_name, hwstat, what, state));
   endtask
 
-  // A fault that failed a transfer between since and until shows in a
+  // A fault that failed a transfer between since and latest shows in a
   // capture. The capture may miss it only while another error held the
   // registers. Firmware then read that error with OVERFLOW set, or read it
   // just before the fault and cleared the event after it.
-  task automatic expect_capture(input host_fault_t fault, input longint unsigned since, input longint unsigned until,
+  task automatic expect_capture(input host_fault_t fault, input longint unsigned since, input longint unsigned latest,
                                 input string what);
     longint unsigned start;
     int unsigned     first;
@@ -1226,7 +1226,7 @@ module csh_random_tests;
     other = 1'b0;
     for (int unsigned i = first; i < csh_tb_top.u_fw.err_log.size(); i++) begin
       if (!capture_matches(fault, i) &&
-          (csh_tb_top.u_fw.err_log[i].info[CSH_APB_ERR_OVERFLOW_LSB] || csh_tb_top.u_fw.err_log[i].at <= until + 100)) begin
+          (csh_tb_top.u_fw.err_log[i].info[CSH_APB_ERR_OVERFLOW_LSB] || csh_tb_top.u_fw.err_log[i].at <= latest + 100)) begin
         if (!other)
           tb_info($sformatf("%s: %s at cycle %0d found ERR_INFO %h ERR_ADDR %h read at cycle %0d instead", test_name,
                             what, since, csh_tb_top.u_fw.err_log[i].info, csh_tb_top.u_fw.err_log[i].addr,
@@ -1370,7 +1370,7 @@ module csh_random_tests;
     longint unsigned since;
     longint unsigned fatal_before;
     longint unsigned hits;
-    longint unsigned until;
+    longint unsigned latest;
     bit [31:0]       csts;
 
     vectors.push_back(0);
@@ -1390,7 +1390,7 @@ module csh_random_tests;
     wait_span(msix_window / 2 + $urandom % msix_window);
     hits = csh_tb_top.u_host_mem.remove_error(fault.low, fault.high);
     // The response of the last failed write may come a while after the removal
-    until = cycle + csh_tb_top.u_host_mem.write_latency + 1000;
+    latest = cycle + csh_tb_top.u_host_mem.write_latency + 1000;
 
     // A failed message changes nothing else
     repeat (300) @(posedge csh_tb_top.clk);
@@ -1400,7 +1400,7 @@ module csh_random_tests;
                          csts));
     if (hits != 0) begin
       msix_faults_hit++;
-      expect_capture(fault, since, until, $sformatf("MSI-X fault on vector %0d", vector));
+      expect_capture(fault, since, latest, $sformatf("MSI-X fault on vector %0d", vector));
     end
   endtask
 
