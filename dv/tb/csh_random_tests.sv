@@ -1228,9 +1228,9 @@ module csh_random_tests;
       if (!capture_matches(fault, i) &&
           (csh_tb_top.u_fw.err_log[i].info[CSH_APB_ERR_OVERFLOW_LSB] || csh_tb_top.u_fw.err_log[i].at <= latest + 100)) begin
         if (!other)
-          tb_info($sformatf("%s: %s at cycle %0d found ERR_INFO %h ERR_ADDR %h read at cycle %0d instead", test_name,
-                            what, since, csh_tb_top.u_fw.err_log[i].info, csh_tb_top.u_fw.err_log[i].addr,
-                            csh_tb_top.u_fw.err_log[i].at));
+          tb_info($sformatf("%s: %s between cycles %0d and %0d found ERR_INFO %h ERR_ADDR %h read at cycle %0d instead",
+                            test_name, what, since, latest, csh_tb_top.u_fw.err_log[i].info,
+                            csh_tb_top.u_fw.err_log[i].addr, csh_tb_top.u_fw.err_log[i].at));
         other = 1'b1;
       end
     end
@@ -1418,6 +1418,7 @@ module csh_random_tests;
     longint unsigned fatal_before;
     longint unsigned hits;
     longint unsigned cfs_seen;
+    longint unsigned hit_at;
     bit              nudged;
     bit [31:0]       csts;
     sqe_t            sqe;
@@ -1468,6 +1469,7 @@ module csh_random_tests;
       @(posedge csh_tb_top.clk);
     end
     hits = csh_tb_top.u_host_mem.error_hits(fatal_fault.low, fatal_fault.high);
+    hit_at = cycle;
 
     // Nothing failed: the range goes and the controller stays healthy
     if (hits == 0) begin
@@ -1493,6 +1495,8 @@ module csh_random_tests;
                          fatal_on_sq ? "SQ" : "CQ", qid, csts));
     if (!csts[0]) tb_error($sformatf("%s: CSTS.RDY fell after the host error (CSTS %h)", test_name, csts));
     cfs_seen = cycle;
+    tb_info($sformatf("%s: first failed transfer at cycle %0d, CSTS.CFS read as 1 at cycle %0d", test_name, hit_at,
+                      cfs_seen));
     repeat (64) @(posedge csh_tb_top.clk);
     for (int q = 0; q < NUM_QUEUES; q++) fetch_frozen[q] = csh_tb_top.u_ref.sqs[q].fetch;
     expect_event(CSH_APB_EVT_FATAL, fatal_before, CSH_APB_STATE_READY, "after the host error");
