@@ -174,12 +174,12 @@ requirement each one covers.
      - smtbmc bmc, bitwuzla
      - 16
    * - cmd_cover, cmd_freelist_cover, cmd_stamp_cover, prp_map_cover,
-       prp_chain_cover, dma_rd_cover, cpl_cover
+       prp_chain_cover, dma_rd_cover, cpl_cover, fetch_cover
      - as above
      - Every cover point of the wrapper is reached within the depth (section
        5)
      - smtbmc cover (cpl_cover with yices)
-     - 34, 30, 12, 18, 32, 70, 40
+     - 34, 30, 12, 18, 32, 70, 40, 15
 
 A bounded proof shows that no counterexample exists within the stated
 number of cycles after reset and is not a proof for longer runs. The
@@ -476,6 +476,40 @@ the proof only.
 In the wrapper a slot counts as submitted when the host tail moves over it
 and as taken when the consumed head does.
 
+The staging ring has its own properties in ``csh_fetch_ring_props``, which
+the same bind file binds into ``csh_fetch_ring``. For every ring slot the
+module keeps the SQ ID and the SQ slot that the reservation at C2 gave the
+entry (the reservation pointer plus the position of the entry in its read),
+and it checks every entry that leaves against them. The properties are
+listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Property
+     - Statement
+   * - ``m_rsv_count``
+     - A reservation holds 1 to 8 entries and no more than the free slots
+   * - ``a_pop_reserved``, ``a_pop_one``
+     - An entry leaves or is dropped only from the reserved head slot, and
+       at most one per cycle
+   * - ``a_leave_empty``, ``a_drop_ready``
+     - An entry leaves only while ``fetch_cmd`` is empty, and is dropped
+       only while the count pipeline takes the drop
+   * - ``a_offer_ids``, ``a_drop_sqid``, ``a_seq_next``
+     - The offered entry carries the SQ ID and SQ slot of its own
+       reservation and the next sequence number, and a drop names the SQ
+       of its reservation
+   * - ``a_out_hold``
+     - ``fetch_cmd`` holds its fields and entry until taken
+   * - ``a_used_max``, ``a_free_used``
+     - At most 32 slots are in use, and the free count is the rest
+
+``m_rsv_count`` is driven by ``csh_fetch`` itself, so fetch_bmc turns it
+into an assertion.
+
+
 The RAM-row properties of the per-queue state (architecture, section 3.1)
 are ``a_row_read``, ``a_retired_read`` and ``a_issued_read`` for the rows
 against the reference of what was written, ``a_c2_row_fresh`` and
@@ -507,7 +541,8 @@ is listed in the following table.
        ``a_cmd_sqid``
      - ``fetch_cmd_sqid < NQ`` in ``csh_cmd_formal.sv`` (the only rule
        cmd_owner makes on ``fetch_cmd``)
-     - fetch_bmc, to depth 9, unproved beyond
+     - fetch_bmc, to depth 9, unproved beyond. fetch_cover reaches the
+       first offer and the first free
 
 The cmd_owner proof leaves the slot, the entry and the handshake of
 ``fetch_cmd`` free, so the stronger guarantee is not yet relied on by any
@@ -554,16 +589,73 @@ The bounded proof fetch_bmc checks the properties and the lemmas to depth
 was still checking step 11 after 3 minutes. The first entry cannot be
 offered before step 13, because the rows of the SQs are cleared after
 reset, and the pick, row read, host read, two landing beats and the two
-staging reads each take a cycle or more. A run of the cover task (depth 16,
-without the lemmas) reached ``c_offer`` at step 13 and ``c_free`` at step
-14, and was stopped after 6 minutes while checking step 15, without
-reaching a wrap of the consumed head. No bounded run of the assertions
-therefore reaches an offered entry, a freed context or a wrap, and the
-fetch proofs do not meet the reachability rule for bounded proofs. The
-cover task is not part of ``make formal``, because its wrap covers are not
-reached. The fetch unit tests, among them ``fetch_wrap`` and
-``fetch_free_burst``, drive these events in simulation with
-``csh_fetch_props`` bound.
+staging reads each take a cycle or more.
+
+The cover task fetch_cover (task ``cover_offer`` of ``formal/fetch.sby``,
+depth 15) reads the same wrapper without the assertions and is run by
+``make formal``. It reaches ``c_offer`` at step 13 and ``c_free`` at step
+14, so the first offer and the first freed context are reachable under the
+rules of fetch_bmc, but fetch_bmc itself ends four steps earlier. The wrap
+covers ``c_head_wrap`` and ``c_head_wrap_twice`` are left out of that task.
+A run with ``c_head_wrap`` and depth 26 was still checking step 16 after 6
+minutes, so no run reaches a wrap of the consumed head, and the fetch
+proofs still miss the reachability rule for bounded proofs. The fetch unit
+tests, among them ``fetch_wrap`` and ``fetch_free_burst``, drive wraps in
+simulation with both property modules bound.
+
+The third attempt cut the unit at the staging ring instead of adding
+lemmas. The pointer side ran ``csh_fetch`` with a reference model in place
+of ``csh_fetch_ring``, which kept a count of entries per SQ and let an
+entry of any SQ with entries leave or be dropped in any cycle, so that it
+allows every order and timing of the real ring and needs no landing or
+data. The ring side ran ``csh_fetch_ring`` alone with free reservations
+under ``m_rsv_count``, with the lemmas for one watched ring slot. The
+pointer side would then prove property 3 and that each read starts at the
+slot after the entries of its SQ already in the ring, without wrapping the
+queue, and the ring side that entries leave in reservation order with the
+IDs of their reservation. The runs are listed in the following table, each
+with the 840-second limit, at four queues and eight contexts, on a host
+with a load average of about 15 on eight cores.
+
+==============  =============================================  ==================  ==================================
+Run             Design and lemmas                              Engine              Result
+==============  =============================================  ==================  ==================================
+pointer, all    ``csh_fetch`` with the reference ring, every   smtbmc yices, k=2   TIMEOUT (two runs, the first with
+                lemma of the pick pipeline, rows, counts and                       a reference ring that kept the SQ
+                pointers                                                           ID and slot of every slot)
+pipeline        the pick pipeline and FIFO lemmas only         smtbmc yices, k=2   PASS in about 20 s
+counts          row and count lemmas, pipeline lemmas          smtbmc yices, k=2   counterexample to induction at
+                assumed                                                            once, closed only by the pick
+                                                                                   lemmas of the pointer layer
+pointers        pointer lemmas only, pipeline lemmas assumed   smtbmc yices, k=2   counterexample to induction: a
+                                                                                   Create SQ needs the count lemmas
+                                                                                   behind ``fetch_sq_idle``
+rest            every lemma but the pipeline, which is         smtbmc yices, k=2   TIMEOUT
+                assumed
+pointer bmc     ``csh_fetch`` with the reference ring          smtbmc yices        step 10 in 50 s
+ring            ``csh_fetch_ring``, every slot                 smtbmc yices, k=2   TIMEOUT after a wrapper fix
+ring            ``csh_fetch_ring``, one watched slot           smtbmc yices, k=2   TIMEOUT (also with Boolector)
+ring            ``csh_fetch_ring``, properties only            abc pdr             TIMEOUT, 5 outputs proved
+ring bmc        ``csh_fetch_ring``, watched slot lemmas        smtbmc yices        step 5 in 40 s (Bitwuzla: step
+                                                                                   7 in 23 s)
+==============  =============================================  ==================  ==================================
+
+The layers do not separate. Row and count lemmas need the freshness of the
+pointer and issued count at C2, which rests on the pick lemmas, and the
+pointer lemmas need the count lemmas, because a Create SQ is allowed only
+while ``fetch_sq_idle`` is 1. The ring alone is small, but every run that
+asserted the IDs of a leaving entry was slow, even as a bounded check from
+reset, while the same ring without those assertions reached step 8 in 5
+seconds. The slot table read at the head distance and the table write at
+the last slot of a read are both at computed addresses, and no solver
+closed the step that relates them. None of the runs found a counterexample
+to a property. The reference ring, the ring wrapper and their tasks are
+therefore not kept, and the fetch results stay as listed above.
+
+A watched slot written as a flop that only reloads itself is removed by
+the ``techmap`` and ``opt -fast`` steps of the abc pdr flow, so the slot
+changes every cycle there. The first pdr run of the ring found a
+counterexample for that reason only. The smtbmc flow keeps such a flop.
 
 3 Assumptions
 =============
@@ -929,8 +1021,8 @@ Cover                      Task            Case                                 
 ``c_split_two_segments``   dma_rd_split    Chunk split over two segments ends                   5
 ``c_split_full_page``      dma_rd_split    4096-byte chunk split into reads ends                10
 ``c_two_segments``         prp             Chunk resolved into two segments                     8
-``c_offer``                fetch           Entry taken on ``fetch_cmd``                         13
-``c_free``                 fetch           Last entry of SQ 0 in flight is freed                14
+``c_offer``                fetch_cover     Entry taken on ``fetch_cmd``                         13
+``c_free``                 fetch_cover     Last entry of SQ 0 in flight is freed                14
 ``c_head_wrap``            fetch           Consumed head of SQ 0 wraps to 0                     none
 ``c_head_wrap_twice``      fetch           Consumed head of SQ 0 wraps a second time            none
 =========================  ==============  ===================================================  ======
@@ -948,9 +1040,9 @@ proved for all depths by cmd_freelist, whose cover task reaches a second
 pop of the same context at step 15. The chained list case is reached by the
 chain_cover task of prp_map at step 30 under the narrowed rules of section
 3, while prp_map itself stops at depth 16, before the first list-resolved
-chunk at step 17. The cover steps of the dma_rd_split, prp and fetch tasks
-come from separate runs of their cover tasks, which are not part of
-``make formal``. The cover points of cpl_cover, which ``make formal`` runs,
+chunk at step 17. The cover steps of the dma_rd_split and prp tasks, and the wrap covers
+of the fetch task, come from separate runs of their cover tasks, which are
+not part of ``make formal``. The cover points of cpl_cover, which ``make formal`` runs,
 are listed in section 2.1.
 
 6 Assertions in simulation
@@ -986,9 +1078,11 @@ The following are not run in simulation:
   the landing and free rules of the environment and the flop rows of the
   RAM model, none of which exist in a test.
 
-``csh_fetch_props`` is bound by ``dv/chk/csh_fetch_formal_binds.sv``, which
-is listed in ``dv/chk/csh_units.f`` and in the file list of the fetch unit
-tests. In simulation the last tail read at a pick stands for the host tail,
+``csh_fetch_props`` and ``csh_fetch_ring_props`` are bound by
+``dv/chk/csh_fetch_formal_binds.sv``, which is listed in
+``dv/chk/csh_units.f`` and in the file list of the fetch unit tests. The
+ring properties keep the IDs of every ring slot, so simulation checks the
+IDs of every entry that leaves the ring. In simulation the last tail read at a pick stands for the host tail,
 and the checker learns each SQ size from its first row read after creation.
 
 7 Results
@@ -1024,6 +1118,12 @@ dma_rd_split         smtbmc k-induction  unbounded  PASS     26
 prp_segments         smtbmc k-induction  unbounded  PASS     2
 ===================  ==================  =========  =======  ========
 
+fetch_cover was added to ``make formal`` after that run, and the ring
+properties were bound into fetch_bmc. Both rows were then run by ``make -f
+mk/formal.mk formal-proofs`` with ``FORMAL_PROOFS`` set to them, and their
+results are given in section 2.2. The whole of ``make formal`` was not run
+after these changes.
+
 No counterexample to a property was found by any run. The depths were set
 by earlier runs on the same host at load averages of 20 to 35. cmd_owner at
 depth 28 reached its 840-second limit while checking step 26, so its depth
@@ -1048,7 +1148,9 @@ The following parts of the requirement list are not proved by these runs:
   CQ entry. Nothing proves that every entry is completed at all, nor that
   the CQ entry reaches host memory. The first link, from a submitted entry
   to its offer on ``fetch_cmd``, is proved by fetch_bmc to depth 9 only,
-  which is before the first offer (section 2.2).
+  which is before the first offer at step 13 that fetch_cover reaches. The
+  split of ``csh_fetch`` at the staging ring did not close either half
+  (section 2.2).
 * The links marked unproved in section 4.
 * The fetch, completion, context and PRP map proofs are bounded at the
   depths in section 2. They say nothing about states first reached later,
@@ -1058,7 +1160,8 @@ The following parts of the requirement list are not proved by these runs:
   event its property is mainly about. Both are misses against the goal of
   reaching those events. Only exclusive allocation on the free list is
   proved for all depths (cmd_freelist).
-* The SQ head property is proved for queues of up to 16 entries, so the
+* The SQ head property (property 3) is bounded at depth 9, which no
+  consumed head wraps within, and covers queues of up to 16 entries, so the
   4 KiB page limit of an SQ read is never the smallest limit in the proof.
 * ``m_free_open`` of dma_rd_tags is not proved against
   ``csh_dma_rd_land``. It is checked in simulation.

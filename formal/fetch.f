@@ -11,5 +11,6 @@ csh_fetch.v
 csh_formal_ram_sp.v
 csh_formal_ram_1r1w.v
 csh_fetch_props.sv
+csh_fetch_ring_props.sv
 csh_fetch_formal_binds.sv
 csh_fetch_formal.sv

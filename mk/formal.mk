@@ -88,6 +88,12 @@ fetch_bmc_TASK   := bmc
 fetch_bmc_ENGINE := smtbmc_bmc
 fetch_bmc_DEPTH  := 9
 
+FORMAL_PROOFS += fetch_cover
+fetch_cover_SBY    := fetch.sby
+fetch_cover_TASK   := cover_offer
+fetch_cover_ENGINE := smtbmc_cover
+fetch_cover_DEPTH  := 15
+
 FORMAL_PROOFS += cpl_cq
 cpl_cq_SBY    := cpl.sby
 cpl_cq_TASK   := cq_prove

@@ -3,6 +3,7 @@
 // Proof properties bound into the fetch unit
 // ============================================================================
 
+`ifndef CSH_FETCH_RING_ONLY
 bind csh_fetch csh_fetch_props #(
     .NUM_QUEUES(NUM_QUEUES),
     .NUM_CTX   (NUM_CTX),
@@ -73,3 +74,41 @@ bind csh_fetch csh_fetch_props #(
     .cmd_seq       (fetch_cmd_seq),
     .cmd_sqe       (fetch_cmd_sqe)
 );
+`endif
+
+// The reference ring of the fetch pointer proof has none of these signals
+`ifndef CSH_FETCH_RING_REFERENCE
+bind csh_fetch_ring csh_fetch_ring_props #(
+    .SLOTS (CSH_SQE_SLOTS),
+    .SLOT_W(CSH_SQE_SLOT_W),
+    .PTR_W (CSH_FETCH_RING_PTR_W),
+    .N_W   (CSH_FETCH_N_W),
+    .N_MAX (CSH_FETCH_MAX),
+    .QID_W (CSH_QID_W),
+    .QPTR_W(CSH_QPTR_W),
+    .SEQ_W (CSH_SEQ_W),
+    .SQE_W (CSH_SQE_W)
+) u_csh_fetch_ring_props (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .rsv_valid (ring_rsv_valid),
+    .rsv_n     (ring_rsv_n),
+    .rsv_sqid  (ring_rsv_sqid),
+    .rsv_ptr   (ring_rsv_ptr),
+    .free      (ring_free),
+    .rsv       (ring_rsv_q),
+    .head      (ring_head_q),
+    .tail      (ring_tail_q),
+    .leave     (ring_leave),
+    .drop      (ring_drop),
+    .drop_sqid (ring_drop_sqid),
+    .drop_ready(ring_drop_ready),
+    .cmd_valid (fetch_cmd_valid),
+    .cmd_ready (fetch_cmd_ready),
+    .cmd_sqid  (fetch_cmd_sqid),
+    .cmd_slot  (fetch_cmd_slot),
+    .cmd_seq   (fetch_cmd_seq),
+    .seq_next  (fetch_seq_next),
+    .cmd_sqe   (fetch_cmd_sqe)
+);
+`endif

@@ -9,6 +9,7 @@ dv/chk/csh_qctx_binds.sv
 dv/chk/csh_fetch_chk.sv
 dv/chk/csh_fetch_binds.sv
 formal/csh_fetch_props.sv
+formal/csh_fetch_ring_props.sv
 dv/chk/csh_fetch_formal_binds.sv
 dv/chk/csh_cmd_chk.sv
 dv/chk/csh_cmd_binds.sv

@@ -15,5 +15,6 @@ dv/chk/csh_common_binds.sv
 dv/chk/csh_fetch_chk.sv
 dv/chk/csh_fetch_binds.sv
 formal/csh_fetch_props.sv
+formal/csh_fetch_ring_props.sv
 dv/chk/csh_fetch_formal_binds.sv
 dv/unit/fetch/tb_csh_fetch.sv

@@ -1,0 +1,14 @@
+// ============================================================================
+// fetch_ptr.f
+// Sources of the fetch pointer proof, as copied by sby
+// ============================================================================
+csh_fifo.v
+csh_ffs.v
+csh_rr_arb.v
+csh_fetch_arb.v
+csh_formal_fetch_ring.v
+csh_fetch.v
+csh_formal_ram_1r1w.v
+csh_fetch_props.sv
+csh_fetch_formal_binds.sv
+csh_fetch_ptr_formal.sv
