@@ -83,6 +83,14 @@ requirement each one covers.
        (section 2.2)
      - smtbmc bmc
      - 9
+   * - fetch_ring
+     - csh_fetch_ring
+     - An entry leaves the staging ring or is dropped only from the
+       reserved head slot, in reservation order, and is offered with the SQ
+       ID and SQ slot of its own reservation and the next sequence number.
+       ``fetch_cmd`` holds until taken (section 2.2)
+     - smtbmc k-induction, bitwuzla
+     - unbounded
    * - dma_rd_tags
      - csh_dma_rd_tag
      - No AR is issued on an ARID whose read is still outstanding, so at
@@ -174,12 +182,13 @@ requirement each one covers.
      - smtbmc bmc, bitwuzla
      - 16
    * - cmd_cover, cmd_freelist_cover, cmd_stamp_cover, prp_map_cover,
-       prp_chain_cover, dma_rd_cover, cpl_cover, fetch_cover
+       prp_chain_cover, dma_rd_cover, cpl_cover, fetch_cover,
+       fetch_ring_cover
      - as above
      - Every cover point of the wrapper is reached within the depth (section
        5)
      - smtbmc cover (cpl_cover with yices)
-     - 34, 30, 12, 18, 32, 70, 40, 15
+     - 34, 30, 12, 18, 32, 70, 40, 15, 16
 
 A bounded proof shows that no counterexample exists within the stated
 number of cycles after reset and is not a proof for longer runs. The
@@ -543,6 +552,13 @@ is listed in the following table.
        cmd_owner makes on ``fetch_cmd``)
      - fetch_bmc, to depth 9, unproved beyond. fetch_cover reaches the
        first offer and the first free
+   * - Entries leave the staging ring once each, in reservation order,
+       with the SQ ID and SQ slot of their reservation
+     - csh_fetch_ring
+     - ``a_offer_ids``, ``a_drop_sqid``, ``a_pop_reserved``,
+       ``a_leave_empty``, ``a_seq_next``, ``a_out_hold``
+     - none yet. Its own rule ``m_rsv_count`` is asserted by fetch_bmc
+     - fetch_ring (unbounded)
 
 The cmd_owner proof leaves the slot, the entry and the handshake of
 ``fetch_cmd`` free, so the stronger guarantee is not yet relied on by any
@@ -597,25 +613,50 @@ depth 15) reads the same wrapper without the assertions and is run by
 14, so the first offer and the first freed context are reachable under the
 rules of fetch_bmc, but fetch_bmc itself ends four steps earlier. The wrap
 covers ``c_head_wrap`` and ``c_head_wrap_twice`` are left out of that task.
-A run with ``c_head_wrap`` and depth 26 was still checking step 16 after 6
+A run with ``c_head_wrap`` and depth 26 was still checking step 16 after 7
 minutes, so no run reaches a wrap of the consumed head, and the fetch
 proofs still miss the reachability rule for bounded proofs. The fetch unit
 tests, among them ``fetch_wrap`` and ``fetch_free_burst``, drive wraps in
 simulation with both property modules bound.
 
-The third attempt cut the unit at the staging ring instead of adding
-lemmas. The pointer side ran ``csh_fetch`` with a reference model in place
-of ``csh_fetch_ring``, which kept a count of entries per SQ and let an
-entry of any SQ with entries leave or be dropped in any cycle, so that it
-allows every order and timing of the real ring and needs no landing or
-data. The ring side ran ``csh_fetch_ring`` alone with free reservations
-under ``m_rsv_count``, with the lemmas for one watched ring slot. The
-pointer side would then prove property 3 and that each read starts at the
-slot after the entries of its SQ already in the ring, without wrapping the
-queue, and the ring side that entries leave in reservation order with the
-IDs of their reservation. The runs are listed in the following table, each
-with the 840-second limit, at four queues and eight contexts, on a host
-with a load average of about 15 on eight cores.
+The third attempt cut the unit at the staging ring. The ring half is
+proved for all depths by fetch_ring. The pointer half did not close.
+
+fetch_ring runs ``csh_fetch_ring`` alone in
+``formal/csh_fetch_ring_formal.sv``. Reservations are free under
+``m_rsv_count``, and landing beats, read errors, entry data and the ready
+inputs are free, so beats may land on any slot at any time. The staging RAM
+returns free values and the slot table is the flop model. One ring slot,
+chosen freely, is watched, and the wrapper proves ``a_offer_ids`` and
+``a_drop_sqid`` of ``csh_fetch_ring_props`` for it as ``a_watch_offer``
+and ``a_watch_drop``. Because the slot is free, this holds for every slot.
+The other properties of the module are proved as they stand. Induction
+closes at depth 2 with three lemmas: the reserved slots are exactly those
+from the head to the tail (``a_lemma_reserved``), the watched entry keeps
+its SQ ID and the slot table row of the last entry of its read, less the
+distance, is its SQ slot, with that row inside the reserved run
+(``a_lemma_watch``), and an entry being read out stays reserved while
+``fetch_cmd`` is empty and the read register holds its row
+(``a_lemma_busy``). Yices and Boolector did not finish the same task in 5
+minutes, and Bitwuzla finished it in 182 s.
+
+The watched slot is a free input held equal to its own register. A flop
+that only reloads itself is removed by the ``techmap`` and ``opt -fast``
+steps of the abc pdr flow, so the slot would change every cycle there. The
+first pdr run of the ring found a counterexample for that reason only. The
+smtbmc flow keeps such a flop.
+
+The pointer half ran ``csh_fetch`` with a reference model in place of
+``csh_fetch_ring``, which kept a count of entries per SQ and let an entry
+of any SQ with entries leave or be dropped in any cycle. It allows every
+order and timing of the real ring and needs no landing or data. The
+pointer half would have proved property 3, ``m_rsv_count``, and that each
+read starts at the slot after the entries of its SQ already in the ring
+without wrapping the queue. Together with fetch_ring that gives the slot at
+the consumed head for every entry that leaves. The runs of both halves are
+listed in the following table. Each ran under the 840-second limit, at
+four queues and eight contexts, on a host with a load average of about 15
+on eight cores.
 
 ==============  =============================================  ==================  ==================================
 Run             Design and lemmas                              Engine              Result
@@ -630,32 +671,28 @@ counts          row and count lemmas, pipeline lemmas          smtbmc yices, k=2
 pointers        pointer lemmas only, pipeline lemmas assumed   smtbmc yices, k=2   counterexample to induction: a
                                                                                    Create SQ needs the count lemmas
                                                                                    behind ``fetch_sq_idle``
-rest            every lemma but the pipeline, which is         smtbmc yices, k=2   TIMEOUT
-                assumed
-pointer bmc     ``csh_fetch`` with the reference ring          smtbmc yices        step 10 in 50 s
-ring            ``csh_fetch_ring``, every slot                 smtbmc yices, k=2   TIMEOUT after a wrapper fix
-ring            ``csh_fetch_ring``, one watched slot           smtbmc yices, k=2   TIMEOUT (also with Boolector)
+rest            every lemma but the pipeline, which is         smtbmc yices, k=2   no result, stopped after 10
+                assumed                                                            minutes
+pointer bmc     ``csh_fetch`` with the reference ring          smtbmc yices        step 10 in 50 s, stopped
+ring            ``csh_fetch_ring``, lemmas for every slot      smtbmc yices, k=2   no result, stopped after 5
+                                                                                   minutes (three versions)
+ring            as above                                       smtbmc boolector    no result, stopped after 4 minutes
+ring            ``csh_fetch_ring``, one watched slot           smtbmc yices, k=2   no result, stopped after 5 minutes
+ring            as above                                       smtbmc bitwuzla     PASS in 182 s (fetch_ring)
 ring            ``csh_fetch_ring``, properties only            abc pdr             TIMEOUT, 5 outputs proved
-ring bmc        ``csh_fetch_ring``, watched slot lemmas        smtbmc yices        step 5 in 40 s (Bitwuzla: step
-                                                                                   7 in 23 s)
+ring bmc        ``csh_fetch_ring``, one watched slot           smtbmc yices        step 5 in 40 s (Bitwuzla: step 7
+                                                                                   in 23 s), stopped
 ==============  =============================================  ==================  ==================================
 
-The layers do not separate. Row and count lemmas need the freshness of the
-pointer and issued count at C2, which rests on the pick lemmas, and the
-pointer lemmas need the count lemmas, because a Create SQ is allowed only
-while ``fetch_sq_idle`` is 1. The ring alone is small, but every run that
-asserted the IDs of a leaving entry was slow, even as a bounded check from
-reset, while the same ring without those assertions reached step 8 in 5
-seconds. The slot table read at the head distance and the table write at
-the last slot of a read are both at computed addresses, and no solver
-closed the step that relates them. None of the runs found a counterexample
-to a property. The reference ring, the ring wrapper and their tasks are
-therefore not kept, and the fetch results stay as listed above.
+The layers of the pointer half do not separate. Row and count lemmas need
+the freshness of the pointer and issued count at C2, which rests on the
+pick lemmas, and the pointer lemmas need the count lemmas, because a Create
+SQ is allowed only while ``fetch_sq_idle`` is 1. None of the runs found a
+counterexample to a property. The reference ring and its wrapper are not
+kept.
 
-A watched slot written as a flop that only reloads itself is removed by
-the ``techmap`` and ``opt -fast`` steps of the abc pdr flow, so the slot
-changes every cycle there. The first pdr run of the ring found a
-counterexample for that reason only. The smtbmc flow keeps such a flop.
+fetch_ring assumes ``m_rsv_count``, which only fetch_bmc asserts, to depth
+9. The ring order is relied on by no other proof yet.
 
 3 Assumptions
 =============
@@ -687,6 +724,11 @@ The further rules of each proof are listed in the following table. Section
        entry of that SQ has left on ``fetch_cmd`` and is not yet freed.
        Doorbell events, valid and deleting bits, arbitration settings, the
        enable, ``fetch_hrd_ready`` and ``fetch_cmd_ready`` are free.
+   * - fetch_ring, fetch_ring_cover
+     - ``m_rsv_count``: a reservation holds 1 to 8 entries and no more than
+       the free slots. Its SQ ID and pointer, the landing beats with their
+       slot, half, error and data, ``fetch_cmd_ready`` and the drop ready
+       are free. The watched slot is a free constant.
    * - dma_rd_tags
      - ``m_free_open``: a tag is released by the landing logic only while
        its read is outstanding on AR. Request inputs from fetch, PRP and the
@@ -808,6 +850,12 @@ The depths of fetch_bmc and cpl_records are given in section 2.
      - none in csh_cmd, which passes the slot on. Used by the stamp link
        below
      - fetch_bmc
+   * - ring to cmd
+     - csh_fetch_ring
+     - ``a_offer_ids``, ``a_pop_reserved``: entries leave in reservation
+       order with the SQ ID and SQ slot of their reservation
+     - none. Rests on ``m_rsv_count``, which fetch_bmc asserts to depth 9
+     - fetch_ring (unbounded)
    * - accept to context
      - csh_cmd
      - ``a_accept_pop``, ``a_pop_head``: an accepted entry takes the head
@@ -1077,6 +1125,10 @@ The following are not run in simulation:
 * The lemmas of ``formal/csh_fetch_formal.sv``. They name the host tail,
   the landing and free rules of the environment and the flop rows of the
   RAM model, none of which exist in a test.
+* ``a_watch_offer``, ``a_watch_drop`` and the ``a_lemma_*`` lemmas of
+  ``formal/csh_fetch_ring_formal.sv``, which follow the watched slot and
+  name the slot table rows of the RAM model. In simulation
+  ``a_offer_ids`` and ``a_drop_sqid`` check every slot instead.
 
 ``csh_fetch_props`` and ``csh_fetch_ring_props`` are bound by
 ``dv/chk/csh_fetch_formal_binds.sv``, which is listed in
@@ -1148,9 +1200,9 @@ The following parts of the requirement list are not proved by these runs:
   CQ entry. Nothing proves that every entry is completed at all, nor that
   the CQ entry reaches host memory. The first link, from a submitted entry
   to its offer on ``fetch_cmd``, is proved by fetch_bmc to depth 9 only,
-  which is before the first offer at step 13 that fetch_cover reaches. The
-  split of ``csh_fetch`` at the staging ring did not close either half
-  (section 2.2).
+  which is before the first offer at step 13 that fetch_cover reaches. Of
+  the split at the staging ring only the ring half is proved for all depths
+  (fetch_ring), and its rule ``m_rsv_count`` only to depth 9 (section 2.2).
 * The links marked unproved in section 4.
 * The fetch, completion, context and PRP map proofs are bounded at the
   depths in section 2. They say nothing about states first reached later,

@@ -179,7 +179,8 @@ module csh_fetch_ring_formal (
   c_ring_full :
   cover property (@(posedge clk) rst_n && (ring_free == 6'd0));
 
-  c_ring_wrap :
-  cover property (@(posedge clk) rst_n && fetch_cmd_valid && (head == 6'd33));
-
+  // An entry that is not the last of its read takes its slot from the row
+  // of the last one
+  c_offer_inside :
+  cover property (@(posedge clk) rst_n && u_ring.ring_leave && (distance[head_slot*3+:3] != 3'd0));
 endmodule

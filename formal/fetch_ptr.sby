@@ -30,7 +30,13 @@ cover: depth 20
 timeout 840
 
 [engines]
-smtbmc yices
+prove: smtbmc bitwuzla
+pipe: smtbmc bitwuzla
+rows: smtbmc bitwuzla
+order: smtbmc bitwuzla
+head: smtbmc bitwuzla
+bmc: smtbmc yices
+cover: smtbmc yices
 
 [script]
 read_slang -I include -D CSH_FETCH_RING_REFERENCE -f fetch_ptr.f --top csh_fetch_ptr_formal

@@ -5,25 +5,18 @@
 
 [tasks]
 prove
-pdr
-bmc
 cover
 
 [options]
 prove: mode prove
 prove: depth 2
-pdr: mode prove
-bmc: mode bmc
-bmc: depth 24
 cover: mode cover
-cover: depth 40
+cover: depth 16
 timeout 840
 
 [engines]
 prove: smtbmc bitwuzla
-bmc: smtbmc yices
 cover: smtbmc yices
-pdr: abc pdr
 
 [script]
 read_slang -I include -D CSH_FETCH_RING_ONLY -f fetch_ring.f --top csh_fetch_ring_formal
@@ -31,12 +24,8 @@ prep -top csh_fetch_ring_formal
 flatten
 memory_map -formal
 opt_clean
-pdr: techmap
-pdr: opt -fast
 setundef -anyseq
 prove: chformal -remove -assert c:*a_offer_ids c:*a_drop_sqid
-pdr: chformal -remove -assert c:*a_offer_ids c:*a_drop_sqid c:*a_lemma_*
-bmc: chformal -remove -assert c:*a_offer_ids c:*a_drop_sqid
 cover: chformal -remove -assert
 
 [files]

@@ -88,6 +88,18 @@ fetch_bmc_TASK   := bmc
 fetch_bmc_ENGINE := smtbmc_bmc
 fetch_bmc_DEPTH  := 9
 
+FORMAL_PROOFS += fetch_ring
+fetch_ring_SBY    := fetch_ring.sby
+fetch_ring_TASK   := prove
+fetch_ring_ENGINE := smtbmc_k-induction
+fetch_ring_DEPTH  := unbounded
+
+FORMAL_PROOFS += fetch_ring_cover
+fetch_ring_cover_SBY    := fetch_ring.sby
+fetch_ring_cover_TASK   := cover
+fetch_ring_cover_ENGINE := smtbmc_cover
+fetch_ring_cover_DEPTH  := 16
+
 FORMAL_PROOFS += fetch_cover
 fetch_cover_SBY    := fetch.sby
 fetch_cover_TASK   := cover_offer
