@@ -52,6 +52,7 @@ Model                          Contents                                    Used 
                                every other row reads a free value
 =============================  ==========================================  ========================
 
+fetch_ptr replaces ``csh_fetch_ring`` by the reference ring of section 2.2.
 The fetch proofs and cmd_stamp replace ``csh_ram_1r1w`` by
 ``csh_formal_ram_1r1w.v``, which keeps every row in flops as one flat
 vector, so that lemmas can name any row, and the cpl proofs by the model of
@@ -83,6 +84,17 @@ requirement each one covers.
        (section 2.2)
      - smtbmc bmc
      - 9
+   * - fetch_ptr
+     - csh_fetch, reference ring
+     - Property 3: the consumed head and the fetch pointer of every SQ stay
+       inside the queue, and the fetch pointer lies between the consumed
+       head and the tail. Each read of an SQ starts after the entries of
+       that SQ in the ring, does not wrap the queue, ends before the tail
+       and keeps the reservation rule of the ring. Every other property of
+       fetch_bmc but ``a_slot_head`` and ``a_offer_submitted`` (section
+       2.2)
+     - smtbmc k-induction, bitwuzla
+     - unbounded
    * - fetch_ring
      - csh_fetch_ring
      - An entry leaves the staging ring or is dropped only from the
@@ -183,12 +195,12 @@ requirement each one covers.
      - 16
    * - cmd_cover, cmd_freelist_cover, cmd_stamp_cover, prp_map_cover,
        prp_chain_cover, dma_rd_cover, cpl_cover, fetch_cover,
-       fetch_ring_cover
+       fetch_ring_cover, fetch_ptr_cover
      - as above
      - Every cover point of the wrapper is reached within the depth (section
        5)
      - smtbmc cover (cpl_cover with yices)
-     - 34, 30, 12, 18, 32, 70, 40, 15, 16
+     - 34, 30, 12, 18, 32, 70, 40, 15, 16, 15
 
 A bounded proof shows that no counterexample exists within the stated
 number of cycles after reset and is not a proof for longer runs. The
@@ -417,12 +429,18 @@ bounded proof could not have reached the second wrap at step 30.
 2.2 Fetch proofs
 ----------------
 
-The fetch proofs run ``csh_fetch`` at four queues and eight contexts in
-``formal/csh_fetch_formal.sv``, with ``csh_ram_1r1w`` replaced by
-``csh_formal_ram_1r1w.v``, which keeps every row in flops. The pick row,
+The fetch proofs run at four queues and eight contexts. fetch_bmc and
+fetch_cover run the whole of ``csh_fetch`` in
+``formal/csh_fetch_formal.sv``. fetch_ptr runs it with a reference model of
+the staging ring in ``formal/csh_fetch_ptr_formal.sv``, and fetch_ring runs
+the staging ring ``csh_fetch_ring`` alone in
+``formal/csh_fetch_ring_formal.sv``. All of them replace ``csh_ram_1r1w``
+by ``csh_formal_ram_1r1w.v``, which keeps every row in flops. The pick row,
 the retired count row, the issued count copy and the SQ slot table of the
 staging ring therefore hold what was written, and the lemmas can name their
 rows. The staging RAM, which carries entry data only, returns free values.
+Property 3 and the order of the staging ring are proved for all depths, and
+the other fetch properties on the whole unit to depth 9.
 
 The properties are listed in the following table. Those of
 ``csh_fetch_props`` are bound into ``csh_fetch`` by
@@ -518,7 +536,6 @@ listed in the following table.
 ``m_rsv_count`` is driven by ``csh_fetch`` itself, so fetch_bmc turns it
 into an assertion.
 
-
 The RAM-row properties of the per-queue state (architecture, section 3.1)
 are ``a_row_read``, ``a_retired_read`` and ``a_issued_read`` for the rows
 against the reference of what was written, ``a_c2_row_fresh`` and
@@ -550,14 +567,14 @@ is listed in the following table.
        ``a_cmd_sqid``
      - ``fetch_cmd_sqid < NQ`` in ``csh_cmd_formal.sv`` (the only rule
        cmd_owner makes on ``fetch_cmd``)
-     - fetch_bmc, to depth 9, unproved beyond. fetch_cover reaches the
-       first offer and the first free
+     - fetch_bmc, to depth 9. For all depths argued from fetch_ptr and
+       fetch_ring. fetch_cover reaches the first offer and the first free
    * - Entries leave the staging ring once each, in reservation order,
        with the SQ ID and SQ slot of their reservation
      - csh_fetch_ring
      - ``a_offer_ids``, ``a_drop_sqid``, ``a_pop_reserved``,
        ``a_leave_empty``, ``a_seq_next``, ``a_out_hold``
-     - none yet. Its own rule ``m_rsv_count`` is asserted by fetch_bmc
+     - none yet. Its own rule ``m_rsv_count`` is proved by fetch_ptr
      - fetch_ring (unbounded)
 
 The cmd_owner proof leaves the slot, the entry and the handshake of
@@ -614,13 +631,16 @@ depth 15) reads the same wrapper without the assertions and is run by
 rules of fetch_bmc, but fetch_bmc itself ends four steps earlier. The wrap
 covers ``c_head_wrap`` and ``c_head_wrap_twice`` are left out of that task.
 A run with ``c_head_wrap`` and depth 26 was still checking step 16 after 7
-minutes, so no run reaches a wrap of the consumed head, and the fetch
-proofs still miss the reachability rule for bounded proofs. The fetch unit
-tests, among them ``fetch_wrap`` and ``fetch_free_burst``, drive wraps in
-simulation with both property modules bound.
+minutes, so no run on the whole unit reaches a wrap of the consumed head,
+and fetch_bmc still misses the reachability rule for bounded proofs. The
+unbounded fetch_ptr covers wraps, and its cover task reaches one at step 14
+(section 5). The fetch unit tests, among them ``fetch_wrap`` and
+``fetch_free_burst``, drive wraps in simulation with both property modules
+bound.
 
-The third attempt cut the unit at the staging ring. The ring half is
-proved for all depths by fetch_ring. The pointer half did not close.
+The third attempt cut the unit at the staging ring, and both halves are
+proved for all depths: the ring by fetch_ring and the rest of ``csh_fetch``
+by fetch_ptr.
 
 fetch_ring runs ``csh_fetch_ring`` alone in
 ``formal/csh_fetch_ring_formal.sv``. Reservations are free under
@@ -646,17 +666,51 @@ steps of the abc pdr flow, so the slot would change every cycle there. The
 first pdr run of the ring found a counterexample for that reason only. The
 smtbmc flow keeps such a flop.
 
-The pointer half ran ``csh_fetch`` with a reference model in place of
-``csh_fetch_ring``, which kept a count of entries per SQ and let an entry
-of any SQ with entries leave or be dropped in any cycle. It allows every
-order and timing of the real ring and needs no landing or data. The
-pointer half would have proved property 3, ``m_rsv_count``, and that each
-read starts at the slot after the entries of its SQ already in the ring
-without wrapping the queue. Together with fetch_ring that gives the slot at
-the consumed head for every entry that leaves. The runs of both halves are
-listed in the following table. Each ran under the 840-second limit, at
-four queues and eight contexts, on a host with a load average of about 15
-on eight cores.
+fetch_ptr runs ``csh_fetch`` in ``formal/csh_fetch_ptr_formal.sv`` with
+``formal/csh_formal_fetch_ring.v`` in place of ``csh_fetch_ring``. The
+reference ring keeps a count of entries per SQ and lets an entry of any SQ
+with entries leave or be dropped in any cycle, with a free SQ slot and no
+data. It allows every order and timing of the real ring, so the landing
+rule of fetch_bmc is not needed. fetch_ptr asserts every property of
+``csh_fetch_props`` but ``a_slot_head``, which needs the slot from the
+ring, the lemmas of the fetch wrapper that do not name the real ring, and
+the following assertions of its own.
+
+=======================  ================================================================
+Assertion                Property
+=======================  ================================================================
+``a_rsv_count``          ``m_rsv_count`` of the ring: a read reserves 1 to 8 entries and
+                         no more than the free slots
+``a_rsv_next``           A read starts at the slot after the entries of its SQ already in
+                         the ring
+``a_rsv_inside``         The last entry of a read lies inside the queue, after its first
+                         entry, and before the tail the host has written
+``a_pop_submitted``      An entry leaves or is dropped only while its SQ holds a submitted
+                         entry that has not been taken
+``a_ring_total``         The per-SQ counts of the ring add up to the slots in use
+=======================  ================================================================
+
+Induction closes at depth 2 with Bitwuzla, with every lemma asserted.
+
+The halves meet at the ports of the ring. fetch_ring shows that the real
+ring pops only the reserved head slot, of the SQ of its reservation, that
+an entry leaves only while ``fetch_cmd`` is empty and is dropped only while
+the count pipeline takes it, and one at a time. Its free count and empty
+flag come from the same head and tail counts as in the reference ring.
+Every run of ``csh_fetch`` is therefore a run of the design of fetch_ptr,
+and the properties of fetch_ptr, property 3 among them (``a_ptr_range``,
+``a_head_ptr_tail``, ``a_ptr_order``, ``a_ptr_tail``), hold for the unit at
+all depths. fetch_ptr discharges ``m_rsv_count`` of fetch_ring. With the
+ring order of fetch_ring and ``a_rsv_next`` and ``a_rsv_inside``, the
+entries of one SQ leave with consecutive slots from the consumed head, each
+submitted slot once, which is ``a_slot_head`` and ``a_offer_submitted`` for
+all depths. This last step is argued, not proved by a tool. Both are still
+checked by fetch_bmc to depth 9.
+
+The runs of both halves are listed in the following table. Each ran under
+the 840-second limit, at four queues and eight contexts, on a host with a
+load average of about 15 on eight cores. Yices stayed in the solver on both
+induction steps that Bitwuzla closed, and Boolector on the ring.
 
 ==============  =============================================  ==================  ==================================
 Run             Design and lemmas                              Engine              Result
@@ -673,6 +727,8 @@ pointers        pointer lemmas only, pipeline lemmas assumed   smtbmc yices, k=2
                                                                                    behind ``fetch_sq_idle``
 rest            every lemma but the pipeline, which is         smtbmc yices, k=2   no result, stopped after 10
                 assumed                                                            minutes
+rest            as above                                       smtbmc bitwuzla     PASS in 305 s
+pointer, all    as the first row                               smtbmc bitwuzla     PASS in 303 s (fetch_ptr)
 pointer bmc     ``csh_fetch`` with the reference ring          smtbmc yices        step 10 in 50 s, stopped
 ring            ``csh_fetch_ring``, lemmas for every slot      smtbmc yices, k=2   no result, stopped after 5
                                                                                    minutes (three versions)
@@ -684,15 +740,29 @@ ring bmc        ``csh_fetch_ring``, one watched slot           smtbmc yices     
                                                                                    in 23 s), stopped
 ==============  =============================================  ==================  ==================================
 
-The layers of the pointer half do not separate. Row and count lemmas need
-the freshness of the pointer and issued count at C2, which rests on the
-pick lemmas, and the pointer lemmas need the count lemmas, because a Create
-SQ is allowed only while ``fetch_sq_idle`` is 1. None of the runs found a
-counterexample to a property. The reference ring and its wrapper are not
-kept.
+The pointer half does not split into smaller layers than the pipeline and
+the rest, which was tried before Bitwuzla closed the whole. Row and count
+lemmas need the freshness of the pointer and issued count at C2,
+which rests on the pick lemmas, and the pointer lemmas need the count
+lemmas, because a Create SQ is allowed only while ``fetch_sq_idle`` is 1.
+None of the runs found a counterexample to a property.
 
-fetch_ring assumes ``m_rsv_count``, which only fetch_bmc asserts, to depth
-9. The ring order is relied on by no other proof yet.
+The fetch rows of ``make formal`` were run by ``make -f mk/formal.mk
+formal-proofs`` with ``FORMAL_PROOFS`` set to them, at most two at a time,
+on the revision of this section (Yosys 0.69, Yices 2.7.0, Bitwuzla 0.8.2),
+on a host with a load average of about 15 on eight cores. The results are
+listed in the following table.
+
+================  ==================  =========  =======  ========
+Proof             Engine              Depth      Result   Time (s)
+================  ==================  =========  =======  ========
+fetch_ptr         smtbmc k-induction  unbounded  PASS     T_PTR
+fetch_ring        smtbmc k-induction  unbounded  PASS     212
+fetch_bmc         smtbmc bmc          9          PASS     T_BMC
+fetch_cover       smtbmc cover        15         PASS     38
+fetch_ring_cover  smtbmc cover        16         PASS     6
+fetch_ptr_cover   smtbmc cover        15         PASS     T_PCOV
+================  ==================  =========  =======  ========
 
 3 Assumptions
 =============
@@ -724,6 +794,9 @@ The further rules of each proof are listed in the following table. Section
        entry of that SQ has left on ``fetch_cmd`` and is not yet freed.
        Doorbell events, valid and deleting bits, arbitration settings, the
        enable, ``fetch_hrd_ready`` and ``fetch_cmd_ready`` are free.
+   * - fetch_ptr, fetch_ptr_cover
+     - As fetch_bmc, without the rule on landing beats, which the reference
+       ring ignores.
    * - fetch_ring, fetch_ring_cover
      - ``m_rsv_count``: a reservation holds 1 to 8 entries and no more than
        the free slots. Its SQ ID and pointer, the landing beats with their
@@ -842,19 +915,22 @@ The depths of fetch_bmc and cpl_records are given in section 2.
      - ``a_cmd_sqid``: an offered entry names an SQ below 4.
        ``a_cmd_hold``: an offered entry keeps valid and fields until taken
      - ``m_fetch_sqid`` of cmd_owner. cmd_owner does not assume the hold
-     - fetch_bmc
+     - fetch_bmc. ``a_cmd_sqid`` also fetch_ptr, ``a_cmd_hold`` also
+       fetch_ring as ``a_out_hold``
    * - fetch to cmd
      - csh_fetch
      - ``a_slot_head``, ``a_ptr_range``: an entry carries the slot at the
        consumed head of its SQ, inside the queue
      - none in csh_cmd, which passes the slot on. Used by the stamp link
        below
-     - fetch_bmc
+     - fetch_bmc. ``a_ptr_range`` also fetch_ptr (unbounded), and
+       ``a_slot_head`` argued from fetch_ptr and fetch_ring (section 2.2)
    * - ring to cmd
      - csh_fetch_ring
      - ``a_offer_ids``, ``a_pop_reserved``: entries leave in reservation
        order with the SQ ID and SQ slot of their reservation
-     - none. Rests on ``m_rsv_count``, which fetch_bmc asserts to depth 9
+     - none. Rests on ``m_rsv_count``, which fetch_ptr proves as
+       ``a_rsv_count``
      - fetch_ring (unbounded)
    * - accept to context
      - csh_cmd
@@ -887,7 +963,7 @@ The depths of fetch_bmc and cpl_records are given in section 2.
      - csh_fetch
      - ``a_cmd_sqid``
      - ``m_alloc_sqid`` of cmd_stamp, through the parser by wiring
-     - fetch_bmc
+     - fetch_bmc, fetch_ptr
    * - SQ head stamp
      - csh_cmd_stamp
      - ``a_stamp_head``, ``a_stamp_record``: the stamp is the newest slot
@@ -1073,6 +1149,13 @@ Cover                      Task            Case                                 
 ``c_free``                 fetch_cover     Last entry of SQ 0 in flight is freed                14
 ``c_head_wrap``            fetch           Consumed head of SQ 0 wraps to 0                     none
 ``c_head_wrap_twice``      fetch           Consumed head of SQ 0 wraps a second time            none
+``c_offer``                ptr cover       Entry taken on ``fetch_cmd``, reference ring         8
+``c_free``                 ptr cover       Last entry of SQ 0 in flight is freed                9
+``c_head_wrap``            ptr cover       Consumed head of SQ 0 wraps to 0                     14
+``c_drop``                 ring cover      Entry dropped after a read error                     4
+``c_ring_full``            ring cover      Every ring slot reserved                             6
+``c_offer_inside``         ring cover      Entry that is not the last of its read leaves        6
+``c_offer``                ring cover      Entry taken on ``fetch_cmd``                         7
 =========================  ==============  ===================================================  ======
 
 The tag unit issues one AR every other cycle, so 28 data reads need at
@@ -1090,7 +1173,11 @@ chain_cover task of prp_map at step 30 under the narrowed rules of section
 3, while prp_map itself stops at depth 16, before the first list-resolved
 chunk at step 17. The cover steps of the dma_rd_split and prp tasks, and the wrap covers
 of the fetch task, come from separate runs of their cover tasks, which are
-not part of ``make formal``. The cover points of cpl_cover, which ``make formal`` runs,
+not part of ``make formal``. The ptr cover task (fetch_ptr_cover) runs with
+the reference ring, whose entries may leave as soon as they are reserved,
+so its steps come earlier than in the unit. It shows that fetch_ptr covers
+offers, frees and wraps of the consumed head, and it is not a cover of the
+real ring. The cover points of cpl_cover, which ``make formal`` runs,
 are listed in section 2.1.
 
 6 Assertions in simulation
@@ -1125,6 +1212,8 @@ The following are not run in simulation:
 * The lemmas of ``formal/csh_fetch_formal.sv``. They name the host tail,
   the landing and free rules of the environment and the flop rows of the
   RAM model, none of which exist in a test.
+* The assertions and lemmas of ``formal/csh_fetch_ptr_formal.sv``, for
+  the same reasons, and because they name the counts of the reference ring.
 * ``a_watch_offer``, ``a_watch_drop`` and the ``a_lemma_*`` lemmas of
   ``formal/csh_fetch_ring_formal.sv``, which follow the watched slot and
   name the slot table rows of the RAM model. In simulation
@@ -1170,11 +1259,12 @@ dma_rd_split         smtbmc k-induction  unbounded  PASS     26
 prp_segments         smtbmc k-induction  unbounded  PASS     2
 ===================  ==================  =========  =======  ========
 
-fetch_cover was added to ``make formal`` after that run, and the ring
-properties were bound into fetch_bmc. Both rows were then run by ``make -f
-mk/formal.mk formal-proofs`` with ``FORMAL_PROOFS`` set to them, and their
-results are given in section 2.2. The whole of ``make formal`` was not run
-after these changes.
+fetch_ptr, fetch_ring and the three fetch cover tasks were added to
+``make formal`` after that run, and the ring properties were bound into
+fetch_bmc. These rows and fetch_bmc were then run by ``make -f
+mk/formal.mk formal-proofs`` with ``FORMAL_PROOFS`` set to them, one or two
+at a time, and their results are given in section 2.2. The whole of ``make
+formal`` was not run after these changes.
 
 No counterexample to a property was found by any run. The depths were set
 by earlier runs on the same host at load averages of 20 to 35. cmd_owner at
@@ -1199,10 +1289,11 @@ The following parts of the requirement list are not proved by these runs:
   simulation only, because cpl_records stops at depth 12, before the first
   CQ entry. Nothing proves that every entry is completed at all, nor that
   the CQ entry reaches host memory. The first link, from a submitted entry
-  to its offer on ``fetch_cmd``, is proved by fetch_bmc to depth 9 only,
-  which is before the first offer at step 13 that fetch_cover reaches. Of
-  the split at the staging ring only the ring half is proved for all depths
-  (fetch_ring), and its rule ``m_rsv_count`` only to depth 9 (section 2.2).
+  to its offer on ``fetch_cmd``, is checked on the whole unit by fetch_bmc
+  to depth 9 only, before the first offer at step 13 that fetch_cover
+  reaches. For all depths its parts are proved by fetch_ptr and fetch_ring,
+  and the step from them to the slot of each offered entry is argued
+  (section 2.2).
 * The links marked unproved in section 4.
 * The fetch, completion, context and PRP map proofs are bounded at the
   depths in section 2. They say nothing about states first reached later,
@@ -1212,9 +1303,10 @@ The following parts of the requirement list are not proved by these runs:
   event its property is mainly about. Both are misses against the goal of
   reaching those events. Only exclusive allocation on the free list is
   proved for all depths (cmd_freelist).
-* The SQ head property (property 3) is bounded at depth 9, which no
-  consumed head wraps within, and covers queues of up to 16 entries, so the
-  4 KiB page limit of an SQ read is never the smallest limit in the proof.
+* The SQ head property (property 3) is proved by fetch_ptr for queues of
+  up to 16 entries, so the 4 KiB page limit of an SQ read is never the
+  smallest limit in the proof. It holds for the unit through the argument
+  of section 2.2 that the reference ring allows every run of the real ring.
 * ``m_free_open`` of dma_rd_tags is not proved against
   ``csh_dma_rd_land``. It is checked in simulation.
 * prp_map serves one list read at a time, sends traffic for the watched

@@ -33,7 +33,6 @@ module csh_fetch_ptr_formal (
   localparam int NQ     = 4;
   localparam int NCTX   = 8;
   localparam int QPTR_W = 12;
-  localparam int SLOTS  = 32;
   localparam int ROW_W  = 23;
   localparam int CNT_W  = 9;
 
@@ -215,8 +214,6 @@ module csh_fetch_ptr_formal (
   wire [NQ-1:0]        ready          = u_fetch.fetch_row_ready;
   wire                 pop            = u_fetch.u_ring.ring_pop;
   wire [5:0]           pop_sqid       = u_fetch.u_ring.ring_head_sqid;
-  wire                 leave          = u_fetch.u_ring.ring_leave;
-  wire [QPTR_W-1:0]    leave_slot     = u_fetch.u_ring.ring_table_rdata - 12'(u_fetch.u_ring.ring_head_dist);
 
   // ----------------------------------------------------------------------------
   // SQ tail written by the host

@@ -88,6 +88,12 @@ fetch_bmc_TASK   := bmc
 fetch_bmc_ENGINE := smtbmc_bmc
 fetch_bmc_DEPTH  := 9
 
+FORMAL_PROOFS += fetch_ptr
+fetch_ptr_SBY    := fetch_ptr.sby
+fetch_ptr_TASK   := prove
+fetch_ptr_ENGINE := smtbmc_k-induction
+fetch_ptr_DEPTH  := unbounded
+
 FORMAL_PROOFS += fetch_ring
 fetch_ring_SBY    := fetch_ring.sby
 fetch_ring_TASK   := prove
@@ -105,6 +111,12 @@ fetch_cover_SBY    := fetch.sby
 fetch_cover_TASK   := cover_offer
 fetch_cover_ENGINE := smtbmc_cover
 fetch_cover_DEPTH  := 15
+
+FORMAL_PROOFS += fetch_ptr_cover
+fetch_ptr_cover_SBY    := fetch_ptr.sby
+fetch_ptr_cover_TASK   := cover
+fetch_ptr_cover_ENGINE := smtbmc_cover
+fetch_ptr_cover_DEPTH  := 15
 
 FORMAL_PROOFS += cpl_cq
 cpl_cq_SBY    := cpl.sby

@@ -3,6 +3,7 @@
 // Proof properties bound into the fetch unit
 // ============================================================================
 
+// The ring proof reads csh_fetch_ring without the unit around it
 `ifndef CSH_FETCH_RING_ONLY
 bind csh_fetch csh_fetch_props #(
     .NUM_QUEUES(NUM_QUEUES),
