@@ -213,8 +213,9 @@ with lemmas that the stamp rows of SQs with an accepted entry hold the
 newest slot, and that the read data register holds the stamp of the
 waiting record. The abc pdr engine did not finish on the remaining proofs: on
 ``csh_cmd`` it ran for 20 minutes without a result, and earlier runs gave
-15 minutes to ``csh_fetch`` and ``csh_cpl``. Induction on ``csh_fetch``
-did not finish either (section 2.2).
+15 minutes to ``csh_fetch`` and ``csh_cpl``. Induction on the whole of
+``csh_fetch`` did not finish either, and fetch_ptr and fetch_ring close it
+in two parts (section 2.2).
 The abc bmc3 engine was slower than smtbmc with bitwuzla past step 28 on
 ``csh_cmd`` and past step 16 on ``csh_prp``, and the cost of each further
 step roughly doubles on both, which sets the depths of cmd_owner and
@@ -756,12 +757,12 @@ listed in the following table.
 ================  ==================  =========  =======  ========
 Proof             Engine              Depth      Result   Time (s)
 ================  ==================  =========  =======  ========
-fetch_ptr         smtbmc k-induction  unbounded  PASS     T_PTR
+fetch_ptr         smtbmc k-induction  unbounded  PASS     277
 fetch_ring        smtbmc k-induction  unbounded  PASS     212
-fetch_bmc         smtbmc bmc          9          PASS     T_BMC
+fetch_bmc         smtbmc bmc          9          PASS     66
 fetch_cover       smtbmc cover        15         PASS     38
 fetch_ring_cover  smtbmc cover        16         PASS     6
-fetch_ptr_cover   smtbmc cover        15         PASS     T_PCOV
+fetch_ptr_cover   smtbmc cover        15         PASS     24
 ================  ==================  =========  =======  ========
 
 3 Assumptions

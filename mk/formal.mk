@@ -16,6 +16,18 @@ FORMAL_TIMEOUT ?= 900
 
 FORMAL_PROOFS :=
 
+FORMAL_PROOFS += fetch_ptr
+fetch_ptr_SBY    := fetch_ptr.sby
+fetch_ptr_TASK   := prove
+fetch_ptr_ENGINE := smtbmc_k-induction
+fetch_ptr_DEPTH  := unbounded
+
+FORMAL_PROOFS += fetch_ring
+fetch_ring_SBY    := fetch_ring.sby
+fetch_ring_TASK   := prove
+fetch_ring_ENGINE := smtbmc_k-induction
+fetch_ring_DEPTH  := unbounded
+
 FORMAL_PROOFS += cmd_cover
 cmd_cover_SBY    := cmd.sby
 cmd_cover_TASK   := cover
@@ -87,18 +99,6 @@ fetch_bmc_SBY    := fetch.sby
 fetch_bmc_TASK   := bmc
 fetch_bmc_ENGINE := smtbmc_bmc
 fetch_bmc_DEPTH  := 9
-
-FORMAL_PROOFS += fetch_ptr
-fetch_ptr_SBY    := fetch_ptr.sby
-fetch_ptr_TASK   := prove
-fetch_ptr_ENGINE := smtbmc_k-induction
-fetch_ptr_DEPTH  := unbounded
-
-FORMAL_PROOFS += fetch_ring
-fetch_ring_SBY    := fetch_ring.sby
-fetch_ring_TASK   := prove
-fetch_ring_ENGINE := smtbmc_k-induction
-fetch_ring_DEPTH  := unbounded
 
 FORMAL_PROOFS += fetch_ring_cover
 fetch_ring_cover_SBY    := fetch_ring.sby
@@ -172,8 +172,8 @@ formal-tools:
 formal-proofs: $(FORMAL_RESULTS)
 
 # Each sby file stops its engines after 420 s (840 s for cmd, cmd_freelist,
-# prp_map and cpl), and the outer timeout only catches a hung tool. An ERROR
-# means the proof could not run, so it fails.
+# prp_map, cpl and the fetch files), and the outer timeout only catches a
+# hung tool. An ERROR means the proof could not run, so it fails.
 $(FORMAL_BUILD)/%.result:
 	@mkdir -p $(FORMAL_BUILD)
 	@TMPDIR=/tmp timeout --kill-after=10 $(FORMAL_TIMEOUT) sby -f $(FORMAL_DIR)/$($*_SBY) -d $(FORMAL_BUILD)/$* \
