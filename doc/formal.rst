@@ -53,6 +53,7 @@ Model                          Contents                                    Used 
                                every other row reads a free value
 =============================  ==========================================  ========================
 
+fetch_ptr replaces ``csh_fetch_ring`` by the reference ring of section 2.2.
 The fetch proofs and cmd_stamp replace ``csh_ram_1r1w`` by
 ``csh_formal_ram_1r1w.v``, which keeps every row in flops as one flat
 vector, so that lemmas can name any row, and the cpl proofs by the model of
@@ -84,6 +85,25 @@ requirement each one covers.
        (section 2.2)
      - smtbmc bmc
      - 9
+   * - fetch_ptr
+     - csh_fetch, reference ring
+     - Property 3: the consumed head and the fetch pointer of every SQ stay
+       inside the queue, and the fetch pointer lies between the consumed
+       head and the tail. Each read of an SQ starts after the entries of
+       that SQ in the ring, does not wrap the queue, ends before the tail
+       and keeps the reservation rule of the ring. Every other property of
+       fetch_bmc but ``a_slot_head`` and ``a_offer_submitted`` (section
+       2.2)
+     - smtbmc k-induction, bitwuzla
+     - unbounded
+   * - fetch_ring
+     - csh_fetch_ring
+     - An entry leaves the staging ring or is dropped only from the
+       reserved head slot, in reservation order, and is offered with the SQ
+       ID and SQ slot of its own reservation and the next sequence number.
+       ``fetch_cmd`` holds until taken (section 2.2)
+     - smtbmc k-induction, bitwuzla
+     - unbounded
    * - dma_rd_tags
      - csh_dma_rd_tag
      - No AR is issued on an ARID whose read is still outstanding, so at
@@ -182,12 +202,12 @@ requirement each one covers.
      - 16
    * - cmd_cover, cmd_freelist_cover, cmd_stamp_cover, prp_map_cover,
        prp_chain_cover, dma_rd_cover, cpl_cover, cpl_records_cover,
-       cpl_cover_ctx4
+       cpl_cover_ctx4, fetch_cover, fetch_ring_cover, fetch_ptr_cover
      - as above
      - Every cover point of the wrapper is reached within the depth (section
        5)
      - smtbmc cover (the cpl covers with yices)
-     - 34, 30, 12, 18, 32, 70, 40, 20, 20
+     - 34, 30, 12, 18, 32, 70, 40, 20, 20, 15, 16, 15
 
 A bounded proof shows that no counterexample exists within the stated
 number of cycles after reset and is not a proof for longer runs. The
@@ -202,8 +222,9 @@ waiting record. prp_segments closes with a lemma per lookup stage that ties
 the chunk split formed there to the length and offset that the stage
 carries. The abc pdr engine did not finish on the remaining proofs: on
 ``csh_cmd`` it ran for 20 minutes without a result, and earlier runs gave
-15 minutes to ``csh_fetch`` and ``csh_cpl``. Induction on ``csh_fetch``
-did not finish either (section 2.2).
+15 minutes to ``csh_fetch`` and ``csh_cpl``. Induction on the whole of
+``csh_fetch`` did not finish either, and fetch_ptr and fetch_ring close it
+in two parts (section 2.2).
 The abc bmc3 engine was slower than smtbmc with bitwuzla past step 28 on
 ``csh_cmd`` and past step 16 on ``csh_prp``, and the cost of each further
 step roughly doubles on both, which sets the depths of cmd_owner and
@@ -513,12 +534,18 @@ bounded proof could not have reached the second wrap at step 30.
 2.2 Fetch proofs
 ----------------
 
-The fetch proofs run ``csh_fetch`` at four queues and eight contexts in
-``formal/csh_fetch_formal.sv``, with ``csh_ram_1r1w`` replaced by
-``csh_formal_ram_1r1w.v``, which keeps every row in flops. The pick row,
+The fetch proofs run at four queues and eight contexts. fetch_bmc and
+fetch_cover run the whole of ``csh_fetch`` in
+``formal/csh_fetch_formal.sv``. fetch_ptr runs it with a reference model of
+the staging ring in ``formal/csh_fetch_ptr_formal.sv``, and fetch_ring runs
+the staging ring ``csh_fetch_ring`` alone in
+``formal/csh_fetch_ring_formal.sv``. All of them replace ``csh_ram_1r1w``
+by ``csh_formal_ram_1r1w.v``, which keeps every row in flops. The pick row,
 the retired count row, the issued count copy and the SQ slot table of the
 staging ring therefore hold what was written, and the lemmas can name their
 rows. The staging RAM, which carries entry data only, returns free values.
+Property 3 and the order of the staging ring are proved for all depths, and
+the other fetch properties on the whole unit to depth 9.
 
 The properties are listed in the following table. Those of
 ``csh_fetch_props`` are bound into ``csh_fetch`` by
@@ -581,6 +608,39 @@ the proof only.
 In the wrapper a slot counts as submitted when the host tail moves over it
 and as taken when the consumed head does.
 
+The staging ring has its own properties in ``csh_fetch_ring_props``, which
+the same bind file binds into ``csh_fetch_ring``. For every ring slot the
+module keeps the SQ ID and the SQ slot that the reservation at C2 gave the
+entry (the reservation pointer plus the position of the entry in its read),
+and it checks every entry that leaves against them. The properties are
+listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Property
+     - Statement
+   * - ``m_rsv_count``
+     - A reservation holds 1 to 8 entries and no more than the free slots
+   * - ``a_pop_reserved``, ``a_pop_one``
+     - An entry leaves or is dropped only from the reserved head slot, and
+       at most one per cycle
+   * - ``a_leave_empty``, ``a_drop_ready``
+     - An entry leaves only while ``fetch_cmd`` is empty, and is dropped
+       only while the count pipeline takes the drop
+   * - ``a_offer_ids``, ``a_drop_sqid``, ``a_seq_next``
+     - The offered entry carries the SQ ID and SQ slot of its own
+       reservation and the next sequence number, and a drop names the SQ
+       of its reservation
+   * - ``a_out_hold``
+     - ``fetch_cmd`` holds its fields and entry until taken
+   * - ``a_used_max``, ``a_free_used``
+     - At most 32 slots are in use, and the free count is the rest
+
+``m_rsv_count`` is driven by ``csh_fetch`` itself, so fetch_bmc turns it
+into an assertion.
+
 The RAM-row properties of the per-queue state (architecture, section 3.1)
 are ``a_row_read``, ``a_retired_read`` and ``a_issued_read`` for the rows
 against the reference of what was written, ``a_c2_row_fresh`` and
@@ -612,7 +672,15 @@ is listed in the following table.
        ``a_cmd_sqid``
      - ``fetch_cmd_sqid < NQ`` in ``csh_cmd_formal.sv`` (the only rule
        cmd_owner makes on ``fetch_cmd``)
-     - fetch_bmc, to depth 9, unproved beyond
+     - fetch_bmc, to depth 9. For all depths argued from fetch_ptr and
+       fetch_ring. fetch_cover reaches the first offer and the first free
+   * - Entries leave the staging ring once each, in reservation order,
+       with the SQ ID and SQ slot of their reservation
+     - csh_fetch_ring
+     - ``a_offer_ids``, ``a_drop_sqid``, ``a_pop_reserved``,
+       ``a_leave_empty``, ``a_seq_next``, ``a_out_hold``
+     - none yet. Its own rule ``m_rsv_count`` is proved by fetch_ptr
+     - fetch_ring (unbounded)
 
 The cmd_owner proof leaves the slot, the entry and the handshake of
 ``fetch_cmd`` free, so the stronger guarantee is not yet relied on by any
@@ -659,16 +727,147 @@ The bounded proof fetch_bmc checks the properties and the lemmas to depth
 was still checking step 11 after 3 minutes. The first entry cannot be
 offered before step 13, because the rows of the SQs are cleared after
 reset, and the pick, row read, host read, two landing beats and the two
-staging reads each take a cycle or more. A run of the cover task (depth 16,
-without the lemmas) reached ``c_offer`` at step 13 and ``c_free`` at step
-14, and was stopped after 6 minutes while checking step 15, without
-reaching a wrap of the consumed head. No bounded run of the assertions
-therefore reaches an offered entry, a freed context or a wrap, and the
-fetch proofs do not meet the reachability rule for bounded proofs. The
-cover task is not part of ``make formal``, because its wrap covers are not
-reached. The fetch unit tests, among them ``fetch_wrap`` and
-``fetch_free_burst``, drive these events in simulation with
-``csh_fetch_props`` bound.
+staging reads each take a cycle or more.
+
+The cover task fetch_cover (task ``cover_offer`` of ``formal/fetch.sby``,
+depth 15) reads the same wrapper without the assertions and is run by
+``make formal``. It reaches ``c_offer`` at step 13 and ``c_free`` at step
+14, so the first offer and the first freed context are reachable under the
+rules of fetch_bmc, but fetch_bmc itself ends four steps earlier. The wrap
+covers ``c_head_wrap`` and ``c_head_wrap_twice`` are left out of that task.
+A run with ``c_head_wrap`` and depth 26 was still checking step 16 after 7
+minutes, so no run on the whole unit reaches a wrap of the consumed head,
+and fetch_bmc still misses the reachability rule for bounded proofs. The
+unbounded fetch_ptr covers wraps, and its cover task reaches one at step 14
+(section 5). The fetch unit tests, among them ``fetch_wrap`` and
+``fetch_free_burst``, drive wraps in simulation with both property modules
+bound.
+
+The third attempt cut the unit at the staging ring, and both halves are
+proved for all depths: the ring by fetch_ring and the rest of ``csh_fetch``
+by fetch_ptr.
+
+fetch_ring runs ``csh_fetch_ring`` alone in
+``formal/csh_fetch_ring_formal.sv``. Reservations are free under
+``m_rsv_count``, and landing beats, read errors, entry data and the ready
+inputs are free, so beats may land on any slot at any time. The staging RAM
+returns free values and the slot table is the flop model. One ring slot,
+chosen freely, is watched, and the wrapper proves ``a_offer_ids`` and
+``a_drop_sqid`` of ``csh_fetch_ring_props`` for it as ``a_watch_offer``
+and ``a_watch_drop``. Because the slot is free, this holds for every slot.
+The other properties of the module are proved as they stand. Induction
+closes at depth 2 with three lemmas: the reserved slots are exactly those
+from the head to the tail (``a_lemma_reserved``), the watched entry keeps
+its SQ ID and the slot table row of the last entry of its read, less the
+distance, is its SQ slot, with that row inside the reserved run
+(``a_lemma_watch``), and an entry being read out stays reserved while
+``fetch_cmd`` is empty and the read register holds its row
+(``a_lemma_busy``). Yices and Boolector did not finish the same task in 5
+minutes, and Bitwuzla finished it in 182 s.
+
+The watched slot is a free input held equal to its own register. A flop
+that only reloads itself is removed by the ``techmap`` and ``opt -fast``
+steps of the abc pdr flow, so the slot would change every cycle there. The
+first pdr run of the ring found a counterexample for that reason only. The
+smtbmc flow keeps such a flop.
+
+fetch_ptr runs ``csh_fetch`` in ``formal/csh_fetch_ptr_formal.sv`` with
+``formal/csh_formal_fetch_ring.v`` in place of ``csh_fetch_ring``. The
+reference ring keeps a count of entries per SQ and lets an entry of any SQ
+with entries leave or be dropped in any cycle, with a free SQ slot and no
+data. It allows every order and timing of the real ring, so the landing
+rule of fetch_bmc is not needed. fetch_ptr asserts every property of
+``csh_fetch_props`` but ``a_slot_head``, which needs the slot from the
+ring, the lemmas of the fetch wrapper that do not name the real ring, and
+the following assertions of its own.
+
+=======================  ================================================================
+Assertion                Property
+=======================  ================================================================
+``a_rsv_count``          ``m_rsv_count`` of the ring: a read reserves 1 to 8 entries and
+                         no more than the free slots
+``a_rsv_next``           A read starts at the slot after the entries of its SQ already in
+                         the ring
+``a_rsv_inside``         The last entry of a read lies inside the queue, after its first
+                         entry, and before the tail the host has written
+``a_pop_submitted``      An entry leaves or is dropped only while its SQ holds a submitted
+                         entry that has not been taken
+``a_ring_total``         The per-SQ counts of the ring add up to the slots in use
+=======================  ================================================================
+
+Induction closes at depth 2 with Bitwuzla, with every lemma asserted.
+
+The halves meet at the ports of the ring. fetch_ring shows that the real
+ring pops only the reserved head slot, of the SQ of its reservation, that
+an entry leaves only while ``fetch_cmd`` is empty and is dropped only while
+the count pipeline takes it, and one at a time. Its free count and empty
+flag come from the same head and tail counts as in the reference ring.
+Every run of ``csh_fetch`` is therefore a run of the design of fetch_ptr,
+and the properties of fetch_ptr, property 3 among them (``a_ptr_range``,
+``a_head_ptr_tail``, ``a_ptr_order``, ``a_ptr_tail``), hold for the unit at
+all depths. fetch_ptr discharges ``m_rsv_count`` of fetch_ring. With the
+ring order of fetch_ring and ``a_rsv_next`` and ``a_rsv_inside``, the
+entries of one SQ leave with consecutive slots from the consumed head, each
+submitted slot once, which is ``a_slot_head`` and ``a_offer_submitted`` for
+all depths. This last step is argued, not proved by a tool. Both are still
+checked by fetch_bmc to depth 9.
+
+The runs of both halves are listed in the following table. Each ran under
+the 840-second limit, at four queues and eight contexts, on a host with a
+load average of about 15 on eight cores. Yices stayed in the solver on both
+induction steps that Bitwuzla closed, and Boolector on the ring.
+
+==============  =============================================  ==================  ==================================
+Run             Design and lemmas                              Engine              Result
+==============  =============================================  ==================  ==================================
+pointer, all    ``csh_fetch`` with the reference ring, every   smtbmc yices, k=2   TIMEOUT (two runs, the first with
+                lemma of the pick pipeline, rows, counts and                       a reference ring that kept the SQ
+                pointers                                                           ID and slot of every slot)
+pipeline        the pick pipeline and FIFO lemmas only         smtbmc yices, k=2   PASS in about 20 s
+counts          row and count lemmas, pipeline lemmas          smtbmc yices, k=2   counterexample to induction at
+                assumed                                                            once, closed only by the pick
+                                                                                   lemmas of the pointer layer
+pointers        pointer lemmas only, pipeline lemmas assumed   smtbmc yices, k=2   counterexample to induction: a
+                                                                                   Create SQ needs the count lemmas
+                                                                                   behind ``fetch_sq_idle``
+rest            every lemma but the pipeline, which is         smtbmc yices, k=2   no result, stopped after 10
+                assumed                                                            minutes
+rest            as above                                       smtbmc bitwuzla     PASS in 305 s
+pointer, all    as the first row                               smtbmc bitwuzla     PASS in 303 s (fetch_ptr)
+pointer bmc     ``csh_fetch`` with the reference ring          smtbmc yices        step 10 in 50 s, stopped
+ring            ``csh_fetch_ring``, lemmas for every slot      smtbmc yices, k=2   no result, stopped after 5
+                                                                                   minutes (three versions)
+ring            as above                                       smtbmc boolector    no result, stopped after 4 minutes
+ring            ``csh_fetch_ring``, one watched slot           smtbmc yices, k=2   no result, stopped after 5 minutes
+ring            as above                                       smtbmc bitwuzla     PASS in 182 s (fetch_ring)
+ring            ``csh_fetch_ring``, properties only            abc pdr             TIMEOUT, 5 outputs proved
+ring bmc        ``csh_fetch_ring``, one watched slot           smtbmc yices        step 5 in 40 s (Bitwuzla: step 7
+                                                                                   in 23 s), stopped
+==============  =============================================  ==================  ==================================
+
+The pointer half does not split into smaller layers than the pipeline and
+the rest, which was tried before Bitwuzla closed the whole. Row and count
+lemmas need the freshness of the pointer and issued count at C2,
+which rests on the pick lemmas, and the pointer lemmas need the count
+lemmas, because a Create SQ is allowed only while ``fetch_sq_idle`` is 1.
+None of the runs found a counterexample to a property.
+
+The fetch rows of ``make formal`` were run by ``make -f mk/formal.mk
+formal-proofs`` with ``FORMAL_PROOFS`` set to them, at most two at a time,
+on the revision of this section (Yosys 0.69, Yices 2.7.0, Bitwuzla 0.8.2),
+on a host with a load average of about 15 on eight cores. The results are
+listed in the following table.
+
+================  ==================  =========  =======  ========
+Proof             Engine              Depth      Result   Time (s)
+================  ==================  =========  =======  ========
+fetch_ptr         smtbmc k-induction  unbounded  PASS     277
+fetch_ring        smtbmc k-induction  unbounded  PASS     212
+fetch_bmc         smtbmc bmc          9          PASS     66
+fetch_cover       smtbmc cover        15         PASS     38
+fetch_ring_cover  smtbmc cover        16         PASS     6
+fetch_ptr_cover   smtbmc cover        15         PASS     24
+================  ==================  =========  =======  ========
 
 3 Assumptions
 =============
@@ -700,6 +899,14 @@ The further rules of each proof are listed in the following table. Section
        entry of that SQ has left on ``fetch_cmd`` and is not yet freed.
        Doorbell events, valid and deleting bits, arbitration settings, the
        enable, ``fetch_hrd_ready`` and ``fetch_cmd_ready`` are free.
+   * - fetch_ptr, fetch_ptr_cover
+     - As fetch_bmc, without the rule on landing beats, which the reference
+       ring ignores.
+   * - fetch_ring, fetch_ring_cover
+     - ``m_rsv_count``: a reservation holds 1 to 8 entries and no more than
+       the free slots. Its SQ ID and pointer, the landing beats with their
+       slot, half, error and data, ``fetch_cmd_ready`` and the drop ready
+       are free. The watched slot is a free constant.
    * - dma_rd_tags
      - ``m_free_open``: a tag is released by the landing logic only while
        its read is outstanding on AR. Request inputs from fetch, PRP and the
@@ -812,14 +1019,23 @@ The depths of fetch_bmc and cpl_records are given in section 2.
      - ``a_cmd_sqid``: an offered entry names an SQ below 4.
        ``a_cmd_hold``: an offered entry keeps valid and fields until taken
      - ``m_fetch_sqid`` of cmd_owner. cmd_owner does not assume the hold
-     - fetch_bmc
+     - fetch_bmc. ``a_cmd_sqid`` also fetch_ptr, ``a_cmd_hold`` also
+       fetch_ring as ``a_out_hold``
    * - fetch to cmd
      - csh_fetch
      - ``a_slot_head``, ``a_ptr_range``: an entry carries the slot at the
        consumed head of its SQ, inside the queue
      - none in csh_cmd, which passes the slot on. Used by the stamp link
        below
-     - fetch_bmc
+     - fetch_bmc. ``a_ptr_range`` also fetch_ptr (unbounded), and
+       ``a_slot_head`` argued from fetch_ptr and fetch_ring (section 2.2)
+   * - ring to cmd
+     - csh_fetch_ring
+     - ``a_offer_ids``, ``a_pop_reserved``: entries leave in reservation
+       order with the SQ ID and SQ slot of their reservation
+     - none. Rests on ``m_rsv_count``, which fetch_ptr proves as
+       ``a_rsv_count``
+     - fetch_ring (unbounded)
    * - accept to context
      - csh_cmd
      - ``a_accept_pop``, ``a_pop_head``: an accepted entry takes the head
@@ -851,7 +1067,7 @@ The depths of fetch_bmc and cpl_records are given in section 2.
      - csh_fetch
      - ``a_cmd_sqid``
      - ``m_alloc_sqid`` of cmd_stamp, through the parser by wiring
-     - fetch_bmc
+     - fetch_bmc, fetch_ptr
    * - SQ head stamp
      - csh_cmd_stamp
      - ``a_stamp_head``, ``a_stamp_record``: the stamp is the newest slot
@@ -1034,10 +1250,17 @@ Cover                      Task            Case                                 
 ``c_split_two_segments``   dma_rd_split    Chunk split over two segments ends                   5
 ``c_split_full_page``      dma_rd_split    4096-byte chunk split into reads ends                10
 ``c_two_segments``         prp             Chunk resolved into two segments                     8
-``c_offer``                fetch           Entry taken on ``fetch_cmd``                         13
-``c_free``                 fetch           Last entry of SQ 0 in flight is freed                14
+``c_offer``                fetch_cover     Entry taken on ``fetch_cmd``                         13
+``c_free``                 fetch_cover     Last entry of SQ 0 in flight is freed                14
 ``c_head_wrap``            fetch           Consumed head of SQ 0 wraps to 0                     none
 ``c_head_wrap_twice``      fetch           Consumed head of SQ 0 wraps a second time            none
+``c_offer``                ptr cover       Entry taken on ``fetch_cmd``, reference ring         8
+``c_free``                 ptr cover       Last entry of SQ 0 in flight is freed                9
+``c_head_wrap``            ptr cover       Consumed head of SQ 0 wraps to 0                     14
+``c_drop``                 ring cover      Entry dropped after a read error                     4
+``c_ring_full``            ring cover      Every ring slot reserved                             6
+``c_offer_inside``         ring cover      Entry that is not the last of its read leaves        6
+``c_offer``                ring cover      Entry taken on ``fetch_cmd``                         7
 =========================  ==============  ===================================================  ======
 
 The tag unit issues one AR every other cycle, so 28 data reads need at
@@ -1053,9 +1276,13 @@ proved for all depths by cmd_freelist, whose cover task reaches a second
 pop of the same context at step 15. The chained list case is reached by the
 chain_cover task of prp_map at step 30 under the narrowed rules of section
 3, while prp_map itself stops at depth 16, before the first list-resolved
-chunk at step 17. The cover steps of the dma_rd_split, prp and fetch tasks
-come from separate runs of their cover tasks, which are not part of
-``make formal``. The cover points of cpl_cover and cpl_records_cover, which
+chunk at step 17. The cover steps of the dma_rd_split and prp tasks, and the wrap covers
+of the fetch task, come from separate runs of their cover tasks, which are
+not part of ``make formal``. The ptr cover task (fetch_ptr_cover) runs with
+the reference ring, whose entries may leave as soon as they are reserved,
+so its steps come earlier than in the unit. It shows that fetch_ptr covers
+offers, frees and wraps of the consumed head, and it is not a cover of the
+real ring. The cover points of cpl_cover and cpl_records_cover, which
 ``make formal`` runs, are listed in section 2.1.
 
 6 Assertions in simulation
@@ -1090,10 +1317,18 @@ The following are not run in simulation:
 * The lemmas of ``formal/csh_fetch_formal.sv``. They name the host tail,
   the landing and free rules of the environment and the flop rows of the
   RAM model, none of which exist in a test.
+* The assertions and lemmas of ``formal/csh_fetch_ptr_formal.sv``, for
+  the same reasons, and because they name the counts of the reference ring.
+* ``a_watch_offer``, ``a_watch_drop`` and the ``a_lemma_*`` lemmas of
+  ``formal/csh_fetch_ring_formal.sv``, which follow the watched slot and
+  name the slot table rows of the RAM model. In simulation
+  ``a_offer_ids`` and ``a_drop_sqid`` check every slot instead.
 
-``csh_fetch_props`` is bound by ``dv/chk/csh_fetch_formal_binds.sv``, which
-is listed in ``dv/chk/csh_units.f`` and in the file list of the fetch unit
-tests. In simulation the last tail read at a pick stands for the host tail,
+``csh_fetch_props`` and ``csh_fetch_ring_props`` are bound by
+``dv/chk/csh_fetch_formal_binds.sv``, which is listed in
+``dv/chk/csh_units.f`` and in the file list of the fetch unit tests. The
+ring properties keep the IDs of every ring slot, so simulation checks the
+IDs of every entry that leaves the ring. In simulation the last tail read at a pick stands for the host tail,
 and the checker learns each SQ size from its first row read after creation.
 
 7 Results
@@ -1137,6 +1372,13 @@ cpl_data_ctx4        smtbmc k-induction  unbounded  PASS     22
 cpl_cover_ctx4       smtbmc cover        20         PASS     14
 ===================  ==================  =========  =======  ========
 
+fetch_ptr, fetch_ring and the three fetch cover tasks were added to
+``make formal`` after that run, and the ring properties were bound into
+fetch_bmc. These rows and fetch_bmc were then run by ``make -f
+mk/formal.mk formal-proofs`` with ``FORMAL_PROOFS`` set to them, one or two
+at a time, and their results are given in section 2.2. The whole of ``make
+formal`` was not run after these changes.
+
 No counterexample to a property was found by any run. The depths were set
 by earlier runs on the same host at load averages of 20 to 35. cmd_owner at
 depth 28 reached its 840-second limit while checking step 26, so its depth
@@ -1166,8 +1408,11 @@ The following parts of the requirement list are not proved by these runs:
   induction did not finish there (section 2.1). Nothing proves that every
   entry is completed at all, nor that
   the CQ entry reaches host memory. The first link, from a submitted entry
-  to its offer on ``fetch_cmd``, is proved by fetch_bmc to depth 9 only,
-  which is before the first offer (section 2.2).
+  to its offer on ``fetch_cmd``, is checked on the whole unit by fetch_bmc
+  to depth 9 only, before the first offer at step 13 that fetch_cover
+  reaches. For all depths its parts are proved by fetch_ptr and fetch_ring,
+  and the step from them to the slot of each offered entry is argued
+  (section 2.2).
 * The links marked unproved in section 4.
 * The fetch, completion, context and PRP map proofs are bounded at the
   depths in section 2. They say nothing about states first reached later,
@@ -1177,8 +1422,10 @@ The following parts of the requirement list are not proved by these runs:
   event its property is mainly about. Both are misses against the goal of
   reaching those events. Only exclusive allocation on the free list is
   proved for all depths (cmd_freelist).
-* The SQ head property is proved for queues of up to 16 entries, so the
-  4 KiB page limit of an SQ read is never the smallest limit in the proof.
+* The SQ head property (property 3) is proved by fetch_ptr for queues of
+  up to 16 entries, so the 4 KiB page limit of an SQ read is never the
+  smallest limit in the proof. It holds for the unit through the argument
+  of section 2.2 that the reference ring allows every run of the real ring.
 * ``m_free_open`` of dma_rd_tags is not proved against
   ``csh_dma_rd_land``. It is checked in simulation.
 * prp_map serves one list read at a time, sends traffic for the watched
