@@ -197,11 +197,12 @@ dv/tests/known_issues.txt lists no test.
 |------|-------------------|
 | `make pnr` | Routed so far: csh_be, csh_regs and csh_irq, which meet every figure. csh_dma_rd was laid out for the second time and had not finished its detailed routing (6,811 violations after the first iteration), and csh_qctx had just started. csh_fetch, csh_cmd, csh_prp, csh_dma_wr, csh_cpl and csh_fw have not been laid out, because each run took one to two hours on the shared machine used here, and up to two could run at once. The glue of csh_dma between its two movers (return and error arbiters) is laid out in neither mover. Release 1.0 waits for these layouts. |
 | Paths between units | Every path between two units has at most 1000 ps on one side of the boundary, so the layout on the other side times it whole (doc/synthesis.rst, section 6). Three port parts are over 1000 ps, timed only by their own unit's layout while the partner's part stays within 1000 ps (250 ps or less today): csh_fetch behind `qctx_sq_deleting` (1,321 ps) and before `fetch_sqt_rd_qid` (1,183 ps), and csh_irq behind `regs_msix_addr` (1,073 ps). These parts come from unit synthesis. Of the units laid out, csh_be, csh_regs and csh_irq keep every port part within 1000 ps after layout (table under Layout), and the routed parts of the other units are not measured yet. |
-| Property 1 (one completion per fetched entry) | Proved as a chain of bounded links only (doc/formal.rst, section 4): fetch_bmc at depth 9, before the first entry is offered at step 13; cmd_owner at 26; cpl_records at 12, before the first CQ entry. Induction on csh_fetch with the lemmas of its wrapper and on the record properties of csh_cpl did not close within 14 minutes. The links marked unproved in section 4, among them the CQ entry write of csh_dma_wr, rest on simulation. End to end, the reference model checks every CQ entry of every test. |
-| Property 3 (SQ head never passes tail) | fetch_bmc checks it at depth 9, where no consumed head wraps yet. The SQ head that csh_cpl reports is proved for all depths (cpl_cq). |
+| Property 1 (one completion per fetched entry) | Not proved end to end (doc/formal.rst, sections 4 and 8). The first link is proved for all depths as two proofs of csh_fetch split at its staging ring (fetch_ptr and fetch_ring), joined by one step argued in section 2.2 rather than checked by a tool, while the whole-unit check fetch_bmc stops at depth 9, before the first offer at step 13. The record link of csh_cpl is proved for all depths at four contexts and bounded at depth 20 at eight (cpl_records, first CQ entry at step 15, first frees at step 16). cmd_owner stops at depth 26, and the links marked unproved in section 4, among them the CQ entry write of csh_dma_wr, rest on simulation. The reference model checks every CQ entry of every test. |
+| Property 3 (SQ head never passes tail) | Proved for all depths by fetch_ptr, with queues of up to 16 entries and a stand-in for the staging ring that allows every order the ring can give. On the whole unit with its real ring, fetch_bmc checks it to depth 9 only, where no consumed head moves. |
 | Property 4 (PRP ranges) | The segment and read-split proofs are unbounded, but prp_map stops at depth 16, one step before the first chunk resolved from a list entry. A chained list is reached only by the narrowed cover task prp_chain_cover (step 30). |
 | Property 6 (context ownership) | Exclusive allocation is proved for all depths (cmd_freelist). The whole-unit ownership proof cmd_owner stops at depth 26, and the reuse of a context at step 31 is reached only by cmd_cover. |
 | Proof sizes | The cpl proofs give queues 2 to 4 entries and the fetch proof 1 to 16, so multi-page queues are explored in simulation only. |
+| Properties in simulation | The `a_map_*` assertions of prp_map and the wrapper assertions of fetch_bmc that need shadow state of the proof run in the proofs only (doc/formal.rst, section 6). |
 | Design-review coverage | DR-16 injects a stale R beat, B response and `be_done` after reset, but a stale B response held until the next write of the block cannot be told from the response of that write, and no stale buffer slot is injected. DR-4 is proved with the firmware completion input of csh_cmd driven freely rather than through APB, and the limit of 248 I/O contexts (DR-14) is checked in simulation only. |
 | Cover points | Two cover points of the test plan are reached by no test and are listed in dv/coverage/known_misses.txt with their reasons: `c_abort_full` of csh_be_chk (a full abort queue with a fifth abort waiting) and `c_return_out_of_order` of csh_cmd_chk (two DMA returns in reverse issue order back to back). |
 | Random tests | `random_reserve` fills the 248 I/O contexts, but it sees a command only from its descriptor or mailbox pop to its done or firmware completion, so the count it holds to the I/O limit is a lower bound of the block's own. `random_host_faults` checks the capture address of a CQ entry write error only within the CQ ring, and the directed test `host_b_error_cq_write` checks the exact entry. MSI-X write errors are injected at the top level by `random_host_faults` only. |
