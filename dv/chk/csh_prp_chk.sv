@@ -406,6 +406,10 @@ module csh_prp_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) prp_rep_s1 |-> prp_pipe_valid[S1] && !prp_look_open)
   else $error("csh_prp_chk: S1 chunk sent back while the pipeline moves");
 
+  a_no_take_before_landing :
+  assert property (@(posedge clk) disable iff (!rst_n) prp_land_busy |-> !prp_pipe_valid[S1])
+  else $error("csh_prp_chk: chunk in S1 beside a landing beat");
+
   a_sent_back_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
                    prp_rep_s1 |=> (pend_state(int'($past(pipe_index(S1)))) == PST_LOOK))

@@ -72,13 +72,15 @@ localparam CSH_PRP_PTR_PRP2_LSB   = 64;
 // ----------------------------------------------------------------------------
 // Next list page row
 // ----------------------------------------------------------------------------
-localparam CSH_PRP_NEXT_W         = 54;
+localparam CSH_PRP_NEXT_W         = 55;
 localparam CSH_PRP_NEXT_BAD_BIT   = 52;
 localparam CSH_PRP_NEXT_VALID_BIT = 53;
+localparam CSH_PRP_NEXT_ERR_BIT   = 54;
 
 // ----------------------------------------------------------------------------
 // Window bank row, one 32-byte line of a list page
 // ----------------------------------------------------------------------------
-localparam CSH_PRP_BANK_W         = 221;
+localparam CSH_PRP_BANK_W         = 222;
 localparam CSH_PRP_BANK_TAG_LSB   = 212;
 localparam CSH_PRP_BANK_VALID_BIT = 220;
+localparam CSH_PRP_BANK_ERR_BIT   = 221;

@@ -250,13 +250,15 @@ module csh_prp #(
                                             {{(CSH_PRP_LINE_W - CSH_BEAT_IDX_W) {1'b0}}, prp_land_beat_s1};
   wire prp_land_list = prp_land_tag_s1[CSH_PRP_TAG_LIST_BIT];
   wire prp_land_busy = prp_land_valid_s1;
-  wire prp_land_write = prp_land_valid_s1 && !prp_land_err_s1;
   wire prp_land_bank1 = prp_land_line[0];
-  wire prp_land_chain = prp_land_write && !prp_land_list && (prp_land_line == CSH_PRP_LAST_LINE);
+  wire prp_land_chain = prp_land_valid_s1 && !prp_land_list && (prp_land_line == CSH_PRP_LAST_LINE);
 
-  wire [CSH_PRP_BANK_W-1:0] prp_land_row = {1'b1, prp_land_list, prp_land_line, prp_land_ents_s1};
+  // An errored beat still writes its line, tagged and marked failed, so a
+  // chunk that waited on it fails without reading the line again. Its data
+  // is never used as an entry.
+  wire [CSH_PRP_BANK_W-1:0] prp_land_row = {prp_land_err_s1, 1'b1, prp_land_list, prp_land_line, prp_land_ents_s1};
   wire [CSH_PRP_ENT_W-1:0] prp_land_chain_ent = prp_land_ents_s1[CSH_PRP_CHAIN_LANE*CSH_PRP_ENT_W+:CSH_PRP_ENT_W];
-  wire [CSH_PRP_NEXT_W-1:0] prp_land_next_row = {1'b1, prp_land_chain_ent};
+  wire [CSH_PRP_NEXT_W-1:0] prp_land_next_row = {prp_land_err_s1, 1'b1, prp_land_chain_ent};
 
   // ----------------------------------------------------------------------------
   // Dispatch
@@ -313,10 +315,16 @@ module csh_prp #(
   // RAM port selection
   // ----------------------------------------------------------------------------
   // Landing beats cannot wait, so they own the window banks in their cycle.
-  // The window read of S3 comes next and a dispatch after it. A waiting
-  // dispatch stops new lookups, so S3 drains within three cycles and the
-  // dispatch never waits on the chunk output.
-  assign prp_look_take     = prp_look_valid && prp_look_open && !prp_disp_want;
+  // The window read of S3 comes next and a dispatch after it. A dispatch whose
+  // row is not yet written stops new lookups, so S3 drains within three cycles
+  // and the dispatch never waits on the chunk output. Once the row is written
+  // the dispatch holds no port, and lookups go on while the mailbox or the
+  // back end keeps it waiting.
+  //
+  // No chunk is taken in the cycle before a landing beat. The beat stops the
+  // window read of S3, and a chunk in S1 behind a full S2 would be sent back,
+  // so a host that times its beats against one entry could starve it.
+  assign prp_look_take     = prp_look_valid && prp_look_open && !prp_disp_want && !dma_prp_rsp_valid;
 
   wire [CTX_AW-1:0] prp_disp_addr = cmd_disp_ctx[CTX_AW-1:0];
   wire [CTX_AW-1:0] prp_look_addr = prp_look_ctx[CTX_AW-1:0];
@@ -332,8 +340,8 @@ module csh_prp #(
     cmd_disp_sqe[CSH_SQE_PRP2_LSB+:CSH_SQE_PRP2_W], cmd_disp_sqe[CSH_SQE_PRP1_LSB+:CSH_SQE_PRP1_W]
   };
 
-  wire prp_bank0_land = prp_land_write && !prp_land_bank1;
-  wire prp_bank1_land = prp_land_write && prp_land_bank1;
+  wire prp_bank0_land = prp_land_valid_s1 && !prp_land_bank1;
+  wire prp_bank1_land = prp_land_valid_s1 && prp_land_bank1;
 
   wire prp_bank0_ce = prp_disp_write || prp_win_read_s3 || prp_bank0_land;
   wire prp_bank0_we = prp_disp_write || prp_bank0_land;

@@ -394,8 +394,11 @@ module csh_prp_lookup (
   reg prp_hi_hit_s5;
   reg prp_lo_bad_s5;
   reg prp_hi_bad_s5;
+  reg prp_lo_err_s5;
+  reg prp_hi_err_s5;
   reg prp_next_valid_s5;
   reg prp_next_bad_s5;
+  reg prp_next_err_s5;
   reg [CSH_PRP_PAGE_W-1:0] prp_seg0_page_s5;
   reg [CSH_PRP_PAGE_W-1:0] prp_seg1_page_s5;
   reg [CSH_PRP_PAGE_W-1:0] prp_fill_page_s5;
@@ -423,8 +426,11 @@ module csh_prp_lookup (
       prp_hi_hit_s5       <= prp_hi_hit;
       prp_lo_bad_s5       <= prp_lo_ent[CSH_PRP_ENT_BAD_BIT];
       prp_hi_bad_s5       <= prp_hi_ent[CSH_PRP_ENT_BAD_BIT];
+      prp_lo_err_s5       <= prp_lo_row[CSH_PRP_BANK_ERR_BIT];
+      prp_hi_err_s5       <= prp_hi_row[CSH_PRP_BANK_ERR_BIT];
       prp_next_valid_s5   <= prp_next_valid_s4;
       prp_next_bad_s5     <= prp_next_rdata[CSH_PRP_NEXT_BAD_BIT];
+      prp_next_err_s5     <= prp_next_rdata[CSH_PRP_NEXT_ERR_BIT];
       prp_seg0_page_s5    <= prp_seg0_page_s4;
       prp_seg1_page_s5    <= prp_seg1_page_s4;
       prp_fill_page_s5    <= prp_fill_page_s4;
@@ -442,9 +448,15 @@ module csh_prp_lookup (
                         (prp_need_hi_s5 && prp_hi_hit_s5 && prp_hi_bad_s5) ||
                         (prp_need_second && prp_next_valid_s5 && prp_next_bad_s5);
 
+  // Failed list line or chain pointer
+  wire prp_list_err = (prp_need_lo_s5 && prp_lo_hit_s5 && prp_lo_err_s5) ||
+                      (prp_need_hi_s5 && prp_hi_hit_s5 && prp_hi_err_s5) ||
+                      (prp_need_second && prp_next_valid_s5 && prp_next_err_s5);
+  wire prp_host_fail = prp_host_err_s5 || prp_list_err;
+
   wire prp_lo_miss = prp_need_lo_s5 && !prp_lo_hit_s5;
   wire prp_hi_miss = prp_need_hi_s5 && !prp_hi_hit_s5;
-  wire prp_miss = (prp_lo_miss || prp_hi_miss) && !prp_offset_bad && !prp_host_err_s5;
+  wire prp_miss = (prp_lo_miss || prp_hi_miss) && !prp_offset_bad && !prp_host_fail;
 
   reg prp_out_valid_q;
   reg prp_hrd_valid_q;
@@ -519,10 +531,10 @@ module csh_prp_lookup (
   // ----------------------------------------------------------------------------
   // Resolved chunk
   // ----------------------------------------------------------------------------
-  wire prp_fail = prp_host_err_s5 || prp_offset_bad;
+  wire prp_fail = prp_host_fail || prp_offset_bad;
   wire prp_out_skip = prp_skip_s5 || prp_fail;
 
-  wire [CSH_STATUS_W-1:0] prp_out_status = prp_host_err_s5 ? CSH_STS_DATA_XFER_ERROR :
+  wire [CSH_STATUS_W-1:0] prp_out_status = prp_host_fail ? CSH_STS_DATA_XFER_ERROR :
                                            prp_offset_bad ? CSH_STS_PRP_OFFSET : CSH_STS_SUCCESS;
 
   reg [CSH_CTX_W-1:0] prp_out_ctx_q;

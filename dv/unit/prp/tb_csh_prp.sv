@@ -196,6 +196,9 @@ module tb_csh_prp;
   bit expect_no_reads;
   bit in_order;
   bit chunks_after_dispatch;
+  bit err_once;
+  bit perf_shuffle;
+  bit desc_hold;
 
   task automatic configure();
     num_cmds        = 400;
@@ -223,6 +226,9 @@ module tb_csh_prp;
     expect_no_reads = 1'b0;
     in_order        = 1'b0;
     chunks_after_dispatch = 1'b0;
+    err_once        = 1'b0;
+    perf_shuffle    = 1'b0;
+    desc_hold       = 1'b0;
 
     case (test_name)
       "prp_random": begin
@@ -264,7 +270,7 @@ module tb_csh_prp;
         num_cmds   = 300;
         num_resets = 3;
       end
-      "prp_perf", "prp_perf_offset": begin
+      "prp_perf", "prp_perf_offset", "prp_perf_shuffle": begin
         num_cmds        = 64;
         max_inflight    = 8;
         pct_fw          = 0;
@@ -280,6 +286,7 @@ module tb_csh_prp;
         pct_chunk_gap   = 0;
         perf_mode       = 1'b1;
         perf_prp1_ofs   = (test_name == "prp_perf_offset");
+        perf_shuffle    = (test_name == "prp_perf_shuffle");
       end
       // Short direct commands, all dispatched before any chunk, every ready high
       "prp_stream": begin
@@ -334,6 +341,46 @@ module tb_csh_prp;
         lat_min         = 2;
         lat_max         = 60;
       end
+      // One 64 KiB list command per error beat, with the first read of one
+      // line failing and every later read of it good
+      "prp_list_err_once": begin
+        num_cmds        = 2;
+        max_inflight    = 1;
+        pct_fw          = 0;
+        pct_skip        = 0;
+        lat_min         = 50;
+        lat_max         = 50;
+        pct_hrd_ready   = 100;
+        pct_chunk_ready = 100;
+        pct_desc_ready  = 100;
+        pct_rsp_idle    = 0;
+        pct_chunk_gap   = 0;
+        in_order        = 1'b1;
+        err_once        = 1'b1;
+      end
+      // Chunks of many short list commands with list beats landing at once
+      "prp_land_race": begin
+        num_cmds        = 600;
+        max_inflight    = 24;
+        max_blocks      = 40;
+        pct_fw          = 0;
+        pct_skip        = 0;
+        pct_prp1_ofs    = 0;
+        lat_min         = 1;
+        lat_max         = 6;
+        pct_hrd_ready   = 100;
+        pct_chunk_ready = 100;
+        pct_desc_ready  = 100;
+        pct_rsp_idle    = 0;
+        pct_chunk_gap   = 0;
+      end
+      // Descriptor and mailbox ready low for long stretches
+      "prp_desc_hold": begin
+        num_cmds        = 200;
+        max_inflight    = 12;
+        max_blocks      = 64;
+        desc_hold       = 1'b1;
+      end
       default: begin
         $display("FAIL %s: unknown test", test_name);
         $finish;
@@ -350,6 +397,7 @@ module tb_csh_prp;
   // ----------------------------------------------------------------------------
   longint unsigned mem[longint unsigned];
   bit              page_err[longint unsigned];
+  bit              line_err_once[longint unsigned];
   int              page_owner[longint unsigned];
   longint unsigned pool_page[];
   bit              pool_used[];
@@ -388,6 +436,8 @@ module tb_csh_prp;
     int              chunks_left;
     int              next_chunk;
     int              err_kind;
+    int              err_line;
+    int              order[$];
     bit              skip_all;
     logic [511:0]    sqe;
     logic [15:0]     seq;
@@ -482,6 +532,9 @@ module tb_csh_prp;
     if (perf_mode) begin
       c.len = 131072;
       ofs   = perf_prp1_ofs ? 512 : 0;
+    end else if (err_once) begin
+      c.len = 65536;
+      ofs   = 0;
     end else begin
       c.len = 512 * $urandom_range(max_blocks, 1);
       ofs   = chance(pct_prp1_ofs) ? 4 * $urandom_range(1023, 1) : 0;
@@ -503,7 +556,9 @@ module tb_csh_prp;
     end else if (c.npages == 2) begin
       c.prp2 = data_page[1] << 12;
     end else begin
-      if (chance(pct_chain) && (entries >= 2)) begin
+      if (err_once) begin
+        first_pos = 0;
+      end else if (chance(pct_chain) && (entries >= 2)) begin
         first_pos = $urandom_range(511, 513 - entries);
       end else if (chance(pct_list_ofs)) begin
         first_pos = $urandom_range(512 - entries, 0);
@@ -544,6 +599,19 @@ module tb_csh_prp;
     end
 
     foreach (c.list_idx[k]) page_owner[pool_page[c.list_idx[k]]] = c.id;
+
+    // Chunks 1 and 2 need line 0 and chunks 5 and 6 line 1, so all four sit
+    // in the table when the read of lines 0 and 1 lands, one beat failing
+    c.err_line = -1;
+    if (err_once) begin
+      c.err_line = c.id % 2;
+      c.skip_all = 1'b0;
+      line_err_once[(c.prp2 & ~64'hFFF) + longint'(32 * c.err_line)] = 1'b1;
+      c.order = '{1, 2, 5, 6, 3, 4, 7, 8, 9, 10, 11, 12, 13, 14, 15, 0};
+    end else begin
+      for (int k = 0; k < c.nchunks; k++) c.order.push_back(k);
+      if (perf_shuffle) c.order.shuffle();
+    end
 
     c.seq  = 16'($urandom);
     c.sqid = 6'($urandom_range(32, 0));
@@ -670,6 +738,13 @@ module tb_csh_prp;
       x.skip   = 1'b0;
       x.status = STS_OK;
     end
+
+    // The chunk that issued the failed read, and every chunk needing an entry
+    // of the failed line, fail without a further read of it
+    if ((c.err_line >= 0) && !skip && ((k == 1) || ((k >= 2) && ((k - 1) / 4 == c.err_line)))) begin
+      x.skip   = 1'b1;
+      x.status = STS_XFER;
+    end
     return x;
   endfunction
 
@@ -705,6 +780,9 @@ module tb_csh_prp;
   int     full_stall_count;
   int     sent_back_s1;
   int     sent_back_s4;
+  int     land_full_count;
+  int     held_take_count;
+  int     held_out_count;
 
   function automatic void fail(string why);
     if (fail_count == 0) $display("FAIL %s: %s (cycle %0d)", test_name, why, cycle);
@@ -739,6 +817,7 @@ module tb_csh_prp;
     avail_cmd.delete();
     avail_chunk.delete();
     page_err.delete();
+    line_err_once.delete();
     page_owner.delete();
     foreach (pool_used[i]) pool_used[i] = 1'b0;
     free_ctx.delete();
@@ -836,6 +915,14 @@ module tb_csh_prp;
       end
       if (dut.prp_rep_s1) sent_back_s1++;
       if (dut.prp_rep_s4) sent_back_s4++;
+      if (dut.prp_land_busy && dut.prp_pipe_valid[1] && dut.prp_pipe_valid[2]) land_full_count++;
+      if (dut.prp_rep_s1 && dut.prp_land_busy) fail("chunk sent back from S1 by a landing beat");
+
+      // Lookups and outputs while a written dispatch waits on its port
+      if ((prp_bedesc_valid && !prp_bedesc_ready) || (prp_mbox_valid && !prp_mbox_ready)) begin
+        if (dut.prp_look_take) held_take_count++;
+        if (prp_chunk_valid && prp_chunk_ready) held_out_count++;
+      end
 
       // Row write seen for the dispatch on offer
       if (disp_active && cmd_disp_valid && dut.prp_disp_write) begin
@@ -878,10 +965,10 @@ module tb_csh_prp;
         if (!((prp_bedesc_valid && prp_bedesc_ready) || (prp_mbox_valid && prp_mbox_ready))) begin
           fail("dispatch taken without its entry leaving");
         end
-        for (int k = 0; k < disp_cmd.nchunks; k++) begin
+        foreach (disp_cmd.order[k]) begin
           if (!perf_mode) begin
             avail_cmd.push_back(disp_cmd.id);
-            avail_chunk.push_back(k);
+            avail_chunk.push_back(disp_cmd.order[k]);
           end
         end
         active_ids.push_back(disp_cmd.id);
@@ -980,7 +1067,8 @@ module tb_csh_prp;
           dma_rsp_cookie    <= 10'(reads[r].cookie);
           dma_rsp_beat      <= 4'(reads[r].sent);
           dma_rsp_data      <= data;
-          dma_rsp_err       <= page_err.exists(line >> 12);
+          dma_rsp_err       <= page_err.exists(line >> 12) || line_err_once.exists(line);
+          line_err_once.delete(line);
           dma_rsp_last      <= (reads[r].sent == reads[r].beats - 1);
           reads[r].sent = reads[r].sent + 1;
           if (reads[r].sent == reads[r].beats) reads.delete(r);
@@ -1003,7 +1091,7 @@ module tb_csh_prp;
           c = cmds[active_ids[a]];
           if (c.next_chunk < c.nchunks) begin
             avail_cmd.push_back(c.id);
-            avail_chunk.push_back(c.next_chunk);
+            avail_chunk.push_back(c.order[c.next_chunk]);
             c.next_chunk++;
             perf_rr = a + 1;
             break;
@@ -1047,8 +1135,13 @@ module tb_csh_prp;
 
       // Backpressure
       prp_hrd_ready    <= chance(pct_hrd_ready);
-      prp_bedesc_ready <= chance(pct_desc_ready);
-      prp_mbox_ready   <= chance(pct_desc_ready);
+      if (desc_hold) begin
+        prp_bedesc_ready <= ((cycle % 700) >= 600);
+        prp_mbox_ready   <= ((cycle % 900) >= 800);
+      end else begin
+        prp_bedesc_ready <= chance(pct_desc_ready);
+        prp_mbox_ready   <= chance(pct_desc_ready);
+      end
       if (perf_mode) begin
         prp_chunk_ready <= (cycle + 1 >= perf_free_at);
       end else begin
@@ -1098,6 +1191,9 @@ module tb_csh_prp;
     full_stall_count  = 0;
     sent_back_s1      = 0;
     sent_back_s4      = 0;
+    land_full_count   = 0;
+    held_take_count   = 0;
+    held_out_count    = 0;
     clear_state();
 
     #1 rst_n = 1'b0;
@@ -1158,6 +1254,8 @@ module tb_csh_prp;
     $display("prp %s: %0d dispatches inside, %0d stalled cycles with four chunks inside,", test_name,
              disp_inside_count, full_stall_count);
     $display("prp %s: %0d and %0d chunks sent back from S1 and S4", test_name, sent_back_s1, sent_back_s4);
+    $display("prp %s: %0d landing beats behind full S2 and S3, %0d takes and %0d outputs beside a held dispatch",
+             test_name, land_full_count, held_take_count, held_out_count);
     if ((fail_count == 0) && (test_name == "prp_stream")) begin
       real rate;
       rate = real'(out_count) / real'(out_last - take_first + 1);
@@ -1180,6 +1278,17 @@ module tb_csh_prp;
     end
     if ((fail_count == 0) && (test_name == "prp_chain") && ((cross_count == 0) || (chain_reads == 0))) begin
       fail("no chunk crossed a chained list page");
+    end
+    if ((fail_count == 0) && (test_name == "prp_list_err_once") &&
+        ((wait_count == 0) || (status_count[LOOK_HOST] != 9) || (read_count != 4))) begin
+      fail($sformatf("%0d waits, %0d failed chunks and %0d list reads, expected waits, 9 and 4",
+                     wait_count, status_count[LOOK_HOST], read_count));
+    end
+    if ((fail_count == 0) && (test_name == "prp_land_race") && (land_full_count == 0)) begin
+      fail("no list beat landed with S2 and S3 full");
+    end
+    if ((fail_count == 0) && (test_name == "prp_desc_hold") && ((held_take_count == 0) || (held_out_count == 0))) begin
+      fail("no chunk was taken or left while a written dispatch waited");
     end
     if ((fail_count == 0) && (test_name == "prp_errors") &&
         ((status_count[LOOK_HOST] == 0) || (status_count[LOOK_OFFSET] == 0))) begin
