@@ -113,9 +113,9 @@ Context table           csh_cmd    256 x 204       1 x fakeram7_256x256
 Free list               csh_cmd    256 x 8         1 x fakeram_512x8
 Newest SQ slot          csh_cmd    33 x 12         1 x fakeregfile_64x64
 PRP pointers            csh_prp    256 x 128       1 x fakeram_256x128
-Chained pointers        csh_prp    256 x 54        1 x fakeram_256x64
-List window bank 0      csh_prp    256 x 221       1 x fakeram7_256x256
-List window bank 1      csh_prp    256 x 221       1 x fakeram7_256x256
+Chained pointers        csh_prp    256 x 55        1 x fakeram_256x64
+List window bank 0      csh_prp    256 x 222       1 x fakeram7_256x256
+List window bank 1      csh_prp    256 x 222       1 x fakeram7_256x256
 Read tag rows           csh_dma    32 x 85         2 x fakeregfile_32x46
 Per-tag residue         csh_dma    32 x 224        5 x fakeregfile_32x46
 Descriptor queue        csh_be     8 x 174         4 x fakeregfile_32x46
@@ -384,7 +384,31 @@ space, frees the context after ``csh_dma`` accepts the write, and notifies
 until the chunk leaves on ``prp_chunk_*``. The entry index is the low part
 of the list read cookie, which fixes the number of entries. Entries that are
 ready for a lookup are offered round robin, and one is taken into the lookup
-pipeline in every cycle in which the pipeline is open and no dispatch waits.
+pipeline in every cycle in which the pipeline is open, no dispatch waits for
+its row write and no list beat arrives from ``csh_dma``.
+
+The PRP state of a context is kept in four RAMs, one row each, listed in the
+following table. Every write covers a whole row, so the macros need no write
+mask, and a landing beat never touches the pointer row that S0 reads.
+
+==================  ==============================================  ===========================
+RAM                 Row                                             Writers
+==================  ==============================================  ===========================
+PRP pointers        PRP1, PRP2                                      Dispatch
+Chained pointers    Chain pointer page, offset bad, valid, error    Dispatch, landing beat of
+                                                                    line 127 of a first list
+                                                                    page
+Window bank 0       Four entries (page, offset bad), tag, valid,    Dispatch, landing beat of
+                    error                                           an even line
+Window bank 1       As bank 0                                       Dispatch, landing beat of
+                                                                    an odd line
+==================  ==============================================  ===========================
+
+A list line (32 bytes, four entries) is placed in the bank given by its
+address bit 5. Its tag is the line number and whether it lies on the first or
+the second list page. A read of two beats covers two consecutive lines, so
+it writes each bank once, and a read of one beat writes only its own bank.
+The dispatch clears all three list rows.
 Each stage holds its own chunk with a valid bit and the fields that later
 stages need, so one chunk can enter per cycle. The stages are listed in the
 following table.
@@ -406,7 +430,11 @@ S5     S5 registers, pending entry           Output, list read or wait
 The decision in S5 has three outcomes. A chunk whose entries hit, or that
 needs no list entry, or that has failed, is written to the output register
 and its entry is freed. A chunk that misses issues one list read of one or
-two beats through the request register and waits for it in its entry. When
+two beats through the request register and waits for it in its entry. A hit
+waits only for the output register and a miss only for the request register.
+A miss reads two beats from the line of its first missing entry. It reads
+one beat when that line is the last of a list page, and when only the
+second of its two entries misses. When
 another entry of the same context already has a list read outstanding or
 owns a window it has just filled, the chunk waits instead and is woken when
 a chunk of that context leaves. A landed read makes its entry ready again
@@ -426,14 +454,20 @@ full (``prp_chunk_ready``,              S3 and S2 hold, and no chunk is taken wh
 ``prp_hrd_ready``)                      chunk in S4 when the stall starts, and a chunk in S1
                                         behind a holding S2, are sent back.
 Landing list beat                       The beat writes the window in its cycle and S3 does not
-                                        read. S2 holds behind S3 and S1 is sent back.
+                                        read. S2 holds behind S3. The beat is registered once
+                                        inside ``csh_prp``, so no chunk is taken in the cycle
+                                        before it and S1 is empty when it lands.
 Dispatch writing a PRP row              The dispatch takes the pointer RAM in a cycle without a
                                         take, and the window RAMs in a cycle without a landing
-                                        beat or an S3 read. A waiting dispatch stops new takes,
-                                        so S3 empties within three cycles, and the dispatch
-                                        never waits on the chunk output. The context of a
-                                        dispatch has no chunk in the walker, because a context is
-                                        reused only after all of its chunks have returned.
+                                        beat or an S3 read. A dispatch whose rows are not yet
+                                        written stops new takes, so S3 empties within three
+                                        cycles, and the dispatch never waits on the chunk
+                                        output. The context of a dispatch has no chunk in the
+                                        walker, because a context is reused only after all of
+                                        its chunks have returned.
+Dispatch held by the mailbox or         Once the rows are written the dispatch holds no RAM
+``be_cmd``                              port and stops no take. Only the parser waits on its
+                                        handshake, so chunks of earlier commands keep leaving.
 Fill while a later chunk of the same    The later chunk keeps the window it read in S3. A hit is
 context is past its window read         correct, because a tag names exactly the line that is in
                                         the bank. A miss finds the fill outstanding in S5 and
@@ -444,15 +478,40 @@ Chunk waiting on another fill           Its entry waits and is woken when a chun
                                         has one to wake it.
 ======================================  =========================================================
 
+A chunk whose two entries lie on both list pages needs line 127 of the first
+page, which holds the chain pointer, and line 0 of the second. They sit in
+banks 1 and 0. The chain read is one beat, and the read of line 0 is one beat
+because the first entry hits, so neither read evicts the other line. The
+chunk owns the window from each landing to its next pass through S5, so no
+other chunk of the context evicts it either, and it leaves after at most two
+list reads of its own.
+
 Chunks of one command may leave in any order, including chunks sent back or
 woken. A chunk that issued a list read leaves only after the read has
 landed, and a chunk with a host error on its list read leaves with Data
-Transfer Error.
+Transfer Error. A beat with an error response still writes its line, with
+the error bit set, and a chain pointer line also sets the error bit of the
+chained pointer row. The entries of such a line are never used. A chunk that
+needs an entry of that line, or the chain pointer, fails with Data Transfer
+Error without a further read, so a chunk that waited on the read fails as
+well. Lines that were read without an error are still used.
+
+The error and abort state of a command is read once, at the tracker. A chunk
+that has passed the tracker resolves and moves its data even if an error or
+abort is recorded for the command meanwhile.
 
 With every ready high, a chunk entry stays in the table for seven cycles from
 its handshake on ``cmd_chunk_*`` to its output, so four entries give at most
 four chunks in seven cycles. ``prp_stream`` in ``make test-unit`` measures
 0.56 chunks per cycle, with four takes on consecutive cycles.
+
+A list miss holds its chunk for about 330 cycles at a host latency of 320
+cycles, and the reads of one context follow each other. A 128 KiB Write with
+PRP1 at offset 0 and its slots in order misses at chunks 1, 9, 17 and 25, and
+with shuffled slots most chunks can miss. The budget relies on ``csh_dma``
+holding up to eight chunks in each direction (32 KiB of work) while the
+walker waits, and on several commands being in flight, because the four
+entries can then wait on four list reads of different commands at once.
 
 5 Unit interfaces
 =================

@@ -421,3 +421,128 @@ figure, the table reports no results.
        read leaves only after the first has come back.
      - Proof fetch_bmc (``a_busy_ops``, no rule on repeated Create SQ in
        the wrapper), which found the case at step 5 before the fix.
+
+Rows DR-30 to DR-36 come from a review of the PRP lookup pipeline of the
+architecture (section 4.1) by a reviewer who had only the requirements, the
+architecture and the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 32 10 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-30
+     - A 64 KiB Read with PRP1 at offset 0 and its list at PRP2 offset 0.
+       Chunk 1 misses line 0 and issues a two-beat read, and chunk 2 waits
+       on it. The host answers both beats with DECERR and zero data. Had the
+       beats filled the window, chunk 2 would hit page 0 and write 4 KiB to
+       host address 0. The walker never wrote an errored beat, but it left
+       the line empty, so chunk 2 read it again and moved its data after the
+       command had failed.
+     - High, data corruption (as planned), remaining chunks moving data (as
+       built)
+     - A beat with an error response writes its line with an error bit set,
+       and a chain pointer line also marks the chained pointer row. Its
+       entries are never used. A chunk that needs an entry of that line, or
+       the chain pointer, fails with Data Transfer Error and reads nothing.
+     - Unit test ``prp_list_err_once`` (one command per failing beat, the
+       first read of line 0 or of line 1 failing and every later read of it
+       good, chunks waiting on both lines when the read lands, nine failed
+       chunks and four list reads required), which fails without the fix.
+       Unit tests ``prp_errors`` and ``prp_random``. Top-level tests
+       ``prp_list_read_error`` and ``random_errors``.
+   * - DR-31
+     - A 256 KiB Write with PRP1 at offset 200h and PRP2 at X + 0EF8h, with
+       the chain pointer at X + 0FF8h. Chunk 32 needs entry 31 in line
+       X + 0FE0h and entry 32 in line Y + 000h. If a two-beat read of
+       Y + 000h filled both banks it would evict X + 0FE0h, and the chunk
+       could read the two lines in turn forever while it keeps the window,
+       so chunks 33 to 63 would wait forever.
+     - High, hang (as planned)
+     - None needed in the RTL. A line is placed in the bank given by its
+       address bit 5, so the two lines sit in banks 1 and 0. The chain read
+       is one beat, and the read of Y + 000h is one beat because entry 31
+       already hits. The chunk owns the window between its landings and its
+       passes through S5. The placement rule is now stated in section 4.1.
+     - Unit test ``prp_chain`` (chunks whose two entries lie on both list
+       pages, and chain pointer reads, both required). Top-level tests
+       ``prp_chain_across_page`` and ``prp_list_offset_chain``.
+   * - DR-32
+     - The mailbox is full. Firmware pops A, dispatch B fills the mailbox
+       again, and dispatch C writes its PRP row and waits on
+       ``prp_mbox_ready``. Firmware issues the DMA for A and waits for its
+       return before it completes A. If a waiting dispatch stopped takes, the
+       chunk of A would never leave. A back end that holds ``be_cmd_ready``
+       low until Read slots return would deadlock the same way.
+     - High, hang (as planned)
+     - None needed in the RTL. Only a dispatch whose row write is still
+       pending stops takes (``prp_disp_want`` and ``prp_look_take`` in
+       csh_prp.v). Once the rows are written, a waiting dispatch holds only
+       the handshake of the parser. The rule is now stated in section 4.1.
+     - Unit test ``prp_desc_hold`` (``prp_bedesc_ready`` low for 600 of
+       every 700 cycles and ``prp_mbox_ready`` for 800 of every 900, takes
+       and chunk outputs beside a waiting written dispatch required). No
+       top-level test holds a full mailbox while firmware waits on a DMA.
+   * - DR-33
+     - Chunk 1 of a Read waits about 330 cycles for its list read.
+       Meanwhile chunk 0 returns with a buffer error, or DELETE_SQ or an
+       abort slot marks the command. Chunk 1 leaves after its read lands and
+       its 4 KiB is written to the host, although the specification says
+       that the remaining chunks move no data.
+     - Medium, specification mismatch
+     - None yet. The error and abort state is read once, at the tracker, so
+       a chunk that has passed it moves its data, in the walker or among
+       the eight chunks that csh_dma holds per direction. A fix needs that
+       state where csh_dma issues a chunk, which is beyond the walker. The
+       data moves only between the command's own slot and host pages, and
+       before its completion. Listed as a known issue in the README.
+     - Not covered. No test checks for data moved after an error is
+       recorded in mid-command.
+   * - DR-34
+     - Entries 1 to 3 hold chunks of other contexts that keep missing. Entry
+       0 is taken at cycle t and a list beat lands at t + 1, so S3 cannot
+       read, S2 holds and entry 0 is sent back from S1. A host that times its
+       beats this way sends entry 0 back forever, and its waiters starve if
+       it owns a window.
+     - Medium, starvation
+     - No chunk is taken in the cycle in which a beat arrives from csh_dma.
+       The beat is registered once before it writes the window, so S1 is
+       empty in every landing cycle.
+     - Unit test ``prp_land_race`` (list beats landing with S2 and S3 full
+       required), which fails without the fix, and the check in every PRP
+       unit test that no chunk is sent back from S1 in a landing cycle. The
+       csh_prp_chk assertion ``a_no_take_before_landing``.
+   * - DR-35
+     - The beat for line X + 0FE0h writes the data and tag of bank 1 and the
+       chained pointer in one cycle. If the chained pointer or a tag shared a
+       macro word with the pointer row or with the other bank, the write
+       would destroy PRP1, PRP2 or the other tag, because the macros have no
+       write mask.
+     - Medium, gap in the plan
+     - None needed in the RTL. Pointers, chained pointer and the two banks
+       are four RAMs, each written a whole row at a time, and the pointer
+       row is written only by the dispatch. The layout is now a table in
+       section 4.1.
+     - Unit tests ``prp_chain`` and ``prp_disp_behind``, which compare every
+       segment with the reference walk. Top-level test
+       ``prp_chain_across_page``.
+   * - DR-36
+     - The budget omits list misses. A 128 KiB Write at a 320-cycle host
+       latency misses at chunks 1, 9, 17 and 25, and chunks 2 to 4 fill the
+       other entries and wait, so nothing leaves for about 330 cycles. With
+       slots alternating between two list lines every chunk misses, giving
+       12.4 bytes per cycle for one command. S5 was also thought to hold a
+       hit while only the request register is full.
+     - Medium, throughput
+     - S5 holds a hit only for the output register and a miss only for the
+       request register (``prp_eng_out`` and ``prp_eng_fill`` in
+       csh_prp_lookup.v). The budget now states that csh_dma holds eight
+       chunks per direction and that several commands are in flight. The
+       walker keeps four entries.
+     - Top-level tests ``perf_seq_write`` (slots in order) and
+       ``perf_seq_write_shuffle`` (slots shuffled). Unit tests ``prp_perf``
+       and ``prp_perf_shuffle``.

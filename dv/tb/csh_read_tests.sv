@@ -545,8 +545,9 @@ module csh_read_tests;
     end_test(1'b1);
   endtask
 
-  task automatic test_perf_seq_write(input int prp1_offset);
+  task automatic test_perf_seq_write(input int prp1_offset, input bit shuffle);
     perf_setup(8, 64);
+    csh_tb_top.u_be.shuffle = shuffle;
     csh_tb_top.u_host_mem.read_latency = 320;
     csh_tb_top.u_be.latency = 100;
     stats_begin();
@@ -601,6 +602,7 @@ module csh_read_tests;
       "perf_seq_read",
       "perf_seq_write",
       "perf_seq_write_dword",
+      "perf_seq_write_shuffle",
       "perf_rand_read": return 1'b1;
       default:          return 1'b0;
     endcase
@@ -623,7 +625,11 @@ module csh_read_tests;
       "dr08_admin_reserve":             fork test_dr08(); join
       "perf_seq_read":                  fork test_perf_seq_read(); join
       "perf_seq_write",
-      "perf_seq_write_dword":           fork test_perf_seq_write((name == "perf_seq_write_dword") ? 4 : 0); join
+      "perf_seq_write_dword",
+      "perf_seq_write_shuffle":
+      fork
+        test_perf_seq_write((name == "perf_seq_write_dword") ? 4 : 0, name == "perf_seq_write_shuffle");
+      join
       "perf_rand_read":                 fork test_perf_rand_read(); join
       default:                          tb_error($sformatf("read test %s has no body", name));
     endcase
