@@ -385,7 +385,36 @@ until the chunk leaves on ``prp_chunk_*``. The entry index is the low part
 of the list read cookie, which fixes the number of entries. Entries that are
 ready for a lookup are offered round robin, and one is taken into the lookup
 pipeline in every cycle in which the pipeline is open, no dispatch waits for
-its row write and no list beat arrives from ``csh_dma``.
+its row write and no list beat arrives from ``csh_dma``. Each stage holds
+its own chunk with a valid bit and the fields that later stages need, so one
+chunk can enter per cycle. The stages are listed in the following table.
+
+=====  ====================================  ==========================================
+Stage  Reads                                 Forms
+=====  ====================================  ==========================================
+S0     Pending entry (round robin)           Pointer row read at the context
+S1     Pointer row (macro output)            PRP1 offset and page, PRP2 list position,
+                                             page and offset checks
+S2     S2 registers                          Page count, chunk split, list positions
+S3     S3 registers                          Needed entries, lines and tags, window and
+                                             chained-pointer read at the context
+S4     Window banks and chained pointer      Tag hits, entry pages, offset bits, fill
+       (macro output)                        page
+S5     S5 registers, pending entry           Output, list read or wait
+=====  ====================================  ==========================================
+
+The decision in S5 has three outcomes. A chunk whose entries hit, or that
+needs no list entry, or that has failed, is written to the output register
+and its entry is freed. A chunk that misses issues one list read of one or
+two beats through the request register and waits for it in its entry. A hit
+waits only for the output register and a miss only for the request register.
+A miss reads two beats from the line of its first missing entry. It reads
+one beat when that line is the last of a list page, and when only the
+second of its two entries misses. When another entry of the same context
+already has a list read outstanding or owns a window it has just filled, the
+chunk waits instead and is woken when a chunk of that context leaves. A
+landed read makes its entry ready again and marks it as the owner of the
+window until it passes S5 once more.
 
 The PRP state of a context is kept in four RAMs, one row each, listed in the
 following table. Every write covers a whole row, so the macros need no write
@@ -409,36 +438,6 @@ address bit 5. Its tag is the line number and whether it lies on the first or
 the second list page. A read of two beats covers two consecutive lines, so
 it writes each bank once, and a read of one beat writes only its own bank.
 The dispatch clears all three list rows.
-Each stage holds its own chunk with a valid bit and the fields that later
-stages need, so one chunk can enter per cycle. The stages are listed in the
-following table.
-
-=====  ====================================  ==========================================
-Stage  Reads                                 Forms
-=====  ====================================  ==========================================
-S0     Pending entry (round robin)           Pointer row read at the context
-S1     Pointer row (macro output)            PRP1 offset and page, PRP2 list position,
-                                             page and offset checks
-S2     S2 registers                          Page count, chunk split, list positions
-S3     S3 registers                          Needed entries, lines and tags, window and
-                                             chained-pointer read at the context
-S4     Window banks and chained pointer      Tag hits, entry pages, offset bits, fill
-       (macro output)                        page
-S5     S5 registers, pending entry           Output, list read or wait
-=====  ====================================  ==========================================
-
-The decision in S5 has three outcomes. A chunk whose entries hit, or that
-needs no list entry, or that has failed, is written to the output register
-and its entry is freed. A chunk that misses issues one list read of one or
-two beats through the request register and waits for it in its entry. A hit
-waits only for the output register and a miss only for the request register.
-A miss reads two beats from the line of its first missing entry. It reads
-one beat when that line is the last of a list page, and when only the
-second of its two entries misses. When
-another entry of the same context already has a list read outstanding or
-owns a window it has just filled, the chunk waits instead and is woken when
-a chunk of that context leaves. A landed read makes its entry ready again
-and marks it as the owner of the window until it passes S5 once more.
 
 The pointer row and the window row are valid in the macro outputs only in
 the cycle after their read, so S1 and S4 never hold. A chunk in S1 or S4 that
