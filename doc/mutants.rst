@@ -174,7 +174,10 @@ m15 was followed to its new line. Both prp rows were then run by
 first as ``make mutants`` does, and both were killed. m15 made prp_random
 report a chunk with PRP Offset Invalid that the model expects to succeed, and
 m40, which lands every list line as invalid, left prp_random with no chunk
-out for 50,000 cycles.
+out for 50,000 cycles. A landing line later gained an error bit ahead of its
+valid bit, and m40 now carries that line with the same change to the valid
+bit. Run alone with ``make mutants MUTANTS="m40" NPROC=1``, it was killed in
+the same way.
 
 For this revision every row's old text was checked against the RTL. It was
 found at the row's line for every row but m31, which was followed to its new
