@@ -116,7 +116,7 @@ PRP layouts, latencies and backpressure.
 | Admin and other commands to firmware, firmware DMA both ways | `identify_fw_dma`, `fw_dma_identify`, `fw_dma_to_buffer`, `fw_stray_completion`, `random_mixed`, `random_control` |
 | 256 contexts with an admin reserve of eight | `dr08_admin_reserve`, `aer_admin_reserve`, `random_reserve` |
 | PRP1, PRP2, lists at offsets, chained lists, offset errors | `prp_chain_across_page`, `prp_list_offset_chain`, `prp_entry_offset`, `random_mixed`, `random_control` |
-| Host DMA engine with read tags, residue store and realigner | `read_many`, `perf_seq_read`, `perf_seq_write`, `perf_seq_write_dword`, `random_mixed` |
+| Host DMA engine with read tags, residue store and realigner | `read_many`, `perf_seq_read`, `perf_seq_write`, `perf_seq_write_dword`, `perf_seq_write_shuffle`, `random_mixed` |
 | Completion engine with per-SQ lists, phase tags, SQ head, CQ-full backpressure | `cq_full_pending`, `dr18_cq_release_burst`, `chunk_return_held`, `random_mixed` |
 | MSI-X table and PBA, aggregation, masking, Function Mask, MSI-X disabled | `agg_threshold`, `agg_time`, `msix_mask_pba`, `msix_fn_mask`, `msix_disabled`, `cq_ien_clear`, `msix_mask_queued`, `random_mixed`, `random_control` |
 | Aborts by SQID and CID | `abort_cid_reuse`, `abort_hit`, `random_mixed`, `random_control` |
@@ -137,6 +137,7 @@ figures by `make synth` (doc/synthesis.rst).
 | Sequential 128 KiB reads, eight queues at QD 32, host W | at least 22 B/cycle | 31.7 B/cycle | `make test` (`perf_seq_read`) |
 | Sequential 128 KiB writes, 320-cycle host read latency, host R | at least 22 B/cycle | 31.1 B/cycle | `make test` (`perf_seq_write`) |
 | Same, PRP1 at a dword offset | at least 22 B/cycle | 29.9 B/cycle | `make test` (`perf_seq_write_dword`) |
+| Same, PRP1 at offset 0, back-end slots shuffled | at least 22 B/cycle | 31.9 B/cycle | `make test` (`perf_seq_write_shuffle`) |
 | Random 4 KiB reads, 32 queues, back end after 640 cycles | one completion per 160 cycles or better | one per 132 cycles | `make test` (`perf_rand_read`) |
 | Setup slack at the slow corner after synthesis, 320 MHz | not negative | +1,181 ps (ideal clocks, before placement) | `make synth` |
 
