@@ -511,6 +511,8 @@ with shuffled slots most chunks can miss. The budget relies on ``csh_dma``
 holding up to eight chunks in each direction (32 KiB of work) while the
 walker waits, and on several commands being in flight, because the four
 entries can then wait on four list reads of different commands at once.
+``perf_seq_write`` and ``perf_seq_write_shuffle`` in ``make test`` run eight
+queues of such Writes with the slots in order and shuffled.
 
 5 Unit interfaces
 =================
