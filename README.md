@@ -116,7 +116,7 @@ PRP layouts, latencies and backpressure.
 | Admin and other commands to firmware, firmware DMA both ways | `identify_fw_dma`, `fw_dma_identify`, `fw_dma_to_buffer`, `fw_stray_completion`, `random_mixed`, `random_control` |
 | 256 contexts with an admin reserve of eight | `dr08_admin_reserve`, `aer_admin_reserve`, `random_reserve` |
 | PRP1, PRP2, lists at offsets, chained lists, offset errors | `prp_chain_across_page`, `prp_list_offset_chain`, `prp_entry_offset`, `random_mixed`, `random_control` |
-| Host DMA engine with read tags, residue store and realigner | `read_many`, `perf_seq_read`, `perf_seq_write`, `perf_seq_write_dword`, `random_mixed` |
+| Host DMA engine with read tags, residue store and realigner | `read_many`, `perf_seq_read`, `perf_seq_write`, `perf_seq_write_dword`, `perf_seq_write_shuffle`, `random_mixed` |
 | Completion engine with per-SQ lists, phase tags, SQ head, CQ-full backpressure | `cq_full_pending`, `dr18_cq_release_burst`, `chunk_return_held`, `random_mixed` |
 | Back-end descriptors, buffer-slot handoff, data-ready and done | `read_one`, `write_basic`, `cmd_flush_descriptor`, `dr01_prp_row_before_descriptor`, `dr02_done_before_slot`, `chunk_return_held`, `random_mixed` |
 | Data, CQ entry and MSI-X of a command in order on one write ID | every test, through the order checks of the reference model, `perf_rand_read`, `random_mixed` |
@@ -139,6 +139,7 @@ figures by `make synth` (doc/synthesis.rst).
 | Sequential 128 KiB reads, eight queues at QD 32, host W | at least 22 B/cycle | 31.7 B/cycle | `make test` (`perf_seq_read`) |
 | Sequential 128 KiB writes, 320-cycle host read latency, host R | at least 22 B/cycle | 31.1 B/cycle | `make test` (`perf_seq_write`) |
 | Same, PRP1 at a dword offset | at least 22 B/cycle | 29.9 B/cycle | `make test` (`perf_seq_write_dword`) |
+| Same, PRP1 at offset 0, back-end slots shuffled | at least 22 B/cycle | 31.9 B/cycle | `make test` (`perf_seq_write_shuffle`) |
 | Random 4 KiB reads, 32 queues, back end after 640 cycles | one completion per 160 cycles or better | one per 132 cycles | `make test` (`perf_rand_read`) |
 | Setup slack at the slow corner after synthesis, 320 MHz | not negative | +1,181 ps (ideal clocks, before placement) | `make synth` |
 
@@ -207,5 +208,6 @@ dv/tests/known_issues.txt lists no test.
 | Cover points | Two cover points of the test plan are reached by no test and are listed in dv/coverage/known_misses.txt with their reasons: `c_abort_full` of csh_be_chk (a full abort queue with a fifth abort waiting) and `c_return_out_of_order` of csh_cmd_chk (two DMA returns in reverse issue order back to back). |
 | Random tests | `random_reserve` fills the 248 I/O contexts, but it sees a command only from its descriptor or mailbox pop to its done or firmware completion, so the count it holds to the I/O limit is a lower bound of the block's own. `random_host_faults` checks the capture address of a CQ entry write error only within the CQ ring, and the directed test `host_b_error_cq_write` checks the exact entry. MSI-X write errors are injected at the top level by `random_host_faults` only. |
 | PRP lookup | The lookup is a five-stage pipeline that can take a chunk in every cycle, but the walker holds four chunks, one per list-read cookie value, so a stream that never stalls reaches four chunks in seven cycles (0.56 per cycle in prp_stream, `make test-unit`). This is far above the one chunk per 128 cycles that the targets need. A chunk in S4 when the output stalls is sent back and looked up again, which costs power but no throughput. |
+| Errors recorded mid-command | A chunk reads the error and abort state of its command once, at the tracker. A chunk that has passed it still moves its data if an error or abort is recorded meanwhile, for example while it waits for a PRP list read or among the eight chunks per direction queued in csh_dma, although the specification says the remaining chunks move no data (DR-33). The data moves only between the command's own slot and host pages, before its completion, and the CQ entry reports the first error. A fix needs the state where csh_dma issues a chunk. |
 | Build time | The largest generated C++ file of the csh_regs unit testbench takes 70 s of CPU time to compile, because its tests run in one process and share the order of random draws. |
 | CI time | A whole `.ci/run` of this revision in a clean clone took 52 minutes (3,129 s) on the shared 8-core machine used here, with two layouts, a synthesis and a gate-level build running beside it. |
