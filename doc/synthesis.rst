@@ -100,14 +100,14 @@ csh_regs   ``u_regs``    579
 csh_qctx   ``u_qctx``    697
 csh_fetch  ``u_fetch``   2,573
 csh_cmd    ``u_cmd``     2,214
-csh_prp    ``u_prp``     1,149
+csh_prp    ``u_prp``     1,721
 csh_dma    ``u_dma``     7,738
 csh_be     ``u_be``      434
-csh_cpl    ``u_cpl``     3,165
+csh_cpl    ``u_cpl``     989
 csh_irq    ``u_irq``     504
 csh_fw     ``u_fw``      1,213
-Top level                3
-Total                    20,269
+Top level                5
+Total                    18,667
 =========  ============  ==========
 
 The macros in the netlist are given in the following table.
@@ -121,11 +121,13 @@ fakeram_256x128     2      2,751.9
 fakeram_256x64      1      688.0
 fakeram_512x8       2      344.0
 fakeregfile_32x46   13     1,071.4
-fakeregfile_64x64   11     2,522.6
+fakeregfile_64x64   12     2,751.9
 ==================  =====  ==========
 
-The per-queue state held in RAM rows accounts for the extra register-file
-macros and for most of the 2,546 flip-flops fewer than before that rework.
+The per-queue state held in RAM rows accounts for the register-file
+macros. The CQ attribute copy of csh_cpl moved from flops into the twelfth
+``fakeregfile_64x64`` in this revision, which took 2,176 flip-flops out of
+csh_cpl, and the pipelined PRP lookup added 572 to csh_prp.
 
 The figures and their targets are given in the following table. Slack is taken with ideal clocks and no wire load, so it
 measures logic depth only.
@@ -133,14 +135,14 @@ measures logic depth only.
 =========================  ===========  ============  ===========
 Figure                     Result       Target        Status
 =========================  ===========  ============  ===========
-Flip-flops                 20,269       < 24,000      MET
-Standard-cell area         16,704 um²   < 30,000 um²  MET
-Worst setup slack, WC      +1,181 ps    ≥ 0 ps        MET
+Flip-flops                 18,667       < 24,000      MET
+Standard-cell area         15,463 um²   < 30,000 um²  MET
+Worst setup slack, WC      +1,362 ps    ≥ 0 ps        MET
 Worst hold slack, BC       -2 ps        none          not checked
 =========================  ===========  ============  ===========
 
-The worst setup path runs from ``m_axi_buf_arready`` into the address of
-the next buffer read burst in csh_dma and carries the input budget. The hold
+The worst setup path runs from ``apb_paddr`` into the completion dwords
+that firmware writes in csh_fw and carries the input budget. The hold
 result is from flops that drive macro write-data pins directly, with ideal
 clocks, and is left to hold repair after clock tree synthesis.
 
@@ -236,29 +238,30 @@ this netlist, and section 6.2 gives it.
 The pairs found by ``make synth`` on the RTL of this revision are given in
 the following table, worst path of each pair.
 
-=========  =========  =======  ============================================
+=========  =========  =======  ================================================
 From       To         Length   End pin
                       (ps)
-=========  =========  =======  ============================================
-csh_qctx   csh_fetch  1,414    u_row_ram/wdata_in[10]
-csh_fw     csh_fetch  1,324    u_row_ram/wdata_in[10]
-csh_cpl    csh_fetch  1,296    u_row_ram/wdata_in[10]
-csh_regs   csh_fetch  1,295    u_row_ram/wdata_in[10]
-csh_irq    csh_fetch  1,239    u_row_ram/wdata_in[10]
-csh_dma    csh_fetch  1,197    u_hrdq.fifo_mem[1][63]/D
+=========  =========  =======  ================================================
+csh_qctx   csh_fetch  1,451    u_row_ram/wdata_in[14]
+csh_regs   csh_fetch  1,361    u_row_ram/wdata_in[14]
+csh_fw     csh_fetch  1,349    u_row_ram/wdata_in[14]
+csh_cpl    csh_fetch  1,334    u_row_ram/wdata_in[14]
+csh_dma    csh_prp    1,284    u_pending.prp_pend_state_flat[2]/D
+csh_irq    csh_fetch  1,280    u_row_ram/wdata_in[14]
+csh_fetch  csh_regs   1,274    u_db.u_tail_ram/raddr_in[1]
+csh_fw     csh_cmd    1,203    u_track.u_outbuf.u_cpl_out.fifo_mem[0][100]/D
+csh_cpl    csh_cmd    1,179    u_track.u_outbuf.cmd_cpl_wait_q[2]/D
+csh_prp    csh_dma    1,177    u_wr.u_seg.intake_len0_m1_q[11]/D
 csh_regs   csh_irq    1,174    u_table/wmask_in[0]
-csh_fetch  csh_regs   1,169    u_db.u_tail_ram/raddr_in[1]
-csh_fetch  csh_cmd    1,154    u_parse.cmd_end_lo_s1[31]/D
-csh_dma    csh_prp    1,137    u_pending.prp_pend_state_flat[10]/D
-csh_cpl    csh_cmd    1,119    u_track.u_outbuf.cmd_cpl_rd_ptr_q/D
-csh_regs   csh_cpl    1,113    cpl_sq_busy_q[32]/D
-csh_qctx   csh_regs   1,107    u_db.u_tail_ram/raddr_in[4]
-csh_prp    csh_dma    1,097    u_wr.u_seg.intake_buf1_q[31]/D
-csh_fw     csh_cmd    1,076    u_track.u_outbuf.u_cpl_out.fifo_mem[1][100]/D
-csh_qctx   csh_cpl    1,043    cpl_sq_busy_q[4]/D
-csh_regs   csh_cmd    1,015    u_track.u_outbuf.cmd_cpl_rd_ptr_q/D
-csh_dma    csh_cmd    1,010    u_track.u_outbuf.cmd_res_cpl_q[1]/D
-=========  =========  =======  ============================================
+csh_qctx   csh_regs   1,163    u_db.u_tail_ram/raddr_in[1]
+csh_regs   csh_cpl    1,157    cpl_sq_busy_q[29]/D
+csh_fetch  csh_cmd    1,152    u_parse.cmd_end_lo_s1[31]/D
+csh_qctx   csh_cpl    1,115    cpl_sq_busy_q[21]/D
+csh_regs   csh_cmd    1,066    u_track.u_outbuf.cmd_cpl_wait_q[2]/D
+csh_dma    csh_fetch  1,038    u_hrdq.fifo_mem[1][38]/D
+csh_qctx   csh_cmd    1,029    u_track.u_outbuf.cmd_cpl_wait_q[2]/D
+csh_be     csh_cmd    1,029    u_track.u_outbuf.cmd_res_cpl_q[1]/D
+=========  =========  =======  ================================================
 
 6.2 Parts per unit
 ------------------
@@ -278,7 +281,11 @@ The parts were measured on each unit's netlist from the synthesis step of
 the flow with ``PNR_UNIT`` set. The RTL was that of this revision except
 for the ring reservation of csh_fetch, the CQ doorbell verdict of csh_regs,
 the Create SQ hold of csh_fetch (DR-27 to DR-29) and the CQ ID dropped from
-the queue events of csh_qctx, which came later and were not measured. The unit
+the queue events of csh_qctx, the pipelined PRP lookup of csh_prp and the
+CQ attribute RAM of csh_cpl, which came later and were not measured. With
+the PRP lookup, the pair from csh_dma to csh_prp grew from 1,137 to 1,284 ps
+in section 6.1, ending at the take gate of the pending entries, and its
+split was not measured again. The unit
 connections of the top level pair them into the paths of the following
 table, which lists every path with a part over 1000 ps and every path whose
 two parts add up to more than 1000 ps.

@@ -134,14 +134,14 @@ figures by `make synth` (doc/synthesis.rst).
 
 | Target | Requirement | Measured | Measured by |
 |--------|-------------|----------|-------------|
-| Flip-flops | under 24,000 | 20,269 | `make synth` |
-| Standard-cell area, macros excluded | under 0.03 mm2 | 0.0167 mm2 (16,704 um2) | `make synth` |
+| Flip-flops | under 24,000 | 18,667 | `make synth` |
+| Standard-cell area, macros excluded | under 0.03 mm2 | 0.0155 mm2 (15,463 um2) | `make synth` |
 | Sequential 128 KiB reads, eight queues at QD 32, host W | at least 22 B/cycle | 31.7 B/cycle | `make test` (`perf_seq_read`) |
 | Sequential 128 KiB writes, 320-cycle host read latency, host R | at least 22 B/cycle | 31.1 B/cycle | `make test` (`perf_seq_write`) |
 | Same, PRP1 at a dword offset | at least 22 B/cycle | 29.9 B/cycle | `make test` (`perf_seq_write_dword`) |
 | Same, PRP1 at offset 0, back-end slots shuffled | at least 22 B/cycle | 31.9 B/cycle | `make test` (`perf_seq_write_shuffle`) |
 | Random 4 KiB reads, 32 queues, back end after 640 cycles | one completion per 160 cycles or better | one per 132 cycles | `make test` (`perf_rand_read`) |
-| Setup slack at the slow corner after synthesis, 320 MHz | not negative | +1,181 ps (ideal clocks, before placement) | `make synth` |
+| Setup slack at the slow corner after synthesis, 320 MHz | not negative | +1,362 ps (ideal clocks, before placement) | `make synth` |
 
 The throughput figures come from the top-level tests of this revision, with
 every unit's per-queue state in RAM rows. The area figures come from the
@@ -177,10 +177,13 @@ parts were measured on that layout with the `syn/pnr_timing.tcl` of this
 revision.
 
 Synthesis of the full block (`make synth`) times every path between units,
-with ideal clocks and no wires. Eighteen pairs of units have a path over
-1000 ps, the worst 1,414 ps from csh_qctx into the row RAM of csh_fetch, and
-at every boundary one side stays within 1000 ps, so each such path is timed
-whole by one unit's layout (doc/synthesis.rst, section 6).
+with ideal clocks and no wires. Nineteen pairs of units have a path over
+1000 ps, the worst 1,451 ps from csh_qctx into the row RAM of csh_fetch.
+On the unit netlists measured in doc/synthesis.rst, section 6, one side of
+every boundary stays within 1000 ps, so each such path is timed whole by one
+unit's layout. The split of the path from csh_dma into the pending entries
+of the pipelined PRP lookup (1,284 ps) was not measured on the unit
+netlists.
 
 The netlist that `make synth` writes for this revision passes the top-level
 tests read_one and write_basic (`make gl-test`), and started from unknown
