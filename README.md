@@ -170,11 +170,20 @@ routed so far are given in the following table.
 | csh_be | 3,408 | 386.1 | +1,034.0 | +1,082.4 | +25.8 | +2.9 | 0 | 0 | 604 / 604 | `make pnr PNR_UNITS=csh_be` |
 | csh_regs | 4,034 | 496.3 | +1,564.5 | +1,845.1 | +16.2 | +6.7 | 0 | 0 | 561 / 383 | `make pnr PNR_UNITS=csh_regs` |
 | csh_irq | 4,973 | 539.0 | +955.2 | +1,041.8 | +12.7 | +8.5 | 0 | 0 | 703 / 554 | `make pnr PNR_UNITS=csh_irq` |
+| csh_cpl | 10,038 | 1,128.1 | +327.9 | +748.1 | +28.4 | -0.2 (missed) | 0 | 0 | 1,271 / 984 | `make pnr PNR_UNITS=csh_cpl` |
 
-csh_be and csh_irq were laid out from the RTL of this revision. csh_regs was
-laid out from the RTL before its CQ doorbell verdict (DR-28), and its port
-parts were measured on that layout with the `syn/pnr_timing.tcl` of this
-revision.
+csh_be, csh_irq and csh_cpl were laid out from the RTL of this revision.
+csh_regs was laid out from the RTL before its CQ doorbell verdict (DR-28),
+and its port parts were measured on that layout with the `syn/pnr_timing.tcl`
+of this revision. csh_cpl misses hold at the fast corner by 0.2 ps, on inputs
+of `qctx_rd_row` that drive the write data of its CQ attribute RAM with no
+flop between (known issues). Its input parts over 1000 ps (`regs_cq_db_qid`
+1,271 ps, `regs_ctrl_stop` 1,253 ps, `qctx_sq_deleting` 1,099 ps,
+`cmd_cpl_sqid` 1,032 ps and `qctx_cq_valid` 1,005 ps) are timed whole by
+the csh_cpl layout when the driver's part stays within 1000 ps. The drivers
+in csh_regs and csh_qctx take at most 250 ps in the unit netlists of
+doc/synthesis.rst, section 6.2, and the part of `cmd_cpl_sqid` in csh_cmd
+was not measured.
 
 Synthesis of the full block (`make synth`) times every path between units,
 with ideal clocks and no wires. Nineteen pairs of units have a path over
