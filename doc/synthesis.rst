@@ -197,16 +197,18 @@ minutes in Verilator and about 2 minutes in Icarus.
 ==========  ===============  =========================================  =======
 Target      Test             Result                                     Run (s)
 ==========  ===============  =========================================  =======
-gl-test     read_one         PASSED, 644 cycles, 4,096 host bytes       0.6
+gl-test     read_one         PASSED, 656 cycles, 4,096 host bytes       0.4
                              checked
-gl-test     write_basic      PASSED, 94,207 cycles, 28 completions,     36.7
+gl-test     write_basic      PASSED, 94,547 cycles, 28 completions,     24.8
                              1,458,176 host bytes checked
-gl-reset    csh_gl_reset_tb  PASSED, 22 of 22 outputs known in all      134
+gl-reset    csh_gl_reset_tb  PASSED, 22 of 22 outputs known in all      n/a
                              500 cycles
 ==========  ===============  =========================================  =======
 
-The cycle counts and the numbers of checked bytes of both gl-test runs are
-the same as those of the RTL in ``make test`` with the same seeds.
+read_one takes the same 656 cycles as the RTL in ``make test`` with the same
+seed. write_basic checks the same bytes as the RTL but takes 94,547 cycles
+against 94,571 on the RTL. The cause of the 24-cycle difference was not
+looked into. The run time of gl-reset was not recorded for this netlist.
 
 6 Paths between units
 =====================
