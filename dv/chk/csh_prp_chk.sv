@@ -318,6 +318,14 @@ module csh_prp_chk #(
     pipe_index = prp_pipe_index[stage*PEND_W+:PEND_W];
   endfunction
 
+  // Stage indexes go through wires, because a coverage build refuses $past
+  // of a function call
+  logic [PEND_W-1:0] s1_index;
+  logic [PEND_W-1:0] s5_index;
+
+  assign s1_index = pipe_index(S1);
+  assign s5_index = pipe_index(S5);
+
   logic stages_own_busy;
   logic stages_distinct;
   logic one_owner_per_ctx;
@@ -391,7 +399,7 @@ module csh_prp_chk #(
 
   a_decision_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   s5_stall |=> prp_pipe_valid[S5] && (pipe_index(S5) == $past(pipe_index(S5))))
+                   s5_stall |=> prp_pipe_valid[S5] && (s5_index == $past(s5_index)))
   else $error("csh_prp_chk: stalled decision stage lost its chunk");
 
   a_no_read_into_stall :
@@ -412,7 +420,7 @@ module csh_prp_chk #(
 
   a_sent_back_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   prp_rep_s1 |=> (pend_state(int'($past(pipe_index(S1)))) == PST_LOOK))
+                   prp_rep_s1 |=> (pend_state(int'($past(s1_index))) == PST_LOOK))
   else $error("csh_prp_chk: S1 chunk sent back did not return to the table");
 
   a_out_into_free :
