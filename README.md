@@ -170,9 +170,11 @@ routed so far are given in the following table.
 | csh_be | 3,408 | 386.1 | +1,034.0 | +1,082.4 | +25.8 | +2.9 | 0 | 0 | 604 / 604 | `make pnr PNR_UNITS=csh_be` |
 | csh_regs | 4,034 | 496.3 | +1,564.5 | +1,845.1 | +16.2 | +6.7 | 0 | 0 | 561 / 383 | `make pnr PNR_UNITS=csh_regs` |
 | csh_irq | 4,973 | 539.0 | +955.2 | +1,041.8 | +12.7 | +8.5 | 0 | 0 | 703 / 554 | `make pnr PNR_UNITS=csh_irq` |
+| csh_qctx | 5,215 | 638.5 | +798.1 | +965.9 | +38.6 | +13.4 | 0 | 0 | 676 / 409 | `make pnr PNR_UNITS=csh_qctx` |
 | csh_cpl | 10,038 | 1,128.1 | +327.9 | +748.1 | +28.4 | -0.2 (missed) | 0 | 0 | 1,271 / 984 | `make pnr PNR_UNITS=csh_cpl` |
 
-csh_be, csh_irq and csh_cpl were laid out from the RTL of this revision.
+csh_be, csh_irq, csh_qctx and csh_cpl were laid out from the RTL of this
+revision.
 csh_regs was laid out from the RTL before its CQ doorbell verdict (DR-28),
 and its port parts were measured on that layout with the `syn/pnr_timing.tcl`
 of this revision. csh_cpl misses hold at the fast corner by 0.2 ps, on inputs
