@@ -510,8 +510,8 @@ The eight cpl proofs were run by ``make -f mk/formal.mk formal-proofs``
 with ``FORMAL_PROOFS`` set to them and ``FORMAL_JOBS=2``, on the revision of
 this section (Yosys 0.69, SBY 0.68, Yices 2.7.0, Bitwuzla 0.8.2), on a host
 with a load average of about 24 on eight cores. The results are listed in
-the following table. The whole of ``make formal`` was not run after these
-changes.
+the following table. Section 7 gives the results of the whole ``make
+formal`` run that followed.
 
 =================  ==================  =========  =======  ========
 Proof              Engine              Depth      Result   Time (s)
@@ -1336,48 +1336,43 @@ and the checker learns each SQ size from its first row read after creation.
 
 The results of the last run of ``make formal`` (Yosys 0.69, SBY 0.68,
 Yices 2.7.0, Bitwuzla 0.8.2), on the RTL of this revision, are listed in the
-following table. The run was part of a whole ``.ci/run`` in a clean clone
-with ``FORMAL_JOBS=7`` on a shared eight-core host that was also running two
-layouts and a gate-level build, so the run times are longer than on an idle
-host. It ended with ``formal: 17 passed, 0 failed``. The time of a row is
-the elapsed time that SymbiYosys reports for its task. The cpl rows come
-from the later run of section 2.1, after cpl_records moved to abc bmc3 at
-depth 20 and the record cover and the four-context proofs were added, so
-``make formal`` now runs 22 proofs.
+following table. The run was made in a clean clone with ``FORMAL_JOBS=7`` on
+a shared eight-core host that was also running ``make coverage`` and three
+layouts, so the run times are longer than on an idle host. It ended with
+``formal: 27 passed, 0 failed`` after 609 seconds. The time of a row is the
+elapsed time that SymbiYosys reports for its task.
 
 ===================  ==================  =========  =======  ========
 Proof                Engine              Depth      Result   Time (s)
 ===================  ==================  =========  =======  ========
-cmd_cover            smtbmc cover        34         PASS     220
-cmd_owner            smtbmc bmc          26         PASS     76
-cmd_freelist         smtbmc k-induction  unbounded  PASS     202
-cmd_freelist_cover   smtbmc cover        30         PASS     3
-cmd_stamp            smtbmc k-induction  unbounded  PASS     1
-cmd_stamp_cover      smtbmc cover        12         PASS     1
-prp_map              smtbmc bmc          16         PASS     162
-prp_map_cover        smtbmc cover        18         PASS     146
-cpl_cover            smtbmc cover        40         PASS     238
-prp_chain_cover      smtbmc cover        32         PASS     91
-cpl_records          abc bmc3            20         PASS     213
-fetch_bmc            smtbmc bmc          9          PASS     70
-cpl_cq               smtbmc k-induction  unbounded  PASS     23
-dma_rd_tags          smtbmc k-induction  unbounded  PASS     26
-dma_rd_cover         smtbmc cover        70         PASS     34
-dma_rd_split         smtbmc k-induction  unbounded  PASS     26
-prp_segments         smtbmc k-induction  unbounded  PASS     2
-cpl_records_cover    smtbmc cover        20         PASS     17
-cpl_cq_ctx4          smtbmc k-induction  unbounded  PASS     21
-cpl_lists_ctx4       smtbmc k-induction  unbounded  PASS     46
-cpl_data_ctx4        smtbmc k-induction  unbounded  PASS     22
-cpl_cover_ctx4       smtbmc cover        20         PASS     14
+cmd_cover           smtbmc cover        34         PASS     426
+cmd_owner           smtbmc bmc          26         PASS     168
+cmd_freelist        smtbmc k-induction  unbounded  PASS     413
+cmd_freelist_cover  smtbmc cover        30         PASS     27
+cmd_stamp           smtbmc k-induction  unbounded  PASS     2
+cmd_stamp_cover     smtbmc cover        12         PASS     1
+prp_map             smtbmc bmc          16         PASS     569
+prp_map_cover       smtbmc cover        18         PASS     284
+prp_chain_cover     smtbmc cover        32         PASS     135
+prp_segments        smtbmc k-induction  unbounded  PASS     5
+fetch_ptr           smtbmc k-induction  unbounded  PASS     596
+fetch_ring          smtbmc k-induction  unbounded  PASS     280
+fetch_bmc           smtbmc bmc          9          PASS     103
+fetch_cover         smtbmc cover        15         PASS     51
+fetch_ring_cover    smtbmc cover        16         PASS     7
+fetch_ptr_cover     smtbmc cover        15         PASS     36
+cpl_records         abc bmc3            20         PASS     347
+cpl_records_cover   smtbmc cover        20         PASS     18
+cpl_cover           smtbmc cover        40         PASS     303
+cpl_cq              smtbmc k-induction  unbounded  PASS     38
+cpl_cq_ctx4         smtbmc k-induction  unbounded  PASS     32
+cpl_lists_ctx4      smtbmc k-induction  unbounded  PASS     52
+cpl_data_ctx4       smtbmc k-induction  unbounded  PASS     33
+cpl_cover_ctx4      smtbmc cover        20         PASS     15
+dma_rd_tags         smtbmc k-induction  unbounded  PASS     48
+dma_rd_split        smtbmc k-induction  unbounded  PASS     40
+dma_rd_cover        smtbmc cover        70         PASS     56
 ===================  ==================  =========  =======  ========
-
-fetch_ptr, fetch_ring and the three fetch cover tasks were added to
-``make formal`` after that run, and the ring properties were bound into
-fetch_bmc. These rows and fetch_bmc were then run by ``make -f
-mk/formal.mk formal-proofs`` with ``FORMAL_PROOFS`` set to them, one or two
-at a time, and their results are given in section 2.2. The whole of ``make
-formal`` was not run after these changes.
 
 No counterexample to a property was found by any run. The depths were set
 by earlier runs on the same host at load averages of 20 to 35. cmd_owner at
