@@ -171,10 +171,11 @@ routed so far are given in the following table.
 | csh_regs | 4,034 | 496.3 | +1,564.5 | +1,845.1 | +16.2 | +6.7 | 0 | 0 | 561 / 383 | `make pnr PNR_UNITS=csh_regs` |
 | csh_irq | 4,973 | 539.0 | +955.2 | +1,041.8 | +12.7 | +8.5 | 0 | 0 | 703 / 554 | `make pnr PNR_UNITS=csh_irq` |
 | csh_qctx | 5,215 | 638.5 | +798.1 | +965.9 | +38.6 | +13.4 | 0 | 0 | 676 / 409 | `make pnr PNR_UNITS=csh_qctx` |
+| csh_cmd | 15,735 | 2,027.0 | +449.0 | +802.4 | +22.0 | +2.4 | 0 | 0 | 1,334 / 819 | `make pnr PNR_UNITS=csh_cmd` |
 | csh_cpl | 10,038 | 1,128.1 | +327.9 | +748.1 | +28.4 | -0.2 (missed) | 0 | 0 | 1,271 / 984 | `make pnr PNR_UNITS=csh_cpl` |
 
-csh_be, csh_irq, csh_qctx and csh_cpl were laid out from the RTL of this
-revision.
+csh_be, csh_irq, csh_qctx, csh_cmd and csh_cpl were laid out from the RTL of
+this revision.
 csh_regs was laid out from the RTL before its CQ doorbell verdict (DR-28),
 and its port parts were measured on that layout with the `syn/pnr_timing.tcl`
 of this revision. csh_cpl misses hold at the fast corner by 0.2 ps, on inputs
@@ -184,8 +185,12 @@ flop between (known issues). Its input parts over 1000 ps (`regs_cq_db_qid`
 `cmd_cpl_sqid` 1,032 ps and `qctx_cq_valid` 1,005 ps) are timed whole by
 the csh_cpl layout when the driver's part stays within 1000 ps. The drivers
 in csh_regs and csh_qctx take at most 250 ps in the unit netlists of
-doc/synthesis.rst, section 6.2, and the part of `cmd_cpl_sqid` in csh_cmd
-was not measured.
+doc/synthesis.rst, section 6.2, and the part of `cmd_cpl_sqid` takes 172 ps
+in the csh_cmd layout. csh_cmd has twelve input parts over 1000 ps, the worst
+1,334 ps behind `be_tdone_ctx`, on inputs from csh_be, csh_dma, csh_fetch and
+csh_fw. Their drivers stay within 1000 ps: csh_be takes at most 604 ps after
+layout, and the others are not laid out but have no pair with csh_cmd over
+1000 ps in the unit netlists of section 6.2.
 
 Synthesis of the full block (`make synth`) times every path between units,
 with ideal clocks and no wires. Nineteen pairs of units have a path over
@@ -210,8 +215,8 @@ dv/tests/known_issues.txt lists no test.
 
 | Item | Status and reason |
 |------|-------------------|
-| `make pnr` | Routed with every figure met: csh_be, csh_irq, csh_qctx and csh_regs, the last from the RTL before DR-28. Routed with one miss: csh_cpl, whose hold slack at the fast corner is -0.2 ps on inputs of `qctx_rd_row` that drive the write data of its CQ attribute RAM with no flop between. A register on that row, or a hold margin in the flow, would close it, and the unit was not laid out again. Not finished: csh_dma_rd, in its third attempt, was stopped after 84 minutes of detailed routing, with 3,837 violations at 90% of its first iteration, to free memory for the other runs (its second attempt had 6,811 after the first iteration). csh_cmd and csh_fw were still in detailed routing, csh_fetch was stopped in global routing, and csh_prp was stopped early twice because its RTL changed under it. csh_dma_wr was not started. These runs shared one 8-core, 24 GB machine with CI, synthesis and gate-level builds, up to five at a time, and the detailed route of csh_dma_rd alone took 8 GB. The glue of csh_dma between its two movers (return and error arbiters) is laid out in neither mover. Release 1.0 waits for these layouts. |
-| Paths between units | In the unit netlists of doc/synthesis.rst, section 6.2, eight port parts are over 1000 ps, all in csh_fetch (worst 1,321 ps behind `qctx_sq_deleting`, 1,183 ps before `fetch_sqt_rd_qid`) or csh_irq (1,073 ps behind `regs_msix_addr`), each facing a partner part of at most 250 ps. These parts were measured before DR-27 to DR-29, the pipelined PRP lookup and the CQ attribute RAM of csh_cpl, and the split of the 1,284 ps path from csh_dma into the PRP lookup was not measured. After layout, csh_cpl has five input parts over 1000 ps (worst 1,271 ps behind `regs_cq_db_qid`), and csh_be, csh_irq, csh_qctx and csh_regs keep every part within 1000 ps. |
+| `make pnr` | Routed with every figure met: csh_be, csh_irq, csh_qctx, csh_cmd and csh_regs, the last from the RTL before DR-28. Routed with one miss: csh_cpl, whose hold slack at the fast corner is -0.2 ps on inputs of `qctx_rd_row` that drive the write data of its CQ attribute RAM with no flop between. A register on that row, or a hold margin in the flow, would close it, and the unit was not laid out again. Not finished: csh_dma_rd, in its third attempt, was stopped after 84 minutes of detailed routing, with 3,837 violations at 90% of its first iteration, to free memory for the other runs (its second attempt had 6,811 after the first iteration). csh_fw was still in detailed routing, csh_fetch was stopped in global routing, and csh_prp was stopped early twice because its RTL changed under it. csh_dma_wr was not started. These runs shared one 8-core, 24 GB machine with CI, synthesis and gate-level builds, up to five at a time, and the detailed route of csh_dma_rd alone took 8 GB. The glue of csh_dma between its two movers (return and error arbiters) is laid out in neither mover. Release 1.0 waits for these layouts. |
+| Paths between units | In the unit netlists of doc/synthesis.rst, section 6.2, eight port parts are over 1000 ps, all in csh_fetch (worst 1,321 ps behind `qctx_sq_deleting`, 1,183 ps before `fetch_sqt_rd_qid`) or csh_irq (1,073 ps behind `regs_msix_addr`), each facing a partner part of at most 250 ps. These parts were measured before DR-27 to DR-29, the pipelined PRP lookup and the CQ attribute RAM of csh_cpl, and the split of the 1,284 ps path from csh_dma into the PRP lookup was not measured. After layout, csh_cmd has twelve input parts over 1000 ps (worst 1,334 ps behind `be_tdone_ctx`) and csh_cpl five (worst 1,271 ps behind `regs_cq_db_qid`), each facing a driver part within 1000 ps, and csh_be, csh_irq, csh_qctx and csh_regs keep every part within 1000 ps. |
 | Property 1 (one completion per fetched entry) | Not proved end to end (doc/formal.rst, sections 4 and 8). The first link is proved for all depths as two proofs of csh_fetch split at its staging ring (fetch_ptr and fetch_ring), joined by one step argued in section 2.2 rather than checked by a tool, while the whole-unit check fetch_bmc stops at depth 9, before the first offer at step 13. The record link of csh_cpl is proved for all depths at four contexts and bounded at depth 20 at eight (cpl_records, first CQ entry at step 15, first frees at step 16). cmd_owner stops at depth 26, and the links marked unproved in section 4, among them the CQ entry write of csh_dma_wr, rest on simulation. The reference model checks every CQ entry of every test. |
 | Property 3 (SQ head never passes tail) | Proved for all depths by fetch_ptr, with queues of up to 16 entries and a stand-in for the staging ring that allows every order the ring can give. On the whole unit with its real ring, fetch_bmc checks it to depth 9 only, where no consumed head moves. |
 | Property 4 (PRP ranges) | The segment and read-split proofs are unbounded, but prp_map stops at depth 16, one step before the first chunk resolved from a list entry. A chained list is reached only by the narrowed cover task prp_chain_cover (step 30). |
