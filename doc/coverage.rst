@@ -97,24 +97,20 @@ besides the macro models and the constant functions.
 4 Results
 =========
 
-The figures below were measured by ``make coverage`` in a whole
-``.ci/run`` of this revision, on all 187 tests, every one of which passed and
-left data. Two lines of ``dv/coverage/exclusions.txt`` still named the old
-lines of the default arms in csh_qctx and the doorbell machine of csh_regs,
-and the report step of ``make coverage`` was run again on the same data
-after they were moved to the default arms.
+The figures below were measured by ``make coverage`` on this revision in a
+clean clone, on all 205 tests, every one of which passed and left data.
 
 The overall figures are given in the following table.
 
 ============  ===========  ======  =====================================
 Metric        Measured     Target  Result
 ============  ===========  ======  =====================================
-Line          606/611      90%     PASS
+Line          599/604      90%     PASS
               (99.2%)
-Branch        1320/1328    90%     PASS
+Branch        1316/1324    90%     PASS
               (99.4%)
-Cover points  115/117      100%    MISSED, both unhit points listed as
-              (98.3%)              known misses
+Cover points  121/123      100%    MISSED, both unhit points listed as
+              (98.4%)              known misses
 ============  ===========  ======  =====================================
 
 The report lists the uncovered line and branch points by file and line
