@@ -230,4 +230,4 @@ dv/tests/known_issues.txt lists no test.
 | Errors recorded mid-command | A chunk reads the error and abort state of its command once, at the tracker. A chunk that has passed it still moves its data if an error or abort is recorded meanwhile, for example while it waits for a PRP list read or among the eight chunks per direction queued in csh_dma, although the specification says the remaining chunks move no data (DR-33). The data moves only between the command's own slot and host pages, before its completion, and the CQ entry reports the first error. A fix needs the state where csh_dma issues a chunk. |
 | Gate-level cycle count | On the netlist, write_basic passes with the same checked bytes as on the RTL but takes 94,547 cycles against 94,571 (`make gl-test`, doc/synthesis.rst, section 5). The cause was not looked into, so a difference in start-up state between the two models is not ruled out. |
 | Build time | The largest generated C++ file of the csh_regs unit testbench takes 70 s of CPU time to compile, because its tests run in one process and share the order of random draws. |
-| CI time | A whole `.ci/run` of this revision in a clean clone took 52 minutes (3,129 s) on the shared 8-core machine used here, with two layouts, a synthesis and a gate-level build running beside it. |
+| CI time | No single uninterrupted `.ci/run` of this revision was made. In a clean clone with an empty HOME, `.ci/run` passed lint, test (205 passed), elab and mutants (30 killed, m05 waived with its eqy proof passing) in 57 minutes, on the shared 8-core machine with up to five layouts, a synthesis and a gate-level build beside it. Its coverage step then stopped, because a coverage build of the csh_prp unit testbench refused `$past` of a function call in csh_prp_chk. That checker now samples through wires, and `make coverage` (205 passed, 23 minutes) and `make formal` (27 passed, 10 minutes) were run again in a fresh clean clone of this revision. |
