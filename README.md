@@ -215,7 +215,7 @@ dv/tests/known_issues.txt lists no test.
 
 | Item | Status and reason |
 |------|-------------------|
-| `make pnr` | Routed with every figure met: csh_be, csh_irq, csh_qctx, csh_cmd and csh_regs, the last from the RTL before DR-28. Routed with one miss: csh_cpl, whose hold slack at the fast corner is -0.2 ps on inputs of `qctx_rd_row` that drive the write data of its CQ attribute RAM with no flop between. A register on that row, or a hold margin in the flow, would close it, and the unit was not laid out again. Not finished: csh_dma_rd, in its third attempt, was stopped after 84 minutes of detailed routing, with 3,837 violations at 90% of its first iteration, to free memory for the other runs (its second attempt had 6,811 after the first iteration). csh_fw was still in detailed routing, csh_fetch was stopped in global routing, and csh_prp was stopped early twice because its RTL changed under it. csh_dma_wr was not started. These runs shared one 8-core, 24 GB machine with CI, synthesis and gate-level builds, up to five at a time, and the detailed route of csh_dma_rd alone took 8 GB. The glue of csh_dma between its two movers (return and error arbiters) is laid out in neither mover. Release 1.0 waits for these layouts. |
+| `make pnr` | Routed with every figure met: csh_be, csh_irq, csh_qctx, csh_cmd and csh_regs, the last from the RTL before DR-28. Routed with one miss: csh_cpl, whose hold slack at the fast corner is -0.2 ps on inputs of `qctx_rd_row` that drive the write data of its CQ attribute RAM with no flop between. A register on that row, or a hold margin in the flow, would close it, and the unit was not laid out again. Not finished: csh_dma_rd, in its third attempt, was stopped after 84 minutes of detailed routing, with 3,837 violations at 90% of its first iteration, to free memory for the other runs (its second attempt had 6,811 after the first iteration). csh_fw was stopped in detailed routing with 907 violations left when this revision was written, csh_fetch was stopped in global routing, and csh_prp was stopped early twice because its RTL changed under it. csh_dma_wr was not started. These runs shared one 8-core, 24 GB machine with CI, synthesis and gate-level builds, up to five at a time, and the detailed route of csh_dma_rd alone took 8 GB. The glue of csh_dma between its two movers (return and error arbiters) is laid out in neither mover. Release 1.0 waits for these layouts. |
 | Paths between units | In the unit netlists of doc/synthesis.rst, section 6.2, eight port parts are over 1000 ps, all in csh_fetch (worst 1,321 ps behind `qctx_sq_deleting`, 1,183 ps before `fetch_sqt_rd_qid`) or csh_irq (1,073 ps behind `regs_msix_addr`), each facing a partner part of at most 250 ps. These parts were measured before DR-27 to DR-29, the pipelined PRP lookup and the CQ attribute RAM of csh_cpl, and the split of the 1,284 ps path from csh_dma into the PRP lookup was not measured. After layout, csh_cmd has twelve input parts over 1000 ps (worst 1,334 ps behind `be_tdone_ctx`) and csh_cpl five (worst 1,271 ps behind `regs_cq_db_qid`), each facing a driver part within 1000 ps, and csh_be, csh_irq, csh_qctx and csh_regs keep every part within 1000 ps. |
 | Property 1 (one completion per fetched entry) | Not proved end to end (doc/formal.rst, sections 4 and 8). The first link is proved for all depths as two proofs of csh_fetch split at its staging ring (fetch_ptr and fetch_ring), joined by one step argued in section 2.2 rather than checked by a tool, while the whole-unit check fetch_bmc stops at depth 9, before the first offer at step 13. The record link of csh_cpl is proved for all depths at four contexts and bounded at depth 20 at eight (cpl_records, first CQ entry at step 15, first frees at step 16). cmd_owner stops at depth 26, and the links marked unproved in section 4, among them the CQ entry write of csh_dma_wr, rest on simulation. The reference model checks every CQ entry of every test. |
 | Property 3 (SQ head never passes tail) | Proved for all depths by fetch_ptr, with queues of up to 16 entries and a stand-in for the staging ring that allows every order the ring can give. On the whole unit with its real ring, fetch_bmc checks it to depth 9 only, where no consumed head moves. |
