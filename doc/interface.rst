@@ -1610,6 +1610,23 @@ Once a command has an error recorded (check, data transfer, buffer, slot or
 abort), its remaining chunks move no data and are returned with
 ``be_chunk_err`` set. The first error recorded is the one reported.
 
+A burst is one request of at most 512 bytes. For a Write chunk it is a host
+read followed by the buffer write of the landed data, and for a Read chunk a
+buffer read followed by the host write of that data. A PRP list read is a
+burst of its own. An error or abort is recorded for a command in cycle r, in
+which the command tracker writes it into the context. From cycle r + 8 on, no
+burst of that command starts, so the AR of a new burst (host AR of a Write
+chunk or of a list read, buffer AR of a Read chunk) is never first asserted
+at r + 8 or later. A burst whose AR was first asserted before r + 8 completes
+normally, including the AW and W of its second half. A chunk that finds the
+error recorded moves nothing further and is returned with ``be_chunk_err``
+set, so the command still completes once, after its last chunk is back.
+
+Cycle r lies before the first cycle in which ``be_chunk_valid`` is asserted
+with ``be_chunk_err`` for any chunk of the command, so no burst of a command
+starts 8 or more cycles after that cycle. A chunk whose own burst fails is
+returned with ``be_chunk_err`` after its other bursts have ended.
+
 Within one chunk, an error already recorded for the command outranks an error
 of the chunk itself. For a Write chunk a host error response (0004h) outranks a
 buffer error response (0006h). For a Read chunk the buffer error outranks the
