@@ -184,7 +184,7 @@ def judge(test, log_text, returncode):
     return "PASS", ""
 
 
-def run_test(test, build, log_dir, timeout, coverage_dir=None):
+def run_test(test, build, log_dir, timeout, coverage_dir=None, init_seed=None):
     log_path = os.path.join(log_dir, test.label + ".log")
     start = time.time()
     if not build.ok:
@@ -197,7 +197,7 @@ def run_test(test, build, log_dir, timeout, coverage_dir=None):
     cmd = [os.path.abspath(build.binary),
            "+TEST=%s" % test.name,
            "+SEED=%s" % test.seed,
-           "+verilator+seed+%s" % test.seed,
+           "+verilator+seed+%s" % (init_seed or test.seed),
            "+verilator+rand+reset+2"] + test.plusargs
     if coverage_dir:
         cmd.append("+verilator+coverage+file+%s"
@@ -271,11 +271,14 @@ def main():
                         help="Verilator options added to every build")
     parser.add_argument("--seed-labels", action="store_true",
                         help="name every top-level test and its log <test>.<seed>")
+    parser.add_argument("--init-seed",
+                        help="seed of Verilator's initial values, in place of the test seed")
+    parser.add_argument("--log-dir", help="test logs go here instead of <build>/test")
     parser.add_argument("--coverage-dir",
                         help="write each test's coverage data here as <test>.dat")
     args = parser.parse_args()
 
-    log_dir = os.path.join(args.build, "test")
+    log_dir = args.log_dir or os.path.join(args.build, "test")
     os.makedirs(log_dir, exist_ok=True)
     extra_flags = args.extra_flags.split()
     if args.coverage_dir:
@@ -343,7 +346,7 @@ def main():
     print("Running %d tests" % len(runnable), flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_test, test, builds[test.build_key], log_dir,
-                               timeouts[test.kind], args.coverage_dir)
+                               timeouts[test.kind], args.coverage_dir, args.init_seed)
                    for test in runnable]
         for future in futures:
             future.result()
