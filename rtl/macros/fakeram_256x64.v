@@ -23,7 +23,24 @@ module fakeram_256x64 (
   input wire clk;
   input wire ce_in;
 
-  reg [BITS-1:0] mem[0:WORDS-1];
+  reg [BITS-1:0] mem         [0:WORDS-1];
+
+  // The noise generator starts from the simulator's initial value of
+  // noise_state, so the noise follows the initial-value seed and never draws
+  // from the random sequence of the testbench
+  reg [    31:0] noise_state;
+
+  function [31:0] noise_word;
+    input integer salt;
+    reg [31:0] mix;
+    begin
+      noise_state = noise_state + 32'h9E37_79B9;
+      mix         = noise_state ^ salt;
+      mix         = (mix ^ (mix >> 16)) * 32'h85EB_CA6B;
+      mix         = (mix ^ (mix >> 13)) * 32'hC2B2_AE35;
+      noise_word  = mix ^ (mix >> 16);
+    end
+  endfunction
 
   // Random row, or all X with CSH_RAM_X, for power-up and write-cycle reads
   function [BITS-1:0] noise_row;
@@ -34,7 +51,7 @@ module fakeram_256x64 (
       word = 32'd0;
       for (k = 0; k < BITS; k = k + 1) begin
         if (k[4:0] == 5'd0) begin
-          word = $urandom ^ salt;
+          word = noise_word(salt);
         end
 `ifdef CSH_RAM_X
         noise_row[k] = 1'bx;
