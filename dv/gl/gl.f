@@ -25,3 +25,4 @@ dv/chk/csh_apb_chk.sv
 
 // Testbench
 -f dv/tb/bench.f
+dv/tb/csh_tb_portlog.sv

@@ -21,3 +21,4 @@ dv/chk/csh_rr_arb_chk.sv
 dv/chk/csh_common_binds.sv
 -f dv/chk/csh_units.f
 -f dv/tb/bench.f
+dv/tb/csh_tb_portlog.sv
