@@ -230,6 +230,7 @@ pnr-report:
 include mk/coverage.mk
 include mk/formal.mk
 include mk/regress.mk
+include mk/initval.mk
 
 # ----------------------------------------------------------------------------
 # Gate-level checks

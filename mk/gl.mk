@@ -34,17 +34,15 @@ gl-netlist:
 # Top-level tests on the netlist
 # ----------------------------------------------------------------------------
 # Seeds and plusargs come from the top-level test list. No known issue is
-# excused here, so every listed test must print TEST PASSED.
+# excused here, so every listed test must print TEST PASSED. Each test then
+# runs on the RTL with the same seed, and the two port logs must match.
 gl-test: gl-netlist
-	@mkdir -p $(GL_BUILD)
-	@rm -f $(GL_BUILD)/gl_tests.txt
-	@for test in $(GL_TESTS); do \
-	  grep -E "^$$test([[:space:]]|$$)" $(TOP_TESTS) >> $(GL_BUILD)/gl_tests.txt || { \
-	    echo "ERROR $$test not found in $(TOP_TESTS)"; exit 1; }; \
-	done
+	$(call initval_list,$(GL_TESTS),$(GL_BUILD)/gl_tests.txt)
 	@$(PYTHON) scripts/run_tests.py --build $(GL_BUILD) --jobs $(NPROC) --known /dev/null \
 	  --top-timeout $(GL_TIMEOUT) --tb-flist $(GL_FLIST) --tb-top $(TB_TOP) \
 	  --top-tests $(GL_BUILD)/gl_tests.txt --top --extra-flags "$(GL_NETLIST)"
+	$(call initval_run,$(GL_BUILD)/gl_tests.txt,$(GL_BUILD)/rtl)
+	$(call initval_compare,$(GL_BUILD)/gl_tests.txt,$(GL_BUILD)/rtl,$(GL_BUILD)/test,gl-test)
 
 # ----------------------------------------------------------------------------
 # Reset from unknown state in Icarus
