@@ -158,7 +158,84 @@ cpl       ``csh_cpl.v`` 355                       One direction of the link test
                                                   first-pick flag while a pick waits
 ========  ======================================  ===========================================
 
-6 Not Measured
+6 Initial Values
+================
+
+Control state is reset, so the traffic at the ports of ``csh_nvme`` must not
+depend on the values that flops and RAM rows hold at power-up. The top-level
+testbench checks this with a port log. The monitor
+``dv/tb/csh_tb_portlog.sv`` is bound on ``csh_nvme`` in every top-level build,
+RTL and netlist. In each cycle it folds every completed handshake, with its
+cycle number and a code for its channel, into a 64-bit hash. When the test
+ends it prints one line::
+
+    PORTLOG <hash> cycles <n>
+
+where ``n`` is the testbench cycle at ``$finish``, as in the last ``INFO``
+line of the test. ``+PORTLOG_TRACE`` also prints every folded handshake,
+which finds the first transfer in which two runs part.
+
+The folded transfers are given in the following table.
+
+========================  ===========================  ==================================
+Port                      Transfer                     Fields
+========================  ===========================  ==================================
+BAR0 (AXI4-Lite)          AW, W, B, AR, R              Address, strobe, data, response
+Host AXI4                 AW, W, B, AR, R              ID, address, length, size, burst,
+                                                       strobe, data, last, response
+Buffer AXI4               AW, W, B, AR, R              As host, without ID
+APB                       Access with PREADY           Direction, address, write data,
+                                                       read data of reads, PSLVERR
+Back end                  cmd, abort, slot, chunk,     Every payload field
+                          done
+Levels                    Any change                   ``rst_n``, ``msix_enable``,
+                                                       ``msix_fn_mask``, ``fw_irq``
+========================  ===========================  ==================================
+
+Bytes of a write beat whose strobe is low and the read data of an APB write
+carry no information and are folded as zero.
+
+Verilator gives every flop and variable without a reset value a random
+initial value (``--x-initial unique``, ``+verilator+rand+reset+2``) drawn
+from ``+verilator+seed``. The RAM models under ``rtl/macros`` and the flop
+shape of ``csh_ram_sp`` take their power-up rows and the read data of a
+write cycle from a generator of their own, which starts from such an initial
+value. The random choices of the testbench come from ``$urandom``, which the
+test module reseeds from ``+SEED`` at time 0. The option ``--init-seed`` of
+``scripts/run_tests.py`` changes ``+verilator+seed`` alone.
+
+``make test-init`` runs read_one, write_basic, perf_rand_read and
+random_mixed, each on its first seed in ``dv/tests/top_tests.txt``, a second
+time with initial-value seed 90001 (``INITVAL_SEED``). The first run is the
+log of ``make test`` in ``build/test`` when it is newer than the testbench
+and every file under ``rtl`` and ``dv``. Otherwise the target runs the test
+itself with the initial values seeded by the test seed. The check fails when
+either run fails, when a PORTLOG line is missing, or when the two lines
+differ in hash or cycle count. The logs are kept in ``build/initval``.
+
+The results of ``make test-init`` on this revision, run alone, are given in
+the following table.
+
+==============  ====  ================  =======  ==========
+Test            Seed  Hash              Cycles   Result
+==============  ====  ================  =======  ==========
+read_one        1     22634a7e7c34fc53  1,541    Same
+write_basic     47    f9c4aa6f328672b6  95,297   Same
+perf_rand_read  43    e1ca9043fe565df2  442,499  Same
+random_mixed    1     1926913ff2733765  58,276   Same
+==============  ====  ================  =======  ==========
+
+Before this check, the RAM models drew their noise from ``$urandom``, which
+the testbench models also draw from. Each RAM write cycle in simulation
+then moved the random latencies and gaps of the testbench, and the read data
+of a write cycle followed the test seed rather than the initial-value seed.
+The
+first version of the monitor also folded the bytes under a low strobe, and
+random_mixed then gave a different hash for the same cycle count between the
+two seeds. Which of the two changes removed that difference was not
+separated.
+
+7 Not Measured
 ==============
 
 Toggle, expression and FSM coverage are not measured. Covergroups are not

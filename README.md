@@ -84,7 +84,8 @@ Icarus Verilog. None of these is part of CI.
 | formal     | SymbiYosys proofs at four queues and eight contexts (doc/formal.rst) |
 | model      | Murphi protocol models                                               |
 | synth      | ASAP7 synthesis through the OpenROAD flow scripts (outside CI)       |
-| gl-test    | Top-level tests read_one and write_basic on the synthesized netlist in Verilator (outside CI) |
+| test-init  | Port logs of read_one, write_basic, perf_rand_read and random_mixed compared with a second run on other initial values (doc/coverage.rst) |
+| gl-test    | Top-level tests read_one and write_basic on the synthesized netlist in Verilator, port logs compared with the RTL (outside CI) |
 | gl-reset   | Netlist started from unknown state in Icarus, every control output known after reset (outside CI) |
 | pnr        | Layout of each unit through the OpenROAD flow, then `pnr-report` (outside CI) |
 | regress    | A random test (`REGRESS_TEST`, `random_mixed` by default) on `SEEDS` further seeds from `SEED0`, each failing seed listed (outside CI) |
