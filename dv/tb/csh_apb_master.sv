@@ -21,6 +21,8 @@ module csh_apb_master
   input  logic        pslverr
 );
 
+  csh_tb_rng rng = new("apb_master");
+
   int unsigned idle_gap_pct   = 0;
   int unsigned response_limit = 2000;
 
@@ -57,7 +59,7 @@ module csh_apb_master
       if (busy) port.finish(current.ticket, 32'h0, 2'b11);
       busy = 1'b0;
     end else if (!busy) begin
-      if (port.requests.size() != 0 && !(idle_gap_pct != 0 && ($urandom % 100) < idle_gap_pct)) begin
+      if (port.requests.size() != 0 && !(idle_gap_pct != 0 && (rng.next() % 100) < idle_gap_pct)) begin
         current = port.requests.pop_front();
         psel <= 1'b1;
         penable <= 1'b0;

@@ -30,6 +30,8 @@ module csh_axil_master
   input  logic [1:0]  rresp
 );
 
+  csh_tb_rng rng = new("axil_master");
+
   // --------------------------------------------------------------------------
   // Knobs
   // --------------------------------------------------------------------------
@@ -97,8 +99,8 @@ module csh_axil_master
               wstrb <= current.strb;
               aw_done = 1'b0;
               w_done = 1'b0;
-              if (skew_pct != 0 && ($urandom % 100) < skew_pct) begin
-                if ($urandom % 2) awvalid <= 1'b1;
+              if (skew_pct != 0 && (rng.next() % 100) < skew_pct) begin
+                if (rng.next() % 2) awvalid <= 1'b1;
                 else wvalid <= 1'b1;
               end else begin
                 awvalid <= 1'b1;
@@ -124,7 +126,7 @@ module csh_axil_master
           if (!aw_done && !awvalid) awvalid <= 1'b1;
           if (!w_done && !wvalid) wvalid <= 1'b1;
           if (aw_done && w_done) begin
-            bready <= !(resp_gap_pct != 0 && ($urandom % 100) < resp_gap_pct);
+            bready <= !(resp_gap_pct != 0 && (rng.next() % 100) < resp_gap_pct);
             state <= ST_WRESP;
           end
         end
@@ -134,13 +136,13 @@ module csh_axil_master
             port.finish(current.ticket, 32'h0, bresp);
             state <= ST_IDLE;
           end else begin
-            bready <= !(resp_gap_pct != 0 && ($urandom % 100) < resp_gap_pct);
+            bready <= !(resp_gap_pct != 0 && (rng.next() % 100) < resp_gap_pct);
           end
         end
         ST_READ: begin
           if (arvalid && arready) begin
             arvalid <= 1'b0;
-            rready <= !(resp_gap_pct != 0 && ($urandom % 100) < resp_gap_pct);
+            rready <= !(resp_gap_pct != 0 && (rng.next() % 100) < resp_gap_pct);
             state <= ST_RRESP;
           end
         end
@@ -150,7 +152,7 @@ module csh_axil_master
             port.finish(current.ticket, rdata, rresp);
             state <= ST_IDLE;
           end else begin
-            rready <= !(resp_gap_pct != 0 && ($urandom % 100) < resp_gap_pct);
+            rready <= !(resp_gap_pct != 0 && (rng.next() % 100) < resp_gap_pct);
           end
         end
         default: state <= ST_IDLE;

@@ -52,6 +52,8 @@ module csh_be_model
   output logic [6:0]  done_slots
 );
 
+  csh_tb_rng rng = new("be_model");
+
   // --------------------------------------------------------------------------
   // Knobs
   // --------------------------------------------------------------------------
@@ -255,7 +257,7 @@ module csh_be_model
 
     slot_valid <= 1'b0;
     if (free_slots.size() == 0 || slots_busy >= slot_limit) return;
-    if (slot_gap_pct != 0 && ($urandom % 100) < slot_gap_pct) return;
+    if (slot_gap_pct != 0 && (rng.next() % 100) < slot_gap_pct) return;
 
     foreach (arrival_order[i]) begin
       int unsigned c;
@@ -267,8 +269,8 @@ module csh_be_model
     end
     if (candidates.size() == 0) return;
 
-    ctx = candidates[shuffle ? $urandom % candidates.size() : 0];
-    pick = shuffle ? $urandom % commands[ctx].pending.size() : 0;
+    ctx = candidates[shuffle ? rng.next() % candidates.size() : 0];
+    pick = shuffle ? rng.next() % commands[ctx].pending.size() : 0;
     chunk = commands[ctx].pending[pick];
     commands[ctx].pending.delete(pick);
 
@@ -301,7 +303,7 @@ module csh_be_model
     bus_slot_last = (commands[ctx].pending.size() == 0);
 
     // Done may overtake the last slot while that slot waits at the port
-    if (bus_slot_last && early_done_pct != 0 && !hold_done && ($urandom % 100) < early_done_pct)
+    if (bus_slot_last && early_done_pct != 0 && !hold_done && (rng.next() % 100) < early_done_pct)
       queue_done(ctx);
   endfunction
 
@@ -387,7 +389,7 @@ module csh_be_model
     cmd.sqid = cmd_sqid;
     cmd.cid = cmd_cid;
     cmd.seq = cmd_seq;
-    cmd.due = cycle + latency + (latency_jitter != 0 ? $urandom % latency_jitter : 0);
+    cmd.due = cycle + latency + (latency_jitter != 0 ? rng.next() % latency_jitter : 0);
     cmd.length = (cmd_opcode == OPC_FLUSH) ? 0 : (int'(cmd_nlb) + 1) << lba_shift[cmd.nsid];
     cmd.slots_sent = 0;
     cmd.slots_on_bus = 0;
@@ -496,7 +498,7 @@ module csh_be_model
           retire(done_ctx);
         end
         done_valid <= 1'b0;
-        if (done_queue.size() != 0 && !(done_gap_pct != 0 && ($urandom % 100) < done_gap_pct)) begin
+        if (done_queue.size() != 0 && !(done_gap_pct != 0 && (rng.next() % 100) < done_gap_pct)) begin
           done_t d;
           d = done_queue.pop_front();
           done_valid <= 1'b1;
@@ -506,9 +508,9 @@ module csh_be_model
         end
       end
 
-      cmd_ready <= !(cmd_gap_pct != 0 && ($urandom % 100) < cmd_gap_pct);
-      abort_ready <= !(abort_gap_pct != 0 && ($urandom % 100) < abort_gap_pct);
-      chunk_ready <= !(chunk_gap_pct != 0 && ($urandom % 100) < chunk_gap_pct);
+      cmd_ready <= !(cmd_gap_pct != 0 && (rng.next() % 100) < cmd_gap_pct);
+      abort_ready <= !(abort_gap_pct != 0 && (rng.next() % 100) < abort_gap_pct);
+      chunk_ready <= !(chunk_gap_pct != 0 && (rng.next() % 100) < chunk_gap_pct);
     end
   end
 

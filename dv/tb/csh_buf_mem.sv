@@ -38,6 +38,8 @@ module csh_buf_mem
   output logic         rlast
 );
 
+  csh_tb_rng rng = new("buf_mem");
+
   // --------------------------------------------------------------------------
   // Knobs
   // --------------------------------------------------------------------------
@@ -225,15 +227,15 @@ module csh_buf_mem
       end
       drain_write_beats();
 
-      awready <= !(ready_gap_pct != 0 && ($urandom % 100) < ready_gap_pct);
-      wready <= !(ready_gap_pct != 0 && ($urandom % 100) < ready_gap_pct);
-      arready <= !(ready_gap_pct != 0 && ($urandom % 100) < ready_gap_pct);
+      awready <= !(ready_gap_pct != 0 && (rng.next() % 100) < ready_gap_pct);
+      wready <= !(ready_gap_pct != 0 && (rng.next() % 100) < ready_gap_pct);
+      arready <= !(ready_gap_pct != 0 && (rng.next() % 100) < ready_gap_pct);
 
       // Read data, in order
       if (!rvalid || rready) begin
         rvalid <= 1'b0;
         if (ar_queue.size() != 0 && ar_queue[0].due <= cycle &&
-            !(valid_gap_pct != 0 && ($urandom % 100) < valid_gap_pct)) begin
+            !(valid_gap_pct != 0 && (rng.next() % 100) < valid_gap_pct)) begin
           bit [31:0] beat_addr;
           beat_addr = (ar_queue[0].addr & ~32'h1F) + 32'(ar_queue[0].next_beat) * 32;
           rdata <= csh_tb_top.buf_store.read_beat(beat_addr);
@@ -250,7 +252,7 @@ module csh_buf_mem
       if (!bvalid || bready) begin
         bvalid <= 1'b0;
         if (b_queue.size() != 0 && b_queue[0].due <= cycle &&
-            !(valid_gap_pct != 0 && ($urandom % 100) < valid_gap_pct)) begin
+            !(valid_gap_pct != 0 && (rng.next() % 100) < valid_gap_pct)) begin
           bresp_t b;
           b = b_queue.pop_front();
           bvalid <= 1'b1;

@@ -13,6 +13,8 @@ module csh_fw_model
   input logic fw_irq
 );
 
+  csh_tb_rng rng = new("fw_model");
+
   `include "csh_apb_map.vh"
 
   localparam int ABORT_SLOTS = 4;
@@ -517,7 +519,7 @@ module csh_fw_model
       wr(CSH_APB_MBOX_POP, 32'h1 << CSH_APB_MBOX_POP_LSB);
       mailbox_entries++;
       csh_tb_top.u_ref.observe_mailbox(entry.sqid, entry.sqe);
-      if (answer_delay_max != 0) repeat ($urandom % (answer_delay_max + 1)) @(posedge clk);
+      if (answer_delay_max != 0) repeat (rng.next() % (answer_delay_max + 1)) @(posedge clk);
       if (defer_admin && entry.sqid == 0) deferred.push_back(entry);
       else serve(entry);
       left--;

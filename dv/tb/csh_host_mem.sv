@@ -42,6 +42,8 @@ module csh_host_mem
   output logic         rlast
 );
 
+  csh_tb_rng rng = new("host_mem");
+
   // --------------------------------------------------------------------------
   // Knobs
   // --------------------------------------------------------------------------
@@ -221,7 +223,7 @@ module csh_host_mem
     bit [1:0] resp;
 
     rvalid <= 1'b0;
-    if (valid_gap_pct != 0 && ($urandom % 100) < valid_gap_pct) return;
+    if (valid_gap_pct != 0 && (rng.next() % 100) < valid_gap_pct) return;
 
     // Stay on the current burst unless beats may interleave
     if (current_id >= 0 && !interleave) begin
@@ -234,7 +236,7 @@ module csh_host_mem
     if (candidates.size() == 0) return;
 
     if (reorder) begin
-      id = candidates[$urandom % candidates.size()];
+      id = candidates[rng.next() % candidates.size()];
     end else begin
       id = candidates[0];
       foreach (candidates[i]) begin
@@ -399,7 +401,7 @@ module csh_host_mem
         req.addr = araddr;
         req.beats = int'(arlen) + 1;
         req.next_beat = 0;
-        req.due = cycle + read_latency + (read_jitter != 0 ? $urandom % read_jitter : 0);
+        req.due = cycle + read_latency + (read_jitter != 0 ? rng.next() % read_jitter : 0);
         if (delay_ranges.size() != 0)
           req.due += delay_for(araddr & ~64'h1F, (araddr & ~64'h1F) + (64'(arlen) + 1) * 32 - 1);
         // Keep same-ID order even when jitter would reverse it
@@ -433,9 +435,9 @@ module csh_host_mem
       drain_write_beats();
 
       // Ready with optional gaps
-      awready <= !(ready_gap_pct != 0 && ($urandom % 100) < ready_gap_pct);
-      wready <= !(ready_gap_pct != 0 && ($urandom % 100) < ready_gap_pct);
-      arready <= !(ready_gap_pct != 0 && ($urandom % 100) < ready_gap_pct);
+      awready <= !(ready_gap_pct != 0 && (rng.next() % 100) < ready_gap_pct);
+      wready <= !(ready_gap_pct != 0 && (rng.next() % 100) < ready_gap_pct);
+      arready <= !(ready_gap_pct != 0 && (rng.next() % 100) < ready_gap_pct);
 
       // Read data
       if (!rvalid || rready) pick_read_beat();
@@ -444,7 +446,7 @@ module csh_host_mem
       if (!bvalid || bready) begin
         bvalid <= 1'b0;
         if (b_queue.size() != 0 && b_queue[0].due <= cycle &&
-            !(valid_gap_pct != 0 && ($urandom % 100) < valid_gap_pct)) begin
+            !(valid_gap_pct != 0 && (rng.next() % 100) < valid_gap_pct)) begin
           bresp_t b;
           b = b_queue.pop_front();
           bvalid <= 1'b1;

@@ -200,4 +200,32 @@ package csh_tb_pkg;
     return dw3[31:17];
   endfunction
 
+  // --------------------------------------------------------------------------
+  // Random streams
+  // --------------------------------------------------------------------------
+  // Every $urandom call of the simulator draws from one sequence, so two
+  // models drawing in the same time step would take their values in the
+  // order the simulator runs them, and that order changes between the RTL
+  // and netlist builds. Each model therefore draws from a stream of its own,
+  // seeded from +SEED and its name.
+  class csh_tb_rng;
+    bit [63:0] state;
+
+    function new(string name);
+      int unsigned seed = 1;
+      void'($value$plusargs("SEED=%d", seed));
+      state = 64'(seed);
+      foreach (name[i]) state = (state ^ 64'(name[i])) * 64'h0000_0100_0000_01B3;
+    endfunction
+
+    function int unsigned next();
+      bit [63:0] mix;
+      state += 64'h9E37_79B9_7F4A_7C15;
+      mix = state;
+      mix = (mix ^ (mix >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+      mix = (mix ^ (mix >> 27)) * 64'h94D0_49BB_1331_11EB;
+      return 32'(mix ^ (mix >> 31));
+    endfunction
+  endclass
+
 endpackage
