@@ -200,9 +200,15 @@ initial value (``--x-initial unique``, ``+verilator+rand+reset+2``) drawn
 from ``+verilator+seed``. The RAM models under ``rtl/macros`` and the flop
 shape of ``csh_ram_sp`` take their power-up rows and the read data of a
 write cycle from a generator of their own, which starts from such an initial
-value. The random choices of the testbench come from ``$urandom``, which the
-test module reseeds from ``+SEED`` at time 0. The option ``--init-seed`` of
-``scripts/run_tests.py`` changes ``+verilator+seed`` alone.
+value. The random choices of the testbench depend on ``+SEED`` alone. The
+test module reseeds ``$urandom`` from ``+SEED`` at time 0, and the models of
+the host and buffer memories, the back end, the BAR0 and APB masters and the
+firmware each draw from a stream of their own (``csh_tb_rng`` in
+``csh_tb_pkg``), seeded from ``+SEED`` and the model's name. A model's draws
+therefore do not depend on the order in which the simulator runs the
+processes of one time step, which can change from one build to the next.
+The option ``--init-seed`` of ``scripts/run_tests.py`` changes
+``+verilator+seed`` alone.
 
 ``make test-init`` runs read_one, write_basic, perf_rand_read and
 random_mixed, each on its first seed in ``dv/tests/top_tests.txt``, a second
@@ -225,15 +231,12 @@ perf_rand_read  43    e1ca9043fe565df2  442,499  Same
 random_mixed    1     1926913ff2733765  58,276   Same
 ==============  ====  ================  =======  ==========
 
-Before this check, the RAM models drew their noise from ``$urandom``, which
-the testbench models also draw from. Each RAM write cycle in simulation
-then moved the random latencies and gaps of the testbench, and the read data
-of a write cycle followed the test seed rather than the initial-value seed.
-The
-first version of the monitor also folded the bytes under a low strobe, and
-random_mixed then gave a different hash for the same cycle count between the
-two seeds. Which of the two changes removed that difference was not
-separated.
+The first version of the monitor also folded the bytes under a low strobe,
+and random_mixed then gave a different hash for the same cycle count with
+the two seeds. The RAM models still drew from ``$urandom`` at that time, and
+which of the two changes removed the difference was not separated. The RAM
+models and the netlist comparison are described in section 5 of
+doc/synthesis.rst.
 
 7 Not Measured
 ==============

@@ -158,7 +158,12 @@ builds the netlist. Both fail when it is missing or older than any file under
 ``make gl-test`` builds the top-level testbench in Verilator against the
 netlist, with ``dv/gl/gl.f`` in place of ``rtl/csh_nvme.f``, and runs the
 top-level tests read_one and write_basic with their seeds from
-``dv/tests/top_tests.txt``. The known-issues list is not applied. The
+``dv/tests/top_tests.txt``. The known-issues list is not applied. Each test
+is then run on the RTL with the same seed (logs in ``build/gl/rtl``), and the
+target fails unless the PORTLOG line of the netlist run equals that of the
+RTL run in hash and cycle count. The port log is described in section 6 of
+doc/coverage.rst. A run on the netlist that passes with other port traffic
+than the RTL run therefore fails the target. The
 combinational cells are the PDK models under
 ``$FLOW_HOME/platforms/asap7/verilog/stdcell``. The PDK models of the
 sequential cells are written with UDP tables, which Verilator does not
@@ -174,6 +179,7 @@ Check                                             RTL  Netlist  Reason
 ================================================  ===  =======  ===========================
 Reference model, every completion and data byte   yes  yes
 Port checkers (``dv/tb/csh_tb_binds.sv``)         yes  yes      Bound on ``csh_nvme`` ports
+Port log (``dv/tb/csh_tb_portlog.sv``)            yes  yes      Bound on ``csh_nvme`` ports
 Unit checkers (``dv/chk/csh_*_binds.sv``)         yes  no       Probe RTL hierarchy
 Common-block checkers (FIFO, skid, arbiter, RAM)  yes  no       Modules are flattened
 ================================================  ===  =======  ===========================
@@ -191,24 +197,41 @@ valid, ready and interrupt output of every port. Each output that is unknown
 is named with the number of cycles and the first cycle in which it was.
 
 The results on the netlist of this revision are given in the following
-table. Run times are for the simulation alone. The build takes about 29
-minutes in Verilator and about 2 minutes in Icarus.
+table. Run times are for the simulation alone. The build took 13 minutes
+in Verilator here, and the Icarus build of gl-reset takes about 2 minutes.
 
 ==========  ===============  =========================================  =======
 Target      Test             Result                                     Run (s)
 ==========  ===============  =========================================  =======
-gl-test     read_one         PASSED, 656 cycles, 4,096 host bytes       0.4
-                             checked
-gl-test     write_basic      PASSED, 94,547 cycles, 28 completions,     24.8
-                             1,458,176 host bytes checked
+gl-test     read_one         PASSED, 656 cycles, 4,096 host bytes       0.3
+                             checked, PORTLOG 22634a7e7c34fc53 cycles
+                             1541 as on the RTL
+gl-test     write_basic      PASSED, 94,343 cycles, 28 completions,     20.1
+                             1,458,176 host bytes checked, PORTLOG
+                             aa2564f46a1735dc cycles 95229 as on the
+                             RTL
 gl-reset    csh_gl_reset_tb  PASSED, 22 of 22 outputs known in all      n/a
                              500 cycles
 ==========  ===============  =========================================  =======
 
-read_one takes the same 656 cycles as the RTL in ``make test`` with the same
-seed. write_basic checks the same bytes as the RTL but takes 94,547 cycles
-against 94,571 on the RTL. The cause of the 24-cycle difference was not
-looked into. The run time of gl-reset was not recorded for this netlist.
+Both netlist runs give the same PORTLOG line as the RTL runs.
+
+An earlier revision reported write_basic at 94,547 cycles on the netlist
+against 94,571 on the RTL, with the same bytes checked. The RTL count did
+not change with the initial-value seed, and the difference came from the
+testbench in two ways. First, the RAM models drew the read data of a write
+cycle from ``$urandom``, the sequence that the testbench models draw their
+latencies and choices from. The flop shape of ``csh_ram_sp`` does so only in
+simulation of the RTL, because it is plain flops in the netlist, so the RTL
+run drew more values and the host memory got other read latencies. The
+models now have a generator of their own (doc/coverage.rst, section 6).
+Second, with that fixed, the netlist run of write_basic still parted from
+the RTL run at cycle 18,465, where the host memory returned a read beat of
+ID 14 on the netlist and of ID 15 on the RTL. The host memory and the
+back-end model both drew from ``$urandom`` in the same time steps, and
+Verilator ran them in a different order in the two builds. Each model now
+draws from a stream of its own. Neither fix changes the design, and the
+netlist synthesized after them is identical to the one before.
 
 6 Paths between units
 =====================

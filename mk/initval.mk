@@ -9,7 +9,7 @@ INITVAL_DIR   := $(BUILD)/initval
 INITVAL_LIST  := $(INITVAL_DIR)/tests.txt
 TB_BINARY     := $(BUILD)/tb/V$(TB_TOP)
 
-.PHONY: test-init
+.PHONY: test-init initval-first
 
 # ----------------------------------------------------------------------------
 # Steps shared with gl.mk
@@ -81,7 +81,7 @@ test-init:
 	@test ! -f $(INITVAL_DIR)/rerun.txt || $(MAKE) --no-print-directory initval-first
 	$(call initval_compare,$(INITVAL_LIST),$(INITVAL_DIR)/first,$(INITVAL_DIR)/second,test-init)
 
-.PHONY: initval-first
+# First runs whose make test log is missing or out of date
 initval-first:
 	$(call initval_run,$(INITVAL_DIR)/rerun.txt,$(INITVAL_DIR)/first.run)
 	@cp $(INITVAL_DIR)/first.run/*.log $(INITVAL_DIR)/first/
