@@ -407,34 +407,34 @@ module csh_fetch_formal (
 
   a_pickd_shape :
   assert property (@(posedge clk) !rst_n ||
-      ((u_fetch.u_pickd.fifo_count_q <= 3'd4) &&
-       (u_fetch.u_pickd.fifo_wr_ptr == 2'(u_fetch.u_pickd.fifo_rd_ptr + u_fetch.u_pickd.fifo_count_q)) &&
-       (u_fetch.u_pickd.fifo_full_q == (u_fetch.u_pickd.fifo_count_q == 3'd4)) &&
-       (u_fetch.u_pickd.fifo_nonempty_q == (u_fetch.u_pickd.fifo_count_q != 3'd0))));
+      ((u_fetch.u_row.u_pickd.fifo_count_q <= 3'd4) &&
+       (u_fetch.u_row.u_pickd.fifo_wr_ptr == 2'(u_fetch.u_row.u_pickd.fifo_rd_ptr + u_fetch.u_row.u_pickd.fifo_count_q)) &&
+       (u_fetch.u_row.u_pickd.fifo_full_q == (u_fetch.u_row.u_pickd.fifo_count_q == 3'd4)) &&
+       (u_fetch.u_row.u_pickd.fifo_nonempty_q == (u_fetch.u_row.u_pickd.fifo_count_q != 3'd0))));
 
-  wire [3:0] hrdq_end = 4'(u_fetch.u_hrdq.fifo_rd_ptr) + 4'(u_fetch.u_hrdq.fifo_count_q);
+  wire [3:0] hrdq_end = 4'(u_fetch.u_row.u_hrdq.fifo_rd_ptr) + 4'(u_fetch.u_row.u_hrdq.fifo_count_q);
 
   a_hrdq_shape :
   assert property (@(posedge clk) !rst_n ||
-      ((u_fetch.u_hrdq.fifo_count_q <= 3'd6) && (u_fetch.u_hrdq.fifo_rd_ptr <= 3'd5) &&
-       (u_fetch.u_hrdq.fifo_wr_ptr == 3'((hrdq_end >= 4'd6) ? (hrdq_end - 4'd6) : hrdq_end)) &&
-       (u_fetch.u_hrdq.fifo_full_q == (u_fetch.u_hrdq.fifo_count_q == 3'd6)) &&
-       (u_fetch.u_hrdq.fifo_nonempty_q == (u_fetch.u_hrdq.fifo_count_q != 3'd0))));
+      ((u_fetch.u_row.u_hrdq.fifo_count_q <= 3'd6) && (u_fetch.u_row.u_hrdq.fifo_rd_ptr <= 3'd5) &&
+       (u_fetch.u_row.u_hrdq.fifo_wr_ptr == 3'((hrdq_end >= 4'd6) ? (hrdq_end - 4'd6) : hrdq_end)) &&
+       (u_fetch.u_row.u_hrdq.fifo_full_q == (u_fetch.u_row.u_hrdq.fifo_count_q == 3'd6)) &&
+       (u_fetch.u_row.u_hrdq.fifo_nonempty_q == (u_fetch.u_row.u_hrdq.fifo_count_q != 3'd0))));
 
   // ----------------------------------------------------------------------------
   // Row clear after reset
   // ----------------------------------------------------------------------------
   a_init_row :
   assert property (@(posedge clk) !rst_n ||
-      (u_fetch.fetch_init_q ? (u_fetch.fetch_init_row_q < 6'd4) : (u_fetch.fetch_init_row_q == 6'd4)));
+      (u_fetch.u_row.fetch_init_q ? (u_fetch.u_row.fetch_init_row_q < 6'd4) : (u_fetch.u_row.fetch_init_row_q == 6'd4)));
 
   // ----------------------------------------------------------------------------
   // Pick pipeline
   // ----------------------------------------------------------------------------
   wire [1:0] pq_rd    = u_fetch.u_pickq.fifo_rd_ptr;
   wire [2:0] pq_count = u_fetch.u_pickq.fifo_count_q;
-  wire [1:0] pd_rd    = u_fetch.u_pickd.fifo_rd_ptr;
-  wire [2:0] pd_count = u_fetch.u_pickd.fifo_count_q;
+  wire [1:0] pd_rd    = u_fetch.u_row.u_pickd.fifo_rd_ptr;
+  wire [2:0] pd_count = u_fetch.u_row.u_pickd.fifo_count_q;
   wire       c1_pick   = u_fetch.fetch_c1_pick_q;
   wire       c1_create = u_fetch.fetch_c1_create_q;
   wire [5:0] c1_qid    = u_fetch.fetch_c1_qid_q;
@@ -445,7 +445,7 @@ module csh_fetch_formal (
   always_comb begin
     for (int k = 0; k < 4; k++) begin
       pq_entry[k] = u_fetch.u_pickq.fifo_mem[k];
-      pd_entry[k] = u_fetch.u_pickd.fifo_mem[k];
+      pd_entry[k] = u_fetch.u_row.u_pickd.fifo_mem[k];
     end
   end
 
@@ -481,7 +481,7 @@ module csh_fetch_formal (
   wire [1:0] pq_last = 2'(pq_count - 3'd1);
 
   a_pick_rd :
-  assert property (@(posedge clk) !rst_n || !u_fetch.fetch_pick_rd_q ||
+  assert property (@(posedge clk) !rst_n || !u_fetch.u_row.fetch_pick_rd_q ||
       (u_fetch.fetch_qrd_valid_q && (pq_count != 3'd0) && !pq_create[pq_last]));
 
   a_rows_owed :
@@ -491,10 +491,10 @@ module csh_fetch_formal (
   assert property (@(posedge clk) !rst_n || (32'(u_fetch.fetch_pend_q) == 32'(pq_picks) + 32'(c1_pick)));
 
   a_pickd_count :
-  assert property (@(posedge clk) !rst_n || (32'(pd_count) + 32'(u_fetch.fetch_pick_rd_q) == 32'(pq_picks)));
+  assert property (@(posedge clk) !rst_n || (32'(pd_count) + 32'(u_fetch.u_row.fetch_pick_rd_q) == 32'(pq_picks)));
 
   a_sqt_valid :
-  assert property (@(posedge clk) !rst_n || (sqt_valid_q == u_fetch.fetch_pick_rd_q));
+  assert property (@(posedge clk) !rst_n || (sqt_valid_q == u_fetch.u_row.fetch_pick_rd_q));
 
   a_c1_one :
   assert property (@(posedge clk) !rst_n || !(c1_pick && c1_create));
@@ -503,28 +503,28 @@ module csh_fetch_formal (
   assert property (@(posedge clk) !rst_n || !(c1_pick || c1_create) || ((c1_qid < 6'd4) && ready[c1_qid[1:0]]));
 
   a_hrdq_room :
-  assert property (@(posedge clk) !rst_n || (32'(u_fetch.u_hrdq.fifo_count_q) + 32'(u_fetch.fetch_pend_q) <= 6));
+  assert property (@(posedge clk) !rst_n || (32'(u_fetch.u_row.u_hrdq.fifo_count_q) + 32'(u_fetch.fetch_pend_q) <= 6));
 
   a_retire_qids :
   assert property (@(posedge clk) !rst_n ||
-      ((!u_fetch.fetch_r1_valid_q || ((u_fetch.fetch_r1_qid_q < 6'd4) && ready[u_fetch.fetch_r1_qid_q[1:0]])) &&
-       (!u_fetch.fetch_rw_valid_q || (u_fetch.fetch_rw_qid_q < 6'd4)) &&
-       (!u_fetch.fetch_iw_valid_q || (u_fetch.fetch_iw_qid_q < 6'd4))));
+      ((!u_fetch.u_row.fetch_r1_valid_q || ((u_fetch.fetch_r1_qid_q < 6'd4) && ready[u_fetch.fetch_r1_qid_q[1:0]])) &&
+       (!u_fetch.u_row.fetch_rw_valid_q || (u_fetch.u_row.fetch_rw_qid_q < 6'd4)) &&
+       (!u_fetch.u_row.fetch_iw_valid_q || (u_fetch.u_row.fetch_iw_qid_q < 6'd4))));
 
   // Writes of the last cycle, kept for the retire bypass
   a_retire_bypass :
   assert property (@(posedge clk) !rst_n ||
-      ((!u_fetch.fetch_rw_valid_q ||
-        (u_fetch.fetch_rw_retired_q == ref_retired[u_fetch.fetch_rw_qid_q[1:0]*CNT_W+:CNT_W])) &&
-       (!u_fetch.fetch_iw_valid_q ||
-        (u_fetch.fetch_iw_issued_q == ref_issued[u_fetch.fetch_iw_qid_q[1:0]*CNT_W+:CNT_W]))));
+      ((!u_fetch.u_row.fetch_rw_valid_q ||
+        (u_fetch.u_row.fetch_rw_retired_q == ref_retired[u_fetch.u_row.fetch_rw_qid_q[1:0]*CNT_W+:CNT_W])) &&
+       (!u_fetch.u_row.fetch_iw_valid_q ||
+        (u_fetch.u_row.fetch_iw_issued_q == ref_issued[u_fetch.u_row.fetch_iw_qid_q[1:0]*CNT_W+:CNT_W]))));
 
   a_retire_read :
-  assert property (@(posedge clk) !rst_n || !u_fetch.fetch_r1_valid_q ||
-      (((u_fetch.fetch_rw_valid_q && (u_fetch.fetch_rw_qid_q == u_fetch.fetch_r1_qid_q)) ||
-        (u_fetch.u_retired_ram.rdata_q == ref_retired[u_fetch.fetch_r1_qid_q[1:0]*CNT_W+:CNT_W])) &&
-       ((u_fetch.fetch_iw_valid_q && (u_fetch.fetch_iw_qid_q == u_fetch.fetch_r1_qid_q)) ||
-        (u_fetch.u_issued_ram.rdata_q == ref_issued[u_fetch.fetch_r1_qid_q[1:0]*CNT_W+:CNT_W]))));
+  assert property (@(posedge clk) !rst_n || !u_fetch.u_row.fetch_r1_valid_q ||
+      (((u_fetch.u_row.fetch_rw_valid_q && (u_fetch.u_row.fetch_rw_qid_q == u_fetch.fetch_r1_qid_q)) ||
+        (u_fetch.u_row.u_retired_ram.rdata_q == ref_retired[u_fetch.fetch_r1_qid_q[1:0]*CNT_W+:CNT_W])) &&
+       ((u_fetch.u_row.fetch_iw_valid_q && (u_fetch.u_row.fetch_iw_qid_q == u_fetch.fetch_r1_qid_q)) ||
+        (u_fetch.u_row.u_issued_ram.rdata_q == ref_issued[u_fetch.fetch_r1_qid_q[1:0]*CNT_W+:CNT_W]))));
 
   // ----------------------------------------------------------------------------
   // Staging ring
@@ -635,14 +635,14 @@ module csh_fetch_formal (
   // ----------------------------------------------------------------------------
   // The reads in the issue FIFO cover consecutive ring slots up to the ring
   // tail, and none of those slots is owed or landed yet.
-  wire [2:0] hq_rd    = u_fetch.u_hrdq.fifo_rd_ptr;
-  wire [2:0] hq_count = u_fetch.u_hrdq.fifo_count_q;
+  wire [2:0] hq_rd    = u_fetch.u_row.u_hrdq.fifo_rd_ptr;
+  wire [2:0] hq_count = u_fetch.u_row.u_hrdq.fifo_count_q;
 
   logic [78:0] hq_entry [6];
 
   always_comb begin
     for (int k = 0; k < 6; k++) begin
-      hq_entry[k] = u_fetch.u_hrdq.fifo_mem[k];
+      hq_entry[k] = u_fetch.u_row.u_hrdq.fifo_mem[k];
     end
   end
 
@@ -711,7 +711,7 @@ module csh_fetch_formal (
       wire [QPTR_W-1:0] ptr       = ref_row[gq*ROW_W+:QPTR_W];
       wire [CNT_W-1:0]  issued    = ref_issued[gq*CNT_W+:CNT_W];
       wire [CNT_W-1:0]  retired   = ref_retired[gq*CNT_W+:CNT_W];
-      wire              in_r1     = u_fetch.fetch_r1_valid_q && (u_fetch.fetch_r1_qid_q == 6'(gq));
+      wire              in_r1     = u_fetch.u_row.fetch_r1_valid_q && (u_fetch.fetch_r1_qid_q == 6'(gq));
       wire              in_cmd    = out_valid && (u_fetch.u_ring.ring_out_sqid_q == 6'(gq));
       wire [3:0]        held      = held_q[gq*4+:4];
       wire [3:0]        in_ring   = ring_count[gq*4+:4];
@@ -735,9 +735,9 @@ module csh_fetch_formal (
 
       a_rows_match :
       assert property (@(posedge clk) !rst_n || !ready[gq] ||
-          ((u_fetch.u_row_ram.mem_q[gq*ROW_W+:ROW_W] == ref_row[gq*ROW_W+:ROW_W]) &&
-           (u_fetch.u_retired_ram.mem_q[gq*CNT_W+:CNT_W] == retired) &&
-           (u_fetch.u_issued_ram.mem_q[gq*CNT_W+:CNT_W] == issued)));
+          ((u_fetch.u_row.u_row_ram.mem_q[gq*ROW_W+:ROW_W] == ref_row[gq*ROW_W+:ROW_W]) &&
+           (u_fetch.u_row.u_retired_ram.mem_q[gq*CNT_W+:CNT_W] == retired) &&
+           (u_fetch.u_row.u_issued_ram.mem_q[gq*CNT_W+:CNT_W] == issued)));
 
       a_busy_ops :
       assert property (@(posedge clk) !rst_n || ((busy[gq] == (ops != 3'd0)) && (ops <= 3'd1)));
@@ -797,7 +797,7 @@ module csh_fetch_formal (
         wire [2:0]  rank  = pq_rank[gi*3+:3];
         wire [32:0] pd    = pd_entry[2'(pd_rd + rank[1:0])];
         wire        mine  = pq_valid[gi] && !pq_create[gi] && (pq_qid[gi*6+:6] == 6'(gq));
-        wire [22:0] rdata = u_fetch.u_row_ram.rdata_q;
+        wire [22:0] rdata = u_fetch.u_row.u_row_ram.rdata_q;
 
         a_pick_live :
         assert property (@(posedge clk) !rst_n || !mine || live);
@@ -808,7 +808,7 @@ module csh_fetch_formal (
 
         a_pick_reading :
         assert property (@(posedge clk) !rst_n || !mine || (rank != 3'(pd_count)) ||
-            (u_fetch.fetch_pick_rd_q && (last_pick_qid == 6'(gq)) && (rdata[11:0] == ptr) &&
+            (u_fetch.u_row.fetch_pick_rd_q && (last_pick_qid == 6'(gq)) && (rdata[11:0] == ptr) &&
              (rdata[22:14] == ref_row[gq*ROW_W+14+:CNT_W])));
 
         a_pick_tail :
@@ -820,10 +820,10 @@ module csh_fetch_formal (
       // C2 holds the row fields of its SQ
       a_c2_fields :
       assert property (@(posedge clk) !rst_n || !(c1_pick && (c1_qid == 6'(gq))) ||
-          (live && (u_fetch.fetch_c1_size_q == size) &&
-           (u_fetch.fetch_c1_to_wrap_q == {1'b0, size} + 13'd1 - {1'b0, u_fetch.fetch_c1_ptr_q}) &&
-           (u_fetch.fetch_c1_diff_q == {1'b0, seen} - {1'b0, u_fetch.fetch_c1_ptr_q}) &&
-           (u_fetch.fetch_c1_diff_wrap_q == u_fetch.fetch_c1_diff_q + {1'b0, size} + 13'd1)));
+          (live && (u_fetch.u_row.fetch_c1_size_q == size) &&
+           (u_fetch.u_row.fetch_c1_to_wrap_q == {1'b0, size} + 13'd1 - {1'b0, u_fetch.fetch_c1_ptr_q}) &&
+           (u_fetch.u_row.fetch_c1_diff_q == {1'b0, seen} - {1'b0, u_fetch.fetch_c1_ptr_q}) &&
+           (u_fetch.u_row.fetch_c1_diff_wrap_q == u_fetch.u_row.fetch_c1_diff_q + {1'b0, size} + 13'd1)));
 
       a_held_max :
       assert property (@(posedge clk) !rst_n || (held <= 4'(NCTX)));

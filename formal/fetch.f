@@ -7,6 +7,7 @@ csh_ffs.v
 csh_rr_arb.v
 csh_fetch_arb.v
 csh_fetch_ring.v
+csh_fetch_row.v
 csh_fetch.v
 csh_formal_ram_sp.v
 csh_formal_ram_1r1w.v

@@ -74,6 +74,7 @@ rtl/common/csh_ffs.v
 rtl/common/csh_rr_arb.v
 rtl/fetch/csh_fetch_arb.v
 rtl/fetch/csh_fetch_ring.v
+rtl/fetch/csh_fetch_row.v
 rtl/fetch/csh_fetch.v
 formal/csh_formal_ram_sp.v
 formal/csh_formal_ram_1r1w.v
