@@ -238,6 +238,11 @@ mutant. Rows m33 and m34 add two ``csh_cpl`` builds to every CI run of
 ``make mutants``. The eqy proof of m05 took 12 minutes of wall time with two
 jobs on the same machine, for 3.5 minutes of processor time.
 
+When the row pipeline of ``csh_fetch`` was moved into ``csh_fetch_row``,
+the line of m31 moved with it. ``relines`` follows a line only within its own
+file, so the file of the row was changed by hand and ``relines`` then set its
+line.
+
 The rows are listed in the following table.
 
 =====  ======  =======  ===========  ======================  =======
