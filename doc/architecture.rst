@@ -286,13 +286,18 @@ the status. The list link of each context sits in its own 256 x 8 RAM,
 because a link is written to the tail record while the new record is
 written, and the record macro has no write mask.
 
+The attribute row that ``csh_qctx`` returns after Create CQ is registered
+before it is written to the attribute copy, so the write enable, address
+and data of the RAM come from flops. The CQ becomes known with that write, one cycle after the row
+lands, and no post or doorbell reads the copy before then.
+
 The per-queue flops are the list valid, busy, wait and set-up done bits of
 each SQ and the busy, parked and fresh bits of each CQ. A busy bit is set at
 issue (SQ) or in S1 (CQ) and cleared when S2 writes the row, so a second
 operation on the same row is stalled, never bypassed. A post whose CQ is
 busy, parked or not yet known leaves the pipeline in S1 and sets the wait
 bit of its SQ. Every CQ release (a posted entry, a doorbell, an attribute
-row landing, a queue event) clears all wait bits, and a clear wins over a
+row landing or its write to the copy, a queue event) clears all wait bits, and a clear wins over a
 set in the same cycle, so no wake-up is lost. A doorbell is not taken while
 its CQ is busy or a post is in S1, and no post issues while a doorbell
 waits. A doorbell is therefore never applied beside a post that has read

@@ -309,7 +309,8 @@ Induction closes with lemmas that are asserted and proved with the
 properties. The ``a_lemma_*`` lemmas in ``csh_cpl_formal.sv`` tie the rows
 of the CQ, SQ
 and attribute RAM models to the reference whenever no operation holds them,
-keep the pending attribute read away from a valid copy, and give the
+keep the pending attribute read away from a valid copy, tie the registered
+attribute write to the reference row, and give the
 contents of each pipeline stage. The ``a_rec_lemma_*`` lemmas, read only by
 the record induction tasks described below, number the records of each SQ
 list in a shadow of the wrapper and tie the record RAM, the link RAM, the list

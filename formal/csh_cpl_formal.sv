@@ -263,6 +263,19 @@ module csh_cpl_formal #(
   a_lemma_attr_pend :
   assert property (@(posedge clk) !rst_n || ((u_cpl.u_attr.cpl_attr_pend_q & u_cpl.cpl_attr_ok) == '0));
 
+  // The registered attribute write follows its landing with no read running,
+  // and a write that sets the valid bit carries the reference row
+  wire [1:0] attr_waddr = u_cpl.u_attr.cpl_attr_waddr_q[1:0];
+
+  a_lemma_attr_write :
+  assert property (@(posedge clk) !rst_n ||
+      ((!u_cpl.u_attr.cpl_attr_wen_q || !(u_cpl.u_attr.cpl_arq_valid_q || u_cpl.u_attr.cpl_arq_wait_q)) &&
+       (!u_cpl.u_attr.cpl_attr_set_q ||
+        (u_cpl.u_attr.cpl_attr_wen_q && (u_cpl.u_attr.cpl_attr_waddr_q < NQ) &&
+         !u_cpl.u_attr.cpl_attr_pend_q[attr_waddr] && u_cpl.u_csh_cpl_props.cq_known_q[attr_waddr] &&
+         (u_cpl.u_attr.cpl_attr_wdata_q[52+:QPTR_W] == u_cpl.u_csh_cpl_props.cq_size_q[attr_waddr*QPTR_W+:QPTR_W]) &&
+         (u_cpl.u_attr.cpl_attr_wdata_q[0+:52] == u_cpl.u_csh_cpl_props.cq_base_q[attr_waddr*52+:52])))));
+
   a_lemma_ids :
   assert property (@(posedge clk) !rst_n ||
       ((u_cpl.u_attr.cpl_arq_qid_q < NQ) && (u_cpl.u_attr.cpl_setup_qid_q < NQ) && (u_cpl.cpl_sq_s1 < NQ) &&

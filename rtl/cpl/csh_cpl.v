@@ -168,6 +168,7 @@ module csh_cpl #(
   // CQ attribute copy and SQ set-up reads
   // ----------------------------------------------------------------------------
   wire [    NUM_QUEUES-1:0] cpl_attr_ok;
+  wire                      cpl_attr_wake;
   wire [    NUM_QUEUES-1:0] cpl_sq_setup;
   wire                      cpl_attr_ren;
   wire [     CSH_QID_W-1:0] cpl_attr_raddr;
@@ -195,6 +196,7 @@ module csh_cpl #(
     .cpl_attr_raddr   (cpl_attr_raddr),
     .cpl_attr_rdata   (cpl_attr_rdata),
     .cpl_attr_ok      (cpl_attr_ok),
+    .cpl_attr_wake    (cpl_attr_wake),
     .cpl_sq_setup     (cpl_sq_setup),
     .cpl_setup_valid  (cpl_setup_valid),
     .cpl_setup_qid    (cpl_setup_qid),
@@ -686,7 +688,7 @@ module csh_cpl #(
   // ----------------------------------------------------------------------------
   // Any CQ that frees up or wakes clears every wait bit, and a clear wins over
   // a wait set in the same cycle, so no wake is lost.
-  wire cpl_wake = (cpl_commit_s2 && !cpl_impl_s2) || cpl_db_s2 || qctx_cpl_rd_valid || qctx_evt_valid;
+  wire cpl_wake = (cpl_commit_s2 && !cpl_impl_s2) || cpl_db_s2 || qctx_cpl_rd_valid || cpl_attr_wake || qctx_evt_valid;
 
   genvar g;
   generate

@@ -17,6 +17,7 @@ module csh_cpl_attr (
   cpl_attr_raddr,
   cpl_attr_rdata,
   cpl_attr_ok,
+  cpl_attr_wake,
   cpl_sq_setup,
   cpl_setup_valid,
   cpl_setup_qid,
@@ -50,6 +51,7 @@ module csh_cpl_attr (
   input wire [CSH_QID_W-1:0] cpl_attr_raddr;
   output wire [CSH_CPL_ATTR_W-1:0] cpl_attr_rdata;
   output wire [NUM_QUEUES-1:0] cpl_attr_ok;
+  output wire cpl_attr_wake;
   output wire [NUM_QUEUES-1:0] cpl_sq_setup;
   output wire cpl_setup_valid;
   output wire [CSH_QID_W-1:0] cpl_setup_qid;
@@ -57,18 +59,22 @@ module csh_cpl_attr (
   output wire [CSH_QPTR_W-1:0] cpl_setup_size;
   input wire cpl_setup_take;
 
-  reg                  cpl_run_q;
-  reg [NUM_QUEUES-1:0] cpl_attr_pend_q;
-  reg [NUM_QUEUES-1:0] cpl_sq_pend_q;
-  reg [NUM_QUEUES-1:0] cpl_attr_ok_q;
-  reg                  cpl_arq_valid_q;
-  reg                  cpl_arq_wait_q;
-  reg                  cpl_arq_sq_q;
-  reg [ CSH_QID_W-1:0] cpl_arq_qid_q;
-  reg                  cpl_setup_valid_q;
-  reg [ CSH_QID_W-1:0] cpl_setup_qid_q;
-  reg [ CSH_QID_W-1:0] cpl_setup_cqid_q;
-  reg [CSH_QPTR_W-1:0] cpl_setup_size_q;
+  reg                      cpl_run_q;
+  reg [    NUM_QUEUES-1:0] cpl_attr_pend_q;
+  reg [    NUM_QUEUES-1:0] cpl_sq_pend_q;
+  reg [    NUM_QUEUES-1:0] cpl_attr_ok_q;
+  reg                      cpl_arq_valid_q;
+  reg                      cpl_arq_wait_q;
+  reg                      cpl_arq_sq_q;
+  reg [     CSH_QID_W-1:0] cpl_arq_qid_q;
+  reg                      cpl_setup_valid_q;
+  reg [     CSH_QID_W-1:0] cpl_setup_qid_q;
+  reg [     CSH_QID_W-1:0] cpl_setup_cqid_q;
+  reg [    CSH_QPTR_W-1:0] cpl_setup_size_q;
+  reg                      cpl_attr_wen_q;
+  reg [     CSH_QID_W-1:0] cpl_attr_waddr_q;
+  reg [CSH_CPL_ATTR_W-1:0] cpl_attr_wdata_q;
+  reg                      cpl_attr_set_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -147,10 +153,18 @@ module csh_cpl_attr (
   wire cpl_attr_land = qctx_cpl_rd_valid && cpl_arq_wait_q && !cpl_arq_sq_q;
   wire cpl_sq_land = qctx_cpl_rd_valid && cpl_arq_wait_q && cpl_arq_sq_q;
 
+  wire [NUM_QUEUES-1:0] cpl_attr_clear;
+
+  // An event that clears the CQ in the landing cycle also cancels the valid
+  // bit that the registered write would set.
+  wire cpl_attr_take = cpl_attr_land && !cpl_attr_pend_q[cpl_arq_qid_q] && !cpl_attr_clear[cpl_arq_qid_q];
+
   genvar q;
   generate
     for (q = 0; q < NUM_QUEUES; q = q + 1) begin : g_cq
       wire cpl_evt_hit = (qctx_evt_qid == q);
+
+      assign cpl_attr_clear[q] = (cpl_evt_create || cpl_evt_drop) && (cpl_evt_hit || (qctx_evt_op == CSH_QOP_INVALIDATE));
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -170,9 +184,9 @@ module csh_cpl_attr (
             cpl_sq_pend_q[q] <= 1'b0;
           end
 
-          if ((cpl_evt_create || cpl_evt_drop) && (cpl_evt_hit || (qctx_evt_op == CSH_QOP_INVALIDATE))) begin
+          if (cpl_attr_clear[q]) begin
             cpl_attr_ok_q[q] <= 1'b0;
-          end else if (cpl_attr_land && (cpl_arq_qid_q == q) && !cpl_attr_pend_q[q]) begin
+          end else if (cpl_attr_set_q && (cpl_attr_waddr_q == q)) begin
             cpl_attr_ok_q[q] <= 1'b1;
           end
         end
@@ -218,11 +232,33 @@ module csh_cpl_attr (
   // ----------------------------------------------------------------------------
   // Attribute copy
   // ----------------------------------------------------------------------------
+  // The landing row is registered ahead of the RAM, so the path from the port
+  // ends in a flop (hold at the fast corner). The valid bit of the CQ is set
+  // with the write a cycle later, so no read sees the old row, and the wait
+  // bits are cleared again in the write cycle.
   wire [CSH_CPL_ATTR_W-1:0] cpl_attr_wdata;
 
   assign cpl_attr_wdata[CSH_CPL_ATTR_BASE_LSB+:CSH_QROW_CQ_BASE_W] =
       qctx_rd_row[CSH_QROW_CQ_BASE_LSB+:CSH_QROW_CQ_BASE_W];
   assign cpl_attr_wdata[CSH_CPL_ATTR_SIZE_LSB+:CSH_QPTR_W] = qctx_rd_row[CSH_QROW_CQ_SIZE_LSB+:CSH_QPTR_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_attr_wen_q   <= 1'b0;
+      cpl_attr_set_q   <= 1'b0;
+      cpl_attr_waddr_q <= {CSH_QID_W{1'b0}};
+      cpl_attr_wdata_q <= {CSH_CPL_ATTR_W{1'b0}};
+    end else begin
+      cpl_attr_wen_q <= cpl_attr_land;
+      cpl_attr_set_q <= cpl_attr_take;
+      if (cpl_attr_land) begin
+        cpl_attr_waddr_q <= cpl_arq_qid_q;
+        cpl_attr_wdata_q <= cpl_attr_wdata;
+      end
+    end
+  end
+
+  assign cpl_attr_wake = cpl_attr_set_q;
 
   csh_ram_1r1w #(
     .DEPTH(NUM_QUEUES),
@@ -233,9 +269,9 @@ module csh_cpl_attr (
     .ram_ren  (cpl_attr_ren),
     .ram_raddr(cpl_attr_raddr[ATTR_AW-1:0]),
     .ram_rdata(cpl_attr_rdata),
-    .ram_wen  (cpl_attr_land),
-    .ram_waddr(cpl_arq_qid_q[ATTR_AW-1:0]),
-    .ram_wdata(cpl_attr_wdata),
+    .ram_wen  (cpl_attr_wen_q),
+    .ram_waddr(cpl_attr_waddr_q[ATTR_AW-1:0]),
+    .ram_wdata(cpl_attr_wdata_q),
     .ram_wmask({CSH_CPL_ATTR_W{1'b1}})
   );
 
