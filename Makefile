@@ -198,9 +198,10 @@ synth:
 # ----------------------------------------------------------------------------
 # The full block is about 140,000 cells, more than one flow run fits in the
 # memory of the machines here, so each unit is laid out alone from the same
-# config and SDC. csh_dma is laid out as its read and write movers.
+# config and SDC. csh_dma is laid out as its read and write movers and the
+# return and error arbiters between them (csh_dma_ret).
 PNR_UNITS ?= csh_regs csh_qctx csh_fetch csh_cmd csh_prp csh_dma_rd csh_dma_wr \
-             csh_be csh_cpl csh_irq csh_fw
+             csh_dma_ret csh_be csh_cpl csh_irq csh_fw
 PNR_WORK  := $(abspath $(BUILD)/pnr)
 PNR_FLOW   = TMPDIR=/tmp NUM_CORES=$(NPROC) $(MAKE) --no-print-directory \
   -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(PNR_WORK)/$(1) PNR_UNIT=$(1)

@@ -56,8 +56,8 @@ Cover points  ``user``    Every ``cover property`` in the checkers under      10
 ============  ==========  ==================================================  ======
 
 Line points are blocks, not source lines, so a file of continuous
-assignments and instances only (``csh_nvme.v``, ``csh_dma_rd.v``,
-``csh_fw.v`` and the macro wrappers) has no point. The cover point target is
+assignments and instances only (``csh_nvme.v``, ``csh_dma.v``,
+``csh_dma_rd.v``, ``csh_fw.v`` and the macro wrappers) has no point. The cover point target is
 every cover point of the test plan, which lives in the checkers. Every
 ``cover property`` must carry a label, by which it is counted, and a cover
 statement of a checker that no testbench binds counts as unhit.

@@ -85,7 +85,7 @@ asks for a data line.
 
 The catching test is set from the file the line is in. It is a unit test
 of that unit's testbench, or the top-level test ``read_many`` for
-``csh_dma.v``, which no unit testbench covers. Five rows were moved to
+``csh_dma.v`` and ``csh_dma_ret.v``, which no unit testbench covers. Five rows were moved to
 another test after the draw, as given in the following table.
 
 =====  ========================  ======================  ==================================================
@@ -151,7 +151,10 @@ row's line but is found on exactly one other line of the file, the run
 mutates that line and notes the move in the result. The table is brought up
 to date by ``scripts/mutants.py relines``. A row whose old text is gone, or
 is found on more than one line, is reported and left in the table. It is
-removed only by ``relines --drop-gone``.
+removed only by ``relines --drop-gone``. ``relines`` searches only the row's
+own file, so a line that moves to another file has the file and line fields
+of its row edited by hand. This was done for m19 when the error arbiter of
+``csh_dma.v`` moved, with the same text, into ``csh_dma_ret.v``.
 
 5 Results
 =========
