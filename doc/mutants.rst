@@ -154,7 +154,8 @@ is found on more than one line, is reported and left in the table. It is
 removed only by ``relines --drop-gone``. ``relines`` searches only the row's
 own file, so a line that moves to another file has the file and line fields
 of its row edited by hand. This was done for m19 when the error arbiter of
-``csh_dma.v`` moved, with the same text, into ``csh_dma_ret.v``.
+``csh_dma.v`` moved, with the same text, into ``csh_dma_ret.v``, and for m31
+when the row pipeline of ``csh_fetch.v`` moved into ``csh_fetch_row.v``.
 
 5 Results
 =========
@@ -240,11 +241,6 @@ for m19 about 30 minutes, once for the unchanged copy and once for the
 mutant. Rows m33 and m34 add two ``csh_cpl`` builds to every CI run of
 ``make mutants``. The eqy proof of m05 took 12 minutes of wall time with two
 jobs on the same machine, for 3.5 minutes of processor time.
-
-When the row pipeline of ``csh_fetch`` was moved into ``csh_fetch_row``,
-the line of m31 moved with it. ``relines`` follows a line only within its own
-file, so the file of the row was changed by hand and ``relines`` then set its
-line.
 
 The rows are listed in the following table.
 
