@@ -219,17 +219,23 @@ itself with the initial values seeded by the test seed. The check fails when
 either run fails, when a PORTLOG line is missing, or when the two lines
 differ in hash or cycle count. The logs are kept in ``build/initval``.
 
-The results of ``make test-init`` on this revision, run alone, are given in
-the following table.
+The results of ``make test-init`` on this revision are given in the
+following table.
 
 ==============  ====  ================  =======  ==========
 Test            Seed  Hash              Cycles   Result
 ==============  ====  ================  =======  ==========
 read_one        1     22634a7e7c34fc53  1,541    Same
-write_basic     47    f9c4aa6f328672b6  95,297   Same
-perf_rand_read  43    e1ca9043fe565df2  442,499  Same
-random_mixed    1     1926913ff2733765  58,276   Same
+write_basic     47    aa2564f46a1735dc  95,229   Same
+perf_rand_read  43    f000d135cae9ac9d  442,503  Same
+random_mixed    1     54d5495120f3a17c  42,958   Same
 ==============  ====  ================  =======  ==========
+
+Run alone with ``NPROC=1``, the target took 13.5 minutes, most of it in the
+two testbench builds. With the logs of ``make test`` in place it ran only the
+four second runs and took 1.7 minutes, of which perf_rand_read took about
+one minute. On the shared machine, write_basic took 10.2 seconds before the
+monitor was added and between 9.6 and 15.6 seconds in five runs with it.
 
 The first version of the monitor also folded the bytes under a low strobe,
 and random_mixed then gave a different hash for the same cycle count with

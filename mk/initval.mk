@@ -43,7 +43,7 @@ define initval_compare
 	  first=$$(grep -s -m1 "^PORTLOG " $(2)/$$test.log || true); \
 	  second=$$(grep -s -m1 "^PORTLOG " $(3)/$$test.log || true); \
 	  if ! grep -qsx "TEST PASSED" $(2)/$$test.log || ! grep -qsx "TEST PASSED" $(3)/$$test.log; then \
-	    echo "ERROR $(4): $$test did not pass in $(2) and $(3)"; status=1; \
+	    echo "ERROR $(4): $$test did not pass in both runs, see $(2) and $(3)"; status=1; \
 	  elif test -z "$$first" -o "$$first" != "$$second"; then \
 	    echo "ERROR $(4): $$test port logs differ, '$$first' in $(2), '$$second' in $(3)"; status=1; \
 	  else \
