@@ -197,13 +197,13 @@ valid, ready and interrupt output of every port. Each output that is unknown
 is named with the number of cycles and the first cycle in which it was.
 
 The results on the netlist of this revision are given in the following
-table. Run times are for the simulation alone. The build took 13 minutes
+table. Run times are for the simulation alone. The build took 16 minutes
 in Verilator here, and the Icarus build of gl-reset takes about 2 minutes.
 
 ==========  ===============  =========================================  =======
 Target      Test             Result                                     Run (s)
 ==========  ===============  =========================================  =======
-gl-test     read_one         PASSED, 656 cycles, 4,096 host bytes       0.3
+gl-test     read_one         PASSED, 656 cycles, 4,096 host bytes       0.5
                              checked, PORTLOG 22634a7e7c34fc53 cycles
                              1541 as on the RTL
 gl-test     write_basic      PASSED, 94,343 cycles, 28 completions,     20.1
@@ -223,15 +223,16 @@ testbench in two ways. First, the RAM models drew the read data of a write
 cycle from ``$urandom``, the sequence that the testbench models draw their
 latencies and choices from. The flop shape of ``csh_ram_sp`` does so only in
 simulation of the RTL, because it is plain flops in the netlist, so the RTL
-run drew more values and the host memory got other read latencies. The
+run drew more values and the testbench models got other latencies and
+choices. The
 models now have a generator of their own (doc/coverage.rst, section 6).
 Second, with that fixed, the netlist run of write_basic still parted from
 the RTL run at cycle 18,465, where the host memory returned a read beat of
 ID 14 on the netlist and of ID 15 on the RTL. The host memory and the
 back-end model both drew from ``$urandom`` in the same time steps, and
 Verilator ran them in a different order in the two builds. Each model now
-draws from a stream of its own. Neither fix changes the design, and the
-netlist synthesized after them is identical to the one before.
+draws from a stream of its own. Neither fix changes the design, and a netlist
+synthesized after them was identical to the one before.
 
 6 Paths between units
 =====================

@@ -90,8 +90,8 @@ Icarus Verilog. None of these is part of CI.
 | pnr        | Layout of each unit through the OpenROAD flow, then `pnr-report` (outside CI) |
 | regress    | A random test (`REGRESS_TEST`, `random_mixed` by default) on `SEEDS` further seeds from `SEED0`, each failing seed listed (outside CI) |
 
-At gate level the reference model and the port checkers bound on `csh_nvme`
-(dv/tb/csh_tb_binds.sv) still run. The unit checkers and the checkers of the
+At gate level the reference model, the port checkers and the port log bound
+on `csh_nvme` (dv/tb/csh_tb_binds.sv) still run. The unit checkers and the checkers of the
 common blocks do not, because they bind into RTL hierarchy that synthesis
 flattens, so `make gl-test` builds from its own file list, dv/gl/gl.f.
 Section 5 of doc/synthesis.rst describes both gate-level targets and their
