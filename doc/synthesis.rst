@@ -214,7 +214,8 @@ gl-reset    csh_gl_reset_tb  PASSED, 22 of 22 outputs known in all      n/a
                              500 cycles
 ==========  ===============  =========================================  =======
 
-Both netlist runs give the same PORTLOG line as the RTL runs.
+Both netlist runs give the same PORTLOG line as the RTL runs. The netlist
+is that of ``make synth`` on this revision, and gl-reset was run on it too.
 
 An earlier revision reported write_basic at 94,547 cycles on the netlist
 against 94,571 on the RTL, with the same bytes checked. The RTL count did
