@@ -495,9 +495,9 @@ needs an entry of that line, or the chain pointer, fails with Data Transfer
 Error without a further read, so a chunk that waited on the read fails as
 well. Lines that were read without an error are still used.
 
-The error and abort state of a command is read once, at the tracker. A chunk
-that has passed the tracker resolves and moves its data even if an error or
-abort is recorded for the command meanwhile.
+The tracker marks a chunk as skipped when the command already has an error
+or abort recorded. A chunk that has passed the tracker is stopped by the
+recorded-error flag of section 4.2.
 
 With every ready high, a chunk entry stays in the table for seven cycles from
 its handshake on ``cmd_chunk_*`` to its output, so four entries give at most
@@ -513,6 +513,82 @@ walker waits, and on several commands being in flight, because the four
 entries can then wait on four list reads of different commands at once.
 ``perf_seq_write`` and ``perf_seq_write_shuffle`` in ``make test`` run eight
 queues of such Writes with the slots in order and shuffled.
+
+4.2 Recorded-error flags
+------------------------
+
+``csh_cmd`` keeps one flag per context in flops and drives them on
+``cmd_ctx_err`` (NUM_CTX bits). Every row write of tracker stage S2 also
+writes the flag of its context with whether the new row holds an error or
+abort status. The flag therefore rises at the end of cycle r, the cycle in
+which the first error or abort of the command is written, stays set while the
+row keeps the error, and falls when an allocation writes a fresh row without
+a check failure. A context is allocated again only after all of its chunks
+have returned, so no chunk ever sees the flag of an earlier command.
+
+The vector leaves ``csh_cmd`` straight from the flops. Each reader selects the
+bit of a context it holds with a 256-to-1 multiplexer and registers the result
+in the same cycle, so every unit boundary is crossed from flop to flop and no
+copy of the vector is kept. A reader samples the flag of a new chunk from the
+incoming context when it takes the chunk, and the flag of a held chunk in
+every later cycle. The places where the flag is read are listed in the
+following table.
+
+===========  ==============================  ================================================
+Module       Registered flag of              Action when set
+===========  ==============================  ================================================
+csh_prp      The chunk in S5, from S4 on a   The chunk leaves as skipped, without a list
+             move                            read, a wait or a list entry
+csh_prp      The list read in the request    A read not yet taken is withdrawn, and its
+             register (cookie context)       entry is offered for lookup again and leaves
+                                             through S5
+csh_dma_rd   Each of the eight read chunk    The head request of the entry in the request
+             entries                         FIFO is removed without a tag or AR
+csh_dma_wr   Each of the eight write chunk   A chunk with no segment queued yet is dropped
+             entries                         whole. A buffer burst of the entry is taken
+                                             from the burst splitter without an AR
+===========  ==============================  ================================================
+
+Every queue between the tracker and an AR port is checked at its output, where
+the AR register is loaded, so a request that waits in a queue is checked when
+it leaves, however long it waited. The count from cycle r is given in the
+following table.
+
+=========  ==============================================================
+Cycle      Event
+=========  ==============================================================
+r          Tracker S2 writes the row with the error and sets the flag flop
+r + 1      ``cmd_ctx_err`` bit set, sampled by every reader
+r + 2      Registered flags set, so no AR register load, no list fill in
+           S5, and the list request register withdraws
+r + 2      Latest first assertion of an AR loaded in cycle r + 1
+=========  ==============================================================
+
+No AR of a new burst of the command is thus first asserted at r + 3 or later,
+five cycles inside the bound that section 5.6 of the interface specification
+sets. An AR already asserted stays asserted until its handshake, and a started
+burst completes normally.
+
+A Write chunk stopped in ``csh_dma`` completes once its issued host reads have
+landed and their buffer writes have their B responses. A Read chunk stopped
+after part of its segments were queued still sends the host write bursts of
+those segments, because its AW stream does not depend on the buffer reads. A
+skipped buffer burst enters the buffer read tracker as an empty burst of its
+length, and the realigner steps through it without R data and clears the
+strobes of the bytes it stands for, as it does after a failed buffer read. The
+host bursts then complete with no data moved past the stop, and their B
+responses end the chunk as usual.
+
+A dropped chunk is returned once through the normal return path, with its own
+status (Success unless one of its started bursts failed). The tracker has the
+error recorded, so it returns the chunk to the back end with
+``be_chunk_err`` set, or to firmware with the recorded error, and counts it
+like any other return. The command therefore completes exactly once, after its
+last chunk is back. ``be_chunk_err`` is formed only in tracker S2 of a return,
+from the row after that write, and reaches ``be_chunk`` through the output
+buffer and the ``csh_be`` skid, so cycle r always lies before the first
+``be_chunk_valid`` with ``be_chunk_err`` of the command. The flags add 256 flops
+in ``csh_cmd`` and about 20 in the readers.
 
 5 Unit interfaces
 =================
@@ -549,6 +625,7 @@ Channel                     From, to         Content
 ``fw_dma_*``                fw, cmd          Firmware DMA request
 ``fw_cpl_*``                fw, cmd          Firmware completion
 ``cmd_chunk_*``             cmd, prp         Chunk to resolve
+``cmd_ctx_err``             cmd, prp/dma     Recorded-error flag per context
 ``prp_chunk_*``             prp, dma         Chunk with two host segments
 ``dma_ret_*``               dma, cmd         Finished chunk with status
 ``cmd_bechunk_*``           cmd, be          Chunk return to the back end
