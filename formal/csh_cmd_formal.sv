@@ -159,6 +159,7 @@ module csh_cmd_formal (
   wire [CSH_XFER_W-1:0]                cmd_chunk_total_len;
   wire                                 cmd_chunk_skip;
   wire                                 cmd_chunk_fw;
+  wire [NCTX-1:0]                      cmd_ctx_err;
   wire                                 dma_ret_ready;
   wire                                 cmd_bechunk_valid;
   wire [CSH_CTX_W-1:0]                 cmd_bechunk_ctx;
@@ -216,6 +217,7 @@ module csh_cmd_formal (
       .cmd_chunk_total_len (cmd_chunk_total_len),
       .cmd_chunk_skip      (cmd_chunk_skip),
       .cmd_chunk_fw        (cmd_chunk_fw),
+      .cmd_ctx_err         (cmd_ctx_err),
       .dma_ret_ready       (dma_ret_ready),
       .cmd_bechunk_valid   (cmd_bechunk_valid),
       .cmd_bechunk_ctx     (cmd_bechunk_ctx),

@@ -83,6 +83,8 @@ module csh_prp_formal (
   wire [CSH_HADDR_W-1:0]     prp_hrd_addr;
   wire [CSH_RD_BEATS_W-1:0]  prp_hrd_beats;
   wire [CSH_COOKIE_W-1:0]    prp_hrd_cookie;
+  wire                       prp_hrd_drop;
+  wire [IW-1:0]              prp_hrd_drop_index;
   wire                       prp_chunk_valid;
   wire [CSH_CTX_W-1:0]       prp_chunk_ctx;
   wire [CSH_CHUNK_W-1:0]     prp_chunk_chunk;
@@ -114,6 +116,9 @@ module csh_prp_formal (
       .prp_hrd_addr        (prp_hrd_addr),
       .prp_hrd_beats       (prp_hrd_beats),
       .prp_hrd_cookie      (prp_hrd_cookie),
+      .prp_hrd_drop        (prp_hrd_drop),
+      .prp_hrd_drop_index  (prp_hrd_drop_index),
+      .cmd_ctx_err         ({CSH_NUM_CTX{1'b0}}),
       .prp_chunk_valid     (prp_chunk_valid),
       .prp_chunk_ctx       (prp_chunk_ctx),
       .prp_chunk_chunk     (prp_chunk_chunk),

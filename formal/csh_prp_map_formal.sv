@@ -180,6 +180,7 @@ module csh_prp_map_formal (
       .cmd_chunk_total_len(cmd_chunk_total_len),
       .cmd_chunk_skip     (cmd_chunk_skip),
       .cmd_chunk_fw       (cmd_chunk_fw),
+      .cmd_ctx_err        ({NCTX{1'b0}}),
       .prp_chunk_ready    (prp_chunk_ready)
   );
 

@@ -461,6 +461,7 @@ module csh_nvme #(
   wire                                 cmd_chunk_skip;
   wire                                 cmd_chunk_fw;
   wire                                 cmd_chunk_ready;
+  wire [                  NUM_CTX-1:0] cmd_ctx_err;
   wire                                 prp_chunk_valid;
   wire [                CSH_CTX_W-1:0] prp_chunk_ctx;
   wire [              CSH_CHUNK_W-1:0] prp_chunk_chunk;
@@ -788,6 +789,7 @@ module csh_nvme #(
     .cmd_chunk_total_len(cmd_chunk_total_len),
     .cmd_chunk_skip     (cmd_chunk_skip),
     .cmd_chunk_fw       (cmd_chunk_fw),
+    .cmd_ctx_err        (cmd_ctx_err),
     .dma_ret_ready      (dma_ret_ready),
     .cmd_bechunk_valid  (cmd_bechunk_valid),
     .cmd_bechunk_ctx    (cmd_bechunk_ctx),
@@ -931,6 +933,7 @@ module csh_nvme #(
     .cmd_chunk_total_len(cmd_chunk_total_len),
     .cmd_chunk_skip     (cmd_chunk_skip),
     .cmd_chunk_fw       (cmd_chunk_fw),
+    .cmd_ctx_err        (cmd_ctx_err),
     .prp_chunk_ready    (prp_chunk_ready)
   );
 

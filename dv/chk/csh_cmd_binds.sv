@@ -128,5 +128,8 @@ bind csh_cmd csh_cmd_chk #(
     .cmd_alloc_status_s3(cmd_alloc_status_s3),
     .cmd_rec_ctx        (cmd_rec_ctx),
     .cmd_stamp_load     (u_stamp.cmd_load),
-    .cmd_stamp_load_hit (u_stamp.cmd_load_hit)
+    .cmd_stamp_load_hit (u_stamp.cmd_load_hit),
+    .cmd_ctx_err        (cmd_ctx_err),
+    .cmd_row_err_s2     (u_track.cmd_row_err_s2),
+    .cmd_ctx_s2         (u_track.cmd_ctx_s2)
 );

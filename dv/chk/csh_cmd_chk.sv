@@ -125,7 +125,10 @@ module csh_cmd_chk (
     cmd_alloc_status_s3,
     cmd_rec_ctx,
     cmd_stamp_load,
-    cmd_stamp_load_hit
+    cmd_stamp_load_hit,
+    cmd_ctx_err,
+    cmd_row_err_s2,
+    cmd_ctx_s2
 );
 
   parameter int NUM_CTX     = 256;
@@ -263,6 +266,9 @@ module csh_cmd_chk (
   input logic [CSH_CTX_W-1:0]          cmd_rec_ctx;
   input logic                          cmd_stamp_load;
   input logic                          cmd_stamp_load_hit;
+  input logic [NUM_CTX-1:0]            cmd_ctx_err;
+  input logic                          cmd_row_err_s2;
+  input logic [CSH_CTX_W-1:0]          cmd_ctx_s2;
 
   // ----------------------------------------------------------------------------
   // Handshakes
@@ -758,6 +764,60 @@ module csh_cmd_chk (
                   dma_ret_valid && dma_ret_ready && !dma_ret_fw &&
                   $past(dma_ret_valid && dma_ret_ready && !dma_ret_fw) &&
                   dma_ret_ctx == $past(dma_ret_ctx) && dma_ret_chunk < $past(dma_ret_chunk));
+
+  // ----------------------------------------------------------------------------
+  // Recorded-error flags
+  // ----------------------------------------------------------------------------
+  localparam int CTX_AW = $clog2(NUM_CTX);
+
+  logic [CTX_AW-1:0] alloc_ctx_q[3];
+  logic [2:0]        alloc_ok_q;
+
+  wire alloc_ok_s0 = cmd_alloc_valid_s3 && cmd_alloc_grant_s3 && (cmd_alloc_status_s3 == CSH_STS_SUCCESS);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_ok_q <= '0;
+    end else begin
+      alloc_ok_q <= {alloc_ok_q[1:0], alloc_ok_s0};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    alloc_ctx_q[0] <= cmd_alloc_ctx_s3[CTX_AW-1:0];
+    alloc_ctx_q[1] <= alloc_ctx_q[0];
+    alloc_ctx_q[2] <= alloc_ctx_q[1];
+  end
+
+  a_err_flag_follows_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmd_write_s2 |=> cmd_ctx_err[$past(cmd_ctx_s2[CTX_AW-1:0])] == $past(cmd_row_err_s2))
+  else $error("csh_cmd_chk: error flag of context %0d differs from its row", $past(cmd_ctx_s2));
+
+  a_err_flag_only_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ((cmd_ctx_err ^ $past(cmd_ctx_err)) &
+                    ~({{(NUM_CTX - 1) {1'b0}}, $past(cmd_write_s2)} << $past(cmd_ctx_s2[CTX_AW-1:0]))) == '0)
+  else $error("csh_cmd_chk: error flag changed without a row write of its context");
+
+  a_err_flag_clear_after_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_ok_q[2] |-> !cmd_ctx_err[alloc_ctx_q[2]])
+  else $error("csh_cmd_chk: error flag of context %0d still set after its allocation", alloc_ctx_q[2]);
+
+  // Cycle r, in which the first error is written, lies before the chunk
+  // return that carries it to the back end
+  a_bechunk_err_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmd_bechunk_valid && cmd_bechunk_err |-> cmd_ctx_err[cmd_bechunk_ctx[CTX_AW-1:0]])
+  else $error("csh_cmd_chk: chunk return of context %0d carries an error not yet flagged", cmd_bechunk_ctx);
+
+  a_skip_chunk_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmd_chunk_valid && cmd_chunk_skip |-> cmd_ctx_err[cmd_chunk_ctx[CTX_AW-1:0]])
+  else $error("csh_cmd_chk: skipped chunk of context %0d without its error flag", cmd_chunk_ctx);
+
+  c_err_flag_set :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(cmd_ctx_err[0]));
 
   c_abort_marked :
   cover property (@(posedge clk) disable iff (!rst_n)

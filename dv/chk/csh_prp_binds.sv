@@ -56,6 +56,7 @@ bind csh_prp csh_prp_chk #(
     .prp_hrd_addr        (prp_hrd_addr),
     .prp_hrd_beats       (prp_hrd_beats),
     .prp_hrd_cookie      (prp_hrd_cookie),
+    .cmd_ctx_err         (cmd_ctx_err),
     .dma_prp_rsp_valid   (dma_prp_rsp_valid),
     .dma_rsp_cookie      (dma_rsp_cookie),
     .dma_rsp_beat        (dma_rsp_beat),

@@ -62,6 +62,7 @@ module csh_prp_chk #(
     input logic [63:0]               prp_hrd_addr,
     input logic [4:0]                prp_hrd_beats,
     input logic [9:0]                prp_hrd_cookie,
+    input logic [NUM_CTX-1:0]        cmd_ctx_err,
     input logic                      dma_prp_rsp_valid,
     input logic [9:0]                dma_rsp_cookie,
     input logic [3:0]                dma_rsp_beat,
@@ -168,15 +169,28 @@ module csh_prp_chk #(
               prp_chunk_seg0_addr, prp_chunk_seg0_len, prp_chunk_seg1_addr})
   );
 
-  csh_vr_chk #(
-      .WIDTH(64 + 5 + 10)
-  ) u_hrd_vr_chk (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .valid(prp_hrd_valid),
-      .ready(prp_hrd_ready),
-      .data ({prp_hrd_addr, prp_hrd_beats, prp_hrd_cookie})
-  );
+  // A list read is a handshake that may be withdrawn, but only once the
+  // error flag of its context is set
+  wire [CTX_AW-1:0] hrd_ctx = prp_hrd_cookie[CTX_AW-1:0];
+
+  a_hrd_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(prp_hrd_valid))
+  else $error("csh_prp_chk: list read valid is X or Z");
+
+  a_hrd_held_unless_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prp_hrd_valid && !prp_hrd_ready && !cmd_ctx_err[hrd_ctx] |=> prp_hrd_valid)
+  else $error("csh_prp_chk: list read withdrawn although context %0d has no error recorded", $past(hrd_ctx));
+
+  a_hrd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prp_hrd_valid && !prp_hrd_ready |=>
+                   !prp_hrd_valid || $stable({prp_hrd_addr, prp_hrd_beats, prp_hrd_cookie}))
+  else $error("csh_prp_chk: list read changed while waiting");
+
+  a_hrd_idle_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !prp_hrd_valid)
+  else $error("csh_prp_chk: list read offered in reset");
 
   a_bedesc_mbox_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) !(prp_bedesc_valid && prp_mbox_valid))
@@ -445,6 +459,41 @@ module csh_prp_chk #(
   a_waiter_has_owner :
   assert property (@(posedge clk) disable iff (!rst_n) waiters_covered)
   else $error("csh_prp_chk: waiting entry with no fill or owner of its context to wake it");
+
+  // ----------------------------------------------------------------------------
+  // Recorded-error window
+  // ----------------------------------------------------------------------------
+  // The flag of a context is seen from cycle r + 1. A list read taken in
+  // cycle g has its AR first asserted at g + 1 at the earliest, which must lie
+  // before r + ERR_STOP.
+  localparam int ERR_STOP = 8;
+
+  logic [3:0] err_age[NUM_CTX];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CTX; c++) err_age[c] <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        err_age[c] <= !cmd_ctx_err[c] ? 4'd0 : (err_age[c] == 4'hF) ? 4'hF : err_age[c] + 4'd1;
+      end
+    end
+  end
+
+  a_hrd_in_error_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prp_hrd_valid && prp_hrd_ready && cmd_ctx_err[hrd_ctx] |->
+                   (int'(err_age[hrd_ctx]) + 2 < ERR_STOP))
+  else $error("csh_prp_chk: list read of context %0d taken %0d cycles after its error was recorded", hrd_ctx,
+              int'(err_age[hrd_ctx]) + 1);
+
+  a_skip_no_segment :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prp_chunk_valid && prp_chunk_skip |-> (prp_chunk_seg0_addr == 64'h0) && (prp_chunk_seg1_addr == 64'h0))
+  else $error("csh_prp_chk: skipped chunk carries a host segment");
+
+  c_hrd_withdrawn :
+  cover property (@(posedge clk) disable iff (!rst_n) prp_hrd_valid && !prp_hrd_ready ##1 !prp_hrd_valid);
 
   // ----------------------------------------------------------------------------
   // List reads and their responses

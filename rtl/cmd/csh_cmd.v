@@ -39,6 +39,7 @@ module csh_cmd #(
   cmd_chunk_total_len,
   cmd_chunk_skip,
   cmd_chunk_fw,
+  cmd_ctx_err,
   dma_ret_ready,
   cmd_bechunk_valid,
   cmd_bechunk_ctx,
@@ -152,6 +153,7 @@ module csh_cmd #(
   output wire [CSH_XFER_W-1:0] cmd_chunk_total_len;
   output wire cmd_chunk_skip;
   output wire cmd_chunk_fw;
+  output wire [NUM_CTX-1:0] cmd_ctx_err;
   output wire dma_ret_ready;
   output wire cmd_bechunk_valid;
   output wire [CSH_CTX_W-1:0] cmd_bechunk_ctx;
@@ -428,6 +430,7 @@ module csh_cmd #(
     .cmd_chunk_total_len       (cmd_chunk_total_len),
     .cmd_chunk_skip            (cmd_chunk_skip),
     .cmd_chunk_fw              (cmd_chunk_fw),
+    .cmd_ctx_err               (cmd_ctx_err),
     .cmd_bechunk_valid         (cmd_bechunk_valid),
     .cmd_bechunk_ready         (cmd_bechunk_ready),
     .be_tchunk_taken           (be_tchunk_taken),

@@ -74,6 +74,7 @@ module csh_cmd_track (
   cmd_chunk_total_len,
   cmd_chunk_skip,
   cmd_chunk_fw,
+  cmd_ctx_err,
   cmd_bechunk_valid,
   cmd_bechunk_ready,
   be_tchunk_taken,
@@ -202,6 +203,7 @@ module csh_cmd_track (
   output wire [CSH_XFER_W-1:0] cmd_chunk_total_len;
   output wire cmd_chunk_skip;
   output wire cmd_chunk_fw;
+  output wire [NUM_CTX-1:0] cmd_ctx_err;
   output wire cmd_bechunk_valid;
   input wire cmd_bechunk_ready;
   input wire be_tchunk_taken;
@@ -635,6 +637,25 @@ module csh_cmd_track (
     .cmd_fault_ret_owner_s2 (cmd_fault_ret_owner),
     .cmd_fault_count_s2     (cmd_fault_count)
   );
+
+  // ----------------------------------------------------------------------------
+  // Recorded-error flags
+  // ----------------------------------------------------------------------------
+  // Every row write copies whether the row holds an error, so a flag rises in
+  // the cycle the first error is written and falls on the next allocation.
+  reg  [NUM_CTX-1:0] cmd_ctx_err_q;
+
+  wire               cmd_row_err_s2 = (cmd_row_next_s2[CSH_CMD_ROW_ERR_LSB+:CSH_STATUS_W] != CSH_STS_SUCCESS);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_ctx_err_q <= {NUM_CTX{1'b0}};
+    end else if (cmd_ram_wr_s2) begin
+      cmd_ctx_err_q[cmd_ctx_s2[CTX_AW-1:0]] <= cmd_row_err_s2;
+    end
+  end
+
+  assign cmd_ctx_err = cmd_ctx_err_q;
 
   wire cmd_push_chunk_s2 = cmd_op_valid_s2 && cmd_chunk_push_s2;
   wire cmd_push_bechunk_s2 = cmd_op_valid_s2 && cmd_bechunk_push_s2;

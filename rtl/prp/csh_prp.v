@@ -69,6 +69,7 @@ module csh_prp #(
   cmd_chunk_total_len,
   cmd_chunk_skip,
   cmd_chunk_fw,
+  cmd_ctx_err,
   prp_chunk_ready
 );
 
@@ -143,6 +144,7 @@ module csh_prp #(
   input wire [CSH_XFER_W-1:0] cmd_chunk_total_len;
   input wire cmd_chunk_skip;
   input wire cmd_chunk_fw;
+  input wire [NUM_CTX-1:0] cmd_ctx_err;
   input wire prp_chunk_ready;
 
   // ----------------------------------------------------------------------------
@@ -183,6 +185,8 @@ module csh_prp #(
   wire                                      prp_eng_fill;
   wire                                      prp_eng_wait;
   wire [                 CSH_PRP_TAG_W-1:0] prp_eng_fill_tag;
+  wire                                      prp_hrd_drop;
+  wire [                            IW-1:0] prp_hrd_drop_index;
 
   wire [                     CSH_CTX_W-1:0] prp_land_ctx_s1;
   wire [                 CSH_PRP_TAG_W-1:0] prp_land_tag_s1;
@@ -447,6 +451,8 @@ module csh_prp #(
     .prp_eng_fill       (prp_eng_fill),
     .prp_eng_wait       (prp_eng_wait),
     .prp_eng_fill_tag   (prp_eng_fill_tag),
+    .prp_hrd_drop       (prp_hrd_drop),
+    .prp_hrd_drop_index (prp_hrd_drop_index),
     .prp_land_valid_s1  (prp_land_valid_s1),
     .prp_land_index_s1  (prp_land_index_s1),
     .prp_land_err_s1    (prp_land_err_s1),
@@ -461,9 +467,12 @@ module csh_prp #(
   // ----------------------------------------------------------------------------
   // Lookup pipeline
   // ----------------------------------------------------------------------------
-  csh_prp_lookup u_lookup (
+  csh_prp_lookup #(
+    .NUM_CTX(NUM_CTX)
+  ) u_lookup (
     .clk                (clk),
     .rst_n              (rst_n),
+    .cmd_ctx_err        (cmd_ctx_err),
     .prp_look_take      (prp_look_take),
     .prp_look_index     (prp_look_index),
     .prp_look_ctx       (prp_look_ctx),
@@ -499,6 +508,8 @@ module csh_prp #(
     .prp_hrd_addr       (prp_hrd_addr),
     .prp_hrd_beats      (prp_hrd_beats),
     .prp_hrd_cookie     (prp_hrd_cookie),
+    .prp_hrd_drop       (prp_hrd_drop),
+    .prp_hrd_drop_index (prp_hrd_drop_index),
     .prp_chunk_valid    (prp_chunk_valid),
     .prp_chunk_ready    (prp_chunk_ready),
     .prp_chunk_ctx      (prp_chunk_ctx),

@@ -6,6 +6,7 @@
 module csh_prp_lookup (
   clk,
   rst_n,
+  cmd_ctx_err,
   prp_look_take,
   prp_look_index,
   prp_look_ctx,
@@ -41,6 +42,8 @@ module csh_prp_lookup (
   prp_hrd_addr,
   prp_hrd_beats,
   prp_hrd_cookie,
+  prp_hrd_drop,
+  prp_hrd_drop_index,
   prp_chunk_valid,
   prp_chunk_ready,
   prp_chunk_ctx,
@@ -60,12 +63,17 @@ module csh_prp_lookup (
   `include "csh_msg.vh"
   `include "csh_nvme_defs.vh"
   `include "csh_prp_defs.vh"
+  `include "csh_clog2.vh"
+
+  parameter NUM_CTX = 256;
 
   localparam IW = CSH_PRP_PEND_W;
   localparam NS = CSH_PRP_STAGES;
+  localparam CTX_AW = csh_clog2(NUM_CTX);
 
   input wire clk;
   input wire rst_n;
+  input wire [NUM_CTX-1:0] cmd_ctx_err;
 
   input wire prp_look_take;
   input wire [IW-1:0] prp_look_index;
@@ -105,6 +113,8 @@ module csh_prp_lookup (
   output wire [CSH_HADDR_W-1:0] prp_hrd_addr;
   output wire [CSH_RD_BEATS_W-1:0] prp_hrd_beats;
   output wire [CSH_COOKIE_W-1:0] prp_hrd_cookie;
+  output wire prp_hrd_drop;
+  output wire [IW-1:0] prp_hrd_drop_index;
 
   output wire prp_chunk_valid;
   input wire prp_chunk_ready;
@@ -438,6 +448,20 @@ module csh_prp_lookup (
   end
 
   // ----------------------------------------------------------------------------
+  // S5 recorded-error flag
+  // ----------------------------------------------------------------------------
+  // Sampled from the chunk moving in, and again every cycle the chunk holds
+  reg prp_drop_s5;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prp_drop_s5 <= 1'b0;
+    end else begin
+      prp_drop_s5 <= prp_s4_move ? cmd_ctx_err[prp_ctx_s4[CTX_AW-1:0]] : cmd_ctx_err[prp_ctx_s5[CTX_AW-1:0]];
+    end
+  end
+
+  // ----------------------------------------------------------------------------
   // S5 decision
   // ----------------------------------------------------------------------------
   wire prp_need_second = (prp_need_lo_s5 && prp_lo_second_s5) || (prp_need_hi_s5 && prp_hi_second_s5);
@@ -456,7 +480,7 @@ module csh_prp_lookup (
 
   wire prp_lo_miss = prp_need_lo_s5 && !prp_lo_hit_s5;
   wire prp_hi_miss = prp_need_hi_s5 && !prp_hi_hit_s5;
-  wire prp_miss = (prp_lo_miss || prp_hi_miss) && !prp_offset_bad && !prp_host_fail;
+  wire prp_miss = (prp_lo_miss || prp_hi_miss) && !prp_offset_bad && !prp_host_fail && !prp_drop_s5;
 
   reg prp_out_valid_q;
   reg prp_hrd_valid_q;
@@ -502,16 +526,32 @@ module csh_prp_lookup (
   reg  [   CSH_HADDR_W-1:0] prp_hrd_addr_q;
   reg  [CSH_RD_BEATS_W-1:0] prp_hrd_beats_q;
   reg  [  CSH_COOKIE_W-1:0] prp_hrd_cookie_q;
+  reg                       prp_hrd_flag_q;
 
-  assign prp_eng_fill_tag = {prp_fill_list, prp_fill_line};
+  wire [     CSH_CTX_W-1:0] prp_hrd_ctx = prp_hrd_cookie_q[CSH_CTX_W-1:0];
+
+  assign prp_eng_fill_tag   = {prp_fill_list, prp_fill_line};
+
+  // A waiting read whose context has an error recorded is withdrawn without a
+  // handshake, and its entry goes back to lookup, where S5 drops the chunk
+  assign prp_hrd_drop       = prp_hrd_valid_q && prp_hrd_flag_q;
+  assign prp_hrd_drop_index = prp_hrd_cookie_q[CSH_CTX_W+:IW];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prp_hrd_valid_q <= 1'b0;
     end else if (prp_eng_fill) begin
       prp_hrd_valid_q <= 1'b1;
-    end else if (prp_hrd_ready) begin
+    end else if (prp_hrd_ready || prp_hrd_drop) begin
       prp_hrd_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prp_hrd_flag_q <= 1'b0;
+    end else begin
+      prp_hrd_flag_q <= prp_eng_fill ? cmd_ctx_err[prp_ctx_s5[CTX_AW-1:0]] : cmd_ctx_err[prp_hrd_ctx[CTX_AW-1:0]];
     end
   end
 
@@ -523,7 +563,7 @@ module csh_prp_lookup (
     end
   end
 
-  assign prp_hrd_valid  = prp_hrd_valid_q;
+  assign prp_hrd_valid  = prp_hrd_valid_q && !prp_hrd_flag_q;
   assign prp_hrd_addr   = prp_hrd_addr_q;
   assign prp_hrd_beats  = prp_hrd_beats_q;
   assign prp_hrd_cookie = prp_hrd_cookie_q;
@@ -532,9 +572,12 @@ module csh_prp_lookup (
   // Resolved chunk
   // ----------------------------------------------------------------------------
   wire prp_fail = prp_host_fail || prp_offset_bad;
-  wire prp_out_skip = prp_skip_s5 || prp_fail;
+  wire prp_out_skip = prp_skip_s5 || prp_fail || prp_drop_s5;
 
-  wire [CSH_STATUS_W-1:0] prp_out_status = prp_host_fail ? CSH_STS_DATA_XFER_ERROR :
+  // A dropped chunk carries no status of its own, because the error already
+  // recorded for the command outranks any error of the chunk
+  wire [CSH_STATUS_W-1:0] prp_out_status = prp_drop_s5    ? CSH_STS_SUCCESS :
+                                           prp_host_fail  ? CSH_STS_DATA_XFER_ERROR :
                                            prp_offset_bad ? CSH_STS_PRP_OFFSET : CSH_STS_SUCCESS;
 
   reg [CSH_CTX_W-1:0] prp_out_ctx_q;

@@ -39,6 +39,8 @@ module csh_prp_pending (
   prp_eng_fill,
   prp_eng_wait,
   prp_eng_fill_tag,
+  prp_hrd_drop,
+  prp_hrd_drop_index,
   prp_land_valid_s1,
   prp_land_index_s1,
   prp_land_err_s1,
@@ -94,6 +96,8 @@ module csh_prp_pending (
   input wire prp_eng_fill;
   input wire prp_eng_wait;
   input wire [CSH_PRP_TAG_W-1:0] prp_eng_fill_tag;
+  input wire prp_hrd_drop;
+  input wire [IW-1:0] prp_hrd_drop_index;
 
   input wire prp_land_valid_s1;
   input wire [IW-1:0] prp_land_index_s1;
@@ -240,6 +244,7 @@ module csh_prp_pending (
       wire entry_eng = (prp_eng_index == ENTRY_ID);
       wire entry_rep = (prp_rep_s1 && (prp_rep_index_s1 == ENTRY_ID)) || (prp_rep_s4 && (prp_rep_index_s4 == ENTRY_ID));
       wire entry_land = prp_land_valid_s1 && (prp_land_index_s1 == ENTRY_ID);
+      wire entry_drop = prp_hrd_drop && (prp_hrd_drop_index == ENTRY_ID);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -278,6 +283,13 @@ module csh_prp_pending (
 
           if (prp_pend_wake[entry]) begin
             prp_pend_state[entry] <= CSH_PRP_PST_LOOK;
+          end
+
+          // A withdrawn read leaves its entry as owner, so the entries that
+          // wait on it are woken when it leaves
+          if (entry_drop) begin
+            prp_pend_state[entry] <= CSH_PRP_PST_LOOK;
+            prp_pend_owner[entry] <= 1'b1;
           end
 
           if (entry_land && prp_land_err_s1) begin

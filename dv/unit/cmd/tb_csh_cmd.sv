@@ -55,6 +55,7 @@ module tb_csh_cmd;
   logic [CSH_XFER_W-1:0]                cmd_chunk_total_len;
   logic                                 cmd_chunk_skip;
   logic                                 cmd_chunk_fw;
+  logic [                  NUM_CTX-1:0] cmd_ctx_err;
   logic                                 dma_ret_ready;
   logic                                 cmd_bechunk_valid;
   logic [CSH_CTX_W-1:0]                 cmd_bechunk_ctx;
@@ -164,6 +165,7 @@ module tb_csh_cmd;
       .cmd_chunk_total_len(cmd_chunk_total_len),
       .cmd_chunk_skip     (cmd_chunk_skip),
       .cmd_chunk_fw       (cmd_chunk_fw),
+      .cmd_ctx_err        (cmd_ctx_err),
       .dma_ret_ready      (dma_ret_ready),
       .cmd_bechunk_valid  (cmd_bechunk_valid),
       .cmd_bechunk_ctx    (cmd_bechunk_ctx),

@@ -95,6 +95,7 @@ module tb_csh_prp;
   logic         cmd_chunk_skip;
   logic         cmd_chunk_fw;
   logic         prp_chunk_ready;
+  logic [NUM_CTX-1:0] cmd_ctx_err;
 
   csh_prp #(
       .NUM_QUEUES(33),
@@ -162,6 +163,7 @@ module tb_csh_prp;
       .cmd_chunk_total_len(cmd_chunk_total_len),
       .cmd_chunk_skip     (cmd_chunk_skip),
       .cmd_chunk_fw       (cmd_chunk_fw),
+      .cmd_ctx_err        (cmd_ctx_err),
       .prp_chunk_ready    (prp_chunk_ready)
   );
 
@@ -199,6 +201,7 @@ module tb_csh_prp;
   bit err_once;
   bit perf_shuffle;
   bit desc_hold;
+  int pct_flag;
 
   task automatic configure();
     num_cmds        = 400;
@@ -229,6 +232,7 @@ module tb_csh_prp;
     err_once        = 1'b0;
     perf_shuffle    = 1'b0;
     desc_hold       = 1'b0;
+    pct_flag        = 0;
 
     case (test_name)
       "prp_random": begin
@@ -381,6 +385,19 @@ module tb_csh_prp;
         max_blocks      = 64;
         desc_hold       = 1'b1;
       end
+      // Commands whose context gets an error recorded while chunks wait on
+      // list reads, some of them still in the request register
+      "prp_drop_wait": begin
+        num_cmds        = 160;
+        max_inflight    = 10;
+        max_blocks      = 256;
+        pct_skip        = 0;
+        pct_chain       = 20;
+        lat_min         = 150;
+        lat_max         = 330;
+        pct_hrd_ready   = 40;
+        pct_flag        = 50;
+      end
       default: begin
         $display("FAIL %s: unknown test", test_name);
         $finish;
@@ -439,6 +456,8 @@ module tb_csh_prp;
     int              err_line;
     int              order[$];
     bit              skip_all;
+    bit              will_flag;
+    longint          flag_at;
     logic [511:0]    sqe;
     logic [15:0]     seq;
     logic [5:0]      sqid;
@@ -528,6 +547,8 @@ module tb_csh_prp;
     c.dir      = 1'($urandom_range(1, 0));
     c.skip_all = chance(pct_skip);
     c.err_kind = ERR_NONE;
+    c.will_flag = chance(pct_flag);
+    c.flag_at   = -1;
 
     if (perf_mode) begin
       c.len = 131072;
@@ -784,6 +805,14 @@ module tb_csh_prp;
   int     held_take_count;
   int     held_out_count;
 
+  // Recorded-error flags as the walker sees them, with the cycle each was set
+  longint flag_seen[int];
+  int     drop_count;
+  int     drop_landed_count;
+  int     withdraw_count;
+  longint out_load_at;
+  bit     withdrawn[4];
+
   function automatic void fail(string why);
     if (fail_count == 0) $display("FAIL %s: %s (cycle %0d)", test_name, why, cycle);
     fail_count++;
@@ -826,6 +855,8 @@ module tb_csh_prp;
     disp_active  = 1'b0;
     chunk_active = 1'b0;
     perf_free_at = 0;
+    flag_seen.delete();
+    cmd_ctx_err  = '0;
   endtask
 
   function automatic void finish_cmd(cmd_t c);
@@ -844,6 +875,11 @@ module tb_csh_prp;
         active_ids.delete(a);
         break;
       end
+    end
+    // The context is allocated again only after this point
+    if (flag_seen.exists(c.ctx)) begin
+      flag_seen.delete(c.ctx);
+      cmd_ctx_err[c.ctx] <= 1'b0;
     end
     free_ctx.push_back(c.ctx);
     cmds.delete(c.id);
@@ -975,6 +1011,42 @@ module tb_csh_prp;
         disp_active = 1'b0;
       end
 
+      // Recorded-error flags: set a while after a list read of the command is
+      // issued or starts waiting, and checked against later reads and outputs
+      if (prp_hrd_valid) begin
+        int hrd_ctx;
+        hrd_ctx = int'(prp_hrd_cookie[7:0]);
+        if (flag_seen.exists(hrd_ctx) && (cycle >= flag_seen[hrd_ctx] + 1) && prp_hrd_ready) begin
+          fail($sformatf("list read of ctx %0d taken %0d cycles after its flag", hrd_ctx, cycle - flag_seen[hrd_ctx]));
+        end
+        foreach (cmds[id]) begin
+          if ((cmds[id].ctx == hrd_ctx) && cmds[id].will_flag && (cmds[id].flag_at < 0)) begin
+            cmds[id].flag_at = prp_hrd_ready ? cycle + longint'($urandom_range(60, 1)) : cycle;
+          end
+        end
+      end
+      foreach (cmds[id]) begin
+        if ((cmds[id].flag_at >= 0) && (cycle >= cmds[id].flag_at) && !flag_seen.exists(cmds[id].ctx)) begin
+          flag_seen[cmds[id].ctx] = cycle + 1;
+          cmd_ctx_err[cmds[id].ctx] <= 1'b1;
+        end
+      end
+      if (dut.prp_eng_out && dut.u_lookup.prp_drop_s5 && dut.prp_pend_owner_flat[dut.prp_eng_index] &&
+          !withdrawn[dut.prp_eng_index]) begin
+        drop_landed_count++;
+      end
+      if (dut.prp_eng_out) withdrawn[dut.prp_eng_index] = 1'b0;
+      if (dut.prp_hrd_drop) begin
+        withdraw_count++;
+        withdrawn[dut.prp_hrd_drop_index] = 1'b1;
+      end
+      if (prp_chunk_valid && !prp_chunk_skip && flag_seen.exists(int'(prp_chunk_ctx)) &&
+          (cycle >= flag_seen[int'(prp_chunk_ctx)] + 2) && (cycle == out_load_at + 1)) begin
+        fail($sformatf("ctx %0d chunk %0d resolved %0d cycles after its flag", prp_chunk_ctx, prp_chunk_chunk,
+                       cycle - flag_seen[int'(prp_chunk_ctx)]));
+      end
+      if (dut.prp_eng_out) out_load_at = cycle;
+
       // Resolved chunk
       if (prp_chunk_valid && prp_chunk_ready) begin
         int      key;
@@ -984,6 +1056,16 @@ module tb_csh_prp;
           fail($sformatf("unexpected chunk ctx %0d chunk %0d", prp_chunk_ctx, prp_chunk_chunk));
         end else begin
           x = expect_map[key];
+          // A flagged chunk may leave dropped, with no status or segment of its own
+          if (flag_seen.exists(int'(prp_chunk_ctx)) && prp_chunk_skip && (prp_chunk_status == STS_OK) &&
+              ((prp_chunk_seg0_addr != 64'h0) || (prp_chunk_seg1_addr != 64'h0))) begin
+            fail($sformatf("dropped ctx %0d chunk %0d carries a segment", prp_chunk_ctx, prp_chunk_chunk));
+          end
+          if (flag_seen.exists(int'(prp_chunk_ctx)) && prp_chunk_skip && (prp_chunk_status == STS_OK) && !x.skip) begin
+            drop_count++;
+            x.skip   = 1'b1;
+            x.status = STS_OK;
+          end
           if ((prp_chunk_status != x.status) || (prp_chunk_skip != x.skip) || (prp_chunk_dir != x.dir) ||
               (prp_chunk_buf_addr != x.buf_addr) || (int'(prp_chunk_nbytes) != x.nbytes) ||
               (prp_chunk_fw != x.fw)) begin
@@ -1194,6 +1276,10 @@ module tb_csh_prp;
     land_full_count   = 0;
     held_take_count   = 0;
     held_out_count    = 0;
+    drop_count        = 0;
+    drop_landed_count = 0;
+    withdraw_count    = 0;
+    out_load_at       = -10;
     clear_state();
 
     #1 rst_n = 1'b0;
@@ -1289,6 +1375,13 @@ module tb_csh_prp;
     end
     if ((fail_count == 0) && (test_name == "prp_desc_hold") && ((held_take_count == 0) || (held_out_count == 0))) begin
       fail("no chunk was taken or left while a written dispatch waited");
+    end
+    if ((fail_count == 0) && (test_name == "prp_drop_wait")) begin
+      $display("prp %s: %0d chunks dropped, %0d of them after their list read landed, %0d reads withdrawn",
+               test_name, drop_count, drop_landed_count, withdraw_count);
+      if ((drop_landed_count == 0) || (withdraw_count == 0)) begin
+        fail("no dropped chunk had its list read landed, or no waiting read was withdrawn");
+      end
     end
     if ((fail_count == 0) && (test_name == "prp_errors") &&
         ((status_count[LOOK_HOST] == 0) || (status_count[LOOK_OFFSET] == 0))) begin

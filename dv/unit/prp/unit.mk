@@ -8,7 +8,7 @@
 # ----------------------------------------------------------------------------
 PRP_TESTS := prp_random prp_chain prp_errors prp_reuse prp_skip prp_reset prp_perf prp_perf_offset \
              prp_stream prp_fill_behind prp_disp_behind prp_out_stall prp_list_err_once prp_land_race \
-             prp_desc_hold prp_perf_shuffle
+             prp_desc_hold prp_perf_shuffle prp_drop_wait
 
 UNIT_TESTS += $(PRP_TESTS)
 
