@@ -946,6 +946,7 @@ module csh_nvme #(
   ) u_dma (
     .clk                (clk),
     .rst_n              (rst_n),
+    .cmd_ctx_err        (cmd_ctx_err),
     .m_axi_host_awvalid (m_axi_host_awvalid),
     .m_axi_host_awready (m_axi_host_awready),
     .m_axi_host_awid    (m_axi_host_awid),

@@ -7,7 +7,9 @@ bind csh_dma_rd csh_dma_rd_chk #(
     .NUM_TAGS (CSH_NUM_TAGS),
     .DATA_TAGS(CSH_DATA_TAGS),
     .CHUNKS   (CSH_DMA_RD_CHUNKS),
-    .REQ_W    (CSH_DMA_RD_REQ_W)
+    .REQ_W    (CSH_DMA_RD_REQ_W),
+    .NUM_CTX  (NUM_CTX),
+    .ENTRY_LSB(CSH_DMA_RD_REQ_ENTRY_LSB)
 ) u_csh_dma_rd_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -69,6 +71,8 @@ bind csh_dma_rd csh_dma_rd_chk #(
     .chunk_req_valid(dma_rd_chunk_req_valid),
     .chunk_req_ready(dma_rd_chunk_req_ready),
     .chunk_req_data(dma_rd_chunk_req_data),
+    .cmd_ctx_err(cmd_ctx_err),
+    .chunk_ctx_flat(dma_rd_chunk_ctx_flat),
     .tag_grant_valid(dma_rd_tag_grant_valid),
     .tag_grant_entry(dma_rd_tag_grant_entry),
     .tag_busy(dma_rd_tag_busy),

@@ -7,7 +7,9 @@ module csh_dma_rd_chk #(
     parameter int NUM_TAGS  = 32,
     parameter int DATA_TAGS = 28,
     parameter int CHUNKS    = 8,
-    parameter int REQ_W     = 95
+    parameter int REQ_W     = 95,
+    parameter int NUM_CTX   = 256,
+    parameter int ENTRY_LSB = 24
 ) (
     input logic clk,
     input logic rst_n,
@@ -79,6 +81,8 @@ module csh_dma_rd_chk #(
     input logic                chunk_req_valid,
     input logic                chunk_req_ready,
     input logic [   REQ_W-1:0] chunk_req_data,
+    input logic [ NUM_CTX-1:0] cmd_ctx_err,
+    input logic [CHUNKS*8-1:0] chunk_ctx_flat,
     input logic                tag_grant_valid,
     input logic [         2:0] tag_grant_entry,
     input logic [NUM_TAGS-1:0] tag_busy,
@@ -118,15 +122,35 @@ module csh_dma_rd_chk #(
       .data ({fetch_hrd_addr, fetch_hrd_beats, fetch_hrd_cookie})
   );
 
-  csh_vr_chk #(
-      .WIDTH(64 + 5 + 10)
-  ) u_prp_vr (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .valid(prp_hrd_valid),
-      .ready(prp_hrd_ready),
-      .data ({prp_hrd_addr, prp_hrd_beats, prp_hrd_cookie})
-  );
+  // List reads and data requests may be withdrawn, but only once the error
+  // flag of their context is set
+  localparam int CTX_AW = $clog2(NUM_CTX);
+
+  wire [CTX_AW-1:0] prp_ctx = prp_hrd_cookie[CTX_AW-1:0];
+  wire [       2:0] req_entry = chunk_req_data[ENTRY_LSB+:3];
+  wire [       7:0] req_ctx8 = chunk_ctx_flat[req_entry*8+:8];
+  wire [CTX_AW-1:0] req_ctx = req_ctx8[CTX_AW-1:0];
+
+  a_prp_held_unless_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prp_hrd_valid && !prp_hrd_ready && !cmd_ctx_err[prp_ctx] |=> prp_hrd_valid)
+  else $error("csh_dma_rd_chk: list read withdrawn without an error recorded");
+
+  a_prp_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prp_hrd_valid && !prp_hrd_ready |=>
+                   !prp_hrd_valid || $stable({prp_hrd_addr, prp_hrd_beats, prp_hrd_cookie}))
+  else $error("csh_dma_rd_chk: list read changed while waiting");
+
+  a_req_held_unless_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chunk_req_valid && !chunk_req_ready && !cmd_ctx_err[req_ctx] |=> chunk_req_valid)
+  else $error("csh_dma_rd_chk: data request withdrawn without an error recorded");
+
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chunk_req_valid && !chunk_req_ready |=> !chunk_req_valid || $stable(chunk_req_data))
+  else $error("csh_dma_rd_chk: data request changed while waiting");
 
   csh_vr_chk #(
       .WIDTH(8 + 32 + 13 + 1 + 64 + 13 + 64)
@@ -196,15 +220,6 @@ module csh_dma_rd_chk #(
       .data ({m_axi_buf_wstrb, m_axi_buf_wlast})
   );
 
-  csh_vr_chk #(
-      .WIDTH(REQ_W)
-  ) u_req_vr (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .valid(chunk_req_valid),
-      .ready(chunk_req_ready),
-      .data (chunk_req_data)
-  );
 
   // ----------------------------------------------------------------------------
   // Chunk input rules
@@ -437,6 +452,53 @@ module csh_dma_rd_chk #(
                    dma_rd_idle |-> (tag_busy == '0) && !m_axi_host_arvalid && !m_axi_buf_awvalid &&
                    !m_axi_buf_wvalid && !dma_rd_ret_valid && !dma_rd_err_valid)
   else $error("csh_dma_rd_chk: idle with work outstanding");
+
+  // ----------------------------------------------------------------------------
+  // Recorded-error window
+  // ----------------------------------------------------------------------------
+  // The flag of a context is seen from cycle r + 1. The AR of a list read or
+  // data read, first asserted the cycle after its grant, must come before
+  // r + ERR_STOP.
+  localparam int ERR_STOP = 8;
+
+  logic [3:0]        err_age[NUM_CTX];
+  logic              ar_ctx_valid_q;
+  logic [CTX_AW-1:0] ar_ctx_q;
+  logic              ar_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CTX; c++) err_age[c] <= '0;
+      ar_ctx_valid_q <= 1'b0;
+      ar_ctx_q       <= '0;
+      ar_wait_q      <= 1'b0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        err_age[c] <= !cmd_ctx_err[c] ? 4'd0 : (err_age[c] == 4'hF) ? 4'hF : err_age[c] + 4'd1;
+      end
+      if (prp_hrd_valid && prp_hrd_ready) begin
+        ar_ctx_valid_q <= 1'b1;
+        ar_ctx_q       <= prp_ctx;
+      end else if (chunk_req_valid && chunk_req_ready) begin
+        ar_ctx_valid_q <= 1'b1;
+        ar_ctx_q       <= req_ctx;
+      end else if (fetch_hrd_valid && fetch_hrd_ready) begin
+        ar_ctx_valid_q <= 1'b0;
+      end
+      ar_wait_q <= m_axi_host_arvalid && !m_axi_host_arready;
+    end
+  end
+
+  wire ar_first = m_axi_host_arvalid && !ar_wait_q;
+
+  a_ar_in_error_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ar_first && ar_ctx_valid_q && cmd_ctx_err[ar_ctx_q] |-> (int'(err_age[ar_ctx_q]) + 1 < ERR_STOP))
+  else $error("csh_dma_rd_chk: AR of context %0d first asserted %0d cycles after its error was recorded",
+              ar_ctx_q, int'(err_age[ar_ctx_q]) + 1);
+
+  c_req_withdrawn :
+  cover property (@(posedge clk) disable iff (!rst_n) chunk_req_valid && !chunk_req_ready ##1 !chunk_req_valid);
 
   // ----------------------------------------------------------------------------
   // Cover points

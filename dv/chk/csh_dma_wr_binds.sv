@@ -9,7 +9,8 @@ bind csh_dma_wr csh_dma_wr_chk #(
     .RESP_DEPTH       (CSH_DMA_WR_RESP_DEPTH),
     .ERR_DEPTH      (CSH_DMA_WR_ERR_DEPTH),
     .RD_TRACK_DEPTH (CSH_DMA_WR_RD_TRACK_DEPTH),
-    .ERR_CW         ($clog2(CSH_DMA_WR_ERR_DEPTH + 1))
+    .ERR_CW         ($clog2(CSH_DMA_WR_ERR_DEPTH + 1)),
+    .NUM_CTX        (NUM_CTX)
 ) u_csh_dma_wr_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -93,5 +94,10 @@ bind csh_dma_wr csh_dma_wr_chk #(
     .realign_prime     (realign_prime),
     .realign_seg_start (realign_seg_valid && (u_align.align_consumed_q == '0) &&
                         (u_align.align_emit_q == '0)),
-    .seg_two           (u_seg.intake_has1)
+    .seg_two           (u_seg.intake_has1),
+    .cmd_ctx_err       (cmd_ctx_err),
+    .ar_load           (ar_free && ar_cand_valid && rd_track_room && !ar_cand_drop),
+    .ar_load_ctx       (chunk_ctx_q[ar_cand_entry]),
+    .ar_empty          (ar_cand_valid && ar_cand_ready && ar_cand_drop),
+    .intake_drop       (intake_drop)
 );

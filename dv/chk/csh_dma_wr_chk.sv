@@ -9,7 +9,8 @@ module csh_dma_wr_chk #(
     parameter int RESP_DEPTH   = 8,
     parameter int ERR_DEPTH  = 2,
     parameter int RD_TRACK_DEPTH = 4,
-    parameter int ERR_CW     = 2
+    parameter int ERR_CW     = 2,
+    parameter int NUM_CTX    = 256
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -95,7 +96,13 @@ module csh_dma_wr_chk #(
     input logic [       2:0] realign_shift,
     input logic              realign_prime,
     input logic              realign_seg_start,
-    input logic              seg_two
+    input logic              seg_two,
+    // Recorded-error flags
+    input logic [NUM_CTX-1:0] cmd_ctx_err,
+    input logic              ar_load,
+    input logic [       7:0] ar_load_ctx,
+    input logic              ar_empty,
+    input logic              intake_drop
 );
 
   `include "csh_dma_wr_defs.vh"
@@ -405,6 +412,40 @@ module csh_dma_wr_chk #(
   // ----------------------------------------------------------------------------
   // Cover points
   // ----------------------------------------------------------------------------
+  // ----------------------------------------------------------------------------
+  // Recorded-error window
+  // ----------------------------------------------------------------------------
+  // The flag of a context is seen from cycle r + 1. A buffer AR loaded in
+  // cycle g is first asserted at g + 1, which must lie before r + ERR_STOP.
+  localparam int ERR_STOP = 8;
+  localparam int CTX_AW = $clog2(NUM_CTX);
+
+  logic [3:0] err_age[NUM_CTX];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CTX; c++) err_age[c] <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        err_age[c] <= !cmd_ctx_err[c] ? 4'd0 : (err_age[c] == 4'hF) ? 4'hF : err_age[c] + 4'd1;
+      end
+    end
+  end
+
+  wire [CTX_AW-1:0] ar_ctx = ar_load_ctx[CTX_AW-1:0];
+
+  a_ar_in_error_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ar_load && cmd_ctx_err[ar_ctx] |-> (int'(err_age[ar_ctx]) + 2 < ERR_STOP))
+  else $error("csh_dma_wr_chk: buffer AR of context %0d loaded %0d cycles after its error was recorded", ar_ctx,
+              int'(err_age[ar_ctx]) + 1);
+
+  c_empty_burst :
+  cover property (@(posedge clk) disable iff (!rst_n) ar_empty);
+
+  c_intake_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) intake_drop);
+
   c_buf_error :
   cover property (@(posedge clk) disable iff (!rst_n) buf_err_valid);
   c_host_data_error :

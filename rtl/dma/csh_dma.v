@@ -9,6 +9,7 @@ module csh_dma #(
 ) (
   clk,
   rst_n,
+  cmd_ctx_err,
   m_axi_host_awvalid,
   m_axi_host_awready,
   m_axi_host_awid,
@@ -130,6 +131,7 @@ module csh_dma #(
 
   input wire clk;
   input wire rst_n;
+  input wire [NUM_CTX-1:0] cmd_ctx_err;
 
   output wire m_axi_host_awvalid;
   input wire m_axi_host_awready;
@@ -281,6 +283,7 @@ module csh_dma #(
   csh_dma_rd u_rd (
     .clk                   (clk),
     .rst_n                 (rst_n),
+    .cmd_ctx_err           (cmd_ctx_err),
     .m_axi_host_arvalid    (m_axi_host_arvalid),
     .m_axi_host_arready    (m_axi_host_arready),
     .m_axi_host_arid       (m_axi_host_arid),
@@ -374,6 +377,7 @@ module csh_dma #(
   csh_dma_wr u_wr (
     .clk                   (clk),
     .rst_n                 (rst_n),
+    .cmd_ctx_err           (cmd_ctx_err),
     .m_axi_host_awvalid    (m_axi_host_awvalid),
     .m_axi_host_awready    (m_axi_host_awready),
     .m_axi_host_awid       (m_axi_host_awid),

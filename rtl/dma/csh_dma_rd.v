@@ -6,6 +6,7 @@
 module csh_dma_rd (
   clk,
   rst_n,
+  cmd_ctx_err,
   m_axi_host_arvalid,
   m_axi_host_arready,
   m_axi_host_arid,
@@ -83,8 +84,11 @@ module csh_dma_rd (
   `include "csh_ram_shapes.vh"
   `include "csh_dma_rd_defs.vh"
 
+  parameter NUM_CTX = 256;
+
   input wire clk;
   input wire rst_n;
+  input wire [NUM_CTX-1:0] cmd_ctx_err;
 
   output wire m_axi_host_arvalid;
   input wire m_axi_host_arready;
@@ -203,9 +207,12 @@ module csh_dma_rd (
   // ----------------------------------------------------------------------------
   // Chunk tracker and splitter
   // ----------------------------------------------------------------------------
-  csh_dma_rd_chunk u_chunk (
+  csh_dma_rd_chunk #(
+    .NUM_CTX(NUM_CTX)
+  ) u_chunk (
     .clk                    (clk),
     .rst_n                  (rst_n),
+    .cmd_ctx_err            (cmd_ctx_err),
     .dma_rd_chunk_valid     (dma_rd_chunk_valid),
     .dma_rd_chunk_ready     (dma_rd_chunk_ready),
     .dma_rd_chunk_ctx       (dma_rd_chunk_ctx),

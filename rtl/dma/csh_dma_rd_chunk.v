@@ -6,6 +6,7 @@
 module csh_dma_rd_chunk (
   clk,
   rst_n,
+  cmd_ctx_err,
   dma_rd_chunk_valid,
   dma_rd_chunk_ready,
   dma_rd_chunk_ctx,
@@ -51,11 +52,15 @@ module csh_dma_rd_chunk (
   `include "csh_dma_rd_defs.vh"
   `include "csh_clog2.vh"
 
+  parameter NUM_CTX = 256;
+
   localparam NUM = CSH_DMA_RD_CHUNKS;
   localparam EW = CSH_DMA_RD_ENTRY_W;
+  localparam CTX_AW = csh_clog2(NUM_CTX);
 
   input wire clk;
   input wire rst_n;
+  input wire [NUM_CTX-1:0] cmd_ctx_err;
 
   input wire dma_rd_chunk_valid;
   output wire dma_rd_chunk_ready;
@@ -109,6 +114,7 @@ module csh_dma_rd_chunk (
   wire [             NUM-1:0] dma_rd_chunk_fw_vec;
   wire [ NUM*CSH_CHUNK_W-1:0] dma_rd_chunk_idx_flat;
   wire [NUM*CSH_STATUS_W-1:0] dma_rd_chunk_status_flat;
+  wire [             NUM-1:0] dma_rd_chunk_drop;
 
   wire [             NUM-1:0] dma_rd_chunk_free_vec = ~dma_rd_chunk_busy;
   wire                        dma_rd_chunk_free_any;
@@ -263,6 +269,8 @@ module csh_dma_rd_chunk (
 
   wire dma_rd_req_in_ready;
   wire [csh_clog2(CSH_DMA_RD_REQ_DEPTH+1)-1:0] dma_rd_req_count;
+  wire dma_rd_req_head_valid;
+  wire dma_rd_req_head_ready;
 
   assign dma_rd_split_take_s1 = dma_rd_split_valid_s1 && dma_rd_req_in_ready;
 
@@ -275,11 +283,28 @@ module csh_dma_rd_chunk (
     .in_valid  (dma_rd_split_valid_s1),
     .in_ready  (dma_rd_req_in_ready),
     .in_data   (dma_rd_req_in_data),
-    .out_valid (dma_rd_chunk_req_valid),
-    .out_ready (dma_rd_chunk_req_ready),
+    .out_valid (dma_rd_req_head_valid),
+    .out_ready (dma_rd_req_head_ready),
     .out_data  (dma_rd_chunk_req_data),
     .fifo_count(dma_rd_req_count)
   );
+
+  // ----------------------------------------------------------------------------
+  // Dropped requests
+  // ----------------------------------------------------------------------------
+  // A request of a chunk whose context has an error recorded leaves the queue
+  // without a tag or AR. Requests wait here for tags, so this check sits at
+  // the queue head, and the last one still ends the split.
+  wire [EW-1:0] dma_rd_req_head_entry = dma_rd_chunk_req_data[CSH_DMA_RD_REQ_ENTRY_LSB+:EW];
+  wire          dma_rd_req_head_last = dma_rd_chunk_req_data[CSH_DMA_RD_REQ_LAST_BIT];
+  wire          dma_rd_req_head_drop = dma_rd_chunk_drop[dma_rd_req_head_entry];
+  wire          dma_rd_req_discard = dma_rd_req_head_valid && dma_rd_req_head_drop;
+
+  assign dma_rd_chunk_req_valid = dma_rd_req_head_valid && !dma_rd_req_head_drop;
+  assign dma_rd_req_head_ready  = dma_rd_chunk_req_ready || dma_rd_req_discard;
+
+  // Flag of an incoming chunk, from its own context
+  wire           dma_rd_chunk_in_err = cmd_ctx_err[dma_rd_chunk_ctx[CTX_AW-1:0]];
 
   // ----------------------------------------------------------------------------
   // Completion check and return
@@ -356,6 +381,7 @@ module csh_dma_rd_chunk (
       reg [CSH_STATUS_W-1:0] dma_rd_status_q;
       reg dma_rd_fw_q;
       reg dma_rd_skip_q;
+      reg dma_rd_drop_q;
 
       wire dma_rd_take = dma_rd_chunk_take && dma_rd_chunk_free_onehot[g];
       wire dma_rd_leave = dma_rd_ret_load && dma_rd_chunk_done_onehot[g];
@@ -363,6 +389,7 @@ module csh_dma_rd_chunk (
       wire dma_rd_done = dma_rd_land_done_valid && (dma_rd_land_done_entry == ENTRY);
       wire dma_rd_beat = dma_rd_land_beat_valid && (dma_rd_land_beat_entry == ENTRY);
       wire dma_rd_bresp = dma_rd_land_bresp_valid && (dma_rd_land_bresp_entry == ENTRY);
+      wire dma_rd_discard = dma_rd_req_discard && (dma_rd_req_head_entry == ENTRY);
 
       wire [CSH_DMA_RD_BEATS_W-1:0] dma_rd_bresp_beats = dma_rd_bresp ?
         {{(CSH_DMA_RD_BEATS_W-CSH_DMA_RD_RUN_W-1){1'b0}}, dma_rd_land_bresp_beats} :
@@ -386,7 +413,7 @@ module csh_dma_rd_chunk (
             if (dma_rd_leave) begin
               dma_rd_busy_q <= 1'b0;
             end
-            if (dma_rd_grant && dma_rd_tag_grant_last) begin
+            if ((dma_rd_grant && dma_rd_tag_grant_last) || (dma_rd_discard && dma_rd_req_head_last)) begin
               dma_rd_split_done_q <= 1'b1;
             end
             if (dma_rd_land_herr_valid && (dma_rd_land_herr_entry == ENTRY)) begin
@@ -403,6 +430,15 @@ module csh_dma_rd_chunk (
         end
       end
 
+      // Recorded-error flag, sampled every cycle
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          dma_rd_drop_q <= 1'b0;
+        end else begin
+          dma_rd_drop_q <= dma_rd_take ? dma_rd_chunk_in_err : cmd_ctx_err[dma_rd_ctx_q[CTX_AW-1:0]];
+        end
+      end
+
       always @(posedge clk) begin
         if (dma_rd_take) begin
           dma_rd_ctx_q    <= dma_rd_chunk_ctx;
@@ -415,6 +451,7 @@ module csh_dma_rd_chunk (
       end
 
       assign dma_rd_chunk_busy[g] = dma_rd_busy_q;
+      assign dma_rd_chunk_drop[g] = dma_rd_busy_q && dma_rd_drop_q;
       assign dma_rd_chunk_done_vec[g] = dma_rd_busy_q && dma_rd_split_done_q &&
                                  (dma_rd_reads_q == {CSH_DMA_RD_READS_W{1'b0}}) &&
                                  (dma_rd_beats_q == {CSH_DMA_RD_BEATS_W{1'b0}});
@@ -434,6 +471,6 @@ module csh_dma_rd_chunk (
   endgenerate
 
   assign dma_rd_chunk_busy_any = (|dma_rd_chunk_busy) || dma_rd_split_active_q ||
-                                 dma_rd_split_valid_s1 || dma_rd_chunk_req_valid;
+                                 dma_rd_split_valid_s1 || dma_rd_req_head_valid;
 
 endmodule

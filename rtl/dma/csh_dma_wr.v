@@ -6,6 +6,7 @@
 module csh_dma_wr (
   clk,
   rst_n,
+  cmd_ctx_err,
   m_axi_host_awvalid,
   m_axi_host_awready,
   m_axi_host_awid,
@@ -83,15 +84,19 @@ module csh_dma_wr (
   `include "csh_dma_wr_defs.vh"
   `include "csh_clog2.vh"
 
+  parameter NUM_CTX = 256;
+
   localparam NUM = CSH_DMA_WR_CHUNKS;
   localparam EW = CSH_DMA_WR_ENTRY_W;
-  localparam AR_SEG_W = CSH_DMA_WR_BEAT_AW + CSH_DMA_WR_SEG_BEATS_W + CSH_DMA_WR_LEN_W;
+  localparam CTX_AW = csh_clog2(NUM_CTX);
+  localparam AR_SEG_W = CSH_DMA_WR_BEAT_AW + CSH_DMA_WR_SEG_BEATS_W + CSH_DMA_WR_LEN_W + EW;
   localparam AW_SEG_W = CSH_HADDR_W + CSH_CHUNK_LEN_W + CSH_DMA_WR_LEN_W + EW + 1;
   localparam REALIGN_SEG_W = EW + 1 + CSH_DMA_WR_SHIFT_W + 1 + 2 * CSH_DMA_WR_SEG_BEATS_W +
                         CSH_DMA_WR_HOST_START_W + CSH_DMA_WR_LANE_W;
 
   input wire clk;
   input wire rst_n;
+  input wire [NUM_CTX-1:0] cmd_ctx_err;
 
   output wire m_axi_host_awvalid;
   input wire m_axi_host_awready;
@@ -193,6 +198,7 @@ module csh_dma_wr (
   reg  [        NUM-1:0] chunk_host_err_q;
   reg  [        NUM-1:0] chunk_buf_err_q;
   reg  [        NUM-1:0] chunk_fw_q;
+  reg  [        NUM-1:0] chunk_drop_q;
   reg  [  CSH_CTX_W-1:0] chunk_ctx_q       [0:NUM-1];
   reg  [CSH_CHUNK_W-1:0] chunk_idx_q       [0:NUM-1];
   reg  [ CSH_BUF_AW-1:0] chunk_buf_q       [0:NUM-1];
@@ -256,6 +262,9 @@ module csh_dma_wr (
   wire                     realign_seg_valid;
   wire                     realign_seg_ready;
   wire [REALIGN_SEG_W-1:0] realign_seg_out;
+  wire                     intake_drop;
+  wire [           EW-1:0] intake_drop_entry;
+  wire [          NUM-1:0] chunk_drop = chunk_busy_q & chunk_drop_q;
 
   csh_dma_wr_seg u_seg (
     .clk                   (clk),
@@ -268,6 +277,9 @@ module csh_dma_wr (
     .dma_wr_chunk_seg0_len (dma_wr_chunk_seg0_len),
     .dma_wr_chunk_seg1_addr(dma_wr_chunk_seg1_addr),
     .intake_valid          (intake_valid),
+    .chunk_drop            (chunk_drop),
+    .intake_drop           (intake_drop),
+    .intake_drop_entry     (intake_drop_entry),
     .ar_seg_valid          (ar_seg_valid),
     .ar_seg_ready          (ar_seg_ready),
     .ar_seg_out            (ar_seg_out),
@@ -290,10 +302,11 @@ module csh_dma_wr (
   wire [    CSH_DMA_WR_BEAT_AW-1:0] ar_cand_beat;
   wire [      CSH_DMA_WR_LEN_W-1:0] ar_cand_len;
   wire                              ar_cand_last;
-  wire                              ar_cand_tag;
+  wire [                    EW-1:0] ar_seg_entry;
+  wire [                    EW-1:0] ar_cand_entry;
   wire                              rd_track_room;
 
-  assign {ar_seg_beat, ar_seg_beats_m1, ar_seg_end} = ar_seg_out;
+  assign {ar_seg_beat, ar_seg_beats_m1, ar_seg_end, ar_seg_entry} = ar_seg_out;
 
   csh_dma_wr_burst #(
     .ADDR_W  (CSH_DMA_WR_BEAT_AW),
@@ -301,7 +314,7 @@ module csh_dma_wr (
     .BLOCK_W (CSH_DMA_WR_BUF_BLOCK_W),
     .UNIT_LSB(0),
     .PAGE_W  (CSH_DMA_WR_BEAT_AW),
-    .TAG_W   (1)
+    .TAG_W   (EW)
   ) u_ar_burst (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -310,13 +323,13 @@ module csh_dma_wr (
     .seg_addr  (ar_seg_beat),
     .seg_cnt_m1(ar_seg_beats_m1),
     .seg_end   (ar_seg_end),
-    .seg_tag   (1'b0),
+    .seg_tag   (ar_seg_entry),
     .cand_valid(ar_cand_valid),
     .cand_ready(ar_cand_ready),
     .cand_addr (ar_cand_beat),
     .cand_len  (ar_cand_len),
     .cand_last (ar_cand_last),
-    .cand_tag  (ar_cand_tag)
+    .cand_tag  (ar_cand_entry)
   );
 
   reg                           ar_valid_q;
@@ -325,13 +338,17 @@ module csh_dma_wr (
 
   wire                          ar_free = !ar_valid_q || m_axi_buf_arready;
 
+  // A burst of a chunk whose context has an error recorded is taken from the
+  // splitter without an AR and goes to the realigner as an empty burst
+  wire                          ar_cand_drop = chunk_drop[ar_cand_entry];
+
   assign ar_cand_ready = ar_free && rd_track_room;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ar_valid_q <= 1'b0;
     end else if (ar_free) begin
-      ar_valid_q <= ar_cand_valid && rd_track_room;
+      ar_valid_q <= ar_cand_valid && rd_track_room && !ar_cand_drop;
     end
   end
 
@@ -433,6 +450,8 @@ module csh_dma_wr (
     .m_axi_buf_rlast    (m_axi_buf_rlast),
     .rd_track_push_valid(ar_cand_valid && ar_cand_ready),
     .rd_track_push_addr ({ar_cand_beat, {CSH_BEAT_SHIFT{1'b0}}}),
+    .rd_track_push_skip (ar_cand_drop),
+    .rd_track_push_len  (ar_cand_len),
     .rd_track_room      (rd_track_room),
     .seg_valid          (realign_seg_valid),
     .seg_ready          (realign_seg_ready),
@@ -544,6 +563,8 @@ module csh_dma_wr (
 
   assign skip_release = ret_free && !chunk_done_any && skip_valid_q;
 
+  wire intake_ctx_err = cmd_ctx_err[dma_wr_chunk_ctx[CTX_AW-1:0]];
+
   genvar e;
 
   generate
@@ -555,6 +576,7 @@ module csh_dma_wr (
       wire entry_host_err = wresp_data && wresp_err && (wresp_entry == ENTRY);
       wire entry_buf_err = buf_err_valid && (buf_err_entry == ENTRY);
       wire entry_last = wresp_data && wresp_last && (wresp_entry == ENTRY);
+      wire entry_drop = intake_drop && (intake_drop_entry == ENTRY);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -573,7 +595,7 @@ module csh_dma_wr (
           if (entry_ret) begin
             chunk_busy_q[e] <= 1'b0;
             chunk_done_q[e] <= 1'b0;
-          end else if (entry_last) begin
+          end else if (entry_last || entry_drop) begin
             chunk_done_q[e] <= 1'b1;
           end
           if (entry_host_err) begin
@@ -582,6 +604,15 @@ module csh_dma_wr (
           if (entry_buf_err) begin
             chunk_buf_err_q[e] <= 1'b1;
           end
+        end
+      end
+
+      // Recorded-error flag, sampled every cycle
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          chunk_drop_q[e] <= 1'b0;
+        end else begin
+          chunk_drop_q[e] <= entry_alloc ? intake_ctx_err : cmd_ctx_err[chunk_ctx_q[e][CTX_AW-1:0]];
         end
       end
 

@@ -14,6 +14,8 @@ module csh_dma_wr_align (
   m_axi_buf_rlast,
   rd_track_push_valid,
   rd_track_push_addr,
+  rd_track_push_skip,
+  rd_track_push_len,
   rd_track_room,
   seg_valid,
   seg_ready,
@@ -45,6 +47,7 @@ module csh_dma_wr_align (
   `include "csh_clog2.vh"
 
   localparam R_W = CSH_HDATA_W + CSH_RESP_W + 1;
+  localparam TRACK_W = CSH_BUF_AW + 1 + CSH_DMA_WR_LEN_W;
   localparam RD_TRACK_CW = csh_clog2(CSH_DMA_WR_RD_TRACK_DEPTH + 1);
 
   localparam integer RD_TRACK_FULL_INT = CSH_DMA_WR_RD_TRACK_DEPTH;
@@ -62,6 +65,8 @@ module csh_dma_wr_align (
 
   input wire rd_track_push_valid;
   input wire [CSH_BUF_AW-1:0] rd_track_push_addr;
+  input wire rd_track_push_skip;
+  input wire [CSH_DMA_WR_LEN_W-1:0] rd_track_push_len;
   output wire rd_track_room;
 
   input wire seg_valid;
@@ -96,12 +101,12 @@ module csh_dma_wr_align (
   // Read data skid
   // ----------------------------------------------------------------------------
   wire                   rd_skid_in_ready;
-  wire                   rd_valid;
-  wire                   rd_pop;
+  wire                   rd_skid_valid;
+  wire                   rd_skid_pop;
   wire [        R_W-1:0] rd_word;
-  wire [CSH_HDATA_W-1:0] rd_data;
-  wire [ CSH_RESP_W-1:0] rd_resp;
-  wire                   rd_last;
+  wire [CSH_HDATA_W-1:0] rd_skid_data;
+  wire [ CSH_RESP_W-1:0] rd_skid_resp;
+  wire                   rd_skid_last;
 
   assign m_axi_buf_rready = align_run && rd_skid_in_ready;
 
@@ -113,38 +118,64 @@ module csh_dma_wr_align (
     .in_valid (m_axi_buf_rvalid && align_run),
     .in_ready (rd_skid_in_ready),
     .in_data  ({m_axi_buf_rdata, m_axi_buf_rresp, m_axi_buf_rlast}),
-    .out_valid(rd_valid),
-    .out_ready(rd_pop),
+    .out_valid(rd_skid_valid),
+    .out_ready(rd_skid_pop),
     .out_data (rd_word)
   );
 
-  assign {rd_data, rd_resp, rd_last} = rd_word;
+  assign {rd_skid_data, rd_skid_resp, rd_skid_last} = rd_word;
 
   // ----------------------------------------------------------------------------
   // Buffer burst tracker
   // ----------------------------------------------------------------------------
-  wire                   rd_track_valid;
-  wire                   rd_track_in_ready;
-  wire [ CSH_BUF_AW-1:0] rd_track_addr;
-  wire [RD_TRACK_CW-1:0] rd_track_count;
-  wire                   rd_track_pop;
+  wire                        rd_track_valid;
+  wire                        rd_track_in_ready;
+  wire [      CSH_BUF_AW-1:0] rd_track_addr;
+  wire                        rd_track_skip;
+  wire [CSH_DMA_WR_LEN_W-1:0] rd_track_len;
+  wire [     RD_TRACK_CW-1:0] rd_track_count;
+  wire                        rd_track_pop;
 
   assign rd_track_room = (rd_track_count != RD_TRACK_FULL);
 
   csh_fifo #(
-    .WIDTH(CSH_BUF_AW),
+    .WIDTH(TRACK_W),
     .DEPTH(CSH_DMA_WR_RD_TRACK_DEPTH)
   ) u_rd_track_fifo (
     .clk       (clk),
     .rst_n     (rst_n),
     .in_valid  (rd_track_push_valid && rd_track_in_ready),
     .in_ready  (rd_track_in_ready),
-    .in_data   (rd_track_push_addr),
+    .in_data   ({rd_track_push_addr, rd_track_push_skip, rd_track_push_len}),
     .out_valid (rd_track_valid),
     .out_ready (rd_track_pop),
-    .out_data  (rd_track_addr),
+    .out_data  ({rd_track_addr, rd_track_skip, rd_track_len}),
     .fifo_count(rd_track_count)
   );
+
+  // ----------------------------------------------------------------------------
+  // Empty bursts
+  // ----------------------------------------------------------------------------
+  // A burst skipped for a recorded error has no R beats. Its beats are stood
+  // in for with zero data and an OKAY response, and the skid is left alone.
+  reg  [CSH_DMA_WR_LEN_W-1:0] rd_empty_beat_q;
+
+  wire                        rd_empty = rd_track_valid && rd_track_skip;
+  wire                        rd_valid = rd_empty || rd_skid_valid;
+  wire [     CSH_HDATA_W-1:0] rd_data = rd_empty ? {CSH_HDATA_W{1'b0}} : rd_skid_data;
+  wire [      CSH_RESP_W-1:0] rd_resp = rd_empty ? {CSH_RESP_W{1'b0}} : rd_skid_resp;
+  wire                        rd_last = rd_empty ? (rd_empty_beat_q == rd_track_len) : rd_skid_last;
+  wire                        rd_pop;
+
+  assign rd_skid_pop = rd_pop && !rd_empty;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_empty_beat_q <= {CSH_DMA_WR_LEN_W{1'b0}};
+    end else if (rd_pop && rd_empty) begin
+      rd_empty_beat_q <= rd_last ? {CSH_DMA_WR_LEN_W{1'b0}} : rd_empty_beat_q + 1'b1;
+    end
+  end
 
   // ----------------------------------------------------------------------------
   // Step control
@@ -156,6 +187,7 @@ module csh_dma_wr_align (
   reg  [CSH_DMA_WR_SEG_BEATS_W-1:0] align_emit_q;
   reg                               align_sticky_q;
   reg                               align_reported_q;
+  reg                               align_gone_q;
   reg  [           CSH_HDATA_W-1:0] align_carry_q;
 
   wire                              align_consume = (align_consumed_q <= seg_buf_beats_m1);
@@ -209,6 +241,18 @@ module csh_dma_wr_align (
     end
   end
 
+  // Once an empty beat is taken, every later beat of the chunk carries no
+  // data, and the carry it leaves behind is empty as well
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      align_gone_q <= 1'b0;
+    end else if (align_seg_end && seg_last) begin
+      align_gone_q <= 1'b0;
+    end else if (align_take_r && rd_empty) begin
+      align_gone_q <= 1'b1;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       align_reported_q <= 1'b0;
@@ -243,7 +287,12 @@ module csh_dma_wr_align (
   assign align_lo_mask = align_first ? (align_ones << align_lo_lane) : align_ones;
   assign align_hi_mask = align_final ? (align_ones >> (~seg_host_end)) : align_ones;
 
-  wire                        align_off = align_sticky_q || align_err_now;
+  wire align_off = align_sticky_q || align_err_now || align_gone_q;
+
+  // Lanes that come from the current buffer beat are cleared when that beat
+  // is empty, and the lanes from the carry keep the data of the last burst
+  wire [      CSH_HSTRB_W-1:0] align_empty_mask = (align_consume && rd_empty) ?
+                                                  (align_ones >> {seg_shift, 2'b00}) : align_ones;
   wire [CSH_DMA_WR_LEN_W-1:0] align_host_first;
   wire [CSH_DMA_WR_LEN_W-1:0] align_host_beat;
 
@@ -251,9 +300,9 @@ module csh_dma_wr_align (
   assign align_host_beat  = align_host_first + align_emit_q[CSH_DMA_WR_LEN_W-1:0];
 
   assign beat_valid       = align_step_ok && align_emit;
-  assign beat_strb        = align_off ? {CSH_HSTRB_W{1'b0}} : (align_lo_mask & align_hi_mask);
+  assign beat_strb        = align_off ? {CSH_HSTRB_W{1'b0}} : (align_lo_mask & align_hi_mask & align_empty_mask);
   assign beat_last        = align_final || (align_host_beat == {CSH_DMA_WR_LEN_W{1'b1}});
 
-  assign align_idle       = !rd_valid && !rd_track_valid && !seg_valid;
+  assign align_idle       = !rd_skid_valid && !rd_track_valid && !seg_valid;
 
 endmodule

@@ -62,6 +62,8 @@ localparam CSH_DMA_RD_ROW_W = 85;
 // Data read request (splitter to tag allocator)
 // ----------------------------------------------------------------------------
 localparam CSH_DMA_RD_REQ_W = 64 + 4 + 3 + 7 + 5 + 3 + 3 + 3 + 1 + 1 + 1;
+localparam CSH_DMA_RD_REQ_ENTRY_LSB = 7 + 5 + 3 + 3 + 3 + 1 + 1 + 1;
+localparam CSH_DMA_RD_REQ_LAST_BIT = 0;
 
 // ----------------------------------------------------------------------------
 // Buffer write path and error events

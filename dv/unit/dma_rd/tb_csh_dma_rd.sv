@@ -106,10 +106,12 @@ module tb_csh_dma_rd;
   logic [  7:0] dma_rd_err_ctx;
   logic [  1:0] dma_rd_err_resp;
   logic         dma_rd_idle;
+  logic [255:0] cmd_ctx_err = '0;
 
   csh_dma_rd u_dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
+      .cmd_ctx_err           (cmd_ctx_err),
       .m_axi_host_arvalid    (m_axi_host_arvalid),
       .m_axi_host_arready    (m_axi_host_arready),
       .m_axi_host_arid       (m_axi_host_arid),
@@ -469,6 +471,17 @@ module tb_csh_dma_rd;
   int     skip_pct = 8;
   longint data_bytes = 0;
 
+  // Recorded-error flags: a chunk picked when it is taken gets its flag set a
+  // few cycles later, and its reads granted from then on are counted
+  int     flag_pct = 0;
+  int     flag_delay_max = 0;
+  longint flag_at[int];
+  longint flag_seen[int];
+  int     reads_granted[int];
+  int     flag_dropped = 0;
+  int     flag_whole = 0;
+  int     flag_clear[$];
+
   function automatic longint unsigned xfer_host_addr(chunk_t c, int i);
     if (i < c.seg0_len) return c.seg0 + 64'(i);
     return c.seg1 + 64'(i - c.seg0_len);
@@ -600,6 +613,8 @@ module tb_csh_dma_rd;
         chunk_t c;
         c = chunk_q.pop_front();
         chunk_live[int'(c.ctx)] = c;
+        reads_granted[int'(c.ctx)] = 0;
+        if ($urandom_range(99) < flag_pct) flag_at[int'(c.ctx)] = cycle + longint'($urandom_range(flag_delay_max));
       end
       if (chunk_q.size() == 0 && free_slots.size() != 0 && chunks_made < chunks_to_send) begin
         queue_new_chunk();
@@ -635,6 +650,23 @@ module tb_csh_dma_rd;
     c = chunk_live[key];
     chunk_live.delete(key);
     chunks_returned++;
+    if (flag_seen.exists(key)) begin
+      // A flagged chunk may stop part way, so only the bytes written are checked
+      if (reads_granted[key] == 0) flag_whole++;
+      flag_dropped++;
+      for (int i = 0; i < c.nbytes; i++) begin
+        int unsigned baddr;
+        baddr = BUF_BASE + 32'(c.slot) * 4096 + 32'(i);
+        if (buf_mem.exists(baddr) && (buf_mem[baddr] != host_byte(xfer_host_addr(c, i)))) begin
+          fail($sformatf("flagged ctx %0d byte %0d written wrong", key, i));
+          break;
+        end
+      end
+      c.skip = 1'b1;
+      c.status = STS_SUCCESS;
+      flag_seen.delete(key);
+      flag_clear.push_back(key);
+    end
     if (dma_rd_ret_chunk != c.chunk)
       fail($sformatf("ctx %0d chunk %0d, expected %0d", key, dma_rd_ret_chunk, c.chunk));
     if (dma_rd_ret_fw != c.fw) fail($sformatf("ctx %0d fw flag wrong", key));
@@ -680,6 +712,29 @@ module tb_csh_dma_rd;
     free_slots.push_back(c.slot);
     chunk_done[key] = c;
   endtask
+
+  // Flags and the reads granted after them
+  always @(posedge clk) begin
+    if (rst_n) begin
+      foreach (flag_clear[i]) cmd_ctx_err[flag_clear[i]] <= 1'b0;
+      flag_clear.delete();
+      foreach (flag_at[k]) begin
+        if (cycle >= flag_at[k]) begin
+          cmd_ctx_err[k] <= 1'b1;
+          flag_seen[k] = cycle + 1;
+          flag_at.delete(k);
+        end
+      end
+      if (u_dut.dma_rd_tag_grant_valid) begin
+        int g_ctx;
+        g_ctx = int'(u_dut.dma_rd_chunk_ctx_flat[u_dut.dma_rd_tag_grant_entry*8+:8]);
+        if (reads_granted.exists(g_ctx)) reads_granted[g_ctx]++;
+        if (flag_seen.exists(g_ctx) && (cycle >= flag_seen[g_ctx] + 1)) begin
+          fail($sformatf("data read of ctx %0d granted %0d cycles after its flag", g_ctx, cycle - flag_seen[g_ctx]));
+        end
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -761,7 +816,8 @@ module tb_csh_dma_rd;
           ) < small_rate_pct) begin
         small_t s;
         bit     prp;
-        prp = ($urandom_range(1) != 0);
+        // List reads carry a context in their cookie, which the flag test keeps clear
+        prp = ($urandom_range(1) != 0) && (flag_pct == 0);
         if (prp ? (prp_q.size() == 0) : (fetch_q.size() == 0)) begin
           s = make_small(prp);
           if (s.first_err != 2'b00) begin
@@ -1110,6 +1166,23 @@ module tb_csh_dma_rd;
         start_traffic(32, 0);
         run_until_done(100000);
         measure(128 * 1024);
+      end
+
+      // Queued chunks whose context gets an error recorded
+      "dma_rd_drop": begin
+        lat_min = 200;
+        lat_max = 400;
+        host_err_pct = 0;
+        buf_err_pct = 0;
+        skip_pct = 0;
+        flag_pct = 40;
+        flag_delay_max = 30;
+        start_traffic(300, 100);
+        run_until_done(400000);
+        check_event_counts();
+        $display("INFO %s: %0d flagged chunks returned, %0d of them with no read granted at all", test_name,
+                 flag_dropped, flag_whole);
+        if (flag_whole == 0) fail("no flagged chunk was stopped before its reads");
       end
 
       default: fail($sformatf("unknown test %s", test_name));

@@ -45,3 +45,8 @@ UNIT_TESTS += dma_rd_perf_offset
 dma_rd_perf_offset_TOP   := tb_csh_dma_rd
 dma_rd_perf_offset_FLIST := $(DMA_RD_TB_F)
 dma_rd_perf_offset_SEED  := 207
+
+UNIT_TESTS += dma_rd_drop
+dma_rd_drop_TOP   := tb_csh_dma_rd
+dma_rd_drop_FLIST := $(DMA_RD_TB_F)
+dma_rd_drop_SEED  := 208

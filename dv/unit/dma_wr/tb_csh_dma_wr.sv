@@ -103,10 +103,12 @@ module tb_csh_dma_wr;
   logic [  7:0] msix_done;
   logic         fatal;
   logic         idle;
+  logic [255:0] cmd_ctx_err = '0;
 
   csh_dma_wr u_dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
+      .cmd_ctx_err           (cmd_ctx_err),
       .m_axi_host_awvalid    (awvalid),
       .m_axi_host_awready    (awready),
       .m_axi_host_awid       (awid),
@@ -210,6 +212,11 @@ module tb_csh_dma_wr;
   bit          perf = 0;
   bit          full_size = 0;
   bit          small_size = 0;
+  int          flag_pct = 0;
+  int          flag_delay_max = 0;
+  int          flag_whole = 0;
+  int          flag_partial = 0;
+  int          flag_count = 0;
 
   function automatic void fail(input string reason);
     errors++;
@@ -253,6 +260,9 @@ module tb_csh_dma_wr;
     bit          sent;
     bit          returned;
     int          aws;
+    int          ars;
+    longint      flag_at;
+    longint      flag_seen;
     int          bs;
     int          written;
   } chunk_t;
@@ -276,6 +286,8 @@ module tb_csh_dma_wr;
     int     n1;
     int     pick;
     c          = '{default: '0};
+    c.flag_at   = -1;
+    c.flag_seen = -1;
     c.ctx      = 8'(k);
     c.idx      = 6'(k);
     c.buf_addr = BUF_BASE + 32'((k % BUF_SLOTS) * 4096);
@@ -615,6 +627,7 @@ module tb_csh_dma_wr;
     a.err_seen = 1'b0;
     slot       = int'((araddr - BUF_BASE) >> 12);
     a.owner    = slot_owner.exists(slot) ? slot_owner[slot] : -1;
+    if (a.owner >= 0) chunks[a.owner].ars++;
     if (a.owner < 0) begin
       fail($sformatf("buffer read at %h outside every chunk", araddr));
     end else if (araddr + 32 * 32'(arlen) >
@@ -663,6 +676,7 @@ module tb_csh_dma_wr;
   // Monitors
   // ----------------------------------------------------------------------------
   int lookup_due[$];
+  bit ar_hold_q = 1'b0;
   lookup_t lookup_pending[$];
 
   always @(posedge clk) begin
@@ -694,7 +708,29 @@ module tb_csh_dma_wr;
           page_owner[longint'(chunks[k].seg1_addr)>>12] = k;
         end
         next_chunk <= next_chunk + 1;
+        if (chance(flag_pct)) chunks[k].flag_at = cycle + longint'($urandom_range(0, flag_delay_max));
       end
+
+      // Recorded-error flags, and buffer reads first asserted after them
+      foreach (ctx_owner[c]) begin
+        int k;
+        k = ctx_owner[c];
+        if (chunks[k].flag_at >= 0 && cycle >= chunks[k].flag_at && chunks[k].flag_seen < 0) begin
+          chunks[k].flag_seen = cycle + 1;
+          cmd_ctx_err[c] <= 1'b1;
+        end
+      end
+      if (arvalid && !ar_hold_q) begin
+        int slot;
+        int k;
+        slot = int'((araddr - BUF_BASE) >> 12);
+        k    = slot_owner.exists(slot) ? slot_owner[slot] : -1;
+        if (k >= 0 && chunks[k].flag_seen >= 0 && cycle >= chunks[k].flag_seen + 2) begin
+          fail($sformatf("buffer read of flagged chunk %0d started %0d cycles after its flag", k,
+                         cycle - chunks[k].flag_seen));
+        end
+      end
+      ar_hold_q <= arvalid && !arready;
 
       // Shared queue intake
       if (cqe_valid && cqe_ready && token_valid && token_ready) begin
@@ -827,6 +863,20 @@ module tb_csh_dma_wr;
     stat_herr += int'(chunks[k].herr_seen);
     if (ret_chunk != chunks[k].idx || ret_buf != chunks[k].buf_addr || ret_fw != chunks[k].fw) begin
       fail($sformatf("return of chunk %0d has wrong fields", k));
+    end
+    if (chunks[k].flag_seen >= 0) begin
+      // A flagged chunk moves a prefix of its bytes or none, and the bursts it
+      // started still end with their responses
+      cmd_ctx_err[int'(ret_ctx)] <= 1'b0;
+      flag_count++;
+      if (chunks[k].ars == 0 && chunks[k].aws == 0) flag_whole++;
+      else if (chunks[k].written < int'(chunks[k].nbytes)) flag_partial++;
+      if (chunks[k].bs != chunks[k].aws) begin
+        fail($sformatf("flagged chunk %0d returned with %0d of %0d write responses", k, chunks[k].bs,
+                       chunks[k].aws));
+      end
+      if (ret_status != STS_SUCCESS) fail($sformatf("flagged chunk %0d returned status %h", k, ret_status));
+      return;
     end
     if (chunks[k].skip) begin
       want = chunks[k].status;
@@ -1097,6 +1147,22 @@ module tb_csh_dma_wr;
         b_lat_min = 100;
         b_lat_max = 300;
       end
+      // Queued chunks whose context gets an error recorded
+      "dma_wr_drop": begin
+        n_chunks = 240;
+        offsets = 1;
+        aw_pct = 50;
+        w_pct = 40;
+        ar_pct = 40;
+        r_pct = 70;
+        ret_pct = 80;
+        buf_lat_min = 2;
+        buf_lat_max = 30;
+        b_lat_min = 1;
+        b_lat_max = 40;
+        flag_pct = 40;
+        flag_delay_max = 60;
+      end
       "dma_wr_reset": begin
         n_chunks = 80;
         offsets = 1;
@@ -1222,6 +1288,11 @@ module tb_csh_dma_wr;
 
     $display("INFO %s: %0d chunks returned, %0d with buffer errors, %0d with host errors",
              test_name, returned_chunks, stat_berr, stat_herr);
+    if (flag_pct > 0) begin
+      $display("INFO %s: %0d flagged chunks, %0d dropped whole, %0d stopped part way", test_name, flag_count,
+               flag_whole, flag_partial);
+      if (flag_whole == 0 || flag_partial == 0) fail("no flagged chunk was dropped whole, or none stopped part way");
+    end
     $display("INFO %s: %0d data bytes, %0d shared queue writes, %0d error events, %0d lookups",
              test_name, data_bytes, misc_writes, stat_events, lookups_asked);
     if (errors == 0) begin
