@@ -540,8 +540,9 @@ Module       Registered flag of              Action when set
 csh_prp      The chunk in S5, from S4 on a   The chunk leaves as skipped, without a list
              move                            read, a wait or a list entry
 csh_prp      The list read in the request    A read not yet taken is withdrawn, and its
-             register (cookie context)       entry is offered for lookup again and leaves
-                                             through S5
+             register (cookie context)       entry goes back to lookup as owner of its
+                                             context, so it wakes its waiters when it
+                                             leaves through S5
 csh_dma_rd   Each of the eight read chunk    The head request of the entry in the request
              entries                         FIFO is removed without a tag or AR
 csh_dma_wr   Each of the eight write chunk   A chunk with no segment queued yet is dropped

@@ -494,14 +494,23 @@ architecture and the interface specification.
        its 4 KiB is written to the host, although the specification says
        that the remaining chunks move no data.
      - Medium, specification mismatch
-     - None yet. The error and abort state is read once, at the tracker, so
-       a chunk that has passed it moves its data, in the walker or among
-       the eight chunks that csh_dma holds per direction. A fix needs that
-       state where csh_dma issues a chunk, which is beyond the walker. The
-       data moves only between the command's own slot and host pages, and
-       before its completion. Listed as a known issue in the README.
-     - Not covered. No test checks for data moved after an error is
-       recorded in mid-command.
+     - ``csh_cmd`` keeps a recorded-error flag per context, set in the cycle
+       the tracker writes the first error or abort and cleared by the next
+       allocation, and drives it on ``cmd_ctx_err``. The PRP walker reads it
+       in S5 and in its list request register, and the movers read it per
+       chunk entry where the AR register is loaded, so no AR of a new burst
+       is first asserted at r + 3 or later (architecture, section 4.2). A
+       stopped chunk is returned once, and the tracker reports it with the
+       recorded error.
+     - Unit tests ``prp_drop_wait`` (chunks waiting on list reads dropped
+       after landing, waiting reads withdrawn), ``dma_rd_drop`` and
+       ``dma_wr_drop`` (queued chunks flagged, dropped whole or part way,
+       each returned once), with the window asserted in csh_prp_chk,
+       csh_dma_rd_chk and csh_dma_wr_chk and the flag in csh_cmd_chk.
+       Top-level tests ``dr33_list_wait_buf_error``,
+       ``dr33_list_wait_delete_sq``, ``dr33_list_wait_abort`` and
+       ``dr33_write_list_wait_error`` are written from the specification
+       separately and were not run on this revision.
    * - DR-34
      - Entries 1 to 3 hold chunks of other contexts that keep missing. Entry
        0 is taken at cycle t and a list beat lands at t + 1, so S3 cannot

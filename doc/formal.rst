@@ -32,6 +32,11 @@ into assertions). Verilator checks ``assume property`` like
 ``assert property``, so every ``m_*`` rule is checked in every test that
 binds it.
 
+The wrappers of ``csh_prp``, ``csh_prp_lookup`` and ``csh_dma_rd_chunk``
+hold the recorded-error flags (``cmd_ctx_err``) clear, so these proofs cover
+chunks of commands without a recorded error, and dropped chunks are checked
+in simulation only.
+
 Yosys reads the sources through ``read_slang``. Reset is low in the first
 cycle and high after it. A symbolic constant is a flop without reset that
 keeps its initial value, because ``read_slang`` does not turn an

@@ -227,7 +227,6 @@ dv/tests/known_issues.txt lists no test.
 | Cover points | Two cover points of the test plan are reached by no test and are listed in dv/coverage/known_misses.txt with their reasons: `c_abort_full` of csh_be_chk (a full abort queue with a fifth abort waiting) and `c_return_out_of_order` of csh_cmd_chk (two DMA returns in reverse issue order back to back). |
 | Random tests | `random_reserve` fills the 248 I/O contexts, but it sees a command only from its descriptor or mailbox pop to its done or firmware completion, so the count it holds to the I/O limit is a lower bound of the block's own. `random_host_faults` checks the capture address of a CQ entry write error only within the CQ ring, and the directed test `host_b_error_cq_write` checks the exact entry. MSI-X write errors are injected at the top level by `random_host_faults` only. |
 | PRP lookup | The lookup is a five-stage pipeline that can take a chunk in every cycle, but the walker holds four chunks, one per list-read cookie value, so a stream that never stalls reaches four chunks in seven cycles (0.56 per cycle in prp_stream, `make test-unit`). This is far above the one chunk per 128 cycles that the targets need. A chunk in S4 when the output stalls is sent back and looked up again, which costs power but no throughput. |
-| Errors recorded mid-command | A chunk reads the error and abort state of its command once, at the tracker. A chunk that has passed it still moves its data if an error or abort is recorded meanwhile, for example while it waits for a PRP list read or among the eight chunks per direction queued in csh_dma, although the specification says the remaining chunks move no data (DR-33). The data moves only between the command's own slot and host pages, before its completion, and the CQ entry reports the first error. A fix needs the state where csh_dma issues a chunk. |
 | Gate-level cycle count | On the netlist, write_basic passes with the same checked bytes as on the RTL but takes 94,547 cycles against 94,571 (`make gl-test`, doc/synthesis.rst, section 5). The cause was not looked into, so a difference in start-up state between the two models is not ruled out. |
 | Build time | The largest generated C++ file of the csh_regs unit testbench takes 70 s of CPU time to compile, because its tests run in one process and share the order of random draws. |
 | CI time | No single uninterrupted `.ci/run` of this revision was made. In a clean clone with an empty HOME, `.ci/run` passed lint, test (205 passed), elab and mutants (30 killed, m05 waived with its eqy proof passing) in 57 minutes, on the shared 8-core machine with up to five layouts, a synthesis and a gate-level build beside it. Its coverage step then stopped, because a coverage build of the csh_prp unit testbench refused `$past` of a function call in csh_prp_chk. That checker now samples through wires, and `make coverage` (205 passed, 23 minutes) and `make formal` (27 passed, 10 minutes) were run again in a fresh clean clone of this revision. |
