@@ -287,14 +287,15 @@ module csh_dma_wr_align (
   assign align_lo_mask = align_first ? (align_ones << align_lo_lane) : align_ones;
   assign align_hi_mask = align_final ? (align_ones >> (~seg_host_end)) : align_ones;
 
-  wire align_off = align_sticky_q || align_err_now || align_gone_q;
+  wire                        align_off = align_sticky_q || align_err_now || align_gone_q;
+  wire [CSH_DMA_WR_LEN_W-1:0] align_host_first;
+  wire [CSH_DMA_WR_LEN_W-1:0] align_host_beat;
 
   // Lanes that come from the current buffer beat are cleared when that beat
   // is empty, and the lanes from the carry keep the data of the last burst
-  wire [      CSH_HSTRB_W-1:0] align_empty_mask = (align_consume && rd_empty) ?
-                                                  (align_ones >> {seg_shift, 2'b00}) : align_ones;
-  wire [CSH_DMA_WR_LEN_W-1:0] align_host_first;
-  wire [CSH_DMA_WR_LEN_W-1:0] align_host_beat;
+  wire [     CSH_HSTRB_W-1:0] align_empty_mask;
+
+  assign align_empty_mask = (align_consume && rd_empty) ? (align_ones >> {seg_shift, 2'b00}) : align_ones;
 
   assign align_host_first = seg_host_start[CSH_DMA_WR_HOST_START_W-1:CSH_DMA_WR_SHIFT_W];
   assign align_host_beat  = align_host_first + align_emit_q[CSH_DMA_WR_LEN_W-1:0];

@@ -98,39 +98,33 @@ module csh_dma_wr_seg (
   wire [SEG_CW-1:0] aw_seg_count;
   wire [SEG_CW-1:0] realign_seg_count;
   wire seg_room = (ar_seg_count != SEG_FULL) && (aw_seg_count != SEG_FULL) && (realign_seg_count != SEG_FULL);
-  // A chunk whose context has an error recorded before its first segment is
-  // queued is dropped whole. Once a segment is queued, the rest go as well,
-  // so the three segment streams stay in step.
-  wire seg_drop = intake_valid_q && !intake_pushed_q && chunk_drop[intake_entry_q];
+  wire seg_drop;
   wire seg_push = intake_valid_q && seg_room && !seg_drop;
+  wire seg_last = intake_sel_q || !intake_has1_q;
 
-  assign intake_drop       = seg_drop;
-  assign intake_drop_entry = intake_entry_q;
-  wire                              seg_last = intake_sel_q || !intake_has1_q;
-
-  wire [           CSH_HADDR_W-1:0] seg_host = intake_sel_q ? intake_host1_q : intake_host0_q;
-  wire [       CSH_CHUNK_LEN_W-1:0] seg_len_m1 = intake_sel_q ? intake_len1_m1_q : intake_len0_m1_q;
-  wire [            CSH_BUF_AW-1:0] seg_buf = intake_sel_q ? intake_buf1_q : intake_buf0_q;
+  wire [CSH_HADDR_W-1:0] seg_host = intake_sel_q ? intake_host1_q : intake_host0_q;
+  wire [CSH_CHUNK_LEN_W-1:0] seg_len_m1 = intake_sel_q ? intake_len1_m1_q : intake_len0_m1_q;
+  wire [CSH_BUF_AW-1:0] seg_buf = intake_sel_q ? intake_buf1_q : intake_buf0_q;
 
   // Last byte of the segment, counted from its first beat and from its first
   // 512-byte block, for the host and the buffer side
-  wire [       CSH_CHUNK_LEN_W-1:0] seg_host_beat_ofs = {{(CSH_CHUNK_LEN_W - 5) {1'b0}}, seg_host[4:0]};
-  wire [       CSH_CHUNK_LEN_W-1:0] seg_buf_beat_ofs = {{(CSH_CHUNK_LEN_W - 5) {1'b0}}, seg_buf[4:0]};
-  wire [       CSH_CHUNK_LEN_W-1:0] seg_host_block_ofs = {{(CSH_CHUNK_LEN_W - 9) {1'b0}}, seg_host[8:0]};
-  wire [       CSH_CHUNK_LEN_W-1:0] seg_buf_block_ofs = {{(CSH_CHUNK_LEN_W - 9) {1'b0}}, seg_buf[8:0]};
-  wire [       CSH_CHUNK_LEN_W-1:0] seg_host_last = seg_host_beat_ofs + seg_len_m1;
-  wire [       CSH_CHUNK_LEN_W-1:0] seg_buf_last = seg_buf_beat_ofs + seg_len_m1;
-  wire [       CSH_CHUNK_LEN_W-1:0] seg_host_block_last = seg_host_block_ofs + seg_len_m1;
-  wire [       CSH_CHUNK_LEN_W-1:0] seg_buf_block_last = seg_buf_block_ofs + seg_len_m1;
+  wire [CSH_CHUNK_LEN_W-1:0] seg_host_beat_ofs = {{(CSH_CHUNK_LEN_W - 5) {1'b0}}, seg_host[4:0]};
+  wire [CSH_CHUNK_LEN_W-1:0] seg_buf_beat_ofs = {{(CSH_CHUNK_LEN_W - 5) {1'b0}}, seg_buf[4:0]};
+  wire [CSH_CHUNK_LEN_W-1:0] seg_host_block_ofs = {{(CSH_CHUNK_LEN_W - 9) {1'b0}}, seg_host[8:0]};
+  wire [CSH_CHUNK_LEN_W-1:0] seg_buf_block_ofs = {{(CSH_CHUNK_LEN_W - 9) {1'b0}}, seg_buf[8:0]};
+  wire [CSH_CHUNK_LEN_W-1:0] seg_host_last = seg_host_beat_ofs + seg_len_m1;
+  wire [CSH_CHUNK_LEN_W-1:0] seg_buf_last = seg_buf_beat_ofs + seg_len_m1;
+  wire [CSH_CHUNK_LEN_W-1:0] seg_host_block_last = seg_host_block_ofs + seg_len_m1;
+  wire [CSH_CHUNK_LEN_W-1:0] seg_buf_block_last = seg_buf_block_ofs + seg_len_m1;
 
   wire [CSH_DMA_WR_SEG_BEATS_W-1:0] seg_host_beats_m1 = seg_host_last[CSH_CHUNK_LEN_W-1:5];
   wire [CSH_DMA_WR_SEG_BEATS_W-1:0] seg_buf_beats_m1 = seg_buf_last[CSH_CHUNK_LEN_W-1:5];
-  wire [    CSH_DMA_WR_SHIFT_W-1:0] seg_shift = seg_buf[4:2] - seg_host[4:2];
-  wire                              seg_prime = (seg_buf[4:2] >= seg_host[4:2]);
+  wire [CSH_DMA_WR_SHIFT_W-1:0] seg_shift = seg_buf[4:2] - seg_host[4:2];
+  wire seg_prime = (seg_buf[4:2] >= seg_host[4:2]);
 
-  wire [              AR_SEG_W-1:0] ar_seg_in;
-  wire [              AW_SEG_W-1:0] aw_seg_in;
-  wire [         REALIGN_SEG_W-1:0] realign_seg_in;
+  wire [AR_SEG_W-1:0] ar_seg_in;
+  wire [AW_SEG_W-1:0] aw_seg_in;
+  wire [REALIGN_SEG_W-1:0] realign_seg_in;
 
   assign ar_seg_in = {seg_buf[CSH_BUF_AW-1:5], seg_buf_beats_m1, seg_buf_block_last[8:5], intake_entry_q};
   assign aw_seg_in = {seg_host, seg_len_m1, seg_host_block_last[8:5], intake_entry_q, seg_last};
@@ -167,6 +161,9 @@ module csh_dma_wr_seg (
     end
   end
 
+  // A chunk whose context has an error recorded before its first segment is
+  // queued is dropped whole. Once a segment is queued, the rest go as well,
+  // so the three segment streams stay in step.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       intake_pushed_q <= 1'b0;
@@ -176,6 +173,10 @@ module csh_dma_wr_seg (
       intake_pushed_q <= 1'b1;
     end
   end
+
+  assign seg_drop          = intake_valid_q && !intake_pushed_q && chunk_drop[intake_entry_q];
+  assign intake_drop       = seg_drop;
+  assign intake_drop_entry = intake_entry_q;
 
   always @(posedge clk) begin
     if (intake_take) begin
