@@ -1931,11 +1931,14 @@ cleared. CSTS.RDY rises within CAP.TO of the write that set CC.EN.
 
 When CC.EN is cleared while the controller is not DISABLED, the disable
 sequence starts. Fetching stops, an abort of kind 2 goes to the back end,
-DISABLING is raised, and all commands in flight are marked aborted. Each
-command runs to its completion point and is freed without a CQ entry or
-message. CQ entries and messages already queued are still written. Firmware
-must complete the commands it holds. When all contexts are free and no host or
-buffer transfer is outstanding, all queues become invalid, CSTS.RDY and
+DISABLING is raised, and all commands in flight are marked aborted. The marking
+takes effect for every command in one cycle, the cycle after the sequence
+starts, and that cycle is the cycle r of section 5.6 for each of them. Every
+chunk returned after it carries ``be_chunk_err``, including the last chunk of a
+command. Each command runs to its completion point and is freed without a CQ
+entry or message. CQ entries and messages already queued are still written.
+Firmware must complete the commands it holds. When all contexts are free and no
+host or buffer transfer is outstanding, all queues become invalid, CSTS.RDY and
 CSTS.CFS are cleared, CSTS.SHST is cleared unless a shutdown was reported
 (section 10.4), and DISABLED is raised. After a read of CSTS returns RDY = 0,
 the block issues no host access until it is enabled again. This idle condition,
@@ -2014,6 +2017,7 @@ For kind 1 it is taken in the cycle the SQ's deleting state is set.
 
 A matching command is marked aborted at any checkpoint it passes before its
 completion point (allocation, dispatch, slot arrival, chunk return and done).
+A disable or an abrupt shutdown marks every command at once (section 10.2).
 A marked command moves no more data and completes with Command Abort Requested
 (0007h), or with an error recorded earlier. A command whose checks failed
 completes with its own status.

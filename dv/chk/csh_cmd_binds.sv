@@ -131,5 +131,6 @@ bind csh_cmd csh_cmd_chk #(
     .cmd_stamp_load_hit (u_stamp.cmd_load_hit),
     .cmd_ctx_err        (cmd_ctx_err),
     .cmd_row_err_s2     (u_track.cmd_row_err_s2),
-    .cmd_ctx_s2         (u_track.cmd_ctx_s2)
+    .cmd_ctx_s2         (u_track.cmd_ctx_s2),
+    .regs_ctrl_stop     (regs_ctrl_stop)
 );

@@ -128,7 +128,8 @@ module csh_cmd_chk (
     cmd_stamp_load_hit,
     cmd_ctx_err,
     cmd_row_err_s2,
-    cmd_ctx_s2
+    cmd_ctx_s2,
+    regs_ctrl_stop
 );
 
   parameter int NUM_CTX     = 256;
@@ -269,6 +270,7 @@ module csh_cmd_chk (
   input logic [NUM_CTX-1:0]            cmd_ctx_err;
   input logic                          cmd_row_err_s2;
   input logic [CSH_CTX_W-1:0]          cmd_ctx_s2;
+  input logic                          regs_ctrl_stop;
 
   // ----------------------------------------------------------------------------
   // Handshakes
@@ -789,19 +791,37 @@ module csh_cmd_chk (
     alloc_ctx_q[2] <= alloc_ctx_q[1];
   end
 
+  // A stop sets every flag, and an allocation during the last three cycles of
+  // a stop may leave its flag set
+  logic [2:0] stop_hist_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_hist_q <= '0;
+    end else begin
+      stop_hist_q <= {stop_hist_q[1:0], regs_ctrl_stop};
+    end
+  end
+
   a_err_flag_follows_row :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   cmd_write_s2 |=> cmd_ctx_err[$past(cmd_ctx_s2[CTX_AW-1:0])] == $past(cmd_row_err_s2))
+                   cmd_write_s2 && !regs_ctrl_stop |=> cmd_ctx_err[$past(cmd_ctx_s2[CTX_AW-1:0])] == $past(cmd_row_err_s2))
   else $error("csh_cmd_chk: error flag of context %0d differs from its row", $past(cmd_ctx_s2));
+
+  a_err_flag_set_by_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_ctrl_stop |=> &cmd_ctx_err)
+  else $error("csh_cmd_chk: a stop left an error flag clear");
 
   a_err_flag_only_on_write :
   assert property (@(posedge clk) disable iff (!rst_n)
+                   !$past(regs_ctrl_stop) |->
                    ((cmd_ctx_err ^ $past(cmd_ctx_err)) &
                     ~({{(NUM_CTX - 1) {1'b0}}, $past(cmd_write_s2)} << $past(cmd_ctx_s2[CTX_AW-1:0]))) == '0)
   else $error("csh_cmd_chk: error flag changed without a row write of its context");
 
   a_err_flag_clear_after_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_ok_q[2] |-> !cmd_ctx_err[alloc_ctx_q[2]])
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   alloc_ok_q[2] && !regs_ctrl_stop && (stop_hist_q == '0) |-> !cmd_ctx_err[alloc_ctx_q[2]])
   else $error("csh_cmd_chk: error flag of context %0d still set after its allocation", alloc_ctx_q[2]);
 
   // Cycle r, in which the first error is written, lies before the chunk

@@ -643,6 +643,8 @@ module csh_cmd_track (
   // ----------------------------------------------------------------------------
   // Every row write copies whether the row holds an error, so a flag rises in
   // the cycle the first error is written and falls on the next allocation.
+  // A disable or abrupt shutdown marks every command in flight at once, so it
+  // sets every flag while it lasts rather than waiting for each checkpoint.
   reg  [NUM_CTX-1:0] cmd_ctx_err_q;
 
   wire               cmd_row_err_s2 = (cmd_row_next_s2[CSH_CMD_ROW_ERR_LSB+:CSH_STATUS_W] != CSH_STS_SUCCESS);
@@ -650,6 +652,8 @@ module csh_cmd_track (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd_ctx_err_q <= {NUM_CTX{1'b0}};
+    end else if (regs_ctrl_stop) begin
+      cmd_ctx_err_q <= {NUM_CTX{1'b1}};
     end else if (cmd_ram_wr_s2) begin
       cmd_ctx_err_q[cmd_ctx_s2[CTX_AW-1:0]] <= cmd_row_err_s2;
     end

@@ -210,7 +210,9 @@ module csh_cmd_update (
 
   // The operation that reaches the completion point marks nothing, because no
   // data is left to stop. A matching slot then reports a normal completion.
-  wire cmd_mark_s2 = !cmd_is_alloc_s2 && cmd_op_ok_s2 && !cmd_aborted_s2 && !cmd_complete_s2 &&
+  // A stop is the exception: it sets every recorded-error flag at once, so the
+  // last chunk may have been dropped and must still come back with its error.
+  wire cmd_mark_s2 = !cmd_is_alloc_s2 && cmd_op_ok_s2 && !cmd_aborted_s2 && (!cmd_complete_s2 || regs_ctrl_stop) &&
                      (cmd_slot_hit_s2 || cmd_stop_hit_s2);
 
   wire [CSH_STATUS_W-1:0] cmd_mark_status_s2 = cmd_slot_hit_s2 ? CSH_STS_ABORT_REQUESTED : CSH_CMD_STS_SQ_DELETED;

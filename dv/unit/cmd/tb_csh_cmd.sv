@@ -669,13 +669,14 @@ module tb_csh_cmd;
     else exp_report[key] = 1;
   endfunction
 
-  // Marking at a checkpoint, then completion, as the tracker orders them
+  // Marking at a checkpoint, then completion, as the tracker orders them. A
+  // stop marks the completing operation too, because it stops every chunk.
   function automatic void checkpoint_and_complete(int ctx);
     int  slot;
     bit  complete;
     slot = abort_match(trk[ctx].sqid, trk[ctx].cid, trk[ctx].seq);
     complete = trk[ctx].done && (trk[ctx].rcvd == trk[ctx].ret) && (trk[ctx].ret == trk[ctx].dslots);
-    if (!complete && !trk[ctx].aborted && (slot >= 0 || del_sq[trk[ctx].sqid] || stop)) begin
+    if ((!complete || stop) && !trk[ctx].aborted && (slot >= 0 || del_sq[trk[ctx].sqid] || stop)) begin
       trk[ctx].aborted = 1'b1;
       if (trk[ctx].err == 0) trk[ctx].err = (slot >= 0) ? 'h0007 : STS_SQ_DEL;
       if (slot >= 0) add_report(slot, CSH_ABRES_ABORTED);
