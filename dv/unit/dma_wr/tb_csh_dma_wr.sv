@@ -217,6 +217,8 @@ module tb_csh_dma_wr;
   int          flag_whole = 0;
   int          flag_partial = 0;
   int          flag_count = 0;
+  int          fixed_off0 = -1;
+  int          flag_split = 0;
 
   function automatic void fail(input string reason);
     errors++;
@@ -304,6 +306,7 @@ module tb_csh_dma_wr;
       c.nbytes = 13'($urandom_range(1, 4096));
     end
     off0        = offsets ? 4 * $urandom_range(small_size ? 896 : 0, 1023) : 0;
+    if (fixed_off0 >= 0) off0 = fixed_off0;
     c.seg0_addr = HOST_DATA_BASE + 64'(k) * 64'h2000 + 64'(off0);
     c.seg0_len  = (32'(c.nbytes) < 4096 - off0) ? c.nbytes : 13'(4096 - off0);
     n1          = int'(c.nbytes) - int'(c.seg0_len);
@@ -719,6 +722,11 @@ module tb_csh_dma_wr;
           chunks[k].flag_seen = cycle + 1;
           cmd_ctx_err[c] <= 1'b1;
         end
+      end
+      // Second segment queued after the flag of its chunk was registered
+      if (u_dut.u_seg.seg_push && u_dut.u_seg.intake_sel_q &&
+          u_dut.chunk_drop_q[u_dut.u_seg.intake_entry_q]) begin
+        flag_split++;
       end
       if (arvalid && !ar_hold_q) begin
         int slot;
@@ -1163,6 +1171,25 @@ module tb_csh_dma_wr;
         flag_pct = 40;
         flag_delay_max = 60;
       end
+      // Chunks of 3,584 and 512 bytes, flagged between their two segments
+      "dma_wr_drop_split": begin
+        n_chunks = 400;
+        offsets = 1;
+        full_size = 1;
+        fixed_off0 = 'h200;
+        n_cqe = 200;
+        aw_pct = 30;
+        w_pct = 50;
+        ar_pct = 60;
+        r_pct = 70;
+        ret_pct = 80;
+        buf_lat_min = 2;
+        buf_lat_max = 20;
+        b_lat_min = 1;
+        b_lat_max = 40;
+        flag_pct = 60;
+        flag_delay_max = 150;
+      end
       "dma_wr_reset": begin
         n_chunks = 80;
         offsets = 1;
@@ -1245,6 +1272,7 @@ module tb_csh_dma_wr;
       fail($sformatf("%0d fatal pulses, expected %0d", fatal_seen, fatal_expected));
     end
     if (host_written.size() > 0 && aw_wait.size() != 0) fail("write bursts left without data");
+    if (w_wait.size() != 0) fail($sformatf("%0d write beats left without a burst", w_wait.size()));
   endtask
 
   initial begin
@@ -1292,6 +1320,10 @@ module tb_csh_dma_wr;
       $display("INFO %s: %0d flagged chunks, %0d dropped whole, %0d stopped part way", test_name, flag_count,
                flag_whole, flag_partial);
       if (flag_whole == 0 || flag_partial == 0) fail("no flagged chunk was dropped whole, or none stopped part way");
+      if (fixed_off0 >= 0) begin
+        $display("INFO %s: %0d chunks flagged between their segments", test_name, flag_split);
+        if (flag_split == 0) fail("no chunk was flagged between its segments");
+      end
     end
     $display("INFO %s: %0d data bytes, %0d shared queue writes, %0d error events, %0d lookups",
              test_name, data_bytes, misc_writes, stat_events, lookups_asked);
