@@ -99,5 +99,13 @@ bind csh_dma_wr csh_dma_wr_chk #(
     .ar_load           (ar_free && ar_cand_valid && rd_track_room && !ar_cand_drop),
     .ar_load_ctx       (chunk_ctx_q[ar_cand_entry]),
     .ar_empty          (ar_cand_valid && ar_cand_ready && ar_cand_drop),
-    .intake_drop       (intake_drop)
+    .intake_drop       (intake_drop),
+    .ar_load_beat      (ar_cand_beat),
+    .ar_load_len       (ar_cand_len),
+    .ar_load_entry     (ar_cand_entry),
+    .data_pick         (u_queue.pick_data),
+    .data_pick_addr    (data_aw_addr),
+    .data_pick_entry   (data_aw_entry),
+    .aw_load           (u_queue.pick_data || u_queue.pick_misc),
+    .aw_load_len       (u_queue.pick_misc ? 4'd0 : data_aw_len)
 );

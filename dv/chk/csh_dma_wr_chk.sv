@@ -102,7 +102,16 @@ module csh_dma_wr_chk #(
     input logic              ar_load,
     input logic [       7:0] ar_load_ctx,
     input logic              ar_empty,
-    input logic              intake_drop
+    input logic              intake_drop,
+    // Buffer AR loads and host burst picks
+    input logic [      26:0] ar_load_beat,
+    input logic [       3:0] ar_load_len,
+    input logic [    EW-1:0] ar_load_entry,
+    input logic              data_pick,
+    input logic [      63:0] data_pick_addr,
+    input logic [    EW-1:0] data_pick_entry,
+    input logic              aw_load,
+    input logic [       3:0] aw_load_len
 );
 
   `include "csh_dma_wr_defs.vh"
@@ -290,6 +299,11 @@ module csh_dma_wr_chk #(
                    (!chunk_has1 || chunk_seg1_addr[1:0] == 2'b00))
   else $error("csh_dma_wr_chk: chunk of %0d bytes is not dword shaped", chunk_nbytes);
 
+  a_chunk_slot_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chunk_valid && !chunk_skip && chunk_nbytes != 13'd0 |-> chunk_buf_addr[11:0] == 12'd0)
+  else $error("csh_dma_wr_chk: chunk buffer address %h is not 4 KiB aligned", chunk_buf_addr);
+
   a_chunk_in_page :
   assert property (@(posedge clk) disable iff (!rst_n)
                    chunk_valid && !chunk_skip |->
@@ -439,6 +453,115 @@ module csh_dma_wr_chk #(
                    ar_load && cmd_ctx_err[ar_ctx] |-> (int'(err_age[ar_ctx]) + 2 < ERR_STOP))
   else $error("csh_dma_wr_chk: buffer AR of context %0d loaded %0d cycles after its error was recorded", ar_ctx,
               int'(err_age[ar_ctx]) + 1);
+
+  // ----------------------------------------------------------------------------
+  // Host bursts follow their buffer reads
+  // ----------------------------------------------------------------------------
+  // A data burst is picked into the AW register only after the buffer AR that
+  // holds its first byte was loaded. Every buffer AR of a flagged context is
+  // loaded before r + 7 (above), so no host AW of a flagged Read chunk is
+  // first asserted at r + 8 or later unless its buffer AR was asserted
+  // earlier. Chunk offsets are the low 12 bits of the slot address.
+  logic [12:0] ent_seg0_len  [NUM];
+  logic [63:0] ent_seg0_addr [NUM];
+  logic [63:0] ent_seg1_addr [NUM];
+  logic [ 7:0] ent_ar_end    [NUM];
+  logic [ 7:0] ent_ctx       [NUM];
+  int          ent_out       [NUM];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int n = 0; n < NUM; n++) begin
+        ent_ar_end[n] <= '0;
+        ent_out[n]    <= 0;
+      end
+    end else begin
+      if (intake_take) begin
+        ent_seg0_len[free_entry]  <= chunk_has1 ? chunk_seg0_len : chunk_nbytes;
+        ent_seg0_addr[free_entry] <= chunk_seg0_addr;
+        ent_seg1_addr[free_entry] <= chunk_seg1_addr;
+        ent_ctx[free_entry]       <= chunk_ctx;
+        ent_ar_end[free_entry]    <= '0;
+      end
+      if (ar_load) begin
+        ent_ar_end[ar_load_entry] <= {1'b0, ar_load_beat[6:0]} + 8'(ar_load_len) + 8'd1;
+      end
+      for (int n = 0; n < NUM; n++) begin
+        ent_out[n] <= ent_out[n] + int'(data_pick && data_pick_entry == EW'(n)) -
+            int'(wresp_valid && wresp_data && wresp_entry == EW'(n));
+      end
+    end
+  end
+
+  function automatic logic [12:0] pick_offset(input logic [63:0] addr, input int n);
+    logic [12:0] in_seg0;
+    in_seg0 = {1'b0, addr[11:0] - ent_seg0_addr[n][11:0]};
+    if (addr[63:12] == ent_seg0_addr[n][63:12] && addr[11:0] >= ent_seg0_addr[n][11:0] &&
+        in_seg0 < ent_seg0_len[n]) begin
+      return in_seg0;
+    end
+    return ent_seg0_len[n] + {1'b0, addr[11:0] - ent_seg1_addr[n][11:0]};
+  endfunction
+
+  logic [12:0] pick_ofs;
+  assign pick_ofs = pick_offset(data_pick_addr, int'(data_pick_entry));
+
+  a_aw_after_ar :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   data_pick |-> {3'b000, pick_ofs[12:5]} < {3'b000, ent_ar_end[data_pick_entry]})
+  else $error("csh_dma_wr_chk: host burst at %h of entry %0d before the buffer read of its first byte",
+              data_pick_addr, data_pick_entry);
+
+  // A chunk is done only once every burst it issued has its write response
+  for (genvar n = 0; n < NUM; n++) begin : g_ent
+    a_done_answered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     chunk_done[n] |-> ent_out[n] == 0)
+    else $error("csh_dma_wr_chk: entry %0d done with %0d host bursts unanswered", n, ent_out[n]);
+
+    a_answer_issued :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     wresp_valid && wresp_data && wresp_entry == EW'(n) |-> ent_out[n] > 0)
+    else $error("csh_dma_wr_chk: write response for entry %0d with no burst outstanding", n);
+  end
+
+  // ----------------------------------------------------------------------------
+  // W beats per burst
+  // ----------------------------------------------------------------------------
+  // Bursts enter the AW register in W order, so each W burst must carry the
+  // beat count of the oldest burst picked and not yet written.
+  int unsigned w_lens[$];
+  int unsigned w_beat;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_lens.delete();
+      w_beat <= 0;
+    end else begin
+      if (wvalid && wready) begin
+        w_beat <= wlast ? 0 : w_beat + 1;
+        if (wlast && w_lens.size() > 0) void'(w_lens.pop_front());
+      end
+      if (aw_load) w_lens.push_back(int'(aw_load_len));
+    end
+  end
+
+  a_w_has_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> w_lens.size() > 0)
+  else $error("csh_dma_wr_chk: W beat with no burst picked");
+
+  a_w_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   wvalid && w_lens.size() > 0 |-> wlast == (w_beat == w_lens[0]))
+  else $error("csh_dma_wr_chk: WLAST %b on beat %0d of a burst of %0d beats", wlast, w_beat,
+              w_lens[0] + 1);
+
+  // Host AW of a flagged chunk first asserted at r + 8 or later
+  wire [CTX_AW-1:0] pick_ctx = ent_ctx[data_pick_entry][CTX_AW-1:0];
+
+  c_aw_late :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  data_pick && cmd_ctx_err[pick_ctx] && err_age[pick_ctx] >= 4'd6);
 
   c_empty_burst :
   cover property (@(posedge clk) disable iff (!rst_n) ar_empty);

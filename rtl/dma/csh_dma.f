@@ -11,6 +11,7 @@ rtl/dma/csh_dma_wr_err.v
 rtl/dma/csh_dma_wr.v
 rtl/dma/csh_dma_wr_align.v
 rtl/dma/csh_dma_wr_burst.v
+rtl/dma/csh_dma_wr_gate.v
 rtl/dma/csh_dma_wr_hwq.v
 rtl/dma/csh_dma_ret.v
 rtl/dma/csh_dma.v

@@ -89,8 +89,11 @@ module csh_dma_wr (
   localparam NUM = CSH_DMA_WR_CHUNKS;
   localparam EW = CSH_DMA_WR_ENTRY_W;
   localparam CTX_AW = csh_clog2(NUM_CTX);
-  localparam AR_SEG_W = CSH_DMA_WR_BEAT_AW + CSH_DMA_WR_SEG_BEATS_W + CSH_DMA_WR_LEN_W + EW;
-  localparam AW_SEG_W = CSH_HADDR_W + CSH_CHUNK_LEN_W + CSH_DMA_WR_LEN_W + EW + 1;
+  localparam OW = CSH_DMA_WR_OFS_W;
+  localparam AR_TAG_W = EW + CSH_DMA_WR_LANE_W;
+  localparam AW_TAG_W = 2 * OW + EW + 1;
+  localparam AR_SEG_W = CSH_DMA_WR_BEAT_AW + CSH_DMA_WR_SEG_BEATS_W + CSH_DMA_WR_LEN_W + AR_TAG_W;
+  localparam AW_SEG_W = CSH_HADDR_W + CSH_CHUNK_LEN_W + CSH_DMA_WR_LEN_W + AW_TAG_W;
   localparam REALIGN_SEG_W = EW + 1 + CSH_DMA_WR_SHIFT_W + 1 + 2 * CSH_DMA_WR_SEG_BEATS_W +
                         CSH_DMA_WR_HOST_START_W + CSH_DMA_WR_LANE_W;
 
@@ -193,22 +196,25 @@ module csh_dma_wr (
   // ----------------------------------------------------------------------------
   // Chunk table
   // ----------------------------------------------------------------------------
-  reg  [        NUM-1:0] chunk_busy_q;
-  reg  [        NUM-1:0] chunk_done_q;
-  reg  [        NUM-1:0] chunk_host_err_q;
-  reg  [        NUM-1:0] chunk_buf_err_q;
-  reg  [        NUM-1:0] chunk_fw_q;
-  reg  [        NUM-1:0] chunk_drop_q;
-  reg  [  CSH_CTX_W-1:0] chunk_ctx_q       [0:NUM-1];
-  reg  [CSH_CHUNK_W-1:0] chunk_idx_q       [0:NUM-1];
-  reg  [ CSH_BUF_AW-1:0] chunk_buf_q       [0:NUM-1];
+  reg  [             NUM-1:0] chunk_busy_q;
+  reg  [             NUM-1:0] chunk_done_q;
+  reg  [             NUM-1:0] chunk_host_err_q;
+  reg  [             NUM-1:0] chunk_buf_err_q;
+  reg  [             NUM-1:0] chunk_fw_q;
+  reg  [             NUM-1:0] chunk_drop_q;
+  reg  [             NUM-1:0] chunk_aw_end_q;
+  reg  [             NUM-1:0] chunk_w_end_q;
+  reg  [CSH_DMA_WR_OUT_W-1:0] chunk_out_q       [0:NUM-1];
+  reg  [       CSH_CTX_W-1:0] chunk_ctx_q       [0:NUM-1];
+  reg  [     CSH_CHUNK_W-1:0] chunk_idx_q       [0:NUM-1];
+  reg  [      CSH_BUF_AW-1:0] chunk_buf_q       [0:NUM-1];
 
-  wire                   chunk_free_any;
-  wire [        NUM-1:0] chunk_free_onehot;
-  wire [         EW-1:0] chunk_free_entry;
-  wire                   chunk_done_any;
-  wire [        NUM-1:0] chunk_done_onehot;
-  wire [         EW-1:0] chunk_done_entry;
+  wire                        chunk_free_any;
+  wire [             NUM-1:0] chunk_free_onehot;
+  wire [              EW-1:0] chunk_free_entry;
+  wire                        chunk_done_any;
+  wire [             NUM-1:0] chunk_done_onehot;
+  wire [              EW-1:0] chunk_done_entry;
 
   csh_ffs #(
     .WIDTH(NUM)
@@ -302,11 +308,13 @@ module csh_dma_wr (
   wire [    CSH_DMA_WR_BEAT_AW-1:0] ar_cand_beat;
   wire [      CSH_DMA_WR_LEN_W-1:0] ar_cand_len;
   wire                              ar_cand_last;
-  wire [                    EW-1:0] ar_seg_entry;
+  wire                              ar_cand_first;
+  wire [              AR_TAG_W-1:0] ar_seg_tag;
   wire [                    EW-1:0] ar_cand_entry;
+  wire [     CSH_DMA_WR_LANE_W-1:0] ar_cand_lane;
   wire                              rd_track_room;
 
-  assign {ar_seg_beat, ar_seg_beats_m1, ar_seg_end, ar_seg_entry} = ar_seg_out;
+  assign {ar_seg_beat, ar_seg_beats_m1, ar_seg_end, ar_seg_tag} = ar_seg_out;
 
   csh_dma_wr_burst #(
     .ADDR_W  (CSH_DMA_WR_BEAT_AW),
@@ -314,7 +322,7 @@ module csh_dma_wr (
     .BLOCK_W (CSH_DMA_WR_BUF_BLOCK_W),
     .UNIT_LSB(0),
     .PAGE_W  (CSH_DMA_WR_BEAT_AW),
-    .TAG_W   (EW)
+    .TAG_W   (AR_TAG_W)
   ) u_ar_burst (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -323,13 +331,14 @@ module csh_dma_wr (
     .seg_addr  (ar_seg_beat),
     .seg_cnt_m1(ar_seg_beats_m1),
     .seg_end   (ar_seg_end),
-    .seg_tag   (ar_seg_entry),
+    .seg_tag   (ar_seg_tag),
     .cand_valid(ar_cand_valid),
     .cand_ready(ar_cand_ready),
     .cand_addr (ar_cand_beat),
     .cand_len  (ar_cand_len),
     .cand_last (ar_cand_last),
-    .cand_tag  (ar_cand_entry)
+    .cand_first(ar_cand_first),
+    .cand_tag  ({ar_cand_entry, ar_cand_lane})
   );
 
   reg                           ar_valid_q;
@@ -339,8 +348,16 @@ module csh_dma_wr (
   wire                          ar_free = !ar_valid_q || m_axi_buf_arready;
 
   // A burst of a chunk whose context has an error recorded is taken from the
-  // splitter without an AR and goes to the realigner as an empty burst
-  wire                          ar_cand_drop = chunk_drop[ar_cand_entry];
+  // splitter without an AR and goes to the realigner as an empty burst. The
+  // stop is held by the gate, so later bursts of the chunk are skipped too.
+  wire [               NUM-1:0] gate_stop;
+  wire                          ar_cand_drop = chunk_drop[ar_cand_entry] || gate_stop[ar_cand_entry];
+  wire                          ar_take = ar_cand_valid && ar_cand_ready;
+
+  // Chunk offset of the burst start. Only the first burst of a segment can
+  // start inside a beat.
+  wire [ CSH_DMA_WR_LANE_W-1:0] ar_take_lane = ar_cand_first ? ar_cand_lane : {CSH_DMA_WR_LANE_W{1'b0}};
+  wire [                OW-1:0] ar_take_ofs = {ar_cand_beat[OW-CSH_BEAT_SHIFT-1:0], ar_take_lane};
 
   assign ar_cand_ready = ar_free && rd_track_room;
 
@@ -353,7 +370,7 @@ module csh_dma_wr (
   end
 
   always @(posedge clk) begin
-    if (ar_cand_valid && ar_cand_ready) begin
+    if (ar_take) begin
       ar_beat_q <= ar_cand_beat;
       ar_len_q  <= ar_cand_len;
     end
@@ -371,13 +388,17 @@ module csh_dma_wr (
   wire [     CSH_HADDR_W-1:0] aw_seg_host;
   wire [ CSH_CHUNK_LEN_W-1:0] aw_seg_len_m1;
   wire [CSH_DMA_WR_LEN_W-1:0] aw_seg_end;
-  wire [                EW:0] aw_seg_tag;
+  wire [        AW_TAG_W-1:0] aw_seg_tag;
   wire                        aw_cand_valid;
   wire                        aw_cand_ready;
   wire [     CSH_HADDR_W-1:0] aw_cand_addr;
   wire [CSH_DMA_WR_LEN_W-1:0] aw_cand_len;
   wire                        aw_cand_last;
-  wire [                EW:0] aw_cand_tag;
+  wire                        aw_cand_first;
+  wire [              OW-1:0] aw_cand_base;
+  wire [              OW-1:0] aw_cand_key;
+  wire [              EW-1:0] aw_cand_entry;
+  wire                        aw_cand_seg_last;
 
   assign {aw_seg_host, aw_seg_len_m1, aw_seg_end, aw_seg_tag} = aw_seg_out;
 
@@ -387,7 +408,7 @@ module csh_dma_wr (
     .BLOCK_W (CSH_DMA_WR_HOST_BLOCK_W),
     .UNIT_LSB(CSH_BEAT_SHIFT),
     .PAGE_W  (CSH_DMA_WR_HOST_PAGE_W),
-    .TAG_W   (EW + 1)
+    .TAG_W   (AW_TAG_W)
   ) u_aw_burst (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -402,7 +423,54 @@ module csh_dma_wr (
     .cand_addr (aw_cand_addr),
     .cand_len  (aw_cand_len),
     .cand_last (aw_cand_last),
-    .cand_tag  (aw_cand_tag)
+    .cand_first(aw_cand_first),
+    .cand_tag  ({aw_cand_base, aw_cand_key, aw_cand_entry, aw_cand_seg_last})
+  );
+
+  // ----------------------------------------------------------------------------
+  // Host burst gate
+  // ----------------------------------------------------------------------------
+  wire                        data_aw_valid;
+  wire                        data_aw_ready;
+  wire [     CSH_HADDR_W-1:0] data_aw_addr;
+  wire [CSH_DMA_WR_LEN_W-1:0] data_aw_len;
+  wire [              EW-1:0] data_aw_entry;
+  wire                        gate_end_valid;
+  wire [              EW-1:0] gate_end_entry;
+  wire                        keep_valid;
+  wire                        keep_ready;
+  wire                        keep_go;
+  wire                        gate_idle;
+
+  csh_dma_wr_gate u_gate (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .gate_alloc      (intake_take),
+    .gate_alloc_entry(chunk_free_entry),
+    .ar_take         (ar_take),
+    .ar_take_entry   (ar_cand_entry),
+    .ar_take_ofs     (ar_take_ofs),
+    .ar_take_skip    (ar_cand_drop),
+    .gate_stop       (gate_stop),
+    .cand_valid      (aw_cand_valid),
+    .cand_ready      (aw_cand_ready),
+    .cand_addr       (aw_cand_addr),
+    .cand_len        (aw_cand_len),
+    .cand_last       (aw_cand_last && aw_cand_seg_last),
+    .cand_entry      (aw_cand_entry),
+    .cand_base       (aw_cand_base),
+    .cand_key        (aw_cand_key),
+    .data_aw_valid   (data_aw_valid),
+    .data_aw_ready   (data_aw_ready),
+    .data_aw_addr    (data_aw_addr),
+    .data_aw_len     (data_aw_len),
+    .data_aw_entry   (data_aw_entry),
+    .gate_end_valid  (gate_end_valid),
+    .gate_end_entry  (gate_end_entry),
+    .keep_valid      (keep_valid),
+    .keep_ready      (keep_ready),
+    .keep_go         (keep_go),
+    .gate_idle       (gate_idle)
   );
 
   // ----------------------------------------------------------------------------
@@ -448,7 +516,7 @@ module csh_dma_wr (
     .m_axi_buf_rdata    (m_axi_buf_rdata),
     .m_axi_buf_rresp    (m_axi_buf_rresp),
     .m_axi_buf_rlast    (m_axi_buf_rlast),
-    .rd_track_push_valid(ar_cand_valid && ar_cand_ready),
+    .rd_track_push_valid(ar_take),
     .rd_track_push_addr ({ar_cand_beat, {CSH_BEAT_SHIFT{1'b0}}}),
     .rd_track_push_skip (ar_cand_drop),
     .rd_track_push_len  (ar_cand_len),
@@ -463,6 +531,9 @@ module csh_dma_wr (
     .seg_buf_beats_m1   (realign_buf_beats_m1),
     .seg_host_start     (realign_host_start),
     .seg_host_end       (realign_host_end),
+    .keep_valid         (keep_valid),
+    .keep_ready         (keep_ready),
+    .keep_go            (keep_go),
     .beat_valid         (data_w_valid),
     .beat_ready         (data_w_ready),
     .beat_data          (data_w_data),
@@ -485,7 +556,6 @@ module csh_dma_wr (
   wire                         wresp_room;
   wire [CSH_DMA_WR_KIND_W-1:0] wresp_kind;
   wire [               EW-1:0] wresp_entry;
-  wire                         wresp_last;
   wire [      CSH_HADDR_W-1:0] wresp_addr;
   wire [       CSH_RESP_W-1:0] wresp_resp;
   wire                         queue_idle;
@@ -509,12 +579,11 @@ module csh_dma_wr (
     .m_axi_host_bvalid (m_axi_host_bvalid),
     .m_axi_host_bready (m_axi_host_bready),
     .m_axi_host_bresp  (m_axi_host_bresp),
-    .data_aw_valid     (aw_cand_valid),
-    .data_aw_ready     (aw_cand_ready),
-    .data_aw_addr      (aw_cand_addr),
-    .data_aw_len       (aw_cand_len),
-    .data_aw_last      (aw_cand_last && aw_cand_tag[0]),
-    .data_aw_entry     (aw_cand_tag[EW:1]),
+    .data_aw_valid     (data_aw_valid),
+    .data_aw_ready     (data_aw_ready),
+    .data_aw_addr      (data_aw_addr),
+    .data_aw_len       (data_aw_len),
+    .data_aw_entry     (data_aw_entry),
     .data_w_valid      (data_w_valid),
     .data_w_ready      (data_w_ready),
     .data_w_data       (data_w_data),
@@ -540,7 +609,6 @@ module csh_dma_wr (
     .wresp_room        (wresp_room),
     .wresp_kind        (wresp_kind),
     .wresp_entry       (wresp_entry),
-    .wresp_last        (wresp_last),
     .wresp_addr        (wresp_addr),
     .wresp_resp        (wresp_resp),
     .queue_idle        (queue_idle)
@@ -575,8 +643,16 @@ module csh_dma_wr (
       wire entry_ret = ret_table && chunk_done_onehot[e];
       wire entry_host_err = wresp_data && wresp_err && (wresp_entry == ENTRY);
       wire entry_buf_err = buf_err_valid && (buf_err_entry == ENTRY);
-      wire entry_last = wresp_data && wresp_last && (wresp_entry == ENTRY);
       wire entry_drop = intake_drop && (intake_drop_entry == ENTRY);
+      wire entry_issue = data_aw_valid && data_aw_ready && (data_aw_entry == ENTRY);
+      wire entry_answer = wresp_data && (wresp_entry == ENTRY);
+      wire entry_aw_end = gate_end_valid && (gate_end_entry == ENTRY);
+      wire entry_w_end = realign_seg_valid && realign_seg_ready && realign_last && (realign_entry == ENTRY);
+
+      // The chunk ends once every host burst has been issued or dropped, the
+      // realigner has walked all of its segments and every issued burst has
+      // its write response
+      wire entry_end = chunk_aw_end_q[e] && chunk_w_end_q[e] && (chunk_out_q[e] == {CSH_DMA_WR_OUT_W{1'b0}});
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -595,7 +671,7 @@ module csh_dma_wr (
           if (entry_ret) begin
             chunk_busy_q[e] <= 1'b0;
             chunk_done_q[e] <= 1'b0;
-          end else if (entry_last || entry_drop) begin
+          end else if (entry_end || entry_drop) begin
             chunk_done_q[e] <= 1'b1;
           end
           if (entry_host_err) begin
@@ -604,6 +680,35 @@ module csh_dma_wr (
           if (entry_buf_err) begin
             chunk_buf_err_q[e] <= 1'b1;
           end
+        end
+      end
+
+      // Last host burst and last segment passed
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          chunk_aw_end_q[e] <= 1'b0;
+          chunk_w_end_q[e]  <= 1'b0;
+        end else if (entry_alloc || entry_ret) begin
+          chunk_aw_end_q[e] <= 1'b0;
+          chunk_w_end_q[e]  <= 1'b0;
+        end else begin
+          if (entry_aw_end) begin
+            chunk_aw_end_q[e] <= 1'b1;
+          end
+          if (entry_w_end) begin
+            chunk_w_end_q[e] <= 1'b1;
+          end
+        end
+      end
+
+      // Host bursts awaiting their write response
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          chunk_out_q[e] <= {CSH_DMA_WR_OUT_W{1'b0}};
+        end else if (entry_issue && !entry_answer) begin
+          chunk_out_q[e] <= chunk_out_q[e] + 1'b1;
+        end else if (entry_answer && !entry_issue) begin
+          chunk_out_q[e] <= chunk_out_q[e] - 1'b1;
         end
       end
 
@@ -722,7 +827,7 @@ module csh_dma_wr (
   // Idle
   // ----------------------------------------------------------------------------
   assign dma_wr_idle = !(|chunk_busy_q) && !intake_valid && !skip_valid_q && !ret_valid_q &&
-                       queue_idle && align_idle && !ar_valid_q &&
+                       queue_idle && align_idle && gate_idle && !ar_valid_q &&
                        err_idle;
 
 endmodule

@@ -27,6 +27,9 @@ module csh_dma_wr_align (
   seg_buf_beats_m1,
   seg_host_start,
   seg_host_end,
+  keep_valid,
+  keep_ready,
+  keep_go,
   beat_valid,
   beat_ready,
   beat_data,
@@ -79,6 +82,10 @@ module csh_dma_wr_align (
   input wire [CSH_DMA_WR_SEG_BEATS_W-1:0] seg_buf_beats_m1;
   input wire [CSH_DMA_WR_HOST_START_W-1:0] seg_host_start;
   input wire [CSH_DMA_WR_LANE_W-1:0] seg_host_end;
+
+  input wire keep_valid;
+  output wire keep_ready;
+  input wire keep_go;
 
   output wire beat_valid;
   input wire beat_ready;
@@ -182,7 +189,9 @@ module csh_dma_wr_align (
   // ----------------------------------------------------------------------------
   // A segment is walked in steps. A step consumes the next buffer beat while
   // any is left and emits one host beat, except the first step of a primed
-  // segment, which only loads the carry.
+  // segment, which only loads the carry. An emitting step waits for the
+  // decision on its host burst, and the beats of a dropped burst are walked
+  // through without being sent.
   reg  [CSH_DMA_WR_SEG_BEATS_W-1:0] align_consumed_q;
   reg  [CSH_DMA_WR_SEG_BEATS_W-1:0] align_emit_q;
   reg                               align_sticky_q;
@@ -195,8 +204,11 @@ module csh_dma_wr_align (
   wire                              align_r_ok = !align_consume || rd_valid;
   wire                              align_err_now = align_consume && rd_resp[CSH_DMA_WR_RESP_ERR_BIT];
   wire                              align_report = align_err_now && !align_reported_q;
-  wire                              align_step_ok = seg_valid && align_r_ok && (!align_report || rd_err_room);
-  wire                              align_fire = align_step_ok && (!align_emit || beat_ready);
+  wire                              align_keep_ok = !align_emit || keep_valid;
+  wire                              align_send = align_emit && keep_go;
+  wire                              align_err_ok = !align_report || rd_err_room;
+  wire                              align_step_ok = seg_valid && align_r_ok && align_keep_ok && align_err_ok;
+  wire                              align_fire = align_step_ok && (!align_send || beat_ready);
   wire                              align_first = (align_emit_q == {CSH_DMA_WR_SEG_BEATS_W{1'b0}});
   wire                              align_final = (align_emit_q == seg_host_beats_m1);
   wire                              align_seg_end = align_fire && align_emit && align_final;
@@ -300,7 +312,8 @@ module csh_dma_wr_align (
   assign align_host_first = seg_host_start[CSH_DMA_WR_HOST_START_W-1:CSH_DMA_WR_SHIFT_W];
   assign align_host_beat  = align_host_first + align_emit_q[CSH_DMA_WR_LEN_W-1:0];
 
-  assign beat_valid       = align_step_ok && align_emit;
+  assign beat_valid       = align_step_ok && align_send;
+  assign keep_ready       = align_fire && align_emit && beat_last;
   assign beat_strb        = align_off ? {CSH_HSTRB_W{1'b0}} : (align_lo_mask & align_hi_mask & align_empty_mask);
   assign beat_last        = align_final || (align_host_beat == {CSH_DMA_WR_LEN_W{1'b1}});
 

@@ -17,6 +17,7 @@ module csh_dma_wr_burst (
   cand_addr,
   cand_len,
   cand_last,
+  cand_first,
   cand_tag
 );
 
@@ -49,12 +50,14 @@ module csh_dma_wr_burst (
   output wire [ADDR_W-1:0] cand_addr;
   output wire [LEN_W-1:0] cand_len;
   output wire cand_last;
+  output wire cand_first;
   output wire [TAG_W-1:0] cand_tag;
 
   // ----------------------------------------------------------------------------
   // Segment state
   // ----------------------------------------------------------------------------
   reg               burst_active_q;
+  reg               burst_first_q;
   reg  [ADDR_W-1:0] burst_addr_q;
   reg  [ CNT_W-1:0] burst_rem_q;
   reg  [ROOM_W-1:0] burst_room_q;
@@ -73,6 +76,7 @@ module csh_dma_wr_burst (
   assign cand_addr  = burst_addr_q;
   assign cand_len   = burst_stop - burst_addr_q[BLOCK_W-1:UNIT_LSB];
   assign cand_last  = burst_is_last;
+  assign cand_first = burst_first_q;
   assign cand_tag   = burst_tag_q;
 
   // ----------------------------------------------------------------------------
@@ -98,6 +102,16 @@ module csh_dma_wr_burst (
       burst_active_q <= 1'b1;
     end else if (burst_take && burst_is_last) begin
       burst_active_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_first_q <= 1'b0;
+    end else if (burst_load) begin
+      burst_first_q <= 1'b1;
+    end else if (burst_take) begin
+      burst_first_q <= 1'b0;
     end
   end
 

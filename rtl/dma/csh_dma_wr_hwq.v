@@ -26,7 +26,6 @@ module csh_dma_wr_hwq (
   data_aw_ready,
   data_aw_addr,
   data_aw_len,
-  data_aw_last,
   data_aw_entry,
   data_w_valid,
   data_w_ready,
@@ -53,7 +52,6 @@ module csh_dma_wr_hwq (
   wresp_room,
   wresp_kind,
   wresp_entry,
-  wresp_last,
   wresp_addr,
   wresp_resp,
   queue_idle
@@ -64,7 +62,7 @@ module csh_dma_wr_hwq (
   `include "csh_clog2.vh"
 
   localparam MISC_W = 1 + CSH_HADDR_W + CSH_CQE_W;
-  localparam RESP_W = CSH_DMA_WR_KIND_W + CSH_DMA_WR_ENTRY_W + 1 + CSH_HADDR_W;
+  localparam RESP_W = CSH_DMA_WR_KIND_W + CSH_DMA_WR_ENTRY_W + CSH_HADDR_W;
   localparam MISC_CW = csh_clog2(CSH_DMA_WR_MISC_DEPTH + 1);
   localparam RESP_CW = csh_clog2(CSH_DMA_WR_RESP_DEPTH + 1);
   localparam ORDER_CW = csh_clog2(CSH_DMA_WR_ORDER_DEPTH + 1);
@@ -100,7 +98,6 @@ module csh_dma_wr_hwq (
   output wire data_aw_ready;
   input wire [CSH_HADDR_W-1:0] data_aw_addr;
   input wire [CSH_DMA_WR_LEN_W-1:0] data_aw_len;
-  input wire data_aw_last;
   input wire [CSH_DMA_WR_ENTRY_W-1:0] data_aw_entry;
 
   input wire data_w_valid;
@@ -132,7 +129,6 @@ module csh_dma_wr_hwq (
   input wire wresp_room;
   output wire [CSH_DMA_WR_KIND_W-1:0] wresp_kind;
   output wire [CSH_DMA_WR_ENTRY_W-1:0] wresp_entry;
-  output wire wresp_last;
   output wire [CSH_HADDR_W-1:0] wresp_addr;
   output wire [CSH_RESP_W-1:0] wresp_resp;
 
@@ -425,19 +421,19 @@ module csh_dma_wr_hwq (
     .rst_n     (rst_n),
     .in_valid  ((pick_data || pick_misc) && resp_in_ready),
     .in_ready  (resp_in_ready),
-    .in_data   ({pick_kind, data_aw_entry, pick_data && data_aw_last, pick_addr}),
+    .in_data   ({pick_kind, data_aw_entry, pick_addr}),
     .out_valid (resp_valid),
     .out_ready (resp_take),
     .out_data  (resp_head),
     .fifo_count(resp_count)
   );
 
-  assign m_axi_host_bready                                 = queue_run && resp_valid && wresp_room;
-  assign resp_take                                         = m_axi_host_bvalid && m_axi_host_bready;
+  assign m_axi_host_bready                     = queue_run && resp_valid && wresp_room;
+  assign resp_take                             = m_axi_host_bvalid && m_axi_host_bready;
 
-  assign wresp_valid                                       = resp_take;
-  assign wresp_resp                                        = m_axi_host_bresp;
-  assign {wresp_kind, wresp_entry, wresp_last, wresp_addr} = resp_head;
+  assign wresp_valid                           = resp_take;
+  assign wresp_resp                            = m_axi_host_bresp;
+  assign {wresp_kind, wresp_entry, wresp_addr} = resp_head;
 
   // ----------------------------------------------------------------------------
   // Message responses and fatal pulse

@@ -35,8 +35,9 @@ module csh_dma_wr_seg (
   localparam EW = CSH_DMA_WR_ENTRY_W;
   localparam SEG_CW = csh_clog2(CSH_DMA_WR_SEG_DEPTH + 1);
   localparam NUM = CSH_DMA_WR_CHUNKS;
-  localparam AR_SEG_W = CSH_DMA_WR_BEAT_AW + CSH_DMA_WR_SEG_BEATS_W + CSH_DMA_WR_LEN_W + EW;
-  localparam AW_SEG_W = CSH_HADDR_W + CSH_CHUNK_LEN_W + CSH_DMA_WR_LEN_W + EW + 1;
+  localparam OW = CSH_DMA_WR_OFS_W;
+  localparam AR_SEG_W = CSH_DMA_WR_BEAT_AW + CSH_DMA_WR_SEG_BEATS_W + CSH_DMA_WR_LEN_W + EW + CSH_DMA_WR_LANE_W;
+  localparam AW_SEG_W = CSH_HADDR_W + CSH_CHUNK_LEN_W + CSH_DMA_WR_LEN_W + EW + 1 + 2 * OW;
   localparam REALIGN_SEG_W = EW + 1 + CSH_DMA_WR_SHIFT_W + 1 + 2 * CSH_DMA_WR_SEG_BEATS_W +
                         CSH_DMA_WR_HOST_START_W + CSH_DMA_WR_LANE_W;
 
@@ -126,8 +127,13 @@ module csh_dma_wr_seg (
   wire [AW_SEG_W-1:0] aw_seg_in;
   wire [REALIGN_SEG_W-1:0] realign_seg_in;
 
-  assign ar_seg_in = {seg_buf[CSH_BUF_AW-1:5], seg_buf_beats_m1, seg_buf_block_last[8:5], intake_entry_q};
-  assign aw_seg_in = {seg_host, seg_len_m1, seg_host_block_last[8:5], intake_entry_q, seg_last};
+  // Chunk offset of the segment in the slot, which is 4 KiB aligned, and the
+  // key that turns a host page offset of the segment into a chunk offset
+  wire [OW-1:0] seg_base = seg_buf[OW-1:0];
+  wire [OW-1:0] seg_key = seg_host[OW-1:0] - seg_base;
+
+  assign ar_seg_in = {seg_buf[CSH_BUF_AW-1:5], seg_buf_beats_m1, seg_buf_block_last[8:5], intake_entry_q, seg_buf[4:0]};
+  assign aw_seg_in = {seg_host, seg_len_m1, seg_host_block_last[8:5], seg_base, seg_key, intake_entry_q, seg_last};
   assign realign_seg_in = {
     intake_entry_q,
     seg_last,

@@ -22,6 +22,7 @@ localparam CSH_DMA_WR_HOST_BLOCK_W = 9;
 localparam CSH_DMA_WR_BUF_BLOCK_W  = 4;
 localparam CSH_DMA_WR_HOST_PAGE_W  = 12;
 localparam CSH_DMA_WR_HOST_START_W = 7;
+localparam CSH_DMA_WR_OFS_W        = 12;
 
 // ----------------------------------------------------------------------------
 // Chunk table
@@ -38,6 +39,8 @@ localparam CSH_DMA_WR_ORDER_DEPTH    = 8;
 localparam CSH_DMA_WR_MISC_DEPTH     = 2;
 localparam CSH_DMA_WR_RD_TRACK_DEPTH = 4;
 localparam CSH_DMA_WR_ERR_DEPTH      = 2;
+localparam CSH_DMA_WR_KEEP_DEPTH     = 16;
+localparam CSH_DMA_WR_OUT_W          = 4;
 
 // ----------------------------------------------------------------------------
 // Host write kinds (write response attribution)

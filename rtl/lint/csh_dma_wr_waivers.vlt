@@ -19,3 +19,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/csh_dma_wr.v" -match "*'ar_cand_tag'
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/csh_dma_wr_seg.v" -match "*'seg_buf_last'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/csh_dma_wr_seg.v" -match "*'seg_host_block_last'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/csh_dma_wr_seg.v" -match "*'seg_buf_block_last'*"
+
+// The host burst gate finds the buffer burst of a host burst from its chunk
+// offset, so the host splitter's first-burst flag is not needed
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/csh_dma_wr.v" -match "*'aw_cand_first'*"
+
+// The chunk offset of a host burst is a full subtract, and only its block
+// field is used
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/csh_dma_wr_gate.v" -match "*'cand_ofs'*"

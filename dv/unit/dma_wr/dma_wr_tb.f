@@ -6,6 +6,7 @@
 -f rtl/common/csh_common.f
 -f rtl/csh_macros_sim.f
 rtl/dma/csh_dma_wr_burst.v
+rtl/dma/csh_dma_wr_gate.v
 rtl/dma/csh_dma_wr_align.v
 rtl/dma/csh_dma_wr_hwq.v
 rtl/dma/csh_dma_wr_seg.v

@@ -219,6 +219,7 @@ module tb_csh_dma_wr;
   int          flag_count = 0;
   int          fixed_off0 = -1;
   int          flag_split = 0;
+  int          flag_late_aws = 0;
 
   function automatic void fail(input string reason);
     errors++;
@@ -267,6 +268,7 @@ module tb_csh_dma_wr;
     longint      flag_seen;
     int          bs;
     int          written;
+    int          ar_first;
   } chunk_t;
 
   chunk_t chunks              [MAX_CHUNKS];
@@ -339,6 +341,53 @@ module tb_csh_dma_wr;
       return int'(chunks[k].seg0_len) + int'(addr - s1);
     end
     return -1;
+  endfunction
+
+  // ----------------------------------------------------------------------------
+  // Burst model
+  // ----------------------------------------------------------------------------
+  // Buffer bursts start at each segment start and at each 512-byte block of
+  // the slot inside a segment. Host bursts start at each segment start and at
+  // each 512-byte block of host memory inside a segment. Offsets are chunk
+  // bytes.
+  function automatic bit host_start(input int k, input int i);
+    int     n0;
+    int     i1;
+    longint ha;
+    n0 = int'(chunks[k].seg0_len);
+    i1 = i - n0;
+    if (i == 0 || i == n0) return 1'b1;
+    ha = (i < n0) ? longint'(chunks[k].seg0_addr) + longint'(i) :
+        longint'(chunks[k].seg1_addr) + longint'(i1);
+    return (ha % 512) == 0;
+  endfunction
+
+  // Index, in chunk order, of the buffer burst that holds chunk byte i
+  function automatic int buf_burst_of(input int k, input int i);
+    int n0;
+    int index;
+    n0    = int'(chunks[k].seg0_len);
+    index = -1;
+    for (int o = 0; o <= i; o++) begin
+      if (o == 0 || o == n0 || (o % 512) == 0) index++;
+    end
+    return index;
+  endfunction
+
+  // Host bursts of a chunk whose first byte lies in one of its first n buffer
+  // bursts
+  function automatic int host_bursts_within(input int k, input int n);
+    int n0;
+    int count;
+    int index;
+    n0    = int'(chunks[k].seg0_len);
+    count = 0;
+    index = -1;
+    for (int i = 0; i < int'(chunks[k].nbytes); i++) begin
+      if (i == 0 || i == n0 || (i % 512) == 0) index++;
+      if (host_start(k, i) && index < n) count++;
+    end
+    return count;
   endfunction
 
   // ----------------------------------------------------------------------------
@@ -680,6 +729,7 @@ module tb_csh_dma_wr;
   // ----------------------------------------------------------------------------
   int lookup_due[$];
   bit ar_hold_q = 1'b0;
+  bit aw_hold_q = 1'b0;
   lookup_t lookup_pending[$];
 
   always @(posedge clk) begin
@@ -689,6 +739,8 @@ module tb_csh_dma_wr;
           err_valid || cqe_ready || token_ready || lookup_valid) begin
         fail("a valid or ready output is high in reset");
       end
+      aw_hold_q <= 1'b0;
+      ar_hold_q <= 1'b0;
     end else begin
       // Message counters
       if (msix_issued != msix_model_issued) begin
@@ -728,11 +780,34 @@ module tb_csh_dma_wr;
           u_dut.chunk_drop_q[u_dut.u_seg.intake_entry_q]) begin
         flag_split++;
       end
+
+      // A data burst is first asserted only after the buffer read that holds
+      // its first byte. From r + 8 on, with r one cycle before flag_seen, a
+      // flagged chunk sends only bursts whose buffer read started earlier.
+      if (awvalid && !aw_hold_q && awaddr >= HOST_DATA_BASE && page_owner.exists(longint'(awaddr) >> 12)) begin
+        int k;
+        int i;
+        int j;
+        k = page_owner[longint'(awaddr)>>12];
+        i = chunk_byte(k, longint'(awaddr));
+        if (i < 0 || !host_start(k, i)) begin
+          fail($sformatf("write at %h is no burst start of chunk %0d", awaddr, k));
+        end else begin
+          j = buf_burst_of(k, i);
+          if (j >= chunks[k].ar_first) begin
+            fail($sformatf("write at %h of chunk %0d before its buffer burst %0d was read", awaddr, k, j));
+          end
+          if (chunks[k].flag_seen >= 0 && cycle >= chunks[k].flag_seen + 7) flag_late_aws++;
+        end
+      end
+      aw_hold_q <= awvalid && !awready;
+
       if (arvalid && !ar_hold_q) begin
         int slot;
         int k;
         slot = int'((araddr - BUF_BASE) >> 12);
         k    = slot_owner.exists(slot) ? slot_owner[slot] : -1;
+        if (k >= 0) chunks[k].ar_first++;
         if (k >= 0 && chunks[k].flag_seen >= 0 && cycle >= chunks[k].flag_seen + 2) begin
           fail($sformatf("buffer read of flagged chunk %0d started %0d cycles after its flag", k,
                          cycle - chunks[k].flag_seen));
@@ -871,6 +946,11 @@ module tb_csh_dma_wr;
     stat_herr += int'(chunks[k].herr_seen);
     if (ret_chunk != chunks[k].idx || ret_buf != chunks[k].buf_addr || ret_fw != chunks[k].fw) begin
       fail($sformatf("return of chunk %0d has wrong fields", k));
+    end
+    // Every host burst whose first byte was read is sent, and no other
+    if (!chunks[k].skip && chunks[k].aws != host_bursts_within(k, chunks[k].ars)) begin
+      fail($sformatf("chunk %0d sent %0d write bursts after %0d buffer reads, expected %0d", k, chunks[k].aws,
+                     chunks[k].ars, host_bursts_within(k, chunks[k].ars)));
     end
     if (chunks[k].flag_seen >= 0) begin
       // A flagged chunk moves a prefix of its bytes or none, and the bursts it
@@ -1320,9 +1400,12 @@ module tb_csh_dma_wr;
       $display("INFO %s: %0d flagged chunks, %0d dropped whole, %0d stopped part way", test_name, flag_count,
                flag_whole, flag_partial);
       if (flag_whole == 0 || flag_partial == 0) fail("no flagged chunk was dropped whole, or none stopped part way");
+      $display("INFO %s: %0d write bursts of flagged chunks first asserted at r + 8 or later", test_name,
+               flag_late_aws);
       if (fixed_off0 >= 0) begin
         $display("INFO %s: %0d chunks flagged between their segments", test_name, flag_split);
         if (flag_split == 0) fail("no chunk was flagged between its segments");
+        if (flag_late_aws == 0) fail("no write burst of a flagged chunk was first asserted at r + 8 or later");
       end
     end
     $display("INFO %s: %0d data bytes, %0d shared queue writes, %0d error events, %0d lookups",
