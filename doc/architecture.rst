@@ -552,7 +552,8 @@ csh_dma_rd   Each of the eight read chunk    The head request of the entry in th
              entries                         FIFO is removed without a tag or AR
 csh_dma_wr   Each of the eight write chunk   A chunk with no segment queued yet is dropped
              entries                         whole. A buffer burst of the entry is taken
-                                             from the burst splitter without an AR
+                                             from the burst splitter without an AR, and
+                                             so is every later buffer burst of the chunk
 ===========  ==============================  ================================================
 
 Every queue between the tracker and an AR port is checked at its output, where
@@ -576,14 +577,50 @@ sets. An AR already asserted stays asserted until its handshake, and a started
 burst completes normally.
 
 A Write chunk stopped in ``csh_dma`` completes once its issued host reads have
-landed and their buffer writes have their B responses. A Read chunk stopped
-after part of its segments were queued still sends the host write bursts of
-those segments, because its AW stream does not depend on the buffer reads. A
+landed and their buffer writes have their B responses.
+
+A Read chunk sends a host write burst only if the buffer read of its first
+byte was started. ``csh_dma_wr`` holds each host burst in a gate register,
+between the host burst splitter and the host write queue, until the buffer
+burst that holds its first byte has left the buffer burst splitter. The host
+burst then goes to the host write queue if that buffer burst was read, and is
+dropped without an AW or W beat if it was skipped. Once one buffer burst of a
+chunk is skipped, every later buffer burst of the chunk is skipped too, so the
+dropped host bursts are the tail of the chunk. A host burst whose later bytes
+lie in a skipped buffer burst is still issued, with the strobes of those bytes
+clear, because the AR of its first buffer burst was asserted before r + 3.
+
+The gate keeps the registers in the following table for each chunk entry.
+Offsets are chunk bytes, which are also the low 12 bits of the buffer address
+because a slot is 4 KiB aligned.
+
+===================  ====  =================================================
+Register             Bits  Content
+===================  ====  =================================================
+``prog_seen_q``      1     A buffer burst of the chunk has been taken
+``prog_ofs_q``       12    Start of the latest buffer burst taken
+``prog_stop_q``      1     A buffer burst of the chunk was skipped
+``prog_stop_ofs_q``  12    Start of the first buffer burst skipped
+===================  ====  =================================================
+
+The buffer burst that holds the first byte of a host burst starts at the
+segment start or at the 512-byte block of that byte, whichever is later. The
+host burst waits until ``prog_ofs_q`` has reached that start, and it is dropped
+if ``prog_stop_ofs_q`` lies at or below it. Each host burst that leaves the gate
+puts one bit, issued or dropped, into a 16-entry FIFO that the realigner reads
+in the same order. For a dropped burst the realigner still consumes the beats
+of its segment, which are the empty beats of skipped buffer bursts, but
+presents no W beat, so the W beats on the port always match an issued AW. A
 skipped buffer burst enters the buffer read tracker as an empty burst of its
-length, and the realigner steps through it without R data and clears the
-strobes of the bytes it stands for, as it does after a failed buffer read. The
-host bursts then complete with no data moved past the stop, and their B
-responses end the chunk as usual.
+length. W data waits for the buffer read in any case, so holding the AW until
+the buffer burst has been taken costs no throughput (``perf_seq_read`` moves
+31.7 bytes per cycle on host W).
+
+A chunk entry of ``csh_dma_wr`` is done when its last host burst has left the
+gate, the realigner has walked its last segment and no issued host burst of
+the entry is still waiting for its B response. The entry counts its host
+bursts that the host write queue has taken and whose B response has not yet
+arrived.
 
 A dropped chunk is returned once through the normal return path, with its own
 status (Success unless one of its started bursts failed). The tracker has the
@@ -594,7 +631,8 @@ last chunk is back. ``be_chunk_err`` is formed only in tracker S2 of a return,
 from the row after that write, and reaches ``be_chunk`` through the output
 buffer and the ``csh_be`` skid, so cycle r always lies before the first
 ``be_chunk_valid`` with ``be_chunk_err`` of the command. The flags add 256 flops
-in ``csh_cmd`` and about 20 in the readers.
+in ``csh_cmd`` and about 20 in the readers, and the host burst gate adds about
+450 to ``csh_dma_wr``.
 
 5 Unit interfaces
 =================
