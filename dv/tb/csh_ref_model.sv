@@ -152,7 +152,8 @@ class csh_ref_model;
   int unsigned     chunk_pending_b[int unsigned][64];
   int unsigned     chunk_bytes[int unsigned][64];
   int unsigned     ctx_uid[int unsigned];
-  bit              list_page[longint unsigned];
+  // PRP list pages, each with the command that walks it
+  int unsigned     list_page[longint unsigned];
   int unsigned     read_kind[32];
   int unsigned     data_reads;
   int unsigned     data_reads_max;
@@ -178,6 +179,8 @@ class csh_ref_model;
     chunk_bytes.delete();
     ctx_uid.delete();
     list_page.delete();
+    chunk_err_cycle.delete();
+    slot_uid.delete();
     data_reads = 0;
     reads_out = 0;
     foreach (read_kind[i]) read_kind[i] = 0;
@@ -326,7 +329,7 @@ class csh_ref_model;
       bit [63:0] entry;
       int unsigned piece;
       if (!list_page.exists(list_ptr >> 12)) begin
-        list_page[list_ptr >> 12] = 1'b1;
+        list_page[list_ptr >> 12] = uid;
         commands[uid].pages.push_back(list_ptr >> 12);
       end
       entry = host.read_qword(list_ptr);
@@ -676,6 +679,62 @@ class csh_ref_model;
       chunk_pending_b[uid][burst_chunk[seq]]--;
     end
     burst_chunk.delete(seq);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Burst starts after a chunk error
+  // --------------------------------------------------------------------------
+  // Host reads on data and list pages and buffer reads on slots are burst
+  // starts of their command. None may start BURST_WINDOW or more cycles after
+  // the first be_chunk_valid with be_chunk_err of that command.
+  localparam int unsigned BURST_WINDOW = 8;
+
+  longint unsigned chunk_err_cycle[int unsigned];
+  int unsigned     slot_uid[longint unsigned];
+  longint unsigned window_commands;
+  longint unsigned window_bursts;
+  longint unsigned window_late;
+
+  function void observe_be_slot(int unsigned ctx, bit [31:0] addr);
+    if (ctx_uid.exists(ctx)) slot_uid[addr >> 12] = ctx_uid[ctx];
+  endfunction
+
+  function void observe_chunk_err(int unsigned ctx);
+    int unsigned uid;
+    if (!ctx_uid.exists(ctx)) return;
+    uid = ctx_uid[ctx];
+    if (chunk_err_cycle.exists(uid)) return;
+    chunk_err_cycle[uid] = cycle;
+    window_commands++;
+  endfunction
+
+  function void observe_burst_start(bit buffer_port, longint unsigned addr);
+    longint unsigned page;
+    int unsigned uid;
+    string what;
+    page = addr >> 12;
+    if (buffer_port && slot_uid.exists(page)) begin
+      uid = slot_uid[page];
+      what = "buffer read";
+    end else if (!buffer_port && page_map.exists(page)) begin
+      uid = page_map[page].uid;
+      what = "host data read";
+    end else if (!buffer_port && list_page.exists(page)) begin
+      uid = list_page[page];
+      what = "PRP list read";
+    end else begin
+      return;
+    end
+    window_bursts++;
+    if (!chunk_err_cycle.exists(uid) || cycle < chunk_err_cycle[uid] + BURST_WINDOW) return;
+    window_late++;
+    if (commands.exists(uid))
+      tb_error($sformatf("ref: %s at %h of SQ %0d CID %0d starts %0d cycles after its first chunk error at %0d",
+                         what, addr, commands[uid].sqid, commands[uid].cid, cycle - chunk_err_cycle[uid],
+                         chunk_err_cycle[uid]));
+    else
+      tb_error($sformatf("ref: %s at %h of command %0d starts %0d cycles after its first chunk error at %0d", what,
+                         addr, uid, cycle - chunk_err_cycle[uid], chunk_err_cycle[uid]));
   endfunction
 
   // --------------------------------------------------------------------------

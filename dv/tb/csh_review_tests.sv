@@ -1,6 +1,6 @@
 // ============================================================================
 // csh_review_tests.sv
-// Top-level tests of the per-queue state review cases
+// Top-level tests of per-queue state and data-path review cases
 // ============================================================================
 
 `timescale 1ns / 1ps
@@ -439,25 +439,425 @@ module csh_review_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // dr33 cases: data after a recorded error
+  // --------------------------------------------------------------------------
+  // A Read or Write of three chunks on SQ 1 takes the pages of chunks 1 and 2
+  // from a PRP list. With a host read latency of 320 cycles both chunks wait
+  // for the list while an error or abort is recorded for the command. Once the
+  // list arrives they must move nothing: no buffer or host burst, no byte in
+  // their host pages or buffer slots.
+  localparam int unsigned DR33_CHUNKS       = 3;
+  localparam int unsigned DR33_LIST_LATENCY = 320;
+  localparam int unsigned DR33_MARGIN       = 64;
+  localparam int unsigned DR33_ABORT_SLOT   = 3;
+  localparam bit [7:0]    DR33_MARK         = 8'hC5;
+  localparam bit [1:0]    DR33_SLVERR       = 2'b10;
+
+  bit              dr33_watch;
+  int unsigned     dr33_sqid;
+  int unsigned     dr33_cid;
+  int              dr33_ctx;
+  bit              dr33_fail_slot0;
+  bit              dr33_mark_slots;
+  longint unsigned dr33_list_page;
+  longint unsigned dr33_pages[DR33_CHUNKS];
+  bit              dr33_list_open[32];
+  longint unsigned dr33_list_ar_at;
+  longint unsigned dr33_list_r_at;
+  longint unsigned dr33_done_at;
+  bit [31:0]       dr33_slot_addr[DR33_CHUNKS];
+  longint unsigned dr33_slot_at[DR33_CHUNKS];
+  longint unsigned dr33_back_at[DR33_CHUNKS];
+  bit              dr33_back_err[DR33_CHUNKS];
+  int unsigned     dr33_slot_changed[DR33_CHUNKS];
+  int unsigned     dr33_buf_ar[DR33_CHUNKS];
+  int unsigned     dr33_buf_aw[DR33_CHUNKS];
+  int unsigned     dr33_host_ar[DR33_CHUNKS];
+  int unsigned     dr33_host_aw[DR33_CHUNKS];
+
+  function automatic int dr33_slot_chunk(bit [31:0] addr);
+    for (int k = 0; k < DR33_CHUNKS; k++)
+      if (dr33_slot_at[k] != 0 && dr33_slot_addr[k][31:12] == addr[31:12]) return k;
+    return -1;
+  endfunction
+
+  function automatic int dr33_page_chunk(longint unsigned addr);
+    for (int k = 0; k < DR33_CHUNKS; k++) if (dr33_pages[k] == addr >> 12) return k;
+    return -1;
+  endfunction
+
+  function automatic int unsigned dr33_unmarked(bit [31:0] addr);
+    int unsigned count;
+    count = 0;
+    for (int unsigned i = 0; i < CHUNK_BYTES; i++)
+      if (csh_tb_top.buf_store.read_byte(addr + i) != DR33_MARK) count++;
+    return count;
+  endfunction
+
+  always @(posedge csh_tb_top.clk) begin
+    if (dr33_watch && csh_tb_top.rst_n) begin
+      int k;
+
+      // Back-end channels of the watched command
+      if (csh_tb_top.be_cmd_valid && csh_tb_top.be_cmd_ready && csh_tb_top.be_cmd_sqid == dr33_sqid &&
+          csh_tb_top.be_cmd_cid == dr33_cid)
+        dr33_ctx = csh_tb_top.be_cmd_ctx;
+      if (csh_tb_top.be_slot_valid && csh_tb_top.be_slot_ready && int'(csh_tb_top.be_slot_ctx) == dr33_ctx &&
+          csh_tb_top.be_slot_chunk < DR33_CHUNKS) begin
+        k = csh_tb_top.be_slot_chunk;
+        dr33_slot_addr[k] = csh_tb_top.be_slot_addr;
+        dr33_slot_at[k] = cycle;
+        // The slot is taken before any burst of its chunk, so the error or mark is in place first
+        if (k == 0 && dr33_fail_slot0)
+          csh_tb_top.u_buf_mem.add_error(dr33_slot_addr[k], dr33_slot_addr[k] + CHUNK_BYTES - 1, DR33_SLVERR, 1'b1,
+                                         1'b0);
+        if (k != 0 && dr33_mark_slots) csh_tb_top.buf_store.fill(dr33_slot_addr[k], CHUNK_BYTES, DR33_MARK);
+      end
+      if (csh_tb_top.be_chunk_valid && csh_tb_top.be_chunk_ready && int'(csh_tb_top.be_chunk_ctx) == dr33_ctx &&
+          csh_tb_top.be_chunk_chunk < DR33_CHUNKS) begin
+        k = csh_tb_top.be_chunk_chunk;
+        dr33_back_at[k] = cycle;
+        dr33_back_err[k] = csh_tb_top.be_chunk_err;
+        if (k != 0 && dr33_mark_slots) dr33_slot_changed[k] = dr33_unmarked(csh_tb_top.be_chunk_addr);
+      end
+      if (csh_tb_top.be_done_valid && csh_tb_top.be_done_ready && int'(csh_tb_top.be_done_ctx) == dr33_ctx &&
+          dr33_done_at == 0)
+        dr33_done_at = cycle;
+
+      // Buffer bursts into the slots
+      if (csh_tb_top.m_axi_buf_arvalid && csh_tb_top.m_axi_buf_arready) begin
+        k = dr33_slot_chunk(csh_tb_top.m_axi_buf_araddr);
+        if (k >= 0) dr33_buf_ar[k]++;
+      end
+      if (csh_tb_top.m_axi_buf_awvalid && csh_tb_top.m_axi_buf_awready) begin
+        k = dr33_slot_chunk(csh_tb_top.m_axi_buf_awaddr);
+        if (k >= 0) dr33_buf_aw[k]++;
+      end
+
+      // Host bursts on the list and data pages
+      if (csh_tb_top.m_axi_host_arvalid && csh_tb_top.m_axi_host_arready) begin
+        if ((csh_tb_top.m_axi_host_araddr >> 12) == dr33_list_page) begin
+          dr33_list_open[csh_tb_top.m_axi_host_arid] = 1'b1;
+          if (dr33_list_ar_at == 0) dr33_list_ar_at = cycle;
+        end
+        k = dr33_page_chunk(csh_tb_top.m_axi_host_araddr);
+        if (k >= 0) dr33_host_ar[k]++;
+      end
+      if (csh_tb_top.m_axi_host_rvalid && csh_tb_top.m_axi_host_rready && csh_tb_top.m_axi_host_rlast &&
+          dr33_list_open[csh_tb_top.m_axi_host_rid]) begin
+        dr33_list_open[csh_tb_top.m_axi_host_rid] = 1'b0;
+        if (dr33_list_r_at == 0) dr33_list_r_at = cycle;
+      end
+      if (csh_tb_top.m_axi_host_awvalid && csh_tb_top.m_axi_host_awready) begin
+        k = dr33_page_chunk(csh_tb_top.m_axi_host_awaddr);
+        if (k >= 0) dr33_host_aw[k]++;
+      end
+    end
+  end
+
+  task automatic dr33_start();
+    bring_up(16);
+    csh_tb_top.u_drv.make_pair(1, 16, 0);
+    csh_tb_top.u_be.latency = 20;
+    csh_tb_top.u_be.shuffle = 1'b0;
+    csh_tb_top.u_host_mem.read_latency = DR33_LIST_LATENCY;
+  endtask
+
+  // Chunk 0 lies in the PRP1 page, chunks 1 and 2 in list entries 0 and 1
+  task automatic dr33_submit(input bit [7:0] opcode, input longint unsigned slba, output int unsigned uid);
+    bit [63:0] prp1;
+    bit [63:0] prp2;
+
+    csh_tb_top.u_drv.submit_io(1, opcode, 2, slba, DR33_CHUNKS - 1, 0, 0, uid);
+    prp1 = {csh_tb_top.u_ref.commands[uid].sqe[7], csh_tb_top.u_ref.commands[uid].sqe[6]};
+    prp2 = {csh_tb_top.u_ref.commands[uid].sqe[9], csh_tb_top.u_ref.commands[uid].sqe[8]};
+    dr33_list_page = prp2 >> 12;
+    dr33_pages[0] = prp1 >> 12;
+    for (int k = 1; k < DR33_CHUNKS; k++) dr33_pages[k] = csh_tb_top.u_host_mem.read_qword(prp2 + 64'(8 * (k - 1))) >> 12;
+    if (opcode == OPC_READ)
+      for (int k = 1; k < DR33_CHUNKS; k++) csh_tb_top.u_host_mem.fill(dr33_pages[k] << 12, PAGE_BYTES, DR33_MARK);
+
+    dr33_sqid = 1;
+    dr33_cid = csh_tb_top.u_drv.results[uid].cid;
+    dr33_ctx = -1;
+    dr33_mark_slots = opcode == OPC_WRITE;
+    dr33_list_ar_at = 0;
+    dr33_list_r_at = 0;
+    dr33_done_at = 0;
+    foreach (dr33_list_open[i]) dr33_list_open[i] = 1'b0;
+    for (int k = 0; k < DR33_CHUNKS; k++) begin
+      dr33_slot_at[k] = 0;
+      dr33_back_at[k] = 0;
+      dr33_back_err[k] = 1'b0;
+      dr33_slot_changed[k] = 0;
+      dr33_buf_ar[k] = 0;
+      dr33_buf_aw[k] = 0;
+      dr33_host_ar[k] = 0;
+      dr33_host_aw[k] = 0;
+    end
+    dr33_watch = 1'b1;
+  endtask
+
+  // Both list chunks have their slot and wait for the list read
+  task automatic dr33_wait_list(input string what);
+    longint unsigned start;
+    start = cycle;
+    while ((dr33_slot_at[DR33_CHUNKS-1] == 0 || dr33_list_ar_at == 0) && cycle - start < 20000)
+      @(posedge csh_tb_top.clk);
+    if (dr33_list_r_at != 0 || dr33_list_ar_at == 0)
+      tb_error($sformatf("%s: the list read is not outstanding once the slots are taken (AR at %0d, RLAST at %0d)", what,
+                         dr33_list_ar_at, dr33_list_r_at));
+  endtask
+
+  // The list chunks moved nothing and came back flagged
+  task automatic dr33_expect_still(input string what);
+    for (int k = 1; k < DR33_CHUNKS; k++) begin
+      int unsigned changed;
+      if (dr33_slot_at[k] == 0) begin
+        tb_error($sformatf("%s: chunk %0d never got its slot", what, k));
+        continue;
+      end
+      if (dr33_back_at[k] == 0) tb_error($sformatf("%s: chunk %0d never came back", what, k));
+      else if (!dr33_back_err[k]) tb_error($sformatf("%s: chunk %0d came back without be_chunk_err", what, k));
+      if (dr33_buf_ar[k] != 0 || dr33_buf_aw[k] != 0 || dr33_host_ar[k] != 0 || dr33_host_aw[k] != 0)
+        tb_error($sformatf("%s: chunk %0d moved data after the error, %0d buffer AR, %0d buffer AW, %0d host AR, %0d host AW",
+                           what, k, dr33_buf_ar[k], dr33_buf_aw[k], dr33_host_ar[k], dr33_host_aw[k]));
+      if (dr33_mark_slots && dr33_slot_changed[k] != 0)
+        tb_error($sformatf("%s: %0d bytes of the slot of chunk %0d at %h were written", what, dr33_slot_changed[k], k,
+                           dr33_slot_addr[k]));
+      if (!dr33_mark_slots) begin
+        changed = 0;
+        for (int unsigned i = 0; i < PAGE_BYTES; i++)
+          if (csh_tb_top.u_host_mem.read_byte((dr33_pages[k] << 12) + i) != DR33_MARK) changed++;
+        if (changed != 0)
+          tb_error($sformatf("%s: %0d bytes of the host page of chunk %0d at %h were written", what, changed, k,
+                             dr33_pages[k] << 12));
+      end
+    end
+    tb_info($sformatf("%s: list read at %0d to %0d, slots at %0d, %0d and %0d, chunks back at %0d (err %0d), %0d and %0d, done at %0d",
+                      what, dr33_list_ar_at, dr33_list_r_at, dr33_slot_at[0], dr33_slot_at[1], dr33_slot_at[2],
+                      dr33_back_at[0], dr33_back_err[0], dr33_back_at[1], dr33_back_at[2], dr33_done_at));
+  endtask
+
+  // One CQ entry for the command, none after it
+  task automatic dr33_expect_one_entry(input longint unsigned entries_before, input string what);
+    wait_cycles(2000);
+    if (csh_tb_top.u_ref.cqs[1].entries != entries_before + 1)
+      tb_error($sformatf("%s: %0d CQ entries for one command", what, csh_tb_top.u_ref.cqs[1].entries - entries_before));
+  endtask
+
+  // A checkpoint the command passes after the cycle given, early enough that
+  // the list read is still outstanding
+  function automatic longint unsigned dr33_checkpoint_after(longint unsigned from);
+    longint unsigned first;
+    first = 0;
+    if (dr33_done_at > from) first = dr33_done_at;
+    if (dr33_back_at[0] > from && (first == 0 || dr33_back_at[0] < first)) first = dr33_back_at[0];
+    return first;
+  endfunction
+
+  task automatic dr33_expect_checkpoint(input longint unsigned from, input string what);
+    longint unsigned checkpoint;
+    checkpoint = dr33_checkpoint_after(from);
+    if (checkpoint == 0 || dr33_list_r_at == 0 || checkpoint + DR33_MARGIN > dr33_list_r_at)
+      tb_error($sformatf("%s: no checkpoint between %0d and the list data at %0d (done at %0d, chunk 0 back at %0d)", what,
+                         from, dr33_list_r_at, dr33_done_at, dr33_back_at[0]));
+    else
+      tb_info($sformatf("%s: checkpoint at %0d, %0d cycles after %0d and %0d cycles before the list data", what,
+                        checkpoint, checkpoint - from, from, dr33_list_r_at - checkpoint));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // dr33_list_wait_buf_error
+  // --------------------------------------------------------------------------
+  // Chunk 0 of a Read gets SLVERR on its buffer read while chunks 1 and 2
+  // wait for the list. The command completes once with Internal Error.
+  task automatic test_dr33_buf_error();
+    int unsigned uid;
+    longint unsigned entries_before;
+    string what;
+
+    what = "dr33_list_wait_buf_error";
+    dr33_start();
+    entries_before = csh_tb_top.u_ref.cqs[1].entries;
+    dr33_submit(OPC_READ, 64'h1000, uid);
+    csh_tb_top.u_ref.expect_status(uid, ST_INTERNAL_ERROR);
+    dr33_fail_slot0 = 1'b1;
+    csh_tb_top.u_drv.ring(1);
+    dr33_wait_list(what);
+    wait_status(uid, 40000, ST_INTERNAL_ERROR, what);
+
+    if (dr33_back_at[0] == 0 || !dr33_back_err[0] || dr33_list_r_at < dr33_back_at[0] + DR33_MARGIN)
+      tb_error($sformatf("%s: chunk 0 back at %0d with be_chunk_err %0d, list data at %0d, the case is not reached",
+                         what, dr33_back_at[0], dr33_back_err[0], dr33_list_r_at));
+    dr33_expect_still(what);
+    dr33_expect_one_entry(entries_before, what);
+    dr33_watch = 1'b0;
+    csh_tb_top.u_buf_mem.clear_errors();
+    end_test(1'b1);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // dr33_list_wait_delete_sq
+  // --------------------------------------------------------------------------
+  // Firmware deletes SQ 1 while the chunks wait for the list. The back end
+  // answers its abort of kind 1 with be_done at once, and that done is the
+  // checkpoint that marks the command. Section 10.5 allows one CQ entry with
+  // any status or none.
+  task automatic test_dr33_delete_sq();
+    int unsigned uid;
+    longint unsigned entries_before;
+    longint unsigned go_at;
+    longint unsigned start;
+    bit [31:0] status;
+    string what;
+
+    what = "dr33_list_wait_delete_sq";
+    dr33_start();
+    entries_before = csh_tb_top.u_ref.cqs[1].entries;
+    dr33_submit(OPC_READ, 64'h1100, uid);
+    csh_tb_top.u_ref.allow_any_status(uid);
+    csh_tb_top.u_drv.ring(1);
+    dr33_wait_list(what);
+
+    csh_tb_top.u_ref.allow_implicit_sq(1);
+    csh_tb_top.u_apb.write(CSH_APB_QOP_CTRL, (32'(CSH_APB_QOP_DELETE_SQ) << CSH_APB_QOP_OP_LSB) |
+                                             (32'd1 << CSH_APB_QOP_QID_LSB) | (32'h1 << CSH_APB_QOP_GO_LSB));
+    go_at = cycle;
+    start = cycle;
+    do csh_tb_top.u_apb.read(CSH_APB_QOP_STATUS, status);
+    while (status[CSH_APB_QOP_BUSY_LSB] && cycle - start < 40000);
+    if (status[CSH_APB_QOP_BUSY_LSB] || status[CSH_APB_QOP_RESULT_LSB+:CSH_APB_QOP_RESULT_W] != CSH_APB_QOP_OK)
+      tb_error($sformatf("%s: DELETE_SQ status %h", what, status));
+    else
+      tb_info($sformatf("%s: DELETE_SQ from %0d ended by %0d", what, go_at, cycle));
+    clear_event(CSH_APB_EVT_QOP_DONE);
+    csh_tb_top.u_drv.sqs[1].valid = 1'b0;
+
+    dr33_expect_checkpoint(go_at, what);
+    dr33_expect_still(what);
+    wait_cycles(2000);
+    csh_tb_top.u_ref.remove_sq(1);
+    if (csh_tb_top.u_ref.cqs[1].entries > entries_before + 1)
+      tb_error($sformatf("%s: %0d CQ entries for one command", what, csh_tb_top.u_ref.cqs[1].entries - entries_before));
+    if (csh_tb_top.u_ref.is_complete(uid))
+      tb_info($sformatf("%s: one CQ entry with status %04h", what, csh_tb_top.u_ref.commands[uid].seen_status));
+    else
+      tb_info($sformatf("%s: freed without a CQ entry", what));
+    if (!csh_tb_top.u_ref.is_complete(uid)) csh_tb_top.u_corner_tests.forget_command(uid);
+    dr33_watch = 1'b0;
+    end_test(1'b1);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // dr33_list_wait_abort
+  // --------------------------------------------------------------------------
+  // An abort slot is armed for the Read while its chunks wait for the list.
+  // The back end answers the abort of kind 0 with be_done at once, and that
+  // done is the checkpoint that marks the command.
+  task automatic test_dr33_abort();
+    int unsigned uid;
+    longint unsigned entries_before;
+    longint unsigned arm_at;
+    bit [11:0] base;
+    bit [31:0] state;
+    string what;
+
+    what = "dr33_list_wait_abort";
+    dr33_start();
+    entries_before = csh_tb_top.u_ref.cqs[1].entries;
+    dr33_submit(OPC_READ, 64'h1200, uid);
+    csh_tb_top.u_ref.expect_status(uid, ST_ABORT_REQUESTED);
+    csh_tb_top.u_drv.ring(1);
+    dr33_wait_list(what);
+
+    // Any number from 1 to 32767 after the command's own matches it
+    base = CSH_APB_ABT_BASE + 12'(CSH_APB_ABT_STRIDE * DR33_ABORT_SLOT);
+    csh_tb_top.u_apb.write(base + CSH_APB_ABT_ID, (32'd1 << CSH_APB_ABT_SQID_LSB) |
+                                                  (32'(dr33_cid) << CSH_APB_ABT_CID_LSB));
+    csh_tb_top.u_apb.write(base + CSH_APB_ABT_SEQ, 32'(csh_tb_top.u_ref.commands[uid].be_seq + 16'd1));
+    csh_tb_top.u_apb.write(base + CSH_APB_ABT_CTRL, 32'h1 << CSH_APB_ABT_ARM_LSB);
+    arm_at = cycle;
+    wait_status(uid, 40000, ST_ABORT_REQUESTED, what);
+
+    dr33_expect_checkpoint(arm_at, what);
+    dr33_expect_still(what);
+    dr33_expect_one_entry(entries_before, what);
+    csh_tb_top.u_apb.read(base + CSH_APB_ABT_STATE, state);
+    if (state[CSH_APB_ABT_STATE_LSB+:CSH_APB_ABT_STATE_W] != CSH_APB_ABT_ABORTED)
+      tb_error($sformatf("%s: abort slot %0d in state %0d, expected ABORTED", what, DR33_ABORT_SLOT,
+                         state[CSH_APB_ABT_STATE_LSB+:CSH_APB_ABT_STATE_W]));
+    csh_tb_top.u_apb.write(base + CSH_APB_ABT_CTRL, 32'h1 << CSH_APB_ABT_DISARM_LSB);
+    dr33_watch = 1'b0;
+    end_test(1'b1);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // dr33_write_list_wait_error
+  // --------------------------------------------------------------------------
+  // Chunk 0 of a Write gets SLVERR on its host data reads. The list read is
+  // held 400 cycles longer, so chunks 1 and 2 get their entries well after
+  // chunk 0 came back flagged. Their slots, filled with a mark at handoff,
+  // must be unchanged when they come back.
+  task automatic test_dr33_write_error();
+    int unsigned uid;
+    longint unsigned entries_before;
+    longint unsigned list_base;
+    longint unsigned data_base;
+    string what;
+
+    what = "dr33_write_list_wait_error";
+    dr33_start();
+    entries_before = csh_tb_top.u_ref.cqs[1].entries;
+    dr33_submit(OPC_WRITE, 64'h3_E000, uid);
+    csh_tb_top.u_ref.expect_status(uid, ST_DATA_XFER_ERROR);
+    list_base = dr33_list_page << 12;
+    data_base = dr33_pages[0] << 12;
+    csh_tb_top.u_host_mem.add_error(data_base, data_base + PAGE_BYTES - 1, DR33_SLVERR, 1'b1, 1'b0);
+    csh_tb_top.u_host_mem.add_delay(list_base, list_base + PAGE_BYTES - 1, 400);
+    csh_tb_top.u_drv.ring(1);
+    dr33_wait_list(what);
+    wait_status(uid, 40000, ST_DATA_XFER_ERROR, what);
+
+    if (dr33_back_at[0] == 0 || !dr33_back_err[0] || dr33_list_r_at < dr33_back_at[0] + DR33_MARGIN)
+      tb_error($sformatf("%s: chunk 0 back at %0d with be_chunk_err %0d, list data at %0d, the case is not reached",
+                         what, dr33_back_at[0], dr33_back_err[0], dr33_list_r_at));
+    dr33_expect_still(what);
+    dr33_expect_one_entry(entries_before, what);
+    dr33_watch = 1'b0;
+    csh_tb_top.u_host_mem.clear_errors();
+    csh_tb_top.u_host_mem.clear_delays();
+    end_test(1'b1);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Test selection
   // --------------------------------------------------------------------------
   function automatic bit owns(input string name);
     case (name)
-      "dr17_sq_head_lag":      return 1'b1;
-      "dr18_cq_release_burst": return 1'b1;
-      "doorbell_cq_delete_race": return 1'b1;
-      "dr25_armed_cq_delete":  return 1'b1;
-      default:                 return 1'b0;
+      "dr17_sq_head_lag":           return 1'b1;
+      "dr18_cq_release_burst":      return 1'b1;
+      "doorbell_cq_delete_race":    return 1'b1;
+      "dr25_armed_cq_delete":       return 1'b1;
+      "dr33_list_wait_buf_error":   return 1'b1;
+      "dr33_list_wait_delete_sq":   return 1'b1;
+      "dr33_list_wait_abort":       return 1'b1;
+      "dr33_write_list_wait_error": return 1'b1;
+      default:                      return 1'b0;
     endcase
   endfunction
 
   task automatic run_test(input string name);
     case (name)
-      "dr17_sq_head_lag":      test_dr17();
-      "dr18_cq_release_burst": test_dr18();
-      "doorbell_cq_delete_race": test_cq_delete_race();
-      "dr25_armed_cq_delete":  test_dr25();
-      default:                 tb_error($sformatf("review test %s has no body", name));
+      "dr17_sq_head_lag":           test_dr17();
+      "dr18_cq_release_burst":      test_dr18();
+      "doorbell_cq_delete_race":    test_cq_delete_race();
+      "dr25_armed_cq_delete":       test_dr25();
+      "dr33_list_wait_buf_error":   test_dr33_buf_error();
+      "dr33_list_wait_delete_sq":   test_dr33_delete_sq();
+      "dr33_list_wait_abort":       test_dr33_abort();
+      "dr33_write_list_wait_error": test_dr33_write_error();
+      default:                      tb_error($sformatf("review test %s has no body", name));
     endcase
   endtask
 

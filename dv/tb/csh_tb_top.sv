@@ -476,6 +476,28 @@ module csh_tb_top;
   end
 
   // --------------------------------------------------------------------------
+  // Burst starts and chunk errors
+  // --------------------------------------------------------------------------
+  // An AR held from the previous cycle is the same burst, so only the first
+  // cycle of each request is a start.
+  logic host_ar_held;
+  logic buf_ar_held;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      host_ar_held <= 1'b0;
+      buf_ar_held <= 1'b0;
+    end else begin
+      if (be_slot_valid && be_slot_ready) u_ref.observe_be_slot(be_slot_ctx, be_slot_addr);
+      if (be_chunk_valid && be_chunk_err) u_ref.observe_chunk_err(be_chunk_ctx);
+      if (m_axi_host_arvalid && !host_ar_held) u_ref.observe_burst_start(1'b0, m_axi_host_araddr);
+      if (m_axi_buf_arvalid && !buf_ar_held) u_ref.observe_burst_start(1'b1, 64'(m_axi_buf_araddr));
+      host_ar_held <= m_axi_host_arvalid && !m_axi_host_arready;
+      buf_ar_held <= m_axi_buf_arvalid && !m_axi_buf_arready;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Watchdog
   // --------------------------------------------------------------------------
   longint unsigned watchdog_limit = 3000000;
