@@ -646,25 +646,14 @@ module csh_review_tests;
       tb_error($sformatf("%s: %0d CQ entries for one command", what, csh_tb_top.u_ref.cqs[1].entries - entries_before));
   endtask
 
-  // A checkpoint the command passes after the cycle given, early enough that
-  // the list read is still outstanding
-  function automatic longint unsigned dr33_checkpoint_after(longint unsigned from);
-    longint unsigned first;
-    first = 0;
-    if (dr33_done_at > from) first = dr33_done_at;
-    if (dr33_back_at[0] > from && (first == 0 || dr33_back_at[0] < first)) first = dr33_back_at[0];
-    return first;
-  endfunction
-
+  // The done checkpoint falls after the abort and well before the list data
   task automatic dr33_expect_checkpoint(input longint unsigned from, input string what);
-    longint unsigned checkpoint;
-    checkpoint = dr33_checkpoint_after(from);
-    if (checkpoint == 0 || dr33_list_r_at == 0 || checkpoint + DR33_MARGIN > dr33_list_r_at)
-      tb_error($sformatf("%s: no checkpoint between %0d and the list data at %0d (done at %0d, chunk 0 back at %0d)", what,
-                         from, dr33_list_r_at, dr33_done_at, dr33_back_at[0]));
+    if (dr33_done_at <= from || dr33_list_r_at == 0 || dr33_done_at + DR33_MARGIN > dr33_list_r_at)
+      tb_error($sformatf("%s: done at %0d, expected after %0d and %0d cycles before the list data at %0d", what,
+                         dr33_done_at, from, DR33_MARGIN, dr33_list_r_at));
     else
-      tb_info($sformatf("%s: checkpoint at %0d, %0d cycles after %0d and %0d cycles before the list data", what,
-                        checkpoint, checkpoint - from, from, dr33_list_r_at - checkpoint));
+      tb_info($sformatf("%s: done at %0d, %0d cycles after %0d and %0d cycles before the list data", what,
+                        dr33_done_at, dr33_done_at - from, from, dr33_list_r_at - dr33_done_at));
   endtask
 
   // --------------------------------------------------------------------------
@@ -701,9 +690,9 @@ module csh_review_tests;
   // dr33_list_wait_delete_sq
   // --------------------------------------------------------------------------
   // Firmware deletes SQ 1 while the chunks wait for the list. The back end
-  // answers its abort of kind 1 with be_done at once, and that done is the
-  // checkpoint that marks the command. Section 10.5 allows one CQ entry with
-  // any status or none.
+  // withholds be_done until an abort hits the command, so its done follows
+  // the abort of kind 1 at once, and that done is the checkpoint that marks
+  // the command. Section 10.5 allows one CQ entry with any status or none.
   task automatic test_dr33_delete_sq();
     int unsigned uid;
     longint unsigned entries_before;
@@ -717,6 +706,7 @@ module csh_review_tests;
     entries_before = csh_tb_top.u_ref.cqs[1].entries;
     dr33_submit(OPC_READ, 64'h1100, uid);
     csh_tb_top.u_ref.allow_any_status(uid);
+    csh_tb_top.u_be.hold_done = 1'b1;
     csh_tb_top.u_drv.ring(1);
     dr33_wait_list(what);
 
@@ -745,6 +735,7 @@ module csh_review_tests;
     else
       tb_info($sformatf("%s: freed without a CQ entry", what));
     if (!csh_tb_top.u_ref.is_complete(uid)) csh_tb_top.u_corner_tests.forget_command(uid);
+    csh_tb_top.u_be.hold_done = 1'b0;
     dr33_watch = 1'b0;
     end_test(1'b1);
   endtask
@@ -753,8 +744,9 @@ module csh_review_tests;
   // dr33_list_wait_abort
   // --------------------------------------------------------------------------
   // An abort slot is armed for the Read while its chunks wait for the list.
-  // The back end answers the abort of kind 0 with be_done at once, and that
-  // done is the checkpoint that marks the command.
+  // The back end withholds be_done until an abort hits the command, so its
+  // done follows the abort of kind 0 at once, and that done is the
+  // checkpoint that marks the command.
   task automatic test_dr33_abort();
     int unsigned uid;
     longint unsigned entries_before;
@@ -768,6 +760,7 @@ module csh_review_tests;
     entries_before = csh_tb_top.u_ref.cqs[1].entries;
     dr33_submit(OPC_READ, 64'h1200, uid);
     csh_tb_top.u_ref.expect_status(uid, ST_ABORT_REQUESTED);
+    csh_tb_top.u_be.hold_done = 1'b1;
     csh_tb_top.u_drv.ring(1);
     dr33_wait_list(what);
 
@@ -788,6 +781,7 @@ module csh_review_tests;
       tb_error($sformatf("%s: abort slot %0d in state %0d, expected ABORTED", what, DR33_ABORT_SLOT,
                          state[CSH_APB_ABT_STATE_LSB+:CSH_APB_ABT_STATE_W]));
     csh_tb_top.u_apb.write(base + CSH_APB_ABT_CTRL, 32'h1 << CSH_APB_ABT_DISARM_LSB);
+    csh_tb_top.u_be.hold_done = 1'b0;
     dr33_watch = 1'b0;
     end_test(1'b1);
   endtask
