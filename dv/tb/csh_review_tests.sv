@@ -474,6 +474,8 @@ module csh_review_tests;
   int unsigned     dr33_buf_aw[DR33_CHUNKS];
   int unsigned     dr33_host_ar[DR33_CHUNKS];
   int unsigned     dr33_host_aw[DR33_CHUNKS];
+  longint unsigned dr33_first_ar_at[DR33_CHUNKS];
+  longint unsigned dr33_last_ar_at[DR33_CHUNKS];
 
   function automatic int dr33_slot_chunk(bit [31:0] addr);
     for (int k = 0; k < DR33_CHUNKS; k++)
@@ -484,6 +486,11 @@ module csh_review_tests;
   function automatic int dr33_page_chunk(longint unsigned addr);
     for (int k = 0; k < DR33_CHUNKS; k++) if (dr33_pages[k] == addr >> 12) return k;
     return -1;
+  endfunction
+
+  function automatic void dr33_note_ar(int k);
+    if (dr33_first_ar_at[k] == 0) dr33_first_ar_at[k] = cycle;
+    dr33_last_ar_at[k] = cycle;
   endfunction
 
   function automatic int unsigned dr33_unmarked(bit [31:0] addr);
@@ -527,7 +534,10 @@ module csh_review_tests;
       // Buffer bursts into the slots
       if (csh_tb_top.m_axi_buf_arvalid && csh_tb_top.m_axi_buf_arready) begin
         k = dr33_slot_chunk(csh_tb_top.m_axi_buf_araddr);
-        if (k >= 0) dr33_buf_ar[k]++;
+        if (k >= 0) begin
+          dr33_buf_ar[k]++;
+          dr33_note_ar(k);
+        end
       end
       if (csh_tb_top.m_axi_buf_awvalid && csh_tb_top.m_axi_buf_awready) begin
         k = dr33_slot_chunk(csh_tb_top.m_axi_buf_awaddr);
@@ -541,7 +551,10 @@ module csh_review_tests;
           if (dr33_list_ar_at == 0) dr33_list_ar_at = cycle;
         end
         k = dr33_page_chunk(csh_tb_top.m_axi_host_araddr);
-        if (k >= 0) dr33_host_ar[k]++;
+        if (k >= 0) begin
+          dr33_host_ar[k]++;
+          dr33_note_ar(k);
+        end
       end
       if (csh_tb_top.m_axi_host_rvalid && csh_tb_top.m_axi_host_rready && csh_tb_top.m_axi_host_rlast &&
           dr33_list_open[csh_tb_top.m_axi_host_rid]) begin
@@ -594,6 +607,8 @@ module csh_review_tests;
       dr33_buf_aw[k] = 0;
       dr33_host_ar[k] = 0;
       dr33_host_aw[k] = 0;
+      dr33_first_ar_at[k] = 0;
+      dr33_last_ar_at[k] = 0;
     end
     dr33_watch = 1'b1;
   endtask
@@ -637,6 +652,8 @@ module csh_review_tests;
     tb_info($sformatf("%s: list read at %0d to %0d, slots at %0d, %0d and %0d, chunks back at %0d (err %0d), %0d and %0d, done at %0d",
                       what, dr33_list_ar_at, dr33_list_r_at, dr33_slot_at[0], dr33_slot_at[1], dr33_slot_at[2],
                       dr33_back_at[0], dr33_back_err[0], dr33_back_at[1], dr33_back_at[2], dr33_done_at));
+    tb_info($sformatf("%s: chunk 0 moved %0d bursts with AR from %0d to %0d", what,
+                      dr33_buf_ar[0] + dr33_host_ar[0], dr33_first_ar_at[0], dr33_last_ar_at[0]));
   endtask
 
   // One CQ entry for the command, none after it
