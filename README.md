@@ -102,14 +102,17 @@ Every feature below works in the RTL of this revision and is exercised at the
 top level by the tests named beside it (dv/tests/top_tests.txt). The
 reference model of dv/tb checks every data byte, CQ entry and MSI-X message
 of each test, and `random_mixed` mixes all of them on random queues, sizes,
-PRP layouts, latencies and backpressure.
+PRP layouts, latencies and backpressure. In every test it also checks that no
+host or buffer read burst of a command starts 8 or more cycles after the first
+chunk of that command is returned with `be_chunk_err`, and each test prints
+how many commands this check covered.
 
 | Feature | Top-level tests |
 |---------|-----------------|
 | BAR0 registers, enable, disable, normal and abrupt shutdown | `read_one`, `cc_en_clear_mid_transfer`, `shutdown_normal`, `shutdown_abrupt`, `random_mixed` |
 | Reset in mid-traffic, first access after reset, stale responses | `reset_mid_traffic`, `dr11_mask_reset`, `reset_block_stale`, `dr16_stale_response`, `random_init`, `random_reset` |
 | Doorbells in pointer RAMs, invalid doorbells with firmware events, reserved bits | `doorbell_errors`, `doorbell_sq_size`, `doorbell_reserved_bits`, `doorbell_cq_delete_race`, `dr17_sq_head_lag`, `random_control`, `random_host_faults` |
-| 33 queue pairs, queue primitives, deletion under traffic | `queue_primitives`, `delete_sq_in_flight`, `dr07_delete_sq_fetch_race`, `random_mixed`, `random_control` |
+| 33 queue pairs, queue primitives, deletion under traffic | `queue_primitives`, `delete_sq_in_flight`, `dr07_delete_sq_fetch_race`, `dr33_list_wait_delete_sq`, `random_mixed`, `random_control` |
 | Round robin, weighted round robin, urgent class, arbitration burst | `arb_rr`, `arb_wrr`, `arb_rr_ring_limit`, `arb_wrr_ring_limit`, `random_mixed` |
 | SQ reads of up to eight entries within wrap, page and tail | `fetch_width`, `read_qsize2_wrap`, `random_mixed` |
 | Read, Write and Flush parsing with its checks, FUA, both LBA sizes, MDTS | `parse_errors`, `write_basic`, `cmd_flush_fua`, `cmd_lba_formats`, `cmd_mdts_limit`, `random_mixed`, `random_control` |
@@ -121,8 +124,8 @@ PRP layouts, latencies and backpressure.
 | Back-end descriptors, buffer-slot handoff, data-ready and done | `read_one`, `write_basic`, `cmd_flush_descriptor`, `dr01_prp_row_before_descriptor`, `dr02_done_before_slot`, `chunk_return_held`, `random_mixed` |
 | Data, CQ entry and MSI-X of a command in order on one write ID | every test, through the order checks of the reference model, `perf_rand_read`, `random_mixed` |
 | MSI-X table and PBA, aggregation, masking, Function Mask, MSI-X disabled | `agg_threshold`, `agg_time`, `msix_mask_pba`, `msix_fn_mask`, `msix_disabled`, `cq_ien_clear`, `msix_mask_queued`, `random_mixed`, `random_control` |
-| Aborts by SQID and CID | `abort_cid_reuse`, `abort_hit`, `random_mixed`, `random_control` |
-| Host and buffer error handling with error capture | `slverr_mid_write`, `sq_fetch_error`, `prp_list_read_error`, `host_b_error_read_data`, `host_b_error_cq_write`, `buf_read_error`, `buf_write_error`, `dr05_chunk_error_after_pass`, `random_errors`, `random_host_faults` |
+| Aborts by SQID and CID | `abort_cid_reuse`, `abort_hit`, `dr33_list_wait_abort`, `random_mixed`, `random_control` |
+| Host and buffer error handling with error capture | `slverr_mid_write`, `sq_fetch_error`, `prp_list_read_error`, `host_b_error_read_data`, `host_b_error_cq_write`, `buf_read_error`, `buf_write_error`, `dr05_chunk_error_after_pass`, `dr33_list_wait_buf_error`, `dr33_write_list_wait_error`, `random_errors`, `random_host_faults` |
 | Everything above, mixed at random | `random_mixed`, `random_control`, `random_errors` and `random_reset`, each on several seeds in CI and on further seeds with `make regress` |
 
 ## Measured results
