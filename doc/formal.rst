@@ -32,6 +32,11 @@ into assertions). Verilator checks ``assume property`` like
 ``assert property``, so every ``m_*`` rule is checked in every test that
 binds it.
 
+The wrappers of ``csh_prp``, ``csh_prp_lookup`` and ``csh_dma_rd_chunk``
+hold the recorded-error flags (``cmd_ctx_err``) clear, so these proofs cover
+chunks of commands without a recorded error, and dropped chunks are checked
+in simulation only.
+
 Yosys reads the sources through ``read_slang``. Reset is low in the first
 cycle and high after it. A symbolic constant is a flop without reset that
 keeps its initial value, because ``read_slang`` does not turn an
@@ -309,7 +314,8 @@ Induction closes with lemmas that are asserted and proved with the
 properties. The ``a_lemma_*`` lemmas in ``csh_cpl_formal.sv`` tie the rows
 of the CQ, SQ
 and attribute RAM models to the reference whenever no operation holds them,
-keep the pending attribute read away from a valid copy, and give the
+keep the pending attribute read away from a valid copy, tie the registered
+attribute write to the reference row, and give the
 contents of each pipeline stage. The ``a_rec_lemma_*`` lemmas, read only by
 the record induction tasks described below, number the records of each SQ
 list in a shadow of the wrapper and tie the record RAM, the link RAM, the list
