@@ -154,7 +154,8 @@ is found on more than one line, is reported and left in the table. It is
 removed only by ``relines --drop-gone``. ``relines`` searches only the row's
 own file, so a line that moves to another file has the file and line fields
 of its row edited by hand. This was done for m19 when the error arbiter of
-``csh_dma.v`` moved, with the same text, into ``csh_dma_ret.v``.
+``csh_dma.v`` moved, with the same text, into ``csh_dma_ret.v``, and for m31
+when the row pipeline of ``csh_fetch.v`` moved into ``csh_fetch_row.v``.
 
 5 Results
 =========
