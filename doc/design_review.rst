@@ -509,8 +509,13 @@ architecture and the interface specification.
        csh_dma_rd_chk and csh_dma_wr_chk and the flag in csh_cmd_chk.
        Top-level tests ``dr33_list_wait_buf_error``,
        ``dr33_list_wait_delete_sq``, ``dr33_list_wait_abort`` and
-       ``dr33_write_list_wait_error`` are written from the specification
-       separately and were not run on this revision.
+       ``dr33_write_list_wait_error``, written from the specification, fail
+       on the RTL before the fix and pass with it. In every top-level test
+       the reference model checks that no burst of a command starts 8 or
+       more cycles after its first ``be_chunk_err``. Before the fix this
+       check failed 19 of the 30 other top-level tests run, among them
+       ``random_mixed``, ``random_errors``, ``buf_read_error`` and
+       ``delete_sq_in_flight``. With the fix those 30 and 18 more pass.
    * - DR-34
      - Entries 1 to 3 hold chunks of other contexts that keep missing. Entry
        0 is taken at cycle t and a list beat lands at t + 1, so S3 cannot
