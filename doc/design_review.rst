@@ -560,3 +560,107 @@ architecture and the interface specification.
      - Top-level tests ``perf_seq_write`` (slots in order) and
        ``perf_seq_write_shuffle`` (slots shuffled). Unit tests ``prp_perf``
        and ``prp_perf_shuffle``.
+
+Rows DR-37 to DR-42 come from a review of the recorded-error flags
+(architecture, section 4.2) by a reviewer who had only the requirements, the
+architecture and the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 32 10 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-37
+     - A Read chunk with PRP1 at offset 0 has its one segment of eight host
+       bursts queued to the host writer. The buffer reads of bursts 0 and 1
+       have started when a failed host write of chunk 2 records 0004h in
+       cycle r. Bursts 2 to 7 leave the splitter without a buffer read, but
+       their host AWs, queued on write ID 0 behind CQ entries, reach the port
+       long after r + 8 with all strobes clear.
+     - Medium, specification mismatch (as planned)
+     - A gate between the host burst splitter and the host write queue
+       (``csh_dma_wr_gate``) holds each host burst of a Read chunk until the
+       buffer burst of its first byte is taken. It is issued if that buffer
+       read started and dropped whole, with no AW or W, if it was skipped.
+       A host burst that also holds bytes of a skipped buffer burst goes out
+       with their strobes clear, because its buffer read began before the
+       window. The realigner walks a dropped burst without W beats.
+     - Unit tests ``dma_wr_drop`` and ``dma_wr_drop_split`` (every data AW
+       after the buffer read of its first byte, host bursts sent equal to
+       those whose first byte was read), which fail without the gate.
+       csh_dma_wr_chk assertions on the AW order and the W beat count.
+       Top-level tests of DR-33.
+   * - DR-38
+     - PRP1 at offset 200h gives a chunk segments of 3,584 and 512 bytes. If
+       the flag rose after segment 0 was queued and segment 1 never was, an
+       empty buffer burst holding only segment 1 bytes would make the
+       realigner send W beats with no AW, which the next AW on ID 0 would
+       take as its data.
+     - High, data corruption (in the plan as written)
+     - None needed in the RTL. A chunk is dropped whole only before its
+       first segment is queued, and after that its segments are queued to
+       the buffer, host and realigner queues together, so the W beats and
+       AWs of a chunk agree in count.
+     - Unit test ``dma_wr_drop_split`` (chunks at offset 200h flagged at
+       random times, segment 1 queued after the flag 13 times, WLAST checked
+       against every AW). csh_dma_wr_chk assertion that no W beat appears
+       without a burst.
+   * - DR-39
+     - A chunk misses in S5 in cycle r + 1 and loads the list request
+       register with its flag set. If the read were offered to csh_dma with
+       the flag ignored, it would be taken in r + 2 and its AR asserted in
+       r + 3, and if it were withdrawn after the take, it could land after
+       the context was allocated again and fill the new owner's window.
+     - High, data corruption (in the plan as written)
+     - None needed in the RTL. ``prp_hrd_valid`` is the request flop and
+       not the registered flag, so a flagged read is never offered, and the
+       channel drops valid only by withdrawal. csh_dma takes a list read
+       straight into its host AR register, so no stage holds it before the
+       port.
+     - Unit test ``prp_drop_wait`` (25 waiting reads withdrawn). csh_prp_chk
+       assertions that a read is withdrawn only when its context is flagged
+       and that no list AR of a flagged context starts at r + 8 or later.
+   * - DR-40
+     - CC.EN is cleared while a Write has chunks 8 to 15 queued in
+       csh_dma_rd with about 40 reads waiting for tags. The disable marks
+       every command, but the flag rose only at a tracker row write, which
+       the Write reaches at its next chunk return about 330 cycles later, so
+       the 40 reads were still issued.
+     - Medium, specification mismatch
+     - A disable or abrupt shutdown sets every flag in the cycle after it
+       starts and holds them set while it lasts. The tracker also marks the
+       operation that reaches the completion point during a stop, because
+       its last chunk may have been dropped and must come back with
+       ``be_chunk_err``. Sections 10.2 and 10.7 of the interface
+       specification state the cycle r of a disable.
+     - Top-level tests ``cc_en_clear_mid_transfer``, ``shutdown_abrupt``
+       and ``random_reset``, whose seed 4 returned a dropped last chunk
+       without ``be_chunk_err`` before the tracker change. Unit tests
+       ``cmd_abort`` and ``cmd_small`` (stop phases). csh_cmd_chk assertion
+       ``a_err_flag_set_by_stop``.
+   * - DR-41
+     - The back end sends ``be_done`` with 0280h while two chunks of the
+       Write still have reads queued. If the flag followed every nonzero
+       status of the row, those chunks would be dropped and returned with
+       ``be_chunk_err``, and a later host error could no longer outrank the
+       done status. A nonzero FWCPL_STATUS written before the last firmware
+       DMA would stop that DMA in the same way.
+     - Medium, specification mismatch (in the plan as written)
+     - None needed in the RTL. The row keeps the first recorded error in its
+       own field, apart from the done and firmware statuses, and the flag
+       and the tracker skip follow that field alone.
+     - csh_cmd_chk assertion ``a_err_flag_follows_row``. Top-level test
+       ``dr02_done_before_slot`` (done with an error status before the last
+       slot).
+   * - DR-42
+     - The plan counted the flag flops but not the 256-to-1 selectors of
+       each reader, about 20 of them and about 5,100 two-input cells, and
+       each bit of ``cmd_ctx_err`` drives about 20 inputs in two units.
+     - Low, gap in the plan (area)
+     - Architecture section 4.2 gives the selector count. The selectors
+       and the flag buffering are in the synthesis figures of this revision.
+     - ``make synth`` (flip-flop and area figures of doc/synthesis.rst).
