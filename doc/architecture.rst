@@ -531,6 +531,12 @@ row keeps the error, and falls when an allocation writes a fresh row without
 a check failure. A context is allocated again only after all of its chunks
 have returned, so no chunk ever sees the flag of an earlier command.
 
+A disable or an abrupt shutdown marks every command in flight at once, so
+while ``regs_ctrl_stop`` is high every flag is set, from the cycle after the
+stop begins. A chunk may then be dropped before its command reaches any
+checkpoint, so during a stop the tracker also marks the operation that reaches
+the completion point, and the last chunk comes back with ``be_chunk_err``.
+
 The vector leaves ``csh_cmd`` straight from the flops. Each reader selects the
 bit of a context it holds with a 256-to-1 multiplexer and registers the result
 in the same cycle, so every unit boundary is crossed from flop to flop and no
@@ -632,7 +638,10 @@ from the row after that write, and reaches ``be_chunk`` through the output
 buffer and the ``csh_be`` skid, so cycle r always lies before the first
 ``be_chunk_valid`` with ``be_chunk_err`` of the command. The flags add 256 flops
 in ``csh_cmd`` and about 20 in the readers, and the host burst gate adds about
-450 to ``csh_dma_wr``.
+450 to ``csh_dma_wr``. Each registered flag has its own 256-to-1 selector, about
+20 in all (4 in ``csh_prp`` and 8 in each mover), or about 5,100 two-input
+cells, and each bit of ``cmd_ctx_err`` drives about 20 selector inputs in two
+units.
 
 5 Unit interfaces
 =================
