@@ -639,7 +639,7 @@ buffer and the ``csh_be`` skid, so cycle r always lies before the first
 ``be_chunk_valid`` with ``be_chunk_err`` of the command. The flags add 256 flops
 in ``csh_cmd`` and about 20 in the readers, and the host burst gate adds about
 450 to ``csh_dma_wr``. Each registered flag has its own 256-to-1 selector, about
-20 in all (4 in ``csh_prp`` and 8 in each mover), or about 5,100 two-input
+22 in all (4 in ``csh_prp`` and 9 in each mover), or about 5,600 two-input
 cells, and each bit of ``cmd_ctx_err`` drives about 20 selector inputs in two
 units.
 
