@@ -103,14 +103,17 @@ Every feature below works in the RTL of this revision and is exercised at the
 top level by the tests named beside it (dv/tests/top_tests.txt). The
 reference model of dv/tb checks every data byte, CQ entry and MSI-X message
 of each test, and `random_mixed` mixes all of them on random queues, sizes,
-PRP layouts, latencies and backpressure.
+PRP layouts, latencies and backpressure. In every test it also checks that no
+host or buffer read burst of a command starts 8 or more cycles after the first
+chunk of that command is returned with `be_chunk_err`, and each test prints
+how many commands this check covered.
 
 | Feature | Top-level tests |
 |---------|-----------------|
 | BAR0 registers, enable, disable, normal and abrupt shutdown | `read_one`, `cc_en_clear_mid_transfer`, `shutdown_normal`, `shutdown_abrupt`, `random_mixed` |
 | Reset in mid-traffic, first access after reset, stale responses | `reset_mid_traffic`, `dr11_mask_reset`, `reset_block_stale`, `dr16_stale_response`, `random_init`, `random_reset` |
 | Doorbells in pointer RAMs, invalid doorbells with firmware events, reserved bits | `doorbell_errors`, `doorbell_sq_size`, `doorbell_reserved_bits`, `doorbell_cq_delete_race`, `dr17_sq_head_lag`, `random_control`, `random_host_faults` |
-| 33 queue pairs, queue primitives, deletion under traffic | `queue_primitives`, `delete_sq_in_flight`, `dr07_delete_sq_fetch_race`, `random_mixed`, `random_control` |
+| 33 queue pairs, queue primitives, deletion under traffic | `queue_primitives`, `delete_sq_in_flight`, `dr07_delete_sq_fetch_race`, `dr33_list_wait_delete_sq`, `random_mixed`, `random_control` |
 | Round robin, weighted round robin, urgent class, arbitration burst | `arb_rr`, `arb_wrr`, `arb_rr_ring_limit`, `arb_wrr_ring_limit`, `random_mixed` |
 | SQ reads of up to eight entries within wrap, page and tail | `fetch_width`, `read_qsize2_wrap`, `random_mixed` |
 | Read, Write and Flush parsing with its checks, FUA, both LBA sizes, MDTS | `parse_errors`, `write_basic`, `cmd_flush_fua`, `cmd_lba_formats`, `cmd_mdts_limit`, `random_mixed`, `random_control` |
@@ -122,8 +125,8 @@ PRP layouts, latencies and backpressure.
 | Back-end descriptors, buffer-slot handoff, data-ready and done | `read_one`, `write_basic`, `cmd_flush_descriptor`, `dr01_prp_row_before_descriptor`, `dr02_done_before_slot`, `chunk_return_held`, `random_mixed` |
 | Data, CQ entry and MSI-X of a command in order on one write ID | every test, through the order checks of the reference model, `perf_rand_read`, `random_mixed` |
 | MSI-X table and PBA, aggregation, masking, Function Mask, MSI-X disabled | `agg_threshold`, `agg_time`, `msix_mask_pba`, `msix_fn_mask`, `msix_disabled`, `cq_ien_clear`, `msix_mask_queued`, `random_mixed`, `random_control` |
-| Aborts by SQID and CID | `abort_cid_reuse`, `abort_hit`, `random_mixed`, `random_control` |
-| Host and buffer error handling with error capture | `slverr_mid_write`, `sq_fetch_error`, `prp_list_read_error`, `host_b_error_read_data`, `host_b_error_cq_write`, `buf_read_error`, `buf_write_error`, `dr05_chunk_error_after_pass`, `random_errors`, `random_host_faults` |
+| Aborts by SQID and CID | `abort_cid_reuse`, `abort_hit`, `dr33_list_wait_abort`, `random_mixed`, `random_control` |
+| Host and buffer error handling with error capture | `slverr_mid_write`, `sq_fetch_error`, `prp_list_read_error`, `host_b_error_read_data`, `host_b_error_cq_write`, `buf_read_error`, `buf_write_error`, `dr05_chunk_error_after_pass`, `dr33_list_wait_buf_error`, `dr33_write_list_wait_error`, `random_errors`, `random_host_faults` |
 | Everything above, mixed at random | `random_mixed`, `random_control`, `random_errors` and `random_reset`, each on several seeds in CI and on further seeds with `make regress` |
 
 ## Measured results
@@ -228,7 +231,6 @@ dv/tests/known_issues.txt lists no test.
 | Cover points | Two cover points of the test plan are reached by no test and are listed in dv/coverage/known_misses.txt with their reasons: `c_abort_full` of csh_be_chk (a full abort queue with a fifth abort waiting) and `c_return_out_of_order` of csh_cmd_chk (two DMA returns in reverse issue order back to back). |
 | Random tests | `random_reserve` fills the 248 I/O contexts, but it sees a command only from its descriptor or mailbox pop to its done or firmware completion, so the count it holds to the I/O limit is a lower bound of the block's own. `random_host_faults` checks the capture address of a CQ entry write error only within the CQ ring, and the directed test `host_b_error_cq_write` checks the exact entry. MSI-X write errors are injected at the top level by `random_host_faults` only. |
 | PRP lookup | The lookup is a five-stage pipeline that can take a chunk in every cycle, but the walker holds four chunks, one per list-read cookie value, so a stream that never stalls reaches four chunks in seven cycles (0.56 per cycle in prp_stream, `make test-unit`). This is far above the one chunk per 128 cycles that the targets need. A chunk in S4 when the output stalls is sent back and looked up again, which costs power but no throughput. |
-| Errors recorded mid-command | A chunk reads the error and abort state of its command once, at the tracker. A chunk that has passed it still moves its data if an error or abort is recorded meanwhile, for example while it waits for a PRP list read or among the eight chunks per direction queued in csh_dma, although the specification says the remaining chunks move no data (DR-33). The data moves only between the command's own slot and host pages, before its completion, and the CQ entry reports the first error. A fix needs the state where csh_dma issues a chunk. |
 | Gate-level cycle count | On the netlist, write_basic passes with the same checked bytes as on the RTL but takes 94,547 cycles against 94,571 (`make gl-test`, doc/synthesis.rst, section 5). The cause was not looked into, so a difference in start-up state between the two models is not ruled out. |
 | Build time | The largest generated C++ file of the csh_regs unit testbench takes 70 s of CPU time to compile, because its tests run in one process and share the order of random draws. |
 | CI time | No single uninterrupted `.ci/run` of this revision was made. In a clean clone with an empty HOME, `.ci/run` passed lint, test (205 passed), elab and mutants (30 killed, m05 waived with its eqy proof passing) in 57 minutes, on the shared 8-core machine with up to five layouts, a synthesis and a gate-level build beside it. Its coverage step then stopped, because a coverage build of the csh_prp unit testbench refused `$past` of a function call in csh_prp_chk. That checker now samples through wires, and `make coverage` (205 passed, 23 minutes) and `make formal` (27 passed, 10 minutes) were run again in a fresh clean clone of this revision. |
