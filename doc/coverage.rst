@@ -225,16 +225,16 @@ following table.
 ==============  ====  ================  =======  ==========
 Test            Seed  Hash              Cycles   Result
 ==============  ====  ================  =======  ==========
-read_one        1     22634a7e7c34fc53  1,541    Same
-write_basic     47    aa2564f46a1735dc  95,229   Same
-perf_rand_read  43    f000d135cae9ac9d  442,503  Same
-random_mixed    1     54d5495120f3a17c  42,958   Same
+read_one        1     f08d0970b1786ad9  1,545    Same
+write_basic     47    3eac2e8d6f5aad37  95,237   Same
+perf_rand_read  43    e994e00e2fd87e34  439,432  Same
+random_mixed    1     a4ad1b7f060b68ab  34,991   Same
 ==============  ====  ================  =======  ==========
 
-Run alone with ``NPROC=1``, the target took 13.5 minutes, most of it in the
-two testbench builds. With the logs of ``make test`` in place it ran only the
-four second runs and took 1.7 minutes, of which perf_rand_read took about
-one minute. On the shared machine, write_basic took 10.2 seconds before the
+Run alone with ``NPROC=2``, the target took 5.6 minutes, most of it in the
+testbench builds. With the logs of ``make test`` in place it ran only the
+four second runs, and on the previous revision that took 1.7 minutes at
+``NPROC=1``, of which perf_rand_read took about one minute. On the shared machine, write_basic took 10.2 seconds before the
 monitor was added and between 9.6 and 15.6 seconds in five runs with it.
 
 The first version of the monitor also folded the bytes under a low strobe,

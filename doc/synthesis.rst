@@ -214,8 +214,11 @@ gl-reset    csh_gl_reset_tb  PASSED, 22 of 22 outputs known in all      n/a
                              500 cycles
 ==========  ===============  =========================================  =======
 
-Both netlist runs give the same PORTLOG line as the RTL runs. The netlist
-is that of ``make synth`` on this revision, and gl-reset was run on it too.
+Both netlist runs give the same PORTLOG line as the RTL runs. gl-reset was
+run on the same netlist. These results are from the netlist before the last
+merge of the DR-33 changes (csh_dma_wr, csh_prp and others), and neither
+target was run again after it, so the port log figures of the table differ
+from those of doc/coverage.rst section 6.
 
 An earlier revision reported write_basic at 94,547 cycles on the netlist
 against 94,571 on the RTL, with the same bytes checked. The RTL count did
