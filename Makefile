@@ -103,15 +103,26 @@ endef
 UNIT_MANIFEST_FILE := $(BUILD)/test/unit_tests.txt
 UNIT_MANIFEST := $(foreach t,$(UNIT_TESTS),$(t)|$($(t)_TOP)|$($(t)_FLIST)|$($(t)_FLAGS)|$($(t)_SEED)|$($(t)_ARGS)$(newline))
 
-RUN_TESTS := $(PYTHON) scripts/run_tests.py --build $(BUILD) --jobs $(NPROC) \
+TEST_RESULTS       := $(BUILD)/test/results.txt
+
+# Every testbench is built with coverage, so one run gives the results and the
+# data of make coverage. ccache keeps the generated C++ that a later build
+# (mutant copies, regress) shares with these.
+RUN_TESTS = $(PYTHON) scripts/run_tests.py --build $(BUILD) --jobs $(NPROC) \
   --known $(KNOWN) --unit-timeout $(UNIT_TIMEOUT) --top-timeout $(TOP_TIMEOUT) \
-  --tb-flist $(TB_F) --tb-top $(TB_TOP) --top-tests $(TOP_TESTS)
+  --tb-flist $(TB_F) --tb-top $(TB_TOP) --top-tests $(TOP_TESTS) \
+  --extra-flags "$(COV_FLAGS)" --coverage-dir $(COV_DATA)
+
+OBJCACHE   ?= $(if $(shell command -v ccache),ccache)
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export OBJCACHE CCACHE_DIR
 
 # One runner call covers test-unit and test-top, so the summary is one table
 test:
 	$(shell mkdir -p $(BUILD)/test)
 	$(file >$(UNIT_MANIFEST_FILE),$(UNIT_MANIFEST))
-	@$(RUN_TESTS) --unit $(UNIT_MANIFEST_FILE) --top
+	@rm -rf $(COV_DATA) $(TEST_RESULTS)
+	@$(RUN_TESTS) --unit $(UNIT_MANIFEST_FILE) --top --results $(TEST_RESULTS)
 
 test-unit:
 	$(shell mkdir -p $(BUILD)/test)
@@ -152,7 +163,8 @@ mutants:
 	$(if $(MUTANT_EQY),$(MUTANT_PROVE) || status=1;) \
 	$(PYTHON) scripts/mutants.py run $(MUTANTS) --manifest $(MUTANT_MANIFEST) --work $(BUILD)/mutants \
 	  --jobs $(NPROC) --timeout $(TOP_TIMEOUT) --top-tests $(TOP_TESTS) \
-	  --tb-flist $(TB_F) --tb-top $(TB_TOP) || status=1; \
+	  --tb-flist $(TB_F) --tb-top $(TB_TOP) --results $(TEST_RESULTS) \
+	  --extra-flags "$(COV_FLAGS)" || status=1; \
 	exit $$status
 
 mutants-eqy:

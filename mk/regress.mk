@@ -11,14 +11,17 @@ REGRESS_LIST := $(REGRESS_DIR)/tests.txt
 
 .PHONY: regress
 
-# Runs outside CI. The testbench build and the logs are shared with test-top.
+# Runs outside CI. The testbench build and the logs are shared with test-top,
+# so the build carries the same coverage options, and the data goes to its own
+# folder to keep it out of make coverage.
 regress:
 	@mkdir -p $(REGRESS_DIR)
 	@seq $(SEED0) $$(( $(SEED0) + $(SEEDS) - 1 )) | sed 's/^/$(REGRESS_TEST) /' > $(REGRESS_LIST)
 	@status=0; \
 	$(PYTHON) scripts/run_tests.py --build $(BUILD) --jobs $(NPROC) --known $(KNOWN) \
 	  --top-timeout $(TOP_TIMEOUT) --tb-flist $(TB_F) --tb-top $(TB_TOP) \
-	  --top-tests $(REGRESS_LIST) --seed-labels --top > $(REGRESS_DIR)/summary.txt || status=$$?; \
+	  --top-tests $(REGRESS_LIST) --seed-labels --top --extra-flags "$(COV_FLAGS)" \
+	  --coverage-dir $(REGRESS_DIR)/coverage > $(REGRESS_DIR)/summary.txt || status=$$?; \
 	grep -E "^[0-9]+ (passed|known)" $(REGRESS_DIR)/summary.txt || tail -5 $(REGRESS_DIR)/summary.txt; \
 	failed=0; \
 	for seed in $$(seq $(SEED0) $$(( $(SEED0) + $(SEEDS) - 1 ))); do \

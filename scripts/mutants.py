@@ -353,7 +353,7 @@ def trial(directory, name, row, timeout, args):
     test = next((test for test in tests + top_tests if test.name == name), None)
     if test is None:
         return "error", "test %s not defined" % name, 0.0
-    build = run_tests.run_build(builds[test.build_key], 2)
+    build = run_tests.run_build(builds[test.build_key], 1, args.extra_flags.split())
     run_tests.run_test(test, build, ".", timeout)
     if not build.ok:
         result = "build error"
@@ -376,15 +376,33 @@ def run(args):
     args.manifest = os.path.abspath(args.manifest)
     work = os.path.abspath(args.work)
 
-    # Every named test first runs on an unchanged copy, so a kill is the fault's
+    # A kill counts only when the test passes on the unchanged tree. The result
+    # of make test is taken when it comes from this tree and these build flags,
+    # and a test without one first runs on an unchanged copy.
+    unit_tests, _ = run_tests.read_unit_manifest(args.manifest, work)
+    labels = {}
+    for test in unit_tests + run_tests.read_top_list(args.top_tests):
+        labels.setdefault(test.name, test.label)
+    recorded = run_tests.read_results(args.results, args.extra_flags.split()) if args.results else None
+    recorded = recorded or {}
     names = sorted({row["test"] for row in chosen})
-    print("%d tests on unchanged copies, then %d mutants" % (len(names), len(chosen)), flush=True)
+    unknown = [name for name in names if labels.get(name) not in recorded]
+    print("%d mutants, %d tests from %s, %d tests on unchanged copies first"
+          % (len(chosen), len(names) - len(unknown), args.results, len(unknown)), flush=True)
+
+    # Rows on the top-level testbench start first, because their builds take longest
+    top_names = {test.name for test in run_tests.read_top_list(args.top_tests)}
+    chosen_order = sorted(chosen, key=lambda row: row["test"] not in top_names)
     with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         base = {name: pool.submit(trial, os.path.join(work, "base_" + name), name, None,
-                                  args.timeout, args) for name in names}
+                                  args.timeout, args) for name in unknown}
         base = {name: future.result() for name, future in base.items()}
+        for name in names:
+            if name not in base:
+                status, seconds = recorded[labels[name]]
+                base[name] = ("survived" if status == "PASS" else "failed in make test", "", seconds)
         results = {}
-        for row in chosen:
+        for row in chosen_order:
             result, note, seconds = base[row["test"]]
             if result != "survived":
                 results[row["id"]] = ("error", "%s fails unchanged: %s %s" % (row["test"], result, note), 0.0)
@@ -491,6 +509,8 @@ def main():
     command.add_argument("--tb-top", default="csh_tb_top")
     command.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     command.add_argument("--timeout", type=int, default=600)
+    command.add_argument("--results", help="results file of make test")
+    command.add_argument("--extra-flags", default="", help="Verilator options of the test builds")
 
     command = commands.add_parser("prove", parents=[common], help="prove mutants equivalent with eqy")
     command.add_argument("ids", nargs="+", help="rows with a config dv/mutants/<id>.eqy")

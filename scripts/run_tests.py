@@ -6,6 +6,7 @@
 
 import argparse
 import concurrent.futures
+import hashlib
 import os
 import signal
 import subprocess
@@ -18,13 +19,19 @@ VERILATOR_FLAGS = [
     "--assert",
     "--x-assign", "unique",
     "--x-initial", "unique",
-    # Many small C++ files build in parallel; -O1 builds faster than the default -Os
     "--output-split", "3000",
     "--output-split-cfuncs", "300",
-    "-CFLAGS", "-O1",
+    # The files are grouped the same way whatever the build jobs, so ccache
+    # finds the groups that a one-line RTL change leaves alone
+    "--output-groups", "4",
+    # -O1 builds faster than the default -Os, and code run once needs none
+    "-MAKEFLAGS", "OPT_FAST=-O1",
+    "-MAKEFLAGS", "OPT_SLOW=-O0",
+    "-MAKEFLAGS", "OPT_GLOBAL=-O1",
 ]
 
 FAIL_PREFIXES = ("ERROR", "%Error", "%Fatal")
+TREES         = ("rtl", "dv", "formal")
 
 
 class Test:
@@ -130,6 +137,49 @@ def read_top_tests(path, tb_flist, tb_top, build_root, seed_labels=False):
 
 
 # ----------------------------------------------------------------------------
+# Results file
+# ----------------------------------------------------------------------------
+# The digest names the sources a run tested, so a later step can tell whether
+# the results and coverage data belong to the tree it is looking at
+def tree_digest(root="."):
+    digest = hashlib.sha256()
+    for tree in TREES:
+        for folder, folders, files in os.walk(os.path.join(root, tree)):
+            folders.sort()
+            for name in sorted(files):
+                path = os.path.join(folder, name)
+                digest.update(os.path.relpath(path, root).encode() + b"\0")
+                with open(path, "rb") as handle:
+                    digest.update(handle.read())
+    return digest.hexdigest()
+
+
+def write_results(path, tests, flags):
+    lines = ["tree %s" % tree_digest(), "flags %s" % " ".join(flags)]
+    lines += ["%s %s %s %.1f" % (test.label, test.kind, test.status, test.seconds) for test in tests]
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
+def read_results(path, flags=None):
+    # Returns {label: (status, seconds)}, or None when the file is missing,
+    # from another tree or from builds with other flags
+    if not os.path.exists(path):
+        return None
+    results = {}
+    with open(path, encoding="utf-8") as handle:
+        header = [handle.readline().rstrip("\n"), handle.readline().rstrip("\n")]
+        if header[0] != "tree %s" % tree_digest():
+            return None
+        if flags is not None and header[1].split()[1:] != list(flags):
+            return None
+        for line in handle:
+            label, _, status, seconds = line.split()
+            results[label] = (status, float(seconds))
+    return results
+
+
+# ----------------------------------------------------------------------------
 # Build and run
 # ----------------------------------------------------------------------------
 def run_build(build, jobs, extra_flags=()):
@@ -200,8 +250,10 @@ def run_test(test, build, log_dir, timeout, coverage_dir=None, init_seed=None):
            "+verilator+seed+%s" % (init_seed or test.seed),
            "+verilator+rand+reset+2"] + test.plusargs
     if coverage_dir:
-        cmd.append("+verilator+coverage+file+%s"
-                   % os.path.abspath(os.path.join(coverage_dir, test.label + ".dat")))
+        data = os.path.abspath(os.path.join(coverage_dir, test.label + ".dat"))
+        if os.path.exists(data):
+            os.remove(data)
+        cmd.append("+verilator+coverage+file+%s" % data)
     with open(log_path, "w", encoding="utf-8") as handle:
         handle.write(" ".join(cmd) + "\n")
         handle.flush()
@@ -224,6 +276,38 @@ def run_test(test, build, log_dir, timeout, coverage_dir=None, init_seed=None):
         log_text = handle.read()
     test.status, test.note = judge(test, log_text, returncode)
     return test
+
+
+def schedule(builds, tests, jobs, start_build, start_test):
+    # Builds and tests share the job slots, and a test starts as soon as its
+    # testbench is built. The top-level testbench is built first with half of
+    # the slots, because its build and its tests take longest.
+    waiting = {build.key: [test for test in tests if test.build_key == build.key]
+               for build in builds}
+    pending = sorted(builds, key=lambda build: (build.key[0] != "top", -len(waiting[build.key])))
+    ready = []
+    free = jobs
+    running = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
+        while pending or ready or running:
+            while free > 0 and (pending or ready):
+                if pending:
+                    build = pending.pop(0)
+                    width = max(1, jobs // 2) if build.key[0] == "top" else min(2, jobs)
+                    width = min(free, width)
+                    running[pool.submit(start_build, build, width)] = (build, width)
+                else:
+                    test = ready.pop(0)
+                    width = 1
+                    running[pool.submit(start_test, test)] = (test, width)
+                free -= width
+            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                item, width = running.pop(future)
+                future.result()
+                free += width
+                if isinstance(item, Build):
+                    ready += waiting[item.key]
 
 
 # ----------------------------------------------------------------------------
@@ -276,6 +360,10 @@ def main():
     parser.add_argument("--log-dir", help="test logs go here instead of <build>/test")
     parser.add_argument("--coverage-dir",
                         help="write each test's coverage data here as <test>.dat")
+    parser.add_argument("--results", help="write each test's result to this file")
+    parser.add_argument("--fresh", action="store_true",
+                        help="run nothing, exit 0 when --results holds a result of every "
+                             "selected test from this tree and these flags")
     args = parser.parse_args()
 
     log_dir = args.log_dir or os.path.join(args.build, "test")
@@ -328,30 +416,26 @@ def main():
     for test in tests:
         test.known = test.label in known or test.name in known
 
-    # Builds share the machine, so each gets a slice of the cores
-    needed = [build for build in builds.values()
-              if any(test.build_key == build.key for test in tests)]
-    if needed:
-        workers = max(1, min(len(needed), args.jobs // 2 or 1))
-        per_build = max(1, args.jobs // workers)
-        print("Building %d testbenches" % len(needed), flush=True)
-        with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-            list(pool.map(lambda build: run_build(build, per_build, extra_flags), needed))
-        for build in needed:
-            if not build.ok:
-                print("  %s: %s (see %s)" % (build.top, build.note,
-                                             os.path.join(build.out_dir, "build.log")))
+    if args.fresh:
+        results = read_results(args.results, extra_flags) if args.results else None
+        return 0 if results is not None and all(label in results for label in labels) else 1
 
     runnable = [test for test in tests if test.build_key is not None]
-    print("Running %d tests" % len(runnable), flush=True)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_test, test, builds[test.build_key], log_dir,
-                               timeouts[test.kind], args.coverage_dir, args.init_seed)
-                   for test in runnable]
-        for future in futures:
-            future.result()
+    needed = [build for build in builds.values()
+              if any(test.build_key == build.key for test in runnable)]
+    print("Building %d testbenches, running %d tests" % (len(needed), len(runnable)), flush=True)
+    schedule(needed, runnable, args.jobs,
+             lambda build, jobs: run_build(build, jobs, extra_flags),
+             lambda test: run_test(test, builds[test.build_key], log_dir, timeouts[test.kind],
+                                   args.coverage_dir, args.init_seed))
+    for build in needed:
+        if not build.ok:
+            print("  %s: %s (see %s)" % (build.top, build.note,
+                                         os.path.join(build.out_dir, "build.log")))
 
     failed = report(tests)
+    if args.results:
+        write_results(args.results, tests, extra_flags)
     return 1 if failed else 0
 
 
