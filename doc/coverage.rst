@@ -10,15 +10,19 @@ Cashel-NVMe Coverage
 1 Design
 ========
 
-Coverage is measured by building every unit testbench and the top-level
-testbench a second time with Verilator coverage enabled, running every test
-of ``make test`` on its usual seed, and merging the data of all runs. The
-target is run from the project root::
+Every testbench of ``make test`` is built with Verilator coverage enabled,
+so each test run on its usual seed leaves its coverage data, and coverage is
+measured by merging the data of all runs. The report is made from the
+project root::
 
     make coverage
 
-The builds add ``--coverage-line --coverage-user`` to the test options, and
-toggle coverage is left off. Each run writes ``build/coverage/data/<test>.dat``.
+It reads the data of the last ``make test``. When ``build/test/results.txt``
+holds no result of every test from the same ``rtl/``, ``dv/`` and
+``formal/`` trees and build options, ``make coverage`` runs ``make test``
+first. The builds add ``--coverage-line --coverage-user`` to the test
+options, and toggle coverage is left off. Each run writes
+``build/coverage/data/<test>.dat``.
 The files are merged by ``verilator_coverage --write`` into
 ``build/coverage/merged.dat``, which ``scripts/coverage_report.py`` reads.
 Annotated sources are written to ``build/coverage/annotate`` by

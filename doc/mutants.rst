@@ -106,11 +106,23 @@ m37    regs_doorbell             regs_msix               The doorbell test makes
 
 ``make mutants`` runs every active row, and
 ``make mutants MUTANTS="m01 m05"`` runs the named rows only. Each mutant is
-applied to a copy of ``rtl/`` and ``dv/`` in ``build/mutants/<id>/``. Every
-named test is first run on an unchanged copy, and a row whose test fails
-there is reported as an error. Up to ``NPROC`` mutants run at once, and each
-Verilator build uses two jobs. A mutant's time-out is three times its test's
-time on the unchanged copy plus 60 s, and at most ``TOP_TIMEOUT``.
+applied to a copy of ``rtl/``, ``dv/`` and ``formal/`` in
+``build/mutants/<id>/``, and only the testbench of the row's test is built
+there, with the options of ``make test``. A kill counts only for a test that
+passes on the unchanged tree. That result is read from
+``build/test/results.txt``, which ``make test`` writes with a digest of
+``rtl/``, ``dv/`` and ``formal/`` and its build options. A named test
+without a result of the same tree and options is first run on an unchanged
+copy, as happens when ``make mutants`` runs alone. A row whose test failed
+in either run is reported as an error. Up to ``NPROC`` mutants run at once,
+and each Verilator build uses one job. A mutant's time-out is three times
+its test's time on the unchanged tree plus 60 s, and at most
+``TOP_TIMEOUT``.
+
+The test builds go through ccache, and Verilator groups the generated C++
+into the same four files whatever the number of build jobs. A mutant copy
+therefore compiles only the groups that its change alters, together with
+every group when the change alters the model's header.
 
 The results are classed in the following table.
 
