@@ -13,6 +13,10 @@ import subprocess
 import sys
 import time
 
+# The files are grouped the same way whatever the build jobs, so ccache finds
+# the groups that a one-line RTL change leaves alone
+OUTPUT_GROUPS = 4
+
 VERILATOR_FLAGS = [
     "--binary",
     "--timing",
@@ -21,9 +25,7 @@ VERILATOR_FLAGS = [
     "--x-initial", "unique",
     "--output-split", "3000",
     "--output-split-cfuncs", "300",
-    # The files are grouped the same way whatever the build jobs, so ccache
-    # finds the groups that a one-line RTL change leaves alone
-    "--output-groups", "4",
+    "--output-groups", str(OUTPUT_GROUPS),
     # -O1 builds faster than the default -Os, and code run once needs none
     "-MAKEFLAGS", "OPT_FAST=-O1",
     "-MAKEFLAGS", "OPT_SLOW=-O0",
@@ -280,8 +282,8 @@ def run_test(test, build, log_dir, timeout, coverage_dir=None, init_seed=None):
 
 def schedule(builds, tests, jobs, start_build, start_test):
     # Builds and tests share the job slots, and a test starts as soon as its
-    # testbench is built. The top-level testbench is built first with half of
-    # the slots, because its build and its tests take longest.
+    # testbench is built. The top-level testbench is built first with a slot
+    # per C++ group, because its build and its tests take longest.
     waiting = {build.key: [test for test in tests if test.build_key == build.key]
                for build in builds}
     pending = sorted(builds, key=lambda build: (build.key[0] != "top", -len(waiting[build.key])))
@@ -293,7 +295,7 @@ def schedule(builds, tests, jobs, start_build, start_test):
             while free > 0 and (pending or ready):
                 if pending:
                     build = pending.pop(0)
-                    width = max(1, jobs // 2) if build.key[0] == "top" else min(2, jobs)
+                    width = min(OUTPUT_GROUPS, jobs) if build.key[0] == "top" else min(2, jobs)
                     width = min(free, width)
                     running[pool.submit(start_build, build, width)] = (build, width)
                 else:
