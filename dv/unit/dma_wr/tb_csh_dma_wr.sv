@@ -103,10 +103,12 @@ module tb_csh_dma_wr;
   logic [  7:0] msix_done;
   logic         fatal;
   logic         idle;
+  logic [255:0] cmd_ctx_err = '0;
 
   csh_dma_wr u_dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
+      .cmd_ctx_err           (cmd_ctx_err),
       .m_axi_host_awvalid    (awvalid),
       .m_axi_host_awready    (awready),
       .m_axi_host_awid       (awid),
@@ -210,6 +212,14 @@ module tb_csh_dma_wr;
   bit          perf = 0;
   bit          full_size = 0;
   bit          small_size = 0;
+  int          flag_pct = 0;
+  int          flag_delay_max = 0;
+  int          flag_whole = 0;
+  int          flag_partial = 0;
+  int          flag_count = 0;
+  int          fixed_off0 = -1;
+  int          flag_split = 0;
+  int          flag_late_aws = 0;
 
   function automatic void fail(input string reason);
     errors++;
@@ -253,8 +263,12 @@ module tb_csh_dma_wr;
     bit          sent;
     bit          returned;
     int          aws;
+    int          ars;
+    longint      flag_at;
+    longint      flag_seen;
     int          bs;
     int          written;
+    int          ar_first;
   } chunk_t;
 
   chunk_t chunks              [MAX_CHUNKS];
@@ -276,6 +290,8 @@ module tb_csh_dma_wr;
     int     n1;
     int     pick;
     c          = '{default: '0};
+    c.flag_at   = -1;
+    c.flag_seen = -1;
     c.ctx      = 8'(k);
     c.idx      = 6'(k);
     c.buf_addr = BUF_BASE + 32'((k % BUF_SLOTS) * 4096);
@@ -292,6 +308,7 @@ module tb_csh_dma_wr;
       c.nbytes = 13'($urandom_range(1, 4096));
     end
     off0        = offsets ? 4 * $urandom_range(small_size ? 896 : 0, 1023) : 0;
+    if (fixed_off0 >= 0) off0 = fixed_off0;
     c.seg0_addr = HOST_DATA_BASE + 64'(k) * 64'h2000 + 64'(off0);
     c.seg0_len  = (32'(c.nbytes) < 4096 - off0) ? c.nbytes : 13'(4096 - off0);
     n1          = int'(c.nbytes) - int'(c.seg0_len);
@@ -324,6 +341,53 @@ module tb_csh_dma_wr;
       return int'(chunks[k].seg0_len) + int'(addr - s1);
     end
     return -1;
+  endfunction
+
+  // ----------------------------------------------------------------------------
+  // Burst model
+  // ----------------------------------------------------------------------------
+  // Buffer bursts start at each segment start and at each 512-byte block of
+  // the slot inside a segment. Host bursts start at each segment start and at
+  // each 512-byte block of host memory inside a segment. Offsets are chunk
+  // bytes.
+  function automatic bit host_start(input int k, input int i);
+    int     n0;
+    int     i1;
+    longint ha;
+    n0 = int'(chunks[k].seg0_len);
+    i1 = i - n0;
+    if (i == 0 || i == n0) return 1'b1;
+    ha = (i < n0) ? longint'(chunks[k].seg0_addr) + longint'(i) :
+        longint'(chunks[k].seg1_addr) + longint'(i1);
+    return (ha % 512) == 0;
+  endfunction
+
+  // Index, in chunk order, of the buffer burst that holds chunk byte i
+  function automatic int buf_burst_of(input int k, input int i);
+    int n0;
+    int index;
+    n0    = int'(chunks[k].seg0_len);
+    index = -1;
+    for (int o = 0; o <= i; o++) begin
+      if (o == 0 || o == n0 || (o % 512) == 0) index++;
+    end
+    return index;
+  endfunction
+
+  // Host bursts of a chunk whose first byte lies in one of its first n buffer
+  // bursts
+  function automatic int host_bursts_within(input int k, input int n);
+    int n0;
+    int count;
+    int index;
+    n0    = int'(chunks[k].seg0_len);
+    count = 0;
+    index = -1;
+    for (int i = 0; i < int'(chunks[k].nbytes); i++) begin
+      if (i == 0 || i == n0 || (i % 512) == 0) index++;
+      if (host_start(k, i) && index < n) count++;
+    end
+    return count;
   endfunction
 
   // ----------------------------------------------------------------------------
@@ -615,6 +679,7 @@ module tb_csh_dma_wr;
     a.err_seen = 1'b0;
     slot       = int'((araddr - BUF_BASE) >> 12);
     a.owner    = slot_owner.exists(slot) ? slot_owner[slot] : -1;
+    if (a.owner >= 0) chunks[a.owner].ars++;
     if (a.owner < 0) begin
       fail($sformatf("buffer read at %h outside every chunk", araddr));
     end else if (araddr + 32 * 32'(arlen) >
@@ -663,6 +728,8 @@ module tb_csh_dma_wr;
   // Monitors
   // ----------------------------------------------------------------------------
   int lookup_due[$];
+  bit ar_hold_q = 1'b0;
+  bit aw_hold_q = 1'b0;
   lookup_t lookup_pending[$];
 
   always @(posedge clk) begin
@@ -672,6 +739,8 @@ module tb_csh_dma_wr;
           err_valid || cqe_ready || token_ready || lookup_valid) begin
         fail("a valid or ready output is high in reset");
       end
+      aw_hold_q <= 1'b0;
+      ar_hold_q <= 1'b0;
     end else begin
       // Message counters
       if (msix_issued != msix_model_issued) begin
@@ -694,7 +763,57 @@ module tb_csh_dma_wr;
           page_owner[longint'(chunks[k].seg1_addr)>>12] = k;
         end
         next_chunk <= next_chunk + 1;
+        if (chance(flag_pct)) chunks[k].flag_at = cycle + longint'($urandom_range(0, flag_delay_max));
       end
+
+      // Recorded-error flags, and buffer reads first asserted after them
+      foreach (ctx_owner[c]) begin
+        int k;
+        k = ctx_owner[c];
+        if (chunks[k].flag_at >= 0 && cycle >= chunks[k].flag_at && chunks[k].flag_seen < 0) begin
+          chunks[k].flag_seen = cycle + 1;
+          cmd_ctx_err[c] <= 1'b1;
+        end
+      end
+      // Second segment queued after the flag of its chunk was registered
+      if (u_dut.u_seg.seg_push && u_dut.u_seg.intake_sel_q &&
+          u_dut.chunk_drop_q[u_dut.u_seg.intake_entry_q]) begin
+        flag_split++;
+      end
+
+      // A data burst is first asserted only after the buffer read that holds
+      // its first byte. From r + 8 on, with r one cycle before flag_seen, a
+      // flagged chunk sends only bursts whose buffer read started earlier.
+      if (awvalid && !aw_hold_q && awaddr >= HOST_DATA_BASE && page_owner.exists(longint'(awaddr) >> 12)) begin
+        int k;
+        int i;
+        int j;
+        k = page_owner[longint'(awaddr)>>12];
+        i = chunk_byte(k, longint'(awaddr));
+        if (i < 0 || !host_start(k, i)) begin
+          fail($sformatf("write at %h is no burst start of chunk %0d", awaddr, k));
+        end else begin
+          j = buf_burst_of(k, i);
+          if (j >= chunks[k].ar_first) begin
+            fail($sformatf("write at %h of chunk %0d before its buffer burst %0d was read", awaddr, k, j));
+          end
+          if (chunks[k].flag_seen >= 0 && cycle >= chunks[k].flag_seen + 7) flag_late_aws++;
+        end
+      end
+      aw_hold_q <= awvalid && !awready;
+
+      if (arvalid && !ar_hold_q) begin
+        int slot;
+        int k;
+        slot = int'((araddr - BUF_BASE) >> 12);
+        k    = slot_owner.exists(slot) ? slot_owner[slot] : -1;
+        if (k >= 0) chunks[k].ar_first++;
+        if (k >= 0 && chunks[k].flag_seen >= 0 && cycle >= chunks[k].flag_seen + 2) begin
+          fail($sformatf("buffer read of flagged chunk %0d started %0d cycles after its flag", k,
+                         cycle - chunks[k].flag_seen));
+        end
+      end
+      ar_hold_q <= arvalid && !arready;
 
       // Shared queue intake
       if (cqe_valid && cqe_ready && token_valid && token_ready) begin
@@ -827,6 +946,25 @@ module tb_csh_dma_wr;
     stat_herr += int'(chunks[k].herr_seen);
     if (ret_chunk != chunks[k].idx || ret_buf != chunks[k].buf_addr || ret_fw != chunks[k].fw) begin
       fail($sformatf("return of chunk %0d has wrong fields", k));
+    end
+    // Every host burst whose first byte was read is sent, and no other
+    if (!chunks[k].skip && chunks[k].aws != host_bursts_within(k, chunks[k].ars)) begin
+      fail($sformatf("chunk %0d sent %0d write bursts after %0d buffer reads, expected %0d", k, chunks[k].aws,
+                     chunks[k].ars, host_bursts_within(k, chunks[k].ars)));
+    end
+    if (chunks[k].flag_seen >= 0) begin
+      // A flagged chunk moves a prefix of its bytes or none, and the bursts it
+      // started still end with their responses
+      cmd_ctx_err[int'(ret_ctx)] <= 1'b0;
+      flag_count++;
+      if (chunks[k].ars == 0 && chunks[k].aws == 0) flag_whole++;
+      else if (chunks[k].written < int'(chunks[k].nbytes)) flag_partial++;
+      if (chunks[k].bs != chunks[k].aws) begin
+        fail($sformatf("flagged chunk %0d returned with %0d of %0d write responses", k, chunks[k].bs,
+                       chunks[k].aws));
+      end
+      if (ret_status != STS_SUCCESS) fail($sformatf("flagged chunk %0d returned status %h", k, ret_status));
+      return;
     end
     if (chunks[k].skip) begin
       want = chunks[k].status;
@@ -1097,6 +1235,41 @@ module tb_csh_dma_wr;
         b_lat_min = 100;
         b_lat_max = 300;
       end
+      // Queued chunks whose context gets an error recorded
+      "dma_wr_drop": begin
+        n_chunks = 240;
+        offsets = 1;
+        aw_pct = 50;
+        w_pct = 40;
+        ar_pct = 40;
+        r_pct = 70;
+        ret_pct = 80;
+        buf_lat_min = 2;
+        buf_lat_max = 30;
+        b_lat_min = 1;
+        b_lat_max = 40;
+        flag_pct = 40;
+        flag_delay_max = 60;
+      end
+      // Chunks of 3,584 and 512 bytes, flagged between their two segments
+      "dma_wr_drop_split": begin
+        n_chunks = 400;
+        offsets = 1;
+        full_size = 1;
+        fixed_off0 = 'h200;
+        n_cqe = 200;
+        aw_pct = 30;
+        w_pct = 50;
+        ar_pct = 60;
+        r_pct = 70;
+        ret_pct = 80;
+        buf_lat_min = 2;
+        buf_lat_max = 20;
+        b_lat_min = 1;
+        b_lat_max = 40;
+        flag_pct = 60;
+        flag_delay_max = 150;
+      end
       "dma_wr_reset": begin
         n_chunks = 80;
         offsets = 1;
@@ -1179,6 +1352,7 @@ module tb_csh_dma_wr;
       fail($sformatf("%0d fatal pulses, expected %0d", fatal_seen, fatal_expected));
     end
     if (host_written.size() > 0 && aw_wait.size() != 0) fail("write bursts left without data");
+    if (w_wait.size() != 0) fail($sformatf("%0d write beats left without a burst", w_wait.size()));
   endtask
 
   initial begin
@@ -1222,6 +1396,18 @@ module tb_csh_dma_wr;
 
     $display("INFO %s: %0d chunks returned, %0d with buffer errors, %0d with host errors",
              test_name, returned_chunks, stat_berr, stat_herr);
+    if (flag_pct > 0) begin
+      $display("INFO %s: %0d flagged chunks, %0d dropped whole, %0d stopped part way", test_name, flag_count,
+               flag_whole, flag_partial);
+      if (flag_whole == 0 || flag_partial == 0) fail("no flagged chunk was dropped whole, or none stopped part way");
+      $display("INFO %s: %0d write bursts of flagged chunks first asserted at r + 8 or later", test_name,
+               flag_late_aws);
+      if (fixed_off0 >= 0) begin
+        $display("INFO %s: %0d chunks flagged between their segments", test_name, flag_split);
+        if (flag_split == 0) fail("no chunk was flagged between its segments");
+        if (flag_late_aws == 0) fail("no write burst of a flagged chunk was first asserted at r + 8 or later");
+      end
+    end
     $display("INFO %s: %0d data bytes, %0d shared queue writes, %0d error events, %0d lookups",
              test_name, data_bytes, misc_writes, stat_events, lookups_asked);
     if (errors == 0) begin
