@@ -25,12 +25,15 @@ define initval_list
 	done
 endef
 
-# $(call initval_run,list,folder,options) runs the tests of list on the RTL
+# $(call initval_run,list,folder,options) runs the tests of list on the RTL,
+# built with the options of make test so that ccache holds its C++; the
+# coverage data of these runs stays in the folder
 define initval_run
 	@mkdir -p $(2)
 	@rm -f $(2)/*.log
 	@$(PYTHON) scripts/run_tests.py --build $(BUILD) --jobs $(NPROC) --known /dev/null \
 	  --top-timeout $(TOP_TIMEOUT) --tb-flist $(TB_F) --tb-top $(TB_TOP) \
+	  --extra-flags "$(COV_FLAGS)" --coverage-dir $(2)/coverage \
 	  --top-tests $(1) --top --log-dir $(2) $(3) > $(2)/summary.txt || { \
 	  tail -8 $(2)/summary.txt; echo "ERROR a run failed, see $(2)"; exit 1; }
 endef

@@ -77,14 +77,14 @@ Icarus Verilog. None of these is part of CI.
 | Target     | What it does                                                         |
 |------------|----------------------------------------------------------------------|
 | lint       | Verilator -Wall and slang on each file list, waivers in rtl/lint     |
-| test       | Unit tests and top-level tests, ending with `N passed, N failed`     |
+| test       | Unit tests and top-level tests, ending with `N passed, N failed`, then test-init |
 | elab       | Yosys reads the design and rejects latches, loops, undriven or multiply driven nets |
 | mutants    | eqy proof of the waived mutant, then one-line RTL faults from dv/mutants/mutants.tsv, each run against its test |
 | coverage   | Line, branch and cover-point coverage over all tests (doc/coverage.rst) |
 | formal     | SymbiYosys proofs at four queues and eight contexts (doc/formal.rst) |
 | model      | Murphi protocol models                                               |
 | synth      | ASAP7 synthesis through the OpenROAD flow scripts (outside CI)       |
-| test-init  | Port logs of read_one, write_basic, perf_rand_read and random_mixed compared with a second run on other initial values (doc/coverage.rst) |
+| test-init  | Port logs of read_one, write_basic, perf_rand_read and random_mixed compared with a second run on other initial values (doc/coverage.rst); part of make test |
 | gl-test    | Top-level tests read_one and write_basic on the synthesized netlist in Verilator, port logs compared with the RTL (outside CI) |
 | gl-reset   | Netlist started from unknown state in Icarus, every control output known after reset (outside CI) |
 | pnr        | Layout of each unit through the OpenROAD flow, then `pnr-report` (outside CI) |
