@@ -172,58 +172,102 @@ when the row pipeline of ``csh_fetch.v`` moved into ``csh_fetch_row.v``.
 5 Results
 =========
 
-The table holds 31 rows, and every active row runs in ``make mutants`` and so
-in CI. In the whole ``.ci/run`` of this revision, 30 rows were killed and
-m05 survived, waived, with its eqy proof passing. Every unit has at least one active row. The rows m01 to m30 that are
-still in the table were killed in the last CI run before the per-queue state
-rework, apart from m05, which survives and is waived (section 6). The rework
-and the Verible formatting that came with it moved many lines. Rows whose text
-moved were followed to their new lines, and rows m06 and m10, whose statements
-Verible joined onto one line, now carry the joined line with the same
-operator change. Rows m03, m08, m09, m22, m23, m24, m25 and m26 left the table
-because the rework removed their lines. Rows m31 to m38 were drawn for the
-units that lost them, and m39 for ``csh_be``, which had no row. When the
-PRP lookup became a pipeline, the line of m14 was removed and the row left
-the table, and m40 was drawn for ``csh_prp`` in draw 4. The draw gave a data
-line, so the unit now has two data rows where it had one of each class. Row
-m15 was followed to its new line. Both prp rows were then run by
-``scripts/mutants.py run m15 m40``, which runs the test on an unchanged copy
-first as ``make mutants`` does, and both were killed. m15 made prp_random
-report a chunk with PRP Offset Invalid that the model expects to succeed, and
-m40, which lands every list line as invalid, left prp_random with no chunk
-out for 50,000 cycles. A landing line later gained an error bit ahead of its
-valid bit, and m40 now carries that line with the same change to the valid
-bit. Run alone with ``make mutants MUTANTS="m40" NPROC=1``, it was killed in
-the same way.
+5.1 Table
+---------
 
-For this revision every row's old text was checked against the RTL. It was
-found at the row's line for every row but m31, which was followed to its new
-line with ``relines``. The rows listed in the following table were run with
-``make mutants MUTANTS="..." NPROC=2``. Row m19 was run again because its
-last run was made before the mutant copies carried ``formal/``.
+The table holds 31 rows, and every row is active, so the share of every unit
+and of ``rtl/common`` runs in ``make mutants`` and in CI. Rows m01 to m30
+come from draw 1. The per-queue state rework removed the lines of m03, m08,
+m09, m22, m23, m24, m25 and m26, and those rows left the table. Rows m31 to
+m38 were drawn for the units that lost them, and m39 for ``csh_be``, which
+had no row. When the PRP lookup became a pipeline, the line of m14 was
+removed, and m40 was drawn for ``csh_prp`` in draw 4. That draw gave a data
+line, so the unit has two data rows where it had one of each class. Rows m06
+and m10 carry the lines onto which Verible joined their statements, with the
+same operator change. A landing line of ``csh_prp`` later gained an error bit
+ahead of its valid bit, and m40 carries that line with the same change to
+the valid bit.
 
-=====  ================  ========  =========================================================
-Id     Test              Result    Cause
-=====  ================  ========  =========================================================
-m19    slverr_mid_write  killed    Wrong error information in ERR_INFO and ERR_ADDR
-m31    fetch_wrr         killed    No fetch progress for 20000 cycles
-m32    fetch_wrr         killed    Sequence number differs from the model
-m33    cpl_random        killed    Assertion ``a_sqhd_is_copy`` of ``csh_cpl_chk``
-m34    cpl_random        survived  No deletion or stop in the test, moved to cpl_delete
-m34    cpl_delete        killed    Deleting SQ waits for CQ space
-m35    irq_random        killed    Assertion ``a_send_clears_pba`` of ``csh_irq_chk``
-m36    irq_random        survived  Second PBA dword not read, test extended (below)
-m36    irq_random        killed    Second PBA dword wrong, once the test reads it
-m37    regs_doorbell     survived  No MSI-X access in the test, checker extended
-m37    regs_doorbell     survived  Again with the extended checker, moved to regs_msix
-m37    regs_msix         killed    Assertion ``a_msix_wr_bresp`` of ``csh_regs_chk``
-m38    regs_shutdown     survived  Admin queue base not checked, checker extended
-m38    regs_shutdown     killed    Assertion ``a_prim_base_page`` of ``csh_regs_chk``
-m39    be_random         killed    Assertion of ``csh_be_chk``
-=====  ================  ========  =========================================================
+The shares follow the line counts of draw 1. With the line counts of this
+revision, the draw script would give ``csh_fetch``, ``csh_fw`` and
+``csh_regs`` three rows each, where the table holds two, four and
+four. No rows were drawn or removed for this.
 
-Rows m34, m36, m37 and m38 survived their tests. None of them is equivalent,
-so each got a check that sees its fault, and the design was left as it is.
+Since the last run of every row, ten rows moved with their text unchanged.
+Rows m11 (``csh_cmd_track.v``), m15 (``csh_prp_lookup.v``), m17, m20 and
+m21 (``csh_dma_wr_hwq.v``), m33 and m34 (``csh_cpl.v``) and m40
+(``csh_prp.v``) moved within their files and were followed to their new
+lines. Row m19 moved with the error arbiter into ``csh_dma_ret.v``, and
+m31 with the row pipeline into ``csh_fetch_row.v``, so their file fields were
+edited by hand (section 4). Before the run of this revision,
+``scripts/mutants.py relines`` found the old text of every row at its own
+line and changed no row, so no row was redrawn or removed. The old text of
+m02 also stands on line 112 of ``csh_ram_1r1w.v``, and that of m17 on lines
+235 and 248 of ``csh_dma_wr_hwq.v``, so both rows depend on their line
+fields (117 and 269). For every row, the line and the three lines above and
+below it were compared with those of the revision of the last run of every
+row, and they are the same apart from alignment, so every row still mutates
+the statement that run mutated. The new file ``csh_dma_wr_gate.v``
+holds no row.
+
+5.2 Run of this revision
+------------------------
+
+Every active row was run with ``make mutants NPROC=2``. No
+``build/test/results.txt`` of the same tree existed, so the 20 tests named in
+the table were first run on unchanged copies, and all 20 passed. The eqy
+proof of m05 ran first and passed, with every partition proved. The run
+ended with ``30 passed, 0 failed``: 30 rows were killed, and m05 survived
+and is waived. No row gave a build error, a time-out or an error. The
+results are listed in the following table.
+
+=====  ======  =======  ===========  ======================  ========  ======================================================
+Id     Unit    Class    Operator     Test                    Result    Cause
+=====  ======  =======  ===========  ======================  ========  ======================================================
+m01    common  control  cond_negate  common_skid             killed    Output data out of order
+m02    common  data     const_flip   common_ram_1r1w_12x46   killed    Read data differs from the written data
+m04    regs    data     const_flip   regs_enable             killed    CC reads ``ffffc000`` after reset
+m05    regs    data     const_flip   regs_doorbell           survived  Waived, proved equivalent by eqy (section 6)
+m06    qctx    control  eq_ne        qctx_prims              killed    Assertion ``a_sq_has_cq`` of ``csh_qctx_chk``
+m07    qctx    data     and_or       qctx_prims              killed    Interrupt client reads an SQ row of wrong attributes
+m10    cmd     control  land_lor     cmd_traffic             killed    Assertion ``a_alloc_slot`` of ``csh_cmd_chk``
+m11    cmd     control  land_lor     cmd_traffic             killed    Assertion ``a_reservation`` of ``csh_cmd_chk``
+m12    cmd     data     const_flip   cmd_traffic             killed    Valid command completed with PRP Offset Invalid
+m13    cmd     data     land_lor     cmd_traffic             killed    Dispatch of a command the model rejects
+m15    prp     data     const_flip   prp_random              killed    Chunk reported with PRP Offset Invalid
+m16    dma     control  land_lor     dma_rd_random           killed    Assertion ``m_free_open`` of ``csh_dma_rd_props``
+m17    dma     control  cond_negate  dma_wr_misc             killed    MSI-X message written to a wrong address
+m18    dma     control  eq_ne        dma_wr_misc             killed    Test not finished, 2 of 150 chunks sent
+m19    dma     data     index_off    slverr_mid_write        killed    Wrong error information in ERR_INFO
+m20    dma     data     const_flip   dma_wr_misc             killed    Shared-queue write with all strobes set
+m21    dma     data     const_flip   dma_wr_misc             killed    Assertion ``a_aw_len`` of ``csh_axi_chk``
+m27    fw      control  eq_ne        fw_events               killed    Event enable register reads wrong
+m28    fw      control  eq_ne        fw_events               killed    Event enable register reads wrong
+m29    fw      data     const_flip   fw_mbox                 killed    MBOX_SQE dword 0 reads wrong
+m30    fw      data     const_flip   fw_abort                killed    ARM of a slot delayed beside a quiet slot
+m31    fetch   control  const_flip   fetch_wrr               killed    No fetch progress for 20000 cycles
+m32    fetch   data     const_flip   fetch_wrr               killed    Assertion ``a_seq_next`` of ``csh_fetch_ring_props``
+m33    cpl     control  cond_negate  cpl_random              killed    Assertion ``a_sq_owner`` of ``csh_cpl_props``
+m34    cpl     data     and_or       cpl_delete              killed    Deleting SQ waits for CQ space
+m35    irq     control  land_lor     irq_random              killed    Assertion ``a_send_clears_pba`` of ``csh_irq_chk``
+m36    irq     data     const_flip   irq_random              killed    Second PBA dword wrong after traffic
+m37    regs    control  land_lor     regs_msix               killed    Assertion ``a_msix_wr_bresp`` of ``csh_regs_chk``
+m38    regs    data     const_flip   regs_shutdown           killed    Assertion ``a_prim_base_page`` of ``csh_regs_chk``
+m39    be      control  land_lor     be_random               killed    Assertion ``a_no_accept_in_reset`` of ``csh_be_chk``
+m40    prp     data     const_flip   prp_random              killed    No chunk out for 50000 cycles
+=====  ======  =======  ===========  ======================  ========  ======================================================
+
+The run took 71 minutes of wall time and 95 minutes of processor time on the
+shared 8-core machine, whose load average stayed between 15 and 22 from
+layout runs and other work. The eqy proof of m05 took 2.7 minutes of that
+wall time.
+
+5.3 Earlier survivors
+---------------------
+
+Rows m34, m36, m37 and m38 survived their tests in an earlier run. None of
+them is equivalent, so each got a check that sees its fault, and the design
+was left as it is.
 
 * m34 makes a deleting SQ wait for CQ space unless the controller is also
   stopping. ``cpl_random`` neither deletes an SQ nor stops the controller, so
@@ -238,59 +282,6 @@ so each got a check that sees its fault, and the design was left as it is.
 * m38 sets bits 11:0 of the admin queue base given to ``csh_qctx``.
   ``csh_regs_chk`` now asserts (``a_prim_base_page``) that this base starts
   on a page, because bits 11:0 of ASQ and ACQ are reserved.
-
-Rows m34 and m37 were run against ``cpl_delete`` and ``regs_msix`` by the
-same trial code as ``make mutants``, but without the run of the test on an
-unchanged copy that ``make mutants`` makes first. ``regs_msix`` and
-``cpl_delete`` pass in ``make test``. Row m38 and rows m36 and m37 on their old tests were run
-with ``make mutants`` again after the checks were added.
-
-The run of m19 and m31 to m38 took 109 minutes of wall time on the shared
-8-core machine, which was loaded far beyond its cores by other work during the run.
-Most of it was spent in C++ compiles: each build of the ``csh_cpl`` unit
-testbench took 30 to 40 minutes, and the build of the top-level testbench
-for m19 about 30 minutes, once for the unchanged copy and once for the
-mutant. Rows m33 and m34 add two ``csh_cpl`` builds to every CI run of
-``make mutants``. The eqy proof of m05 took 12 minutes of wall time with two
-jobs on the same machine, for 3.5 minutes of processor time.
-
-The rows are listed in the following table.
-
-=====  ======  =======  ===========  ======================  =======
-Id     Unit    Class    Operator     Test                    Status
-=====  ======  =======  ===========  ======================  =======
-m01    common  control  cond_negate  common_skid             active
-m02    common  data     const_flip   common_ram_1r1w_12x46   active
-m04    regs    data     const_flip   regs_enable             active
-m05    regs    data     const_flip   regs_doorbell           active
-m06    qctx    control  eq_ne        qctx_prims              active
-m07    qctx    data     and_or       qctx_prims              active
-m10    cmd     control  land_lor     cmd_traffic             active
-m11    cmd     control  land_lor     cmd_traffic             active
-m12    cmd     data     const_flip   cmd_traffic             active
-m13    cmd     data     land_lor     cmd_traffic             active
-m15    prp     data     const_flip   prp_random              active
-m16    dma     control  land_lor     dma_rd_random           active
-m17    dma     control  cond_negate  dma_wr_misc             active
-m18    dma     control  eq_ne        dma_wr_misc             active
-m19    dma     data     index_off    slverr_mid_write        active
-m20    dma     data     const_flip   dma_wr_misc             active
-m21    dma     data     const_flip   dma_wr_misc             active
-m27    fw      control  eq_ne        fw_events               active
-m28    fw      control  eq_ne        fw_events               active
-m29    fw      data     const_flip   fw_mbox                 active
-m30    fw      data     const_flip   fw_abort                active
-m31    fetch   control  const_flip   fetch_wrr               active
-m32    fetch   data     const_flip   fetch_wrr               active
-m33    cpl     control  cond_negate  cpl_random              active
-m34    cpl     data     and_or       cpl_delete              active
-m35    irq     control  land_lor     irq_random              active
-m36    irq     data     const_flip   irq_random              active
-m37    regs    control  land_lor     regs_msix               active
-m38    regs    data     const_flip   regs_shutdown           active
-m39    be      control  land_lor     be_random               active
-m40    prp     data     const_flip   prp_random              active
-=====  ======  =======  ===========  ======================  =======
 
 6 Survivors
 ===========
