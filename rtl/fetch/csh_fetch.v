@@ -115,7 +115,6 @@ module csh_fetch #(
   // Small formal configurations keep a quarter of the contexts for the admin queue
   localparam CSH_FETCH_RESERVE = (NUM_CTX > 4 * CSH_ADMIN_RESERVE) ? CSH_ADMIN_RESERVE : (NUM_CTX / 4);
   localparam CSH_FETCH_IO_LIMIT = NUM_CTX - CSH_FETCH_RESERVE;
-  localparam [CSH_FETCH_N_W-1:0] CSH_FETCH_N_MAX = CSH_FETCH_MAX;
 
   // ----------------------------------------------------------------------------
   // Per-SQ flags

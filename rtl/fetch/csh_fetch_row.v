@@ -56,7 +56,6 @@ module csh_fetch_row #(
   localparam ROW_AW = csh_clog2(NUM_QUEUES);
   localparam LAST_ROW = NUM_QUEUES - 1;
   localparam HRDQ_COUNT_W = csh_clog2(CSH_FETCH_HRDQ_DEPTH + 1);
-  localparam [CSH_FETCH_N_W-1:0] CSH_FETCH_N_MAX = CSH_FETCH_MAX;
 
   input wire clk;
   input wire rst_n;

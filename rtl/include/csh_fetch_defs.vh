@@ -16,6 +16,9 @@ localparam CSH_FETCH_DIST_W       = 3;
 localparam CSH_FETCH_PEND_W       = 4;
 localparam CSH_FETCH_CREDIT_W     = 10;
 
+// Burst limit of one fetch in the entry count width
+localparam [CSH_FETCH_N_W-1:0] CSH_FETCH_N_MAX = CSH_FETCH_MAX;
+
 // ----------------------------------------------------------------------------
 // Pick row (fetch pointer, class, issued count)
 // ----------------------------------------------------------------------------
