@@ -283,7 +283,9 @@ def run_test(test, build, log_dir, timeout, coverage_dir=None, init_seed=None):
 def schedule(builds, tests, jobs, start_build, start_test):
     # Builds and tests share the job slots, and a test starts as soon as its
     # testbench is built. The top-level testbench is built first with a slot
-    # per C++ group, because its build and its tests take longest.
+    # per C++ group, because its build and its tests take longest. Once tests
+    # are waiting, builds keep at most half of the slots, so the long
+    # top-level tests do not wait for every unit testbench.
     waiting = {build.key: [test for test in tests if test.build_key == build.key]
                for build in builds}
     pending = sorted(builds, key=lambda build: (build.key[0] != "top", -len(waiting[build.key])))
@@ -293,7 +295,8 @@ def schedule(builds, tests, jobs, start_build, start_test):
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
         while pending or ready or running:
             while free > 0 and (pending or ready):
-                if pending:
+                building = sum(width for item, width in running.values() if isinstance(item, Build))
+                if pending and (not ready or building < max(1, jobs // 2)):
                     build = pending.pop(0)
                     width = min(OUTPUT_GROUPS, jobs) if build.key[0] == "top" else min(2, jobs)
                     width = min(free, width)
