@@ -494,7 +494,7 @@ are listed in the following table.
 ==========================  =============================================  ======
 Cover                       Case                                           Step
 ==========================  =============================================  ======
-``c_cq_refused``            CQ head doorbell refused                       9
+``c_cq_refused``            CQ head doorbell refused                       10
 ``c_sq_head_wrap``          Entry after a head stamp at the last SQ slot   14
 ``c_rec_dropped``           Record freed without an entry                  16
 ``c_cq_full``               CQ found full and the entry held back          18
@@ -512,25 +512,8 @@ unbounded proof, not by a cover.
 cpl_cover also reaches the four record covers of the cpl_records_cover
 table, at the same steps.
 
-The eight cpl proofs were run by ``make -f mk/formal.mk formal-proofs``
-with ``FORMAL_PROOFS`` set to them and ``FORMAL_JOBS=2``, on the revision of
-this section (Yosys 0.69, SBY 0.68, Yices 2.7.0, Bitwuzla 0.8.2), on a host
-with a load average of about 24 on eight cores. The results are listed in
-the following table. Section 7 gives the results of the whole ``make
-formal`` run that followed.
-
-=================  ==================  =========  =======  ========
-Proof              Engine              Depth      Result   Time (s)
-=================  ==================  =========  =======  ========
-cpl_records        abc bmc3            20         PASS     213
-cpl_cover          smtbmc cover        40         PASS     238
-cpl_records_cover  smtbmc cover        20         PASS     17
-cpl_cq             smtbmc k-induction  unbounded  PASS     23
-cpl_cq_ctx4        smtbmc k-induction  unbounded  PASS     21
-cpl_lists_ctx4     smtbmc k-induction  unbounded  PASS     46
-cpl_data_ctx4      smtbmc k-induction  unbounded  PASS     22
-cpl_cover_ctx4     smtbmc cover        20         PASS     14
-=================  ==================  =========  =======  ========
+The run times of the eight cpl proofs are given with the other results of
+``make formal`` in section 7.
 
 Before the induction lemmas were written, abc pdr ran on cpl_cq with these
 queue sizes for about 6 minutes without a result, and smtbmc bmc needed
@@ -858,22 +841,8 @@ which rests on the pick lemmas, and the pointer lemmas need the count
 lemmas, because a Create SQ is allowed only while ``fetch_sq_idle`` is 1.
 None of the runs found a counterexample to a property.
 
-The fetch rows of ``make formal`` were run by ``make -f mk/formal.mk
-formal-proofs`` with ``FORMAL_PROOFS`` set to them, at most two at a time,
-on the revision of this section (Yosys 0.69, Yices 2.7.0, Bitwuzla 0.8.2),
-on a host with a load average of about 15 on eight cores. The results are
-listed in the following table.
-
-================  ==================  =========  =======  ========
-Proof             Engine              Depth      Result   Time (s)
-================  ==================  =========  =======  ========
-fetch_ptr         smtbmc k-induction  unbounded  PASS     277
-fetch_ring        smtbmc k-induction  unbounded  PASS     212
-fetch_bmc         smtbmc bmc          9          PASS     66
-fetch_cover       smtbmc cover        15         PASS     38
-fetch_ring_cover  smtbmc cover        16         PASS     6
-fetch_ptr_cover   smtbmc cover        15         PASS     24
-================  ==================  =========  =======  ========
+The run times of the six fetch proofs are given with the other results of
+``make formal`` in section 7.
 
 3 Assumptions
 =============
@@ -1340,45 +1309,50 @@ and the checker learns each SQ size from its first row read after creation.
 7 Results
 =========
 
-The results of the last run of ``make formal`` (Yosys 0.69, SBY 0.68,
-Yices 2.7.0, Bitwuzla 0.8.2), on the RTL of this revision, are listed in the
-following table. The run was made in a clean clone with ``FORMAL_JOBS=7`` on
-a shared eight-core host that was also running ``make coverage`` and three
-layouts, so the run times are longer than on an idle host. It ended with
-``formal: 27 passed, 0 failed`` after 609 seconds. The time of a row is the
-elapsed time that SymbiYosys reports for its task.
+The results of the last run of ``make formal FORMAL_JOBS=2`` (Yosys 0.69,
+SBY 0.68, Yices 2.7.0, Bitwuzla 0.8.2), on the RTL of this revision, are
+listed in the following table. The run was made with an empty build folder
+on a shared eight-core host that was also running layouts and simulation
+builds, at a load average of 8 to 20, so the run times are longer than on
+an idle host. It ended with ``formal: 27 passed, 0 failed`` after 969
+seconds. The elapsed time of a row is the wall time that SymbiYosys reports
+for its task, and the process time is the processor time of its tools.
 
-===================  ==================  =========  =======  ========
-Proof                Engine              Depth      Result   Time (s)
-===================  ==================  =========  =======  ========
-cmd_cover           smtbmc cover        34         PASS     426
-cmd_owner           smtbmc bmc          26         PASS     168
-cmd_freelist        smtbmc k-induction  unbounded  PASS     413
-cmd_freelist_cover  smtbmc cover        30         PASS     27
-cmd_stamp           smtbmc k-induction  unbounded  PASS     2
-cmd_stamp_cover     smtbmc cover        12         PASS     1
-prp_map             smtbmc bmc          16         PASS     569
-prp_map_cover       smtbmc cover        18         PASS     284
-prp_chain_cover     smtbmc cover        32         PASS     135
-prp_segments        smtbmc k-induction  unbounded  PASS     5
-fetch_ptr           smtbmc k-induction  unbounded  PASS     596
-fetch_ring          smtbmc k-induction  unbounded  PASS     280
-fetch_bmc           smtbmc bmc          9          PASS     103
-fetch_cover         smtbmc cover        15         PASS     51
-fetch_ring_cover    smtbmc cover        16         PASS     7
-fetch_ptr_cover     smtbmc cover        15         PASS     36
-cpl_records         abc bmc3            20         PASS     347
-cpl_records_cover   smtbmc cover        20         PASS     18
-cpl_cover           smtbmc cover        40         PASS     303
-cpl_cq              smtbmc k-induction  unbounded  PASS     38
-cpl_cq_ctx4         smtbmc k-induction  unbounded  PASS     32
-cpl_lists_ctx4      smtbmc k-induction  unbounded  PASS     52
-cpl_data_ctx4       smtbmc k-induction  unbounded  PASS     33
-cpl_cover_ctx4      smtbmc cover        20         PASS     15
-dma_rd_tags         smtbmc k-induction  unbounded  PASS     48
-dma_rd_split        smtbmc k-induction  unbounded  PASS     40
-dma_rd_cover        smtbmc cover        70         PASS     56
-===================  ==================  =========  =======  ========
+==================  ==================  =========  ======  ===========  ===========
+Proof               Engine              Depth      Result  Elapsed (s)  Process (s)
+==================  ==================  =========  ======  ===========  ===========
+cmd_cover           smtbmc cover        34         PASS    235          212
+cmd_owner           smtbmc bmc          26         PASS    73           69
+cmd_freelist        smtbmc k-induction  unbounded  PASS    183          160
+cmd_freelist_cover  smtbmc cover        30         PASS    4            3
+cmd_stamp           smtbmc k-induction  unbounded  PASS    1            0
+cmd_stamp_cover     smtbmc cover        12         PASS    1            0
+prp_map             smtbmc bmc          16         PASS    254          215
+prp_map_cover       smtbmc cover        18         PASS    135          109
+prp_chain_cover     smtbmc cover        32         PASS    54           47
+prp_segments        smtbmc k-induction  unbounded  PASS    4            2
+fetch_ptr           smtbmc k-induction  unbounded  PASS    260          234
+fetch_ring          smtbmc k-induction  unbounded  PASS    123          113
+fetch_bmc           smtbmc bmc          9          PASS    51           43
+fetch_cover         smtbmc cover        15         PASS    25           21
+fetch_ring_cover    smtbmc cover        16         PASS    3            2
+fetch_ptr_cover     smtbmc cover        15         PASS    19           17
+cpl_records         abc bmc3            20         PASS    165          151
+cpl_records_cover   smtbmc cover        20         PASS    12           10
+cpl_cover           smtbmc cover        40         PASS    117          105
+cpl_cq              smtbmc k-induction  unbounded  PASS    20           19
+cpl_cq_ctx4         smtbmc k-induction  unbounded  PASS    30           23
+cpl_lists_ctx4      smtbmc k-induction  unbounded  PASS    38           30
+cpl_data_ctx4       smtbmc k-induction  unbounded  PASS    24           18
+cpl_cover_ctx4      smtbmc cover        20         PASS    11           9
+dma_rd_tags         smtbmc k-induction  unbounded  PASS    17           15
+dma_rd_split        smtbmc k-induction  unbounded  PASS    23           18
+dma_rd_cover        smtbmc cover        70         PASS    27           23
+==================  ==================  =========  ======  ===========  ===========
+
+Every task ended within a third of the limit in its sby file. The longest
+three, fetch_ptr, prp_map and cmd_cover, took 235 to 260 seconds of their
+840.
 
 No counterexample to a property was found by any run. The depths were set
 by earlier runs on the same host at load averages of 20 to 35. cmd_owner at
