@@ -1357,7 +1357,10 @@ three, fetch_ptr, prp_map and cmd_cover, took 235 to 260 seconds of their
 No counterexample to a property was found by any run. The depths were set
 by earlier runs on the same host at load averages of 20 to 35. cmd_owner at
 depth 28 reached its 840-second limit while checking step 26, so its depth
-is 26. prp_map found no counterexample up to step 16 and reached the limit
+is 26. On this revision the task ``owner_deep`` of ``formal/cmd.sby``
+(depth 31), run alone by ``sby`` after the run above at a load average of
+about 17, found no counterexample up to step 29 and reached the limit while
+checking step 30, one step before the first reuse of a context. prp_map found no counterexample up to step 16 and reached the limit
 at step 17, so its depth is 16. cpl_records stops at depth 20, which covers
 its cover events, because each further step about doubles its time
 (section 2.1). cmd_cover with all assertions in it reached
