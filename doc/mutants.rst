@@ -199,9 +199,10 @@ m21 (``csh_dma_wr_hwq.v``), m33 and m34 (``csh_cpl.v``) and m40
 (``csh_prp.v``) moved within their files and were followed to their new
 lines. Row m19 moved with the error arbiter into ``csh_dma_ret.v``, and
 m31 with the row pipeline into ``csh_fetch_row.v``, so their file fields were
-edited by hand (section 4). Before the run of this revision,
-``scripts/mutants.py relines`` found the old text of every row at its own
-line and changed no row, so no row was redrawn or removed. The old text of
+edited by hand (section 4). When the burst limit of ``csh_fetch_row.v`` moved
+into the fetch include file, ``scripts/mutants.py relines`` followed m31 up
+one line, to line 214. It found the old text of every other row at its own
+line, so no row was redrawn or removed. The old text of
 m02 also stands on line 112 of ``csh_ram_1r1w.v``, and that of m17 on lines
 235 and 248 of ``csh_dma_wr_hwq.v``, so both rows depend on their line
 fields (117 and 269). For every row, the line and the three lines above and
@@ -257,10 +258,11 @@ m39    be      control  land_lor     be_random               killed    Assertion
 m40    prp     data     const_flip   prp_random              killed    No chunk out for 50000 cycles
 =====  ======  =======  ===========  ======================  ========  ======================================================
 
-The run took 71 minutes of wall time and 95 minutes of processor time on the
-shared 8-core machine, whose load average stayed between 15 and 22 from
-layout runs and other work. The eqy proof of m05 took 2.7 minutes of that
-wall time.
+The run took 71 minutes of wall time and 108 minutes of processor time on
+the shared 8-core machine, whose load average stayed between 15 and 27 from
+layout runs and other work. The eqy proof of m05 took 3.4 minutes of that
+wall time. The same run on the revision before the burst limit moved gave
+the same result for every row.
 
 5.3 Earlier survivors
 ---------------------
