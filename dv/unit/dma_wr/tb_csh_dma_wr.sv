@@ -220,6 +220,10 @@ module tb_csh_dma_wr;
   int          fixed_off0 = -1;
   int          flag_split = 0;
   int          flag_late_aws = 0;
+  int          first_skip_wait = 0;
+  int          err_flag_tail = 0;
+  int          err_only_full = 0;
+  int          mixed_bursts = 0;
 
   function automatic void fail(input string reason);
     errors++;
@@ -272,6 +276,7 @@ module tb_csh_dma_wr;
   } chunk_t;
 
   chunk_t chunks              [MAX_CHUNKS];
+  int     aw_last_burst       [MAX_CHUNKS][$];
   int     next_chunk = 0;
   int     gen_chunks = 0;
   int     returned_chunks = 0;
@@ -372,6 +377,21 @@ module tb_csh_dma_wr;
       if (o == 0 || o == n0 || (o % 512) == 0) index++;
     end
     return index;
+  endfunction
+
+  // Same as buf_burst_of, without the walk
+  function automatic int buf_burst_index(input int k, input int i);
+    int n0;
+    n0 = int'(chunks[k].seg0_len);
+    return i / 512 + int'((n0 % 512) != 0 && i >= n0);
+  endfunction
+
+  // Last chunk byte of the host burst that starts at chunk byte i
+  function automatic int host_burst_end(input int k, input int i);
+    int j;
+    j = i + 1;
+    while (j < int'(chunks[k].nbytes) && !host_start(k, j)) j++;
+    return j - 1;
   endfunction
 
   // Host bursts of a chunk whose first byte lies in one of its first n buffer
@@ -502,6 +522,13 @@ module tb_csh_dma_wr;
       end else begin
         a.owner = page_owner[page];
         chunks[a.owner].aws++;
+        begin
+          int first_byte;
+          first_byte = chunk_byte(a.owner, longint'(awaddr));
+          if (first_byte >= 0) begin
+            aw_last_burst[a.owner].push_back(buf_burst_index(a.owner, host_burst_end(a.owner, first_byte)));
+          end
+        end
         if (chunks[a.owner].herr_inject && !chunks[a.owner].herr_done) begin
           chunks[a.owner].herr_done = 1'b1;
           a.err = 1'b1;
@@ -579,6 +606,10 @@ module tb_csh_dma_wr;
               end
               host_written[ha] = 1'b1;
               chunks[a.owner].written++;
+              if (buf_burst_index(a.owner, i) >= chunks[a.owner].ars) begin
+                fail($sformatf("byte %h of chunk %0d strobed, but its buffer burst %0d was not read", ha, a.owner,
+                               buf_burst_index(a.owner, i)));
+              end
               if (w.data[8*b+:8] != buf_byte(chunks[a.owner].buf_addr + 32'(i))) begin
                 fail($sformatf(
                      "byte %h is %h, expected %h",
@@ -780,6 +811,14 @@ module tb_csh_dma_wr;
           u_dut.chunk_drop_q[u_dut.u_seg.intake_entry_q]) begin
         flag_split++;
       end
+      // The first buffer burst of a chunk is skipped while a host burst of its
+      // entry waits in the gate, and the offset the entry kept from its last
+      // chunk already lies at or past the start that burst waits for
+      if (u_dut.ar_take && u_dut.ar_cand_drop && !u_dut.u_gate.prog_seen_q[u_dut.ar_cand_entry] &&
+          u_dut.u_gate.gate_valid_q && (u_dut.u_gate.gate_entry_q == u_dut.ar_cand_entry) &&
+          (u_dut.u_gate.prog_ofs_q[u_dut.ar_cand_entry] >= u_dut.u_gate.gate_start_q)) begin
+        first_skip_wait++;
+      end
 
       // A data burst is first asserted only after the buffer read that holds
       // its first byte. From r + 8 on, with r one cycle before flag_seen, a
@@ -952,9 +991,19 @@ module tb_csh_dma_wr;
       fail($sformatf("chunk %0d sent %0d write bursts after %0d buffer reads, expected %0d", k, chunks[k].aws,
                      chunks[k].ars, host_bursts_within(k, chunks[k].ars)));
     end
+    // Issued host bursts that also carry bytes of a skipped buffer burst
+    foreach (aw_last_burst[k][b]) begin
+      if (aw_last_burst[k][b] >= chunks[k].ars) mixed_bursts++;
+    end
+    if (chunks[k].berr_seen && chunks[k].flag_seen < 0) err_only_full++;
+    if (chunks[k].berr_seen && chunks[k].flag_seen >= 0 &&
+        chunks[k].aws < host_bursts_within(k, buf_burst_index(k, int'(chunks[k].nbytes) - 1) + 1)) begin
+      err_flag_tail++;
+    end
     if (chunks[k].flag_seen >= 0) begin
       // A flagged chunk moves a prefix of its bytes or none, and the bursts it
-      // started still end with their responses
+      // started still end with their responses. Its status is that of its own
+      // started bursts.
       cmd_ctx_err[int'(ret_ctx)] <= 1'b0;
       flag_count++;
       if (chunks[k].ars == 0 && chunks[k].aws == 0) flag_whole++;
@@ -963,7 +1012,8 @@ module tb_csh_dma_wr;
         fail($sformatf("flagged chunk %0d returned with %0d of %0d write responses", k, chunks[k].bs,
                        chunks[k].aws));
       end
-      if (ret_status != STS_SUCCESS) fail($sformatf("flagged chunk %0d returned status %h", k, ret_status));
+      want = chunks[k].berr_seen ? STS_INTERNAL : chunks[k].herr_seen ? STS_DATA_XFER : STS_SUCCESS;
+      if (ret_status != want) fail($sformatf("flagged chunk %0d returned status %h, expected %h", k, ret_status, want));
       return;
     end
     if (chunks[k].skip) begin
@@ -1270,6 +1320,42 @@ module tb_csh_dma_wr;
         flag_pct = 60;
         flag_delay_max = 150;
       end
+      // Flags set soon after intake while buffer ARs wait, so the first buffer
+      // burst of a reused entry is often skipped with a host burst in the gate
+      "dma_wr_drop_first": begin
+        n_chunks = 400;
+        offsets = 1;
+        aw_pct = 70;
+        w_pct = 70;
+        ar_pct = 15;
+        r_pct = 70;
+        ret_pct = 80;
+        buf_lat_min = 2;
+        buf_lat_max = 20;
+        b_lat_min = 1;
+        b_lat_max = 30;
+        flag_pct = 70;
+        flag_delay_max = 12;
+      end
+      // Buffer read errors and flags in the same chunks, with host and buffer
+      // bursts on different boundaries
+      "dma_wr_drop_error": begin
+        n_chunks = 400;
+        offsets = 1;
+        full_size = 1;
+        berr_pct = 40;
+        aw_pct = 60;
+        w_pct = 60;
+        ar_pct = 40;
+        r_pct = 50;
+        ret_pct = 80;
+        buf_lat_min = 2;
+        buf_lat_max = 30;
+        b_lat_min = 1;
+        b_lat_max = 40;
+        flag_pct = 50;
+        flag_delay_max = 150;
+      end
       "dma_wr_reset": begin
         n_chunks = 80;
         offsets = 1;
@@ -1402,6 +1488,19 @@ module tb_csh_dma_wr;
       if (flag_whole == 0 || flag_partial == 0) fail("no flagged chunk was dropped whole, or none stopped part way");
       $display("INFO %s: %0d write bursts of flagged chunks first asserted at r + 8 or later", test_name,
                flag_late_aws);
+      if (test_name == "dma_wr_drop_first") begin
+        $display("INFO %s: %0d first buffer bursts skipped with a host burst of the entry in the gate at or below the old offset",
+                 test_name, first_skip_wait);
+        if (first_skip_wait == 0) fail("no first buffer burst was skipped with a host burst waiting in the gate");
+      end
+      if (berr_pct > 0) begin
+        $display("INFO %s: %0d chunks with a buffer error and a flag dropped their tail host bursts, %0d with a buffer error alone issued all",
+                 test_name, err_flag_tail, err_only_full);
+        $display("INFO %s: %0d issued host bursts also held bytes of a skipped buffer burst", test_name, mixed_bursts);
+        if (err_flag_tail == 0 || err_only_full == 0 || mixed_bursts == 0) begin
+          fail("no flagged chunk with a buffer error dropped its tail, none without a flag issued all, or no burst was mixed");
+        end
+      end
       if (fixed_off0 >= 0) begin
         $display("INFO %s: %0d chunks flagged between their segments", test_name, flag_split);
         if (flag_split == 0) fail("no chunk was flagged between its segments");

@@ -4,7 +4,8 @@
 # ============================================================================
 
 DMA_WR_TESTS := dma_wr_aligned dma_wr_offset dma_wr_misc dma_wr_errors dma_wr_small dma_wr_perf \
-                dma_wr_perf_offset dma_wr_reset dma_wr_drop dma_wr_drop_split
+                dma_wr_perf_offset dma_wr_reset dma_wr_drop dma_wr_drop_split dma_wr_drop_first \
+                dma_wr_drop_error
 
 UNIT_TESTS += $(DMA_WR_TESTS)
 
@@ -21,3 +22,5 @@ dma_wr_perf_offset_SEED := 407
 dma_wr_reset_SEED       := 408
 dma_wr_drop_SEED        := 409
 dma_wr_drop_split_SEED  := 410
+dma_wr_drop_first_SEED  := 411
+dma_wr_drop_error_SEED  := 412
