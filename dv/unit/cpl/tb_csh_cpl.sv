@@ -191,6 +191,14 @@ module tb_csh_cpl;
 
   bit          rec_taken;
 
+  // CQ whose attribute row landings are watched, and what met the next cycle
+  int          attr_cq;
+  longint      attr_land_at;
+  longint      attr_db_at;
+  int          attr_db_met;
+  int          attr_post_met;
+  int          attr_db_gap_min;
+
   function automatic void fail(string why);
     errors++;
     if (errors <= 10) begin
@@ -268,6 +276,27 @@ module tb_csh_cpl;
       end
 
       if (u_dut.cpl_abort_s1) post_aborts++;
+
+      // In the cycle after a row of the watched CQ lands, a read of the copy
+      // still returns the old row, so neither a doorbell nor a post may use it
+      if (attr_cq >= 0 && cyc == attr_land_at + 1) begin
+        if (regs_cq_db_valid && int'(regs_cq_db_qid) == attr_cq) begin
+          attr_db_met++;
+          if (regs_cq_db_ready) fail($sformatf("doorbell of CQ %0d taken the cycle after its row landed", attr_cq));
+        end
+        if (u_dut.cpl_post_s1 && int'(u_dut.cpl_cqid_s1) == attr_cq) begin
+          attr_post_met++;
+          if (!u_dut.cpl_abort_s1) fail($sformatf("post to CQ %0d passed S1 the cycle after its row landed", attr_cq));
+        end
+      end
+      if (attr_cq >= 0 && regs_cq_db_valid && regs_cq_db_ready && int'(regs_cq_db_qid) == attr_cq &&
+          attr_land_at > attr_db_at) begin
+        attr_db_at = cyc;
+        if (attr_db_gap_min < 0 || int'(cyc - attr_land_at) < attr_db_gap_min) attr_db_gap_min = int'(cyc - attr_land_at);
+      end
+      if (attr_cq >= 0 && u_dut.u_attr.cpl_attr_land && int'(u_dut.u_attr.cpl_arq_qid_q) == attr_cq) begin
+        attr_land_at = cyc;
+      end
 
       if (cpl_cqe_valid && cpl_cqe_ready) check_entry();
 
@@ -1060,6 +1089,56 @@ module tb_csh_cpl;
     if (implicit_frees == 0) fail("deletion swept no record");
   endtask
 
+  // CQ 4 is deleted and created again at another base, its size alternating
+  // between 16 and 4 slots. In even rounds a refused and an accepted doorbell
+  // wait from the Create CQ on. In odd rounds a record of SQ 4 waits on the
+  // CQ while SQ 5 posts to CQ 5, so the wait bit is cleared often and a post
+  // of SQ 4 reaches S1 at varying offsets from the landing.
+  task automatic test_attr_known();
+    attr_cq = 4;
+    create_cq(5, 64);
+    create_sq(5, 5);
+    create_cq(4, 16);
+    create_sq(4, 4);
+    for (int i = 0; i < 3; i++) submit(4);
+    final_checks();
+
+    for (int round = 0; round < 40; round++) begin
+      reaper_on = 1'b1;
+      reap_all();
+      reaper_on = 1'b0;
+      qctx_cq_valid[4] = 1'b0;
+      event_op(CSH_QOP_DELETE_CQ, 4);
+      idle(2);
+      if (round % 2 == 0) begin
+        fork
+          create_cq(4, (round % 4 == 0) ? 4 : 16);
+          begin
+            ring_db(4, 2, 1'b0);
+            ring_db(4, 0, 1'b1);
+          end
+        join
+        while (db_q_qid.size() > 0 || verdict_ok.size() > 0) idle(1);
+      end else begin
+        reaper_on = 1'b1;
+        submit(4);
+        fork
+          for (int i = 0; i < 24; i++) submit(5, 1'b1);
+          begin
+            idle(urand(0, 30));
+            create_cq(4, (round % 4 == 1) ? 4 : 16);
+          end
+        join
+        drain();
+      end
+    end
+    reaper_on = 1'b1;
+    final_checks();
+    $display("INFO %0s: %0d doorbells and %0d posts met the cycle after the row landed, doorbells taken %0d or more cycles after it",
+             test_name, attr_db_met, attr_post_met, attr_db_gap_min);
+    if (attr_db_met == 0 || attr_post_met == 0) fail("no doorbell or no post met the cycle after the row landed");
+  endtask
+
   // ----------------------------------------------------------------------------
   // Main
   // ----------------------------------------------------------------------------
@@ -1101,6 +1180,12 @@ module tb_csh_cpl;
     refusals           = 0;
     db_stalls          = 0;
     post_aborts        = 0;
+    attr_cq            = -1;
+    attr_land_at       = -10;
+    attr_db_at         = -10;
+    attr_db_met        = 0;
+    attr_post_met      = 0;
+    attr_db_gap_min    = -1;
     seq_next           = urand(0, 65535);
     for (int q = 0; q < NQ; q++) cid_next[q] = urand(0, 65535);
     reset_model();
@@ -1127,6 +1212,7 @@ module tb_csh_cpl;
       "cpl_db_refuse":           test_db_refuse();
       "cpl_db_in_post":          test_db_in_post();
       "cpl_delete_sweep":        test_delete_sweep();
+      "cpl_attr_known":          test_attr_known();
       default:                   fail("unknown test");
     endcase
 
