@@ -142,6 +142,45 @@ module csh_dma_rd_chk #(
                    !prp_hrd_valid || $stable({prp_hrd_addr, prp_hrd_beats, prp_hrd_cookie}))
   else $error("csh_dma_rd_chk: list read changed while waiting");
 
+  // A list read is taken only in a cycle in which a tag is free and the AR
+  // register is empty, and that register loads it, so csh_dma keeps no list
+  // read of its own
+  logic                prp_take_q;
+  logic [        63:0] prp_take_addr_q;
+  logic [         4:0] prp_take_beats_q;
+  logic [NUM_TAGS-1:0] prp_take_busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prp_take_q       <= 1'b0;
+      prp_take_addr_q  <= '0;
+      prp_take_beats_q <= '0;
+      prp_take_busy_q  <= '0;
+    end else begin
+      prp_take_q       <= prp_hrd_valid && prp_hrd_ready;
+      prp_take_addr_q  <= prp_hrd_addr;
+      prp_take_beats_q <= prp_hrd_beats;
+      prp_take_busy_q  <= tag_busy;
+    end
+  end
+
+  a_prp_ready_on_request :
+  assert property (@(posedge clk) disable iff (!rst_n) prp_hrd_ready |-> prp_hrd_valid)
+  else $error("csh_dma_rd_chk: list read ready without a request");
+
+  a_prp_take_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prp_hrd_valid && prp_hrd_ready |-> !m_axi_host_arvalid && !(&tag_busy))
+  else $error("csh_dma_rd_chk: list read taken with the AR register full or no tag free");
+
+  a_prp_take_loads_ar :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prp_take_q |-> m_axi_host_arvalid && !prp_take_busy_q[m_axi_host_arid] &&
+                                  (m_axi_host_araddr == prp_take_addr_q) &&
+                                  (m_axi_host_arlen == 8'(prp_take_beats_q - 5'd1)))
+  else $error("csh_dma_rd_chk: list read at %h taken, AR at %h in the next cycle", prp_take_addr_q,
+              m_axi_host_araddr);
+
   a_req_held_unless_flagged :
   assert property (@(posedge clk) disable iff (!rst_n)
                    chunk_req_valid && !chunk_req_ready && !cmd_ctx_err[req_ctx] |=> chunk_req_valid)

@@ -182,6 +182,13 @@ module csh_prp_chk #(
                    prp_hrd_valid && !prp_hrd_ready && !cmd_ctx_err[hrd_ctx] |=> prp_hrd_valid)
   else $error("csh_prp_chk: list read withdrawn although context %0d has no error recorded", $past(hrd_ctx));
 
+  // The request register samples the flag every cycle, so a waiting read
+  // whose flag is set is withdrawn in the next cycle
+  a_hrd_withdrawn_when_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prp_hrd_valid && !prp_hrd_ready && cmd_ctx_err[hrd_ctx] |=> !prp_hrd_valid)
+  else $error("csh_prp_chk: list read of context %0d still offered after its error was seen", $past(hrd_ctx));
+
   a_hrd_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
                    prp_hrd_valid && !prp_hrd_ready |=>
