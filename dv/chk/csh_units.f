@@ -32,6 +32,8 @@ formal/csh_dma_rd_split_props.sv
 dv/chk/csh_dma_rd_formal_binds.sv
 dv/chk/csh_dma_wr_chk.sv
 dv/chk/csh_dma_wr_binds.sv
+dv/chk/csh_dma_ret_chk.sv
+dv/chk/csh_dma_ret_binds.sv
 dv/chk/csh_cpl_chk.sv
 dv/chk/csh_cpl_binds.sv
 formal/csh_cpl_props.sv
