@@ -1610,17 +1610,29 @@ Once a command has an error recorded (check, data transfer, buffer, slot or
 abort), its remaining chunks move no data and are returned with
 ``be_chunk_err`` set. The first error recorded is the one reported.
 
-A burst is one request of at most 512 bytes. For a Write chunk it is a host
-read followed by the buffer write of the landed data, and for a Read chunk a
-buffer read followed by the host write of that data. A PRP list read is a
-burst of its own. An error or abort is recorded for a command in cycle r, in
-which the command tracker writes it into the context. From cycle r + 8 on, no
-burst of that command starts, so the AR of a new burst (host AR of a Write
-chunk or of a list read, buffer AR of a Read chunk) is never first asserted
-at r + 8 or later. A burst whose AR was first asserted before r + 8 completes
-normally, including the AW and W of its second half. A chunk that finds the
-error recorded moves nothing further and is returned with ``be_chunk_err``
-set, so the command still completes once, after its last chunk is back.
+A burst is one request of at most 512 bytes. A Write chunk moves in bursts
+that each read from the host and write the landed data into the slot. A Read
+chunk is read from its slot in buffer bursts, which start at each segment
+start and at each 512-byte boundary of the slot, and is written to the host in
+host bursts, which start at each segment start and at each 512-byte boundary
+of host memory. The two sets of bounds agree only when PRP1 bits 8:0 are 0,
+and otherwise a host burst holds bytes of two buffer bursts. A PRP list read
+is a burst of its own.
+
+An error or abort is recorded for a command in cycle r, in which the command
+tracker writes it into the context. From cycle r + 8 on, no burst of that
+command starts, so the AR of a new burst (host AR of a Write burst or of a
+list read, buffer AR of a Read chunk) is never first asserted at r + 8 or
+later. A Write burst whose host AR was first asserted before r + 8 completes
+normally, including its buffer write. A buffer burst of a Read chunk counts
+as started when its AR is first asserted. A host burst of a Read chunk is
+issued, with its AW and W, if the buffer burst that holds its first byte was
+started, and it is not issued otherwise. Its bytes that lie in a buffer burst
+that was not started go out with their strobes clear. A chunk that
+finds the error recorded starts no further burst, so the host bursts of a
+Read chunk that are not issued are the last ones of the chunk. Such a chunk
+is returned with ``be_chunk_err`` set, so the command still completes once,
+after its last chunk is back.
 
 Cycle r lies before the first cycle in which ``be_chunk_valid`` is asserted
 with ``be_chunk_err`` for any chunk of the command, so no burst of a command
@@ -1630,8 +1642,12 @@ returned with ``be_chunk_err`` after its other bursts have ended.
 Within one chunk, an error already recorded for the command outranks an error
 of the chunk itself. For a Write chunk a host error response (0004h) outranks a
 buffer error response (0006h). For a Read chunk the buffer error outranks the
-host error. When a buffer read of a Read chunk fails, the host write bursts of
-the chunk are still issued, with their strobes clear up to the end of the chunk.
+host error. When a buffer read of a Read chunk fails, the strobes are clear in
+every host write beat of the chunk from the first one that holds data of the
+failed buffer beat. With no error recorded for the command, every host burst
+of the chunk is still issued. If an error is also recorded for the command,
+the host bursts are issued by the rule above, so those whose first byte lies
+in a buffer burst that was not started are not issued.
 
 5.7 Completion
 --------------
