@@ -53,6 +53,52 @@ csh_fw     Mailbox RAM, DMA return FIFO,   APB map, queue primitives for firmwar
            abort slots, error capture      firmware completions and DMA, events
 =========  ==============================  ==============================================
 
+``csh_fetch`` keeps its row pipeline in the module ``csh_fetch_row``.
+``csh_dma`` consists of the read mover ``csh_dma_rd``, the write mover
+``csh_dma_wr`` and ``csh_dma_ret``, which steers chunks to the movers and
+merges their returns and error captures, and it is laid out as these three
+modules. The two smaller modules are described in the following table, with
+the paths to their parent unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 38 48
+
+   * - Module
+     - Holds
+     - Paths to the parent unit
+   * - ``csh_fetch_row`` in ``csh_fetch``
+     - Pick row, retire row and issued count copy RAMs and their clear after
+       reset, the FIFO that keeps the SQ tail, fetch pointer and issued count
+       of each pick until its queue row returns, stage C1, the C2 count and
+       row write, stage R1 of the retire pipeline with its forward
+       registers, and the SQ read FIFO that drives ``fetch_hrd_*``
+     - A pick (``fetch_pick``, ``fetch_arb_qid``) or class lookup addresses
+       the pick row RAM in its own cycle, with no register in between. The
+       C2 results (``fetch_c2_issue``, ``fetch_c2_n``, ``fetch_c2_empty``)
+       are formed from the C1 flops and the credit counts of ``csh_fetch``,
+       with the pick of the same cycle only selecting between two results,
+       and ``fetch_r1_zero`` from the retire RAM outputs and forward
+       registers. ``csh_fetch`` uses them in the same cycle for the arbiter
+       charge, the ring reservation and the busy and owed bits.
+       A free or drop addresses the retire RAMs in the cycle ``csh_fetch``
+       takes it. The C1 fields and ``fetch_r1_qid_q`` leave from flops, and
+       the row-ready vector is decoded from the flops of the row clear.
+   * - ``csh_dma_ret`` in ``csh_dma``
+     - Chunk steering by direction, a two-way round-robin return arbiter
+       with a two-entry skid buffer, a two-way round-robin error arbiter with
+       a capture register, and the idle term of ``csh_dma``
+     - ``prp_chunk_valid`` reaches the mover that ``prp_chunk_dir`` selects,
+       and ``prp_chunk_ready`` comes back from it, with no register, so a
+       chunk enters the intake register of a mover in the cycle of its
+       handshake. The ready of a mover return is its arbiter grant, formed
+       from the two return valids, and the free flop of the skid buffer, and
+       ``dma_ret_*`` leaves the skid buffer from flops. A mover error stays
+       offered until the error arbiter grants it, one per cycle, and
+       ``dma_err_*`` leaves the capture register in the cycle after the
+       grant. Two errors offered in one cycle are captured in two
+       consecutive cycles, so none is lost.
+
 2 Sizes
 =======
 
@@ -97,39 +143,40 @@ for a RAM deeper than its macro, but none is at the sizes of section 2.
 Smaller RAMs that hold per-queue or per-command rows are placed in macros
 as well. Shapes are given as elaborated at the sizes of section 2.
 
-The RAMs are listed in the following table.
+The RAMs are listed in the following table. Where the owner unit places a RAM
+in a submodule, the module is named as well.
 
-======================  =========  ==============  ==========================
-RAM                     Owner      Shape           Macro
-======================  =========  ==============  ==========================
-SQ tail                 csh_regs   33 x 12         1 x fakeregfile_64x64
-Queue attributes        csh_qctx   64 x 256        1 x fakeram7_64x256
-SQ pick rows            csh_fetch  33 x 23         1 x fakeregfile_64x64
-SQ retire rows          csh_fetch  33 x 9          1 x fakeregfile_64x64
-SQ issued count copy    csh_fetch  33 x 9          1 x fakeregfile_64x64
-SQE staging ring        csh_fetch  64 x 256        1 x fakeram7_64x256
-SQ slot table           csh_fetch  32 x 12         1 x fakeregfile_32x46
-Context table           csh_cmd    256 x 204       1 x fakeram7_256x256
-Free list               csh_cmd    256 x 8         1 x fakeram_512x8
-Newest SQ slot          csh_cmd    33 x 12         1 x fakeregfile_64x64
-PRP pointers            csh_prp    256 x 128       1 x fakeram_256x128
-Chained pointers        csh_prp    256 x 55        1 x fakeram_256x64
-List window bank 0      csh_prp    256 x 222       1 x fakeram7_256x256
-List window bank 1      csh_prp    256 x 222       1 x fakeram7_256x256
-Read tag rows           csh_dma    32 x 85         2 x fakeregfile_32x46
-Per-tag residue         csh_dma    32 x 224        5 x fakeregfile_32x46
-Descriptor queue        csh_be     8 x 174         4 x fakeregfile_32x46
-SQ rows (completion)    csh_cpl    33 x 46         1 x fakeregfile_64x64
-CQ rows                 csh_cpl    33 x 25         1 x fakeregfile_64x64
-CQ attribute copy       csh_cpl    33 x 64         1 x fakeregfile_64x64
-Completion records      csh_cpl    256 x 95        1 x fakeram_256x128
-Pending-list links      csh_cpl    256 x 8         1 x fakeram_512x8
-MSI-X table             csh_irq    33 x 96         2 x fakeregfile_64x64
-Aggregation counts      csh_irq    33 x 8          1 x fakeregfile_64x64
-Aggregation deadlines   csh_irq    33 x 10         1 x fakeregfile_64x64
-Mailbox                 csh_fw     64 x 256        1 x fakeram7_64x256
-DMA return FIFO         csh_fw     16 x 29         1 x fakeregfile_32x46
-======================  =========  ==============  ==========================
+======================  ==========  ================  ==============  ======================
+RAM                     Owner       Module            Shape           Macro
+======================  ==========  ================  ==============  ======================
+SQ tail                 csh_regs    csh_regs_db       33 x 12         1 x fakeregfile_64x64
+Queue attributes        csh_qctx                      64 x 256        1 x fakeram7_64x256
+SQ pick rows            csh_fetch   csh_fetch_row     33 x 23         1 x fakeregfile_64x64
+SQ retire rows          csh_fetch   csh_fetch_row     33 x 9          1 x fakeregfile_64x64
+SQ issued count copy    csh_fetch   csh_fetch_row     33 x 9          1 x fakeregfile_64x64
+SQE staging ring        csh_fetch   csh_fetch_ring    64 x 256        1 x fakeram7_64x256
+SQ slot table           csh_fetch   csh_fetch_ring    32 x 12         1 x fakeregfile_32x46
+Context table           csh_cmd     csh_cmd_track     256 x 204       1 x fakeram7_256x256
+Free list               csh_cmd     csh_cmd_freelist  256 x 8         1 x fakeram_512x8
+Newest SQ slot          csh_cmd     csh_cmd_stamp     33 x 12         1 x fakeregfile_64x64
+PRP pointers            csh_prp                       256 x 128       1 x fakeram_256x128
+Chained pointers        csh_prp                       256 x 55        1 x fakeram_256x64
+List window bank 0      csh_prp                       256 x 222       1 x fakeram7_256x256
+List window bank 1      csh_prp                       256 x 222       1 x fakeram7_256x256
+Read tag rows           csh_dma     csh_dma_rd        32 x 85         2 x fakeregfile_32x46
+Per-tag residue         csh_dma     csh_dma_rd_land   32 x 224        5 x fakeregfile_32x46
+Descriptor queue        csh_be                        8 x 174         4 x fakeregfile_32x46
+SQ rows (completion)    csh_cpl                       33 x 46         1 x fakeregfile_64x64
+CQ rows                 csh_cpl                       33 x 25         1 x fakeregfile_64x64
+CQ attribute copy       csh_cpl     csh_cpl_attr      33 x 64         1 x fakeregfile_64x64
+Completion records      csh_cpl                       256 x 95        1 x fakeram_256x128
+Pending-list links      csh_cpl                       256 x 8         1 x fakeram_512x8
+MSI-X table             csh_irq                       33 x 96         2 x fakeregfile_64x64
+Aggregation counts      csh_irq     csh_irq_agg       33 x 8          1 x fakeregfile_64x64
+Aggregation deadlines   csh_irq     csh_irq_agg       33 x 10         1 x fakeregfile_64x64
+Mailbox                 csh_fw      csh_fw_mbox       64 x 256        1 x fakeram7_64x256
+DMA return FIFO         csh_fw      csh_fw_xfer       16 x 29         1 x fakeregfile_32x46
+======================  ==========  ================  ==============  ======================
 
 3.1 Per-queue state
 -------------------
@@ -212,7 +259,8 @@ exist before the first entry of that SQ writes its row. No head message
 passes from ``csh_fetch`` to ``csh_cpl``, because such a message could arrive
 after the record it must cover.
 
-``csh_fetch`` keeps a pick row and a retire row per SQ. The pick row holds
+``csh_fetch`` keeps a pick row and a retire row per SQ, in RAMs of its row
+pipeline ``csh_fetch_row``. The pick row holds
 the fetch pointer, the class and the issued count. It is read in the pick
 cycle, together with the SQ tail, and written at issue, and the busy bit
 keeps a second pick of the SQ out until then. Create SQ sets the pointer to 0
@@ -286,10 +334,16 @@ the status. The list link of each context sits in its own 256 x 8 RAM,
 because a link is written to the tail record while the new record is
 written, and the record macro has no write mask.
 
-The attribute row that ``csh_qctx`` returns after Create CQ is registered
-before it is written to the attribute copy, so the write enable, address
-and data of the RAM come from flops. The CQ becomes known with that write, one cycle after the row
-lands, and no post or doorbell reads the copy before then.
+The attribute row that ``csh_qctx`` returns after Create CQ lands in cycle
+L and is registered in ``csh_cpl_attr``, so the copy is written in cycle
+L + 1 with its write enable, address and data from flops. A read of the copy
+in cycle L + 1 still returns the old row. A per-CQ known flop is set by the
+copy write and is seen from cycle L + 2. Create CQ, Delete CQ and an
+invalidate clear it, and a landing that meets one of these for its QID, or
+whose CQ was created again while its row was being read, leaves it clear
+for the next read to set. A post passes S1, where it reads the copy, only
+while the known flop of its CQ is set, and a doorbell of a valid CQ is taken
+only while it is set, so no operation reads the old row.
 
 The per-queue flops are the list valid, busy, wait and set-up done bits of
 each SQ and the busy, parked and fresh bits of each CQ. A busy bit is set at
@@ -297,11 +351,12 @@ issue (SQ) or in S1 (CQ) and cleared when S2 writes the row, so a second
 operation on the same row is stalled, never bypassed. A post whose CQ is
 busy, parked or not yet known leaves the pipeline in S1 and sets the wait
 bit of its SQ. Every CQ release (a posted entry, a doorbell, an attribute
-row landing or its write to the copy, a queue event) clears all wait bits, and a clear wins over a
-set in the same cycle, so no wake-up is lost. A doorbell is not taken while
-its CQ is busy or a post is in S1, and no post issues while a doorbell
-waits. A doorbell is therefore never applied beside a post that has read
-the old head, and no recheck bit is needed.
+row landing or its write to the copy, a queue event) clears all wait bits,
+and a clear wins over a set in the same cycle, so no wake-up is lost. A
+doorbell is not taken while its CQ is busy, while its CQ is valid but not
+yet known, while a post is in S1 or while an SQ row set-up waits, and no
+post issues while a doorbell waits. A doorbell is therefore never applied
+beside a post that has read the old head, and no recheck bit is needed.
 
 A link sets the head copy to the slot after the record's head stamp
 (``cmd_cpl_head_slot``), modulo the SQ size. The stamps of one SQ arrive in
@@ -585,49 +640,6 @@ burst completes normally.
 A Write chunk stopped in ``csh_dma`` completes once its issued host reads have
 landed and their buffer writes have their B responses.
 
-A Read chunk sends a host write burst only if the buffer read of its first
-byte was started. ``csh_dma_wr`` holds each host burst in a gate register,
-between the host burst splitter and the host write queue, until the buffer
-burst that holds its first byte has left the buffer burst splitter. The host
-burst then goes to the host write queue if that buffer burst was read, and is
-dropped without an AW or W beat if it was skipped. Once one buffer burst of a
-chunk is skipped, every later buffer burst of the chunk is skipped too, so the
-dropped host bursts are the tail of the chunk. A host burst whose later bytes
-lie in a skipped buffer burst is still issued, with the strobes of those bytes
-clear, because the AR of its first buffer burst was asserted before r + 3.
-
-The gate keeps the registers in the following table for each chunk entry.
-Offsets are chunk bytes, which are also the low 12 bits of the buffer address
-because a slot is 4 KiB aligned.
-
-===================  ====  =================================================
-Register             Bits  Content
-===================  ====  =================================================
-``prog_seen_q``      1     A buffer burst of the chunk has been taken
-``prog_ofs_q``       12    Start of the latest buffer burst taken
-``prog_stop_q``      1     A buffer burst of the chunk was skipped
-``prog_stop_ofs_q``  12    Start of the first buffer burst skipped
-===================  ====  =================================================
-
-The buffer burst that holds the first byte of a host burst starts at the
-segment start or at the 512-byte block of that byte, whichever is later. The
-host burst waits until ``prog_ofs_q`` has reached that start, and it is dropped
-if ``prog_stop_ofs_q`` lies at or below it. Each host burst that leaves the gate
-puts one bit, issued or dropped, into a 16-entry FIFO that the realigner reads
-in the same order. For a dropped burst the realigner still consumes the beats
-of its segment, which are the empty beats of skipped buffer bursts, but
-presents no W beat, so the W beats on the port always match an issued AW. A
-skipped buffer burst enters the buffer read tracker as an empty burst of its
-length. W data waits for the buffer read in any case, so holding the AW until
-the buffer burst has been taken costs no throughput (``perf_seq_read`` moves
-31.7 bytes per cycle on host W).
-
-A chunk entry of ``csh_dma_wr`` is done when its last host burst has left the
-gate, the realigner has walked its last segment and no issued host burst of
-the entry is still waiting for its B response. The entry counts its host
-bursts that the host write queue has taken and whose B response has not yet
-arrived.
-
 A dropped chunk is returned once through the normal return path, with its own
 status (Success unless one of its started bursts failed). The tracker has the
 error recorded, so it returns the chunk to the back end with
@@ -643,12 +655,135 @@ in ``csh_cmd`` and about 20 in the readers, and the host burst gate adds about
 cells, and each bit of ``cmd_ctx_err`` drives about 20 selector inputs in two
 units.
 
+4.3 List read requests
+----------------------
+
+A chunk that misses in S5 of ``csh_prp`` loads the list request register,
+which drives ``prp_hrd_*``, and waits in its pending entry. Beside the
+request the register keeps a flag flop, which samples the bit of
+``cmd_ctx_err`` for the context in the cookie in the load cycle and in every
+later cycle. ``prp_hrd_valid`` is the valid flop of the register with that
+flag clear, so a request is offered from the cycle after its load, and a
+request whose context was flagged at the load is never offered.
+
+``prp_hrd_*`` is the one channel between units on which valid may fall
+without a transfer. Its rules are listed in the following table, with the
+bound checker assertions that check them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 64 36
+
+   * - Rule
+     - Assertions
+   * - The payload is stable while the request is offered and not taken.
+     - ``a_hrd_stable`` (csh_prp_chk), ``a_prp_stable`` (csh_dma_rd_chk)
+   * - An offered request that is not taken stays offered in the next cycle
+       unless the bit of ``cmd_ctx_err`` for its context is set, and it is
+       withdrawn in the next cycle if that bit is set. The register then
+       clears, and the entry goes back to lookup as the owner of its context,
+       so S5 drops the chunk and wakes the chunks that wait on the context.
+     - ``a_hrd_held_unless_flagged``, ``a_hrd_withdrawn_when_flagged``
+       (csh_prp_chk), ``a_prp_held_unless_flagged`` (csh_dma_rd_chk)
+   * - ``prp_hrd_ready`` is high only while ``prp_hrd_valid`` is high, the
+       host AR register of ``csh_dma_rd`` is empty and a tag is free. The
+       request is written into the tag row and the AR register in the cycle
+       of the transfer, and its AR is first asserted in the next cycle.
+     - ``a_prp_ready_on_request``, ``a_prp_take_free``,
+       ``a_prp_take_loads_ar`` (csh_dma_rd_chk)
+
+The AR register of ``csh_dma_rd`` is loaded by a three-way round-robin
+arbiter between the SQ reads of ``csh_fetch``, the list reads and the data
+requests of the read chunks, and the data requests take part only while
+fewer than 28 tags hold data reads. No stage of ``csh_dma`` holds a list read
+before the AR register, so a list read that waits for a tag, for example
+while data and SQ reads hold all 32 tags, waits in the request register of
+``csh_prp``, where the flag still withdraws it. With the flag flop of
+``csh_cmd`` set at the end of cycle r, a list read taken in cycle r + 1 has
+its AR first asserted in cycle r + 2, and from cycle r + 2 on no list read of
+the context is offered.
+
+4.4 Host burst gate
+-------------------
+
+``csh_dma_wr`` reads a Read chunk from its slot in buffer bursts, which the
+buffer burst splitter starts at each segment start and at each 512-byte
+block of the slot, and writes it to the host in host bursts, which the host
+burst splitter starts at each segment start and at each 512-byte block of
+host memory. Every chunk starts at the offset of PRP1 in its host page, so
+the two sets of boundaries agree only when PRP1 bits 8:0 are 0, and otherwise
+a host burst holds bytes of two buffer bursts. Offsets below are chunk
+bytes, which are also the low 12 bits of the buffer address because a slot
+is 4 KiB aligned.
+
+The buffer bursts of a chunk are taken from the buffer burst splitter in
+chunk order. A burst is taken with an AR when the AR register loads it, and
+without an AR when the registered flag of its chunk entry (section 4.2) or
+the stop flop of the gate is set, so once one burst of a chunk is taken
+without an AR, every later burst of the chunk is too. Such a skipped burst
+enters the buffer read tracker as an empty burst of its length.
+
+The gate keeps the registers in the following table for each of the eight
+chunk entries. ``prog_seen_q`` and ``prog_stop_q`` are reset by ``rst_n`` and
+cleared when the entry takes a new chunk. The two offsets are written with
+them and are used only while they are set, so they have no reset.
+
+===================  ====  =================================================
+Register             Bits  Content
+===================  ====  =================================================
+``prog_seen_q``      1     A buffer burst of the chunk has been taken, with
+                           or without an AR
+``prog_ofs_q``       12    Start of the latest buffer burst taken
+``prog_stop_q``      1     A buffer burst of the chunk was taken without an
+                           AR
+``prog_stop_ofs_q``  12    Start of the first buffer burst taken without an
+                           AR
+===================  ====  =================================================
+
+Each host burst waits in a gate register between the host burst splitter and
+the host write queue. Its start S is the start of the buffer burst that holds
+its first byte, which is the segment start if that byte lies in the 512-byte
+block of the segment start, and the start of the block of that byte
+otherwise. The burst is dropped, with no AW and no W beat, when
+``prog_stop_q`` is set and ``prog_stop_ofs_q`` is at most S. It goes to the
+host write queue when ``prog_seen_q`` is set, ``prog_ofs_q`` is at least S and
+it is not dropped. Otherwise it waits. A host burst of a Read chunk is thus
+issued if the buffer burst of its first byte was read and dropped if that
+burst was skipped, and since the skipped bursts of a chunk are its last ones,
+the dropped host bursts are the tail of the chunk. A host burst whose later
+bytes lie in a skipped buffer burst is issued, and the realigner clears the
+strobes of those bytes, because an empty beat carries no data.
+
+Each host burst that leaves the gate, issued or dropped, puts one bit into a
+16-entry FIFO that the realigner reads in the same order, and it leaves only
+when that FIFO has a place. For a dropped burst the realigner still consumes
+the beats of its segment, which are the empty beats of skipped buffer
+bursts, but presents no W beat, so the W beats on the port always match an
+issued AW. W data waits for the buffer read in any case, so holding the AW
+until the buffer burst has been taken costs no throughput (``perf_seq_read``
+of ``make test`` moves 31.7 bytes per cycle on host W).
+
+A buffer read error (SLVERR or DECERR) skips no buffer burst. The realigner
+clears the strobes of every host write beat of the chunk from the first one
+that holds data of the failed buffer beat, so with no flag set every host
+burst of the chunk is still issued. When the flag of the chunk is set as
+well, the host bursts whose first byte lies in a skipped buffer burst are
+dropped as for any flagged chunk. The chunk is returned with Internal Error
+(0006h) in both cases.
+
+A chunk entry of ``csh_dma_wr`` is done when its last host burst has left the
+gate, the realigner has walked its last segment and no issued host burst of
+the entry is still waiting for its B response. The entry counts its host
+bursts that the host write queue has taken and whose B response has not yet
+arrived.
+
 5 Unit interfaces
 =================
 
 Every channel between units is a set of named ports. A channel with
-``_valid`` and ``_ready`` is a standard handshake, and one with ``_valid``
-alone is an event that the receiver takes in that cycle. Statuses are the
+``_valid`` and ``_ready`` is a standard handshake, except ``prp_hrd_*``,
+whose request is withdrawn when its context is flagged (section 4.3), and
+one with ``_valid`` alone is an event that the receiver takes in that cycle. Statuses are the
 15-bit NVMe status field of CQ entry dword 3. The channels are listed in the
 following table, with the source named first in each signal name.
 
@@ -665,9 +800,11 @@ Channel                     From, to         Content
                                              ``regs_sqt_rd_data``
 ``regs_cq_db_*``            regs, cpl        CQ head doorbell (QID, value), handshake
 ``cpl_cq_db_done_*``        cpl, regs        Head doorbell accepted or refused
-``fetch_hrd_*``             fetch, dma       SQ read (address, beats, first slot)
+``fetch_hrd_*``             fetch, dma       SQ read (address, beats, first slot), from
+                                             the SQ read FIFO of ``csh_fetch_row``
 ``prp_hrd_*``               prp, dma         PRP list read (address, beats, cookie of
-                                             context and miss entry)
+                                             context and miss entry), withdrawn when
+                                             its context is flagged
 ``dma_*_rsp_valid``         dma, fetch/prp   Read beat on ``dma_rsp_*`` with cookie and beat
 ``fetch_cmd_*``             fetch, cmd       Entry with SQID, SQ slot and sequence number
 ``cmd_disp_*``              cmd, prp         Checked entry, context, length, chunk count
@@ -679,20 +816,25 @@ Channel                     From, to         Content
 ``fw_cpl_*``                fw, cmd          Firmware completion
 ``cmd_chunk_*``             cmd, prp         Chunk to resolve
 ``cmd_ctx_err``             cmd, prp/dma     Recorded-error flag per context
-``prp_chunk_*``             prp, dma         Chunk with two host segments
-``dma_ret_*``               dma, cmd         Finished chunk with status
+``prp_chunk_*``             prp, dma         Chunk with two host segments, steered to a
+                                             mover by ``csh_dma_ret`` without a
+                                             register
+``dma_ret_*``               dma, cmd         Finished chunk with status, from the skid
+                                             buffer of ``csh_dma_ret``
 ``cmd_bechunk_*``           cmd, be          Chunk return to the back end
 ``be_tchunk_taken``         be, cmd          Chunk return taken on ``be_chunk``
 ``cmd_dmaret_*``            cmd, fw          Firmware DMA return
 ``cmd_cpl_*``               cmd, cpl         Completion record, SQ slot, sequence, head stamp
 ``cpl_cqe_*``               cpl, dma         CQ entry write
-``cpl_free_*``              cpl, cmd/fetch   Context freed
+``cpl_free_*``              cpl, cmd/fetch   Context freed, applied to the retire row
+                                             by ``csh_fetch_row``
 ``cpl_irq_*``               cpl, irq         CQ entry accepted for a CQ
 ``irq_token_*``             irq, dma         MSI-X token behind the CQ entry
 ``dma_lookup_*``            dma, irq         Token at queue head
 ``irq_lookup_*``            irq, dma         Send or drop, with address and data
 ``fw_beabort_*``            fw, be           Abort request
-``dma_err_*``               dma, fw          Error capture
+``dma_err_*``               dma, fw          Error capture, from the capture register
+                                             of ``csh_dma_ret``
 ``regs_fw_evt_*``           regs, fw         Controller events
 ==========================  ===============  ==================================================
 
