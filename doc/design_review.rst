@@ -563,7 +563,8 @@ architecture and the interface specification.
 
 Rows DR-37 to DR-42 come from a review of the recorded-error flags
 (architecture, section 4.2) by a reviewer who had only the requirements, the
-architecture and the interface specification.
+architecture and the interface specification. Rows DR-60 to DR-64 come from a
+later review of the data path sections, also made from the documents only.
 
 .. list-table::
    :header-rows: 1
@@ -664,3 +665,116 @@ architecture and the interface specification.
      - Architecture section 4.2 gives the selector count. The selectors
        and the flag buffering are in the synthesis figures of this revision.
      - ``make synth`` (flip-flop and area figures of doc/synthesis.rst).
+   * - DR-60
+     - A PRP list read is loaded into the request register of csh_prp in
+       cycle r, offered in r + 1 and not taken, and withdrawn in r + 2
+       because its context was flagged. The channel table called every
+       channel with valid and ready a standard handshake, which forbids
+       this, so a handshake checker written from the plan would fire. The
+       plan also named no flag reader for list reads in csh_dma. A holding
+       register there that waited for one of the four tags left to SQ and
+       list reads would first assert the list AR hundreds of cycles after r.
+     - Medium, specification mismatch (in the plan as written)
+     - None needed in the RTL. Architecture section 4.3 and the channel
+       table now state that ``prp_hrd_*`` is the one channel whose request
+       is withdrawn, in the cycle after its context is flagged and only
+       then, and that ``prp_hrd_ready`` is the grant of the AR arbiter of
+       csh_dma_rd, high only while the AR register is empty and a tag is
+       free, with the AR register loaded in that cycle, so csh_dma holds no
+       list read. New assertions ``a_hrd_withdrawn_when_flagged``
+       (csh_prp_chk) and ``a_prp_ready_on_request``, ``a_prp_take_free``
+       and ``a_prp_take_loads_ar`` (csh_dma_rd_chk).
+     - Top-level test ``path_list_withdraw``: an SQ fetch holds the AR
+       register while the host takes no AR, a Write waits for its list
+       read, and an abort slot marks it. All three chunks come back with
+       ``be_chunk_err`` 22 to 28 cycles after the arm, with no AR on the
+       list page, and cover point ``c_hrd_withdrawn`` is hit, which no other
+       top-level test of the list reaches. Unit test ``prp_drop_wait``. The
+       assertions above in every test that binds the checkers.
+   * - DR-61
+     - Entry 2 of csh_dma_wr takes a new Read chunk while ``prog_ofs_q``
+       still holds 0 from reset or 3584 from its previous chunk, and the
+       flag is set before buffer burst 0 leaves the splitter. Host burst 0,
+       starting at 0, meets the release rule of the plan ("``prog_ofs_q``
+       has reached that start") with ``prog_stop_q`` still clear and is
+       issued. Burst 0 is then skipped, and the AW goes out with all strobes
+       clear.
+     - Low, specification mismatch (in the plan as written)
+     - None needed in the RTL. csh_dma_wr_gate issues a host burst only
+       when ``prog_seen_q`` is set and ``prog_ofs_q`` is at least its start,
+       drops it when ``prog_stop_q`` is set and ``prog_stop_ofs_q`` is at
+       most its start, counts a buffer burst taken without an AR as taken,
+       and clears ``prog_seen_q`` and ``prog_stop_q`` when the entry takes a
+       chunk. Architecture section 4.4 now states this.
+     - Unit test ``dma_wr_drop_first`` (flags within 12 cycles of intake
+       while buffer ARs wait, 13 first buffer bursts skipped with a host
+       burst of the reused entry waiting in the gate at or below the old
+       offset, none of them issued). With ``prog_seen_q`` taken out of the
+       release, csh_dma_wr_chk assertion ``a_aw_after_ar`` fails in that
+       test (run on a copy of the tree that was not kept). Unit tests
+       ``dma_wr_drop`` and ``dma_wr_drop_split``.
+   * - DR-62
+     - With PRP1 off a 512-byte boundary, the host and buffer bursts of a
+       Read chunk have different bounds, so a host burst holds bytes of a
+       buffer burst that was read and of one that was skipped. Interface
+       section 5.6 called a burst a buffer read followed by the host write
+       of that data and did not cover this. When buffer burst 2 of a Read
+       chunk gets SLVERR and the flag is then set, the tail host bursts are
+       dropped, but section 5.6 said they were still issued with their
+       strobes clear to the end of the chunk.
+     - Low, specification mismatch
+     - None needed in the RTL. Interface section 5.6 now gives the bounds of
+       the buffer and host bursts of a Read chunk, issues a host burst only
+       if the buffer burst of its first byte was started, with clear
+       strobes for its bytes in buffer bursts that were not, and issues
+       every host burst after a buffer error only while no error is
+       recorded for the command.
+     - Unit test ``dma_wr_drop_error`` (4 KiB chunks at dword offsets,
+       buffer errors and flags in the same chunks): 4 chunks with both drop
+       their tail host bursts, 77 with a buffer error alone issue all of
+       them, 27 issued host bursts hold bytes of a skipped buffer burst, and
+       no strobed byte lies in a buffer burst that was not read. Unit tests
+       ``dma_wr_errors`` and ``dma_wr_drop``. Top-level test
+       ``buf_read_error``.
+   * - DR-63
+     - The CQ attribute row lands in cycle L and the copy is written in
+       L + 1. The plan made the CQ known with that write, so an S1 read of
+       the copy in L + 1 could return the base or size of a deleted CQ. The
+       doorbell hold conditions also left out a CQ not yet known, so a head
+       doorbell of a CQ created again could be checked against the old size.
+     - Low, specification mismatch
+     - None needed in the RTL. The known flop of csh_cpl_attr is set by the
+       copy write and seen from L + 2, and Create CQ, Delete CQ and an
+       invalidate clear it. A post passes S1 only while it is set, and
+       ``regs_cq_db_ready`` is low while a valid CQ is not known. A CQ also
+       reads as fresh, with head and tail 0, until its first row write, so
+       the verdict on a doorbell before the first post does not depend on
+       the size. Architecture section 3.1.1 now states the timing and the
+       doorbell hold.
+     - Unit test ``cpl_attr_known`` (CQ 4 deleted and created again 40
+       times at new bases with 16 or 4 slots): 20 doorbells and 3 posts meet
+       cycle L + 1 and wait, doorbells are taken two or more cycles after
+       the landing with the expected verdicts, and every CQ entry is written
+       at the new base. With the known flop taken out of the post and
+       doorbell conditions, assertion ``a_cq_row`` of csh_cpl_props fails in
+       that test (run on a copy of the tree that was not kept).
+   * - DR-64
+     - The plan named neither csh_dma_ret nor csh_fetch_row in the unit
+       table, the RAM owners or the channel table, so a review could not
+       check whether the split added a register on the pick read, or
+       whether the error arbiter could lose a capture when both movers
+       report an error in one cycle.
+     - Low, gap in the plan
+     - None needed in the RTL. Architecture section 1 now lists both
+       modules, what they hold and which paths to their parents are
+       registered, the RAM table names the module of each RAM, and the
+       channel table names the modules that channels leave from. A pick
+       still addresses its pick row in the pick cycle. A mover error stays
+       offered until the error arbiter grants it, and the capture register
+       follows each grant by one cycle. New checker csh_dma_ret_chk
+       (steering without a register, one error taken in every cycle in which
+       one is offered, capture equal to the error taken).
+     - csh_dma_ret_chk in every top-level test. Its cover points
+       ``c_err_both`` and ``c_err_both_kept`` (both movers offer an error in
+       one cycle, and both are captured) are hit in ``random_errors`` seed 8.
+       csh_fetch_chk assertions on the row pipeline, unchanged.
