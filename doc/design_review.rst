@@ -687,9 +687,10 @@ later review of the data path sections, also made from the documents only.
      - Top-level test ``path_list_withdraw``: an SQ fetch holds the AR
        register while the host takes no AR, a Write waits for its list
        read, and an abort slot marks it. All three chunks come back with
-       ``be_chunk_err`` 22 to 28 cycles after the arm, with no AR on the
-       list page, and cover point ``c_hrd_withdrawn`` is hit, which no other
-       top-level test of the list reaches. Unit test ``prp_drop_wait``. The
+       ``be_chunk_err`` 22 to 28 cycles after the last APB write of the
+       arm, with no AR on the list page, and cover point
+       ``c_hrd_withdrawn`` is hit, which none of the other 25 top-level
+       tests run with it reaches. Unit test ``prp_drop_wait``. The
        assertions above in every test that binds the checkers.
    * - DR-61
      - Entry 2 of csh_dma_wr takes a new Read chunk while ``prog_ofs_q``
