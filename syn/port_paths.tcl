@@ -44,9 +44,16 @@ proc port_bus_groups { ports } {
   return $groups
 }
 
+# An input bus that also feeds outputs straight through can have more port
+# ends than the 200 worst, so the search then takes one more path than there
+# are outputs and a flop or macro end is always among them.
 proc worst_port_path { bus from to want_port_end } {
+  set path_count 200
+  if {$to eq {} && !$want_port_end} {
+    set path_count [expr {max($path_count, [llength [all_outputs]] + 1)}]
+  }
   set options [list -path_delay max -scenes WC -from $from \
-    -group_path_count 200 -endpoint_path_count 1]
+    -group_path_count $path_count -endpoint_path_count 1]
   if {$to ne {}} {
     lappend options -to $to
   }
@@ -60,8 +67,8 @@ proc worst_port_path { bus from to want_port_end } {
   }
 
   # Stop rather than drop a port whose worst paths all end on the other kind
-  if {[llength $path_ends] >= 200} {
-    error "port_paths: no path of the wanted kind among the 200 worst of $bus"
+  if {[llength $path_ends] >= $path_count} {
+    error "port_paths: no path of the wanted kind among the $path_count worst of $bus"
   }
   return {}
 }
