@@ -175,7 +175,7 @@ figure, the table reports no results.
      - The free list is a 512 x 8 macro with a flop prefetch. Pending-list
        links live in the completion record rows and aggregation settings in the
        queue attribute rows.
-     - ``make synth``, which measured 18,667 flip-flops against the limit of
+     - ``make synth``, which measured 19,503 flip-flops against the limit of
        24,000 (doc/synthesis.rst, section 4).
    * - DR-11
      - The MSI-X table is a macro without reset, so Vector Control reads an

@@ -91,7 +91,8 @@ before it. Paths from ``rst_n`` into ready logic are still timed as data.
 The following figures were measured by ``make synth`` on the RTL of this
 revision. Flip-flops are counted in the flattened netlist and attributed to
 a unit by the first part of their instance name. A flop named after a
-net of the top level is counted as top level.
+net of the top level is counted as top level. csh_dma is counted as one
+instance, although it is laid out as three units (section 6).
 
 =========  ============  ==========
 Unit       Instance      Flip-flops
@@ -99,16 +100,22 @@ Unit       Instance      Flip-flops
 csh_regs   ``u_regs``    579
 csh_qctx   ``u_qctx``    697
 csh_fetch  ``u_fetch``   2,573
-csh_cmd    ``u_cmd``     2,214
-csh_prp    ``u_prp``     1,721
-csh_dma    ``u_dma``     7,738
+csh_cmd    ``u_cmd``     2,470
+csh_prp    ``u_prp``     1,723
+csh_dma    ``u_dma``     8,241
 csh_be     ``u_be``      434
-csh_cpl    ``u_cpl``     989
+csh_cpl    ``u_cpl``     1,061
 csh_irq    ``u_irq``     504
 csh_fw     ``u_fw``      1,213
-Top level                5
-Total                    18,667
+Top level                8
+Total                    19,503
 =========  ============  ==========
+
+The previous netlist had 18,667 flip-flops. Since then csh_cmd has gained
+256, one recorded-error flag per context, csh_dma 503 for the error stop of
+both movers and the write gate of csh_dma_wr, and csh_cpl 72 for the
+registered CQ attribute write. The other five are in csh_prp (2) and the
+top level (3).
 
 The macros in the netlist are given in the following table.
 
@@ -125,26 +132,33 @@ fakeregfile_64x64   12     2,751.9
 ==================  =====  ==========
 
 The per-queue state held in RAM rows accounts for the register-file
-macros. The CQ attribute copy of csh_cpl moved from flops into the twelfth
-``fakeregfile_64x64`` in this revision, which took 2,176 flip-flops out of
-csh_cpl, and the pipelined PRP lookup added 572 to csh_prp.
+macros. The netlist holds 126,207 cells, of which 36 are macros, 5,509 are
+``DFFASRHQNx1_ASAP7_75t_R`` flops with asynchronous reset and 13,994 are
+``DFFHQx4_ASAP7_75t_R`` flops without reset. The cell count is not printed
+by ``make synth`` and was read from the report that it writes
+(``build/syn/reports/asap7/csh_nvme/base/synth_stat.txt``), whose chip area
+of 37,347.6 um² includes the macros.
 
-The figures and their targets are given in the following table. Slack is taken with ideal clocks and no wire load, so it
-measures logic depth only.
+The figures and their targets are given in the following table. Slack is
+taken with ideal clocks and no wire load, so it measures logic depth only.
 
 =========================  ===========  ============  ===========
 Figure                     Result       Target        Status
 =========================  ===========  ============  ===========
-Flip-flops                 18,667       < 24,000      MET
-Standard-cell area         15,463 um²   < 30,000 um²  MET
-Worst setup slack, WC      +1,362 ps    ≥ 0 ps        MET
+Flip-flops                 19,503       < 24,000      MET
+Standard-cell area         16,933 um²   < 30,000 um²  MET
+Worst setup slack, WC      +1,255 ps    ≥ 0 ps        MET
 Worst hold slack, BC       -2 ps        none          not checked
 =========================  ===========  ============  ===========
 
-The worst setup path runs from ``apb_paddr`` into the completion dwords
-that firmware writes in csh_fw and carries the input budget. The hold
-result is from flops that drive macro write-data pins directly, with ideal
-clocks, and is left to hold repair after clock tree synthesis.
+``make synth`` prints the area as 16,932.6 um² and the setup slack as
+1,255.2 ps. The worst setup path runs from the input ``m_axi_buf_arready``
+into the burst address candidate of csh_dma_wr
+(``u_dma.u_wr.u_ar_burst.cand_addr[26]``) and carries the input budget. The
+worst path from a flop ends at the output ``m_axi_host_rready`` with
+1,349.2 ps of slack. The hold result is from the ``qctx_rd_row`` flops of
+csh_qctx, which drive the write-data pins of its RAM macro directly, with
+ideal clocks, and is left to hold repair after clock tree synthesis.
 
 5 Gate-level checks
 ===================
@@ -197,28 +211,31 @@ valid, ready and interrupt output of every port. Each output that is unknown
 is named with the number of cycles and the first cycle in which it was.
 
 The results on the netlist of this revision are given in the following
-table. Run times are for the simulation alone. The build took 16 minutes
-in Verilator here, and the Icarus build of gl-reset takes about 2 minutes.
+table. The RTL runs use the same seeds, and their PORTLOG lines equal those
+of doc/coverage.rst, section 6. Run times are for the simulation alone.
 
 ==========  ===============  =========================================  =======
 Target      Test             Result                                     Run (s)
 ==========  ===============  =========================================  =======
-gl-test     read_one         PASSED, 656 cycles, 4,096 host bytes       0.5
-                             checked, PORTLOG 22634a7e7c34fc53 cycles
-                             1541 as on the RTL
-gl-test     write_basic      PASSED, 94,343 cycles, 28 completions,     20.1
-                             1,458,176 host bytes checked, PORTLOG
-                             aa2564f46a1735dc cycles 95229 as on the
-                             RTL
-gl-reset    csh_gl_reset_tb  PASSED, 22 of 22 outputs known in all      n/a
+gl-test     read_one         PASSED, 660 cycles, 4,096 host bytes       0.4
+                             checked, PORTLOG f08d0970b1786ad9 cycles
+                             1545 as on the RTL
+gl-test     write_basic      PASSED, 94,351 cycles, 28 completions,     24.1
+                             1,458,176 host and 1,298,432 flash bytes
+                             checked, PORTLOG 3eac2e8d6f5aad37 cycles
+                             95237 as on the RTL
+gl-reset    csh_gl_reset_tb  PASSED, 22 of 22 outputs known in all      58
                              500 cycles
 ==========  ===============  =========================================  =======
 
-Both netlist runs give the same PORTLOG line as the RTL runs. gl-reset was
-run on the same netlist. These results are from the netlist before the last
-merge of the DR-33 changes (csh_dma_wr, csh_prp and others), and neither
-target was run again after it, so the port log figures of the table differ
-from those of doc/coverage.rst section 6.
+Both netlist runs give the same PORTLOG line as the RTL runs, in hash and
+cycle count, and gl-reset was run on the same netlist. The whole
+``make gl-test`` took 31 minutes here, of which 18 went to the Verilator
+build of the netlist and 12 to the build of the RTL. ``make gl-reset`` took
+75 s, about 13 s of it for the Icarus build. Its simulation time is taken
+from the times of its build and log files. The netlist was synthesized once
+more after the last change to ``syn/port_paths.tcl``, which the gate-level
+targets count as newer than the netlist, and came out identical.
 
 An earlier revision reported write_basic at 94,547 cycles on the netlist
 against 94,571 on the RTL, with the same bytes checked. The RTL count did
@@ -261,37 +278,54 @@ flops and macro pins of other units in the flattened netlist and prints the
 worst path of each pair of units that is longer than 1000 ps. The length is
 the clock period less the slack, so it includes clock-to-output and setup. A
 path of 1000 ps or less fits both budgets whatever its split. ``make synth``
-prints the pairs and fails when the list is missing or incomplete. Cells made
-by the mapper carry no unit name, so the split of a path is not visible in
-this netlist, and section 6.2 gives it.
+prints the pairs and fails when the list is missing or incomplete. Units are
+named by their instance in ``csh_nvme``, so csh_dma stands for its three
+layout units. Cells made by the mapper carry no unit name, so the split of a
+path is not visible in this netlist, and section 6.2 gives it.
 
 The pairs found by ``make synth`` on the RTL of this revision are given in
-the following table, worst path of each pair.
+the following table, worst path of each pair. An end pin is named from the
+instance of the receiving unit. A pin of a RAM macro is named by its
+csh_ram wrapper instance, without the generate path inside the wrapper, and
+a flop by its register, without the cell suffix that Yosys adds.
 
 =========  =========  =======  ================================================
 From       To         Length   End pin
                       (ps)
 =========  =========  =======  ================================================
-csh_qctx   csh_fetch  1,451    u_row_ram/wdata_in[14]
-csh_regs   csh_fetch  1,361    u_row_ram/wdata_in[14]
-csh_fw     csh_fetch  1,349    u_row_ram/wdata_in[14]
-csh_cpl    csh_fetch  1,334    u_row_ram/wdata_in[14]
-csh_dma    csh_prp    1,284    u_pending.prp_pend_state_flat[2]/D
-csh_irq    csh_fetch  1,280    u_row_ram/wdata_in[14]
-csh_fetch  csh_regs   1,274    u_db.u_tail_ram/raddr_in[1]
-csh_fw     csh_cmd    1,203    u_track.u_outbuf.u_cpl_out.fifo_mem[0][100]/D
-csh_cpl    csh_cmd    1,179    u_track.u_outbuf.cmd_cpl_wait_q[2]/D
-csh_prp    csh_dma    1,177    u_wr.u_seg.intake_len0_m1_q[11]/D
-csh_regs   csh_irq    1,174    u_table/wmask_in[0]
-csh_qctx   csh_regs   1,163    u_db.u_tail_ram/raddr_in[1]
-csh_regs   csh_cpl    1,157    cpl_sq_busy_q[29]/D
-csh_fetch  csh_cmd    1,152    u_parse.cmd_end_lo_s1[31]/D
-csh_qctx   csh_cpl    1,115    cpl_sq_busy_q[21]/D
-csh_regs   csh_cmd    1,066    u_track.u_outbuf.cmd_cpl_wait_q[2]/D
-csh_dma    csh_fetch  1,038    u_hrdq.fifo_mem[1][38]/D
-csh_qctx   csh_cmd    1,029    u_track.u_outbuf.cmd_cpl_wait_q[2]/D
-csh_be     csh_cmd    1,029    u_track.u_outbuf.cmd_res_cpl_q[1]/D
+csh_qctx   csh_fetch  1,421.3  ``u_row.u_row_ram/wdata_in[1]``
+csh_dma    csh_prp    1,376.7  ``u_pending.prp_pend_state_flat[3]/D``
+csh_fw     csh_fetch  1,314.5  ``u_row.u_row_ram/wdata_in[1]``
+csh_regs   csh_fetch  1,295.4  ``u_row.u_row_ram/wdata_in[1]``
+csh_cpl    csh_fetch  1,280.6  ``u_row.u_row_ram/wdata_in[1]``
+csh_fetch  csh_regs   1,259.7  ``u_db.u_tail_ram/raddr_in[0]``
+csh_cpl    csh_cmd    1,256.0  ``u_track.u_outbuf.cmd_res_cpl_q[1]/D``
+csh_irq    csh_fetch  1,226.3  ``u_row.u_row_ram/wdata_in[1]``
+csh_fw     csh_cmd    1,223.3  ``u_track.cmd_fw_abort_result/D``
+csh_regs   csh_cpl    1,197.9  ``cpl_sq_busy_q[16]/D``
+csh_dma    csh_fetch  1,196.8  ``u_row.u_hrdq.fifo_mem[0][38]/D``
+csh_qctx   csh_cpl    1,186.2  ``cpl_sq_busy_q[16]/D``
+csh_regs   csh_cmd    1,178.1  ``u_track.u_outbuf.cmd_res_cpl_q[1]/D``
+csh_regs   csh_irq    1,174.3  ``u_table/wmask_in[0]``
+csh_prp    csh_dma    1,141.8  ``u_wr.u_seg.intake_len0_m1_q[11]/D``
+csh_qctx   csh_regs   1,140.5  ``u_db.u_tail_ram/raddr_in[0]``
+csh_qctx   csh_cmd    1,133.8  ``u_track.u_outbuf.cmd_res_cpl_q[1]/D``
+csh_fetch  csh_cmd    1,131.0  ``u_parse.cmd_end_lo_s1[30]/D``
+csh_be     csh_cmd    1,115.6  ``u_track.u_outbuf.cmd_res_cpl_q[1]/D``
+csh_dma    csh_cmd    1,082.6  ``u_track.u_outbuf.cmd_res_cpl_q[1]/D``
 =========  =========  =======  ================================================
+
+Twenty pairs are over 1000 ps, against nineteen on the previous netlist,
+where the worst was 1,451 ps from csh_qctx into the row RAM of csh_fetch.
+The pair from csh_dma to csh_cmd is new. The path from csh_dma to csh_prp,
+1,284 ps on the previous netlist, is now 1,376.7 ps. It starts at the tag
+busy flags of csh_dma_rd (``u_dma.u_rd.u_tag``) and was traced with
+``report_checks`` on the database of ``make synth``. Paths over 1000 ps
+from csh_dma_rd reach 1,519 endpoints in csh_prp, and no path from
+csh_dma_wr or csh_dma_ret into csh_prp is over 1000 ps. No path from csh_prp
+to csh_dma_rd or csh_dma_ret is over 1000 ps, and the worst into csh_dma_wr
+is the one in the table. The paths of csh_dma were searched per layout unit
+with ``find_timing_paths`` on the same database.
 
 6.2 Parts per unit
 ------------------
@@ -307,64 +341,138 @@ unit and flags a part over 1000 ps. The timing scripts and the report take
 the 1000 ps from the ``set input_delay_max`` line of ``syn/constraint.sdc``
 and stop with an error when that line is missing or cannot be read.
 
-The parts were measured on each unit's netlist from the synthesis step of
-the flow with ``PNR_UNIT`` set. The RTL was that of this revision except
-for the ring reservation of csh_fetch, the CQ doorbell verdict of csh_regs,
-the Create SQ hold of csh_fetch (DR-27 to DR-29) and the CQ ID dropped from
-the queue events of csh_qctx, the pipelined PRP lookup of csh_prp and the
-CQ attribute RAM of csh_cpl, which came later and were not measured. With
-the PRP lookup, the pair from csh_dma to csh_prp grew from 1,137 to 1,284 ps
-in section 6.1, ending at the take gate of the pending entries, and its
-split was not measured again. The unit
-connections of the top level pair them into the paths of the following
-table, which lists every path with a part over 1000 ps and every path whose
-two parts add up to more than 1000 ps.
+The parts of this revision were measured on the synthesized netlist of each
+of the twelve units in ``PNR_UNITS`` of the Makefile, which are the
+netlists that ``make pnr`` lays out. No make target runs this measurement.
+For each unit, the flow's ``synth`` target was run with ``PNR_UNIT`` set and
+a work folder of its own, and then the flow's ``run`` target with a script
+that loads ``1_synth.odb``, sources ``syn/port_paths.tcl`` and calls
+``report_port_parts``. That procedure gives only the worst output behind
+each input, so the logic from each input to each output was also taken, from
+the worst path of ``find_timing_paths`` from the input to every output. The
+unit connections of the top level and of csh_dma pair the parts into paths.
+
+A path that passes through a unit from an input to an output crosses two
+boundaries, and the rule of section 6 holds at each of them with the parts
+on either side added up. A path from unit A through unit B into unit C
+therefore fits when A's part, or B's and C's parts together, are within
+1000 ps, and also when A's and B's parts together, or C's part, are within
+1000 ps. B's layout times its own logic against 1125 ps, the period less
+both port delays.
+
+Of the 448 paths between units formed in this way, none has parts over
+1000 ps on both sides of a boundary, so every path is timed in full by the
+layouts and no register was added. Eight parts are over 1000 ps, seven in
+csh_fetch and one in csh_irq, and each faces parts of at most 278.1 ps on
+the other side. The paths between two units with a part over 1000 ps or a
+sum over 1000 ps are given in the following table.
 
 ==========  ========================  ==========  =======  ========  ==============================
 Driver      Signal                    Receiver    Driver   Receiver  Action
                                                   (ps)     (ps)
 ==========  ========================  ==========  =======  ========  ==============================
-csh_qctx    ``qctx_sq_deleting``      csh_fetch   108      1,321     Timed by the csh_fetch layout
-csh_qctx    ``qctx_sq_valid``         csh_fetch   113      1,310     Timed by the csh_fetch layout
-csh_qctx    ``fetch_qrd_ready``       csh_fetch   247      1,107     Timed by the csh_fetch layout
-csh_regs    ``regs_arb_wrr``          csh_fetch   138      1,202     Timed by the csh_fetch layout
-csh_fetch   ``fetch_sqt_rd_qid``      csh_regs    1,183    50        Timed by the csh_fetch layout
-csh_qctx    ``qctx_fetch_rd_valid``   csh_fetch   89       1,109     Timed by the csh_fetch layout
-csh_regs    ``regs_msix_addr``        csh_irq     99       1,073     Timed by the csh_irq layout
-csh_regs    ``regs_fetch_enable``     csh_fetch   89       1,061     Timed by the csh_fetch layout
-csh_regs    ``regs_cq_db_qid``        csh_cpl     247      898       Fits both budgets
-csh_cpl     ``cmd_cpl_ready``         csh_cmd     711      362       Fits both budgets
-csh_dma     ``prp_hrd_ready``         csh_prp     779      246       Fits both budgets
-csh_regs    ``regs_ctrl_stop``        csh_cpl     89       925       Fits both budgets
-csh_fw      ``fw_arb_mpw``            csh_fetch   109      905       Fits both budgets
+csh_qctx    ``qctx_sq_deleting``      csh_fetch   125.3    1,290.3   Timed by the csh_fetch layout
+csh_qctx    ``qctx_sq_valid``         csh_fetch   124.8    1,285.4   Timed by the csh_fetch layout
+csh_fw      ``fw_arb_burst``          csh_fetch   108.2    1,282.7   Timed by the csh_fetch layout
+csh_dma_rd  ``prp_hrd_ready``         csh_prp     795.9    505.7     Fits both budgets
+csh_qctx    ``fetch_qrd_ready``       csh_fetch   247.1    1,011.0   Timed by the csh_fetch layout
+csh_regs    ``regs_cq_db_qid``        csh_cpl     278.6    965.1     Fits both budgets
+csh_fetch   ``fetch_sqt_rd_qid``      csh_regs    1,190.3  50.0      Timed by the csh_fetch layout
+csh_regs    ``regs_arb_wrr``          csh_fetch   145.7    1,082.7   Timed by the csh_fetch layout
+csh_regs    ``regs_msix_addr``        csh_irq     99.3     1,072.6   Timed by the csh_irq layout
+csh_cpl     ``cmd_cpl_ready``         csh_cmd     789.3    361.5     Fits both budgets
+csh_qctx    ``qctx_fetch_rd_valid``   csh_fetch   89.1     1,012.1   Timed by the csh_fetch layout
+csh_regs    ``regs_fetch_enable``     csh_fetch   89.1     976.5     Fits both budgets
+csh_regs    ``regs_ctrl_stop``        csh_cpl     89.1     965.3     Fits both budgets
+csh_qctx    ``qctx_sq_deleting``      csh_cpl     125.3    907.2     Fits both budgets
 ==========  ========================  ==========  =======  ========  ==============================
 
-No boundary has parts over 1000 ps on both sides, so every path of the
-table is timed in full by one of the two layouts, and no path needed an
-added register. Each part over 1000 ps faces a partner part of at most
-250 ps. The sums differ from the lengths of section 6.1, because the full
-block and the units are mapped in separate runs, and several paths of
-section 6.1 cross a third unit.
+The paths through a third unit whose parts add up to more than 1000 ps are
+given in the following table. In each, one side of both boundaries is
+within 1000 ps.
 
-Some units also have logic from an input straight to an output, which the
-path then crosses as a third unit. The longest of these are given in the
-following table. The same rule holds at each of the two boundaries. Every
-path into one of these inputs starts with a part of at most 250 ps, and the
-receivers of the three outputs take 50 ps (``fetch_sqt_rd_qid``), 362 ps
-(``cmd_cpl_ready``) and 53 ps (``fw_cpl_ready``).
+==========  ==========  ============================================  ==========  ======================  ========
+Driver      Through     Input to output of the through unit           Receiver    Parts (ps)              Sum (ps)
+==========  ==========  ============================================  ==========  ======================  ========
+csh_cpl     csh_qctx    ``cpl_qrd_valid`` to ``fetch_qrd_ready``      csh_fetch   129.7, 148.4, 1,011.0   1,289.1
+csh_fetch   csh_qctx    ``fetch_qrd_valid`` to ``fetch_qrd_ready``    csh_fetch   128.0, 147.5, 1,011.0   1,286.5
+csh_regs    csh_qctx    ``regs_qrd_valid`` to ``fetch_qrd_ready``     csh_fetch   108.2, 164.1, 1,011.0   1,283.3
+csh_regs    csh_cpl     ``regs_cq_db_qid`` to ``cmd_cpl_ready``       csh_cmd     278.6, 612.1, 361.5     1,252.2
+csh_irq     csh_qctx    ``irq_qrd_valid`` to ``fetch_qrd_ready``      csh_fetch   112.4, 94.4, 1,011.0    1,217.8
+csh_qctx    csh_fetch   ``qctx_sq_valid`` to ``fetch_sqt_rd_qid``     csh_regs    124.8, 968.0, 50.0      1,142.8
+csh_qctx    csh_fetch   ``qctx_sq_deleting`` to ``fetch_sqt_rd_qid``  csh_regs    125.3, 958.5, 50.0      1,133.8
+csh_regs    csh_cpl     ``regs_ctrl_stop`` to ``cmd_cpl_ready``       csh_cmd     89.1, 619.9, 361.5      1,070.5
+csh_qctx    csh_cpl     ``qctx_sq_deleting`` to ``cmd_cpl_ready``     csh_cmd     125.3, 554.7, 361.5     1,041.5
+==========  ==========  ============================================  ==========  ======================  ========
 
-=========  ========================  ======================  ==========
-Unit       Input                     Output                  Logic (ps)
-=========  ========================  ======================  ==========
-csh_fetch  ``qctx_sq_valid``         ``fetch_sqt_rd_qid``    980
-csh_fetch  ``qctx_sq_deleting``      ``fetch_sqt_rd_qid``    969
-csh_fetch  ``regs_arb_wrr``          ``fetch_sqt_rd_qid``    680
-csh_cpl    ``regs_cq_db_qid``        ``cmd_cpl_ready``       557
-csh_cpl    ``cmd_cpl_sqid``          ``cmd_cpl_ready``       536
-csh_cpl    ``regs_ctrl_stop``        ``cmd_cpl_ready``       507
-csh_cmd    ``dma_ret_ctx``           ``fw_cpl_ready``        491
-csh_cmd    ``be_tdone_ctx``          ``fw_cpl_ready``        485
-=========  ========================  ======================  ==========
+6.3 PRP and DMA units
+---------------------
+
+csh_dma is laid out as csh_dma_rd, csh_dma_wr and csh_dma_ret. csh_dma_ret
+steers each chunk of csh_prp to one mover by ``prp_chunk_dir`` and returns
+the ready of that mover as ``prp_chunk_ready``, with no flop on the way, so
+the chunk handshake crosses two boundaries. The chunk fields go from csh_prp
+to both movers directly. In csh_dma_wr, ``dma_wr_chunk_ready`` also depends
+on ``dma_wr_chunk_nbytes`` and ``dma_wr_chunk_skip``, so a path leaves
+csh_prp, passes csh_dma_wr and csh_dma_ret and comes back to csh_prp. The
+host-read handshake of csh_prp goes to csh_dma_rd only, where
+``prp_hrd_ready`` is a grant that depends on the free read tags and on both
+requests (``prp_hrd_valid`` and ``fetch_hrd_valid``).
+
+The parts of these paths, measured as in section 6.2, are given in the
+following table, with the units in the order the path crosses them.
+
+==============================  ========================  ========================  ========  ================
+Path                            Units                     Parts (ps)                Sum (ps)  Result
+==============================  ========================  ========================  ========  ================
+``prp_chunk_valid`` to          csh_prp, csh_dma_ret,     108.7, 22.1, 310.3        441.1     Fits
+``dma_rd_chunk_valid``          csh_dma_rd
+``prp_chunk_valid`` to          csh_prp, csh_dma_ret,     108.7, 22.1, 337.8        468.6     Fits
+``dma_wr_chunk_valid``          csh_dma_wr
+``prp_chunk_dir`` to            csh_prp, csh_dma_ret,     99.3, 23.4, 310.3         433.0     Fits
+``dma_rd_chunk_valid``          csh_dma_rd
+``prp_chunk_dir`` to            csh_prp, csh_dma_ret,     99.3, 35.7, 337.8         472.8     Fits
+``dma_wr_chunk_valid``          csh_dma_wr
+``dma_rd_chunk_ready`` to       csh_dma_rd, csh_dma_ret,  308.9, 52.0, 430.2        791.1     Fits
+``prp_chunk_ready``             csh_prp
+``dma_wr_chunk_ready`` to       csh_dma_wr, csh_dma_ret,  391.0, 23.0, 430.2        844.2     Fits
+``prp_chunk_ready``             csh_prp
+``prp_chunk_dir`` to            csh_prp, csh_dma_ret,     99.3, 53.4, 430.2         582.9     Fits
+``prp_chunk_ready``             csh_prp
+``prp_chunk_nbytes`` to         csh_prp, csh_dma_wr,      99.3, 437.7, 23.0, 430.2  990.2     Fits
+``prp_chunk_ready``             csh_dma_ret, csh_prp
+``prp_chunk_skip`` to           csh_prp, csh_dma_wr,      99.3, 132.3, 23.0, 430.2  684.8     Fits
+``prp_chunk_ready``             csh_dma_ret, csh_prp
+``prp_chunk_nbytes``, worst     csh_prp, csh_dma_wr       99.3, 640.9               740.2     Fits
+chunk field of csh_dma_wr
+``prp_chunk_seg0_len``, worst   csh_prp, csh_dma_rd       99.1, 577.8               676.9     Fits
+chunk field of csh_dma_rd
+``prp_hrd_ready``               csh_dma_rd, csh_prp       795.9, 505.7              1,301.6   Fits, each part
+                                                                                              within 1000 ps
+``prp_hrd_valid`` to            csh_prp, csh_dma_rd,      146.3, 317.2, 505.7       969.2     Fits
+``prp_hrd_ready``               csh_prp
+``fetch_hrd_valid`` to          csh_fetch, csh_dma_rd,    146.7, 335.3, 505.7       987.7     Fits
+``prp_hrd_ready``               csh_prp
+``dma_prp_rsp_valid``           csh_dma_rd, csh_prp       231.3, 259.9              491.2     Fits
+==============================  ========================  ========================  ========  ================
+
+Every path of the table except ``prp_hrd_ready`` adds up to at most
+1000 ps, so it fits the budget of every port it crosses whatever the split.
+The ``prp_hrd_ready`` path, which is the csh_dma to csh_prp pair of
+section 6.1, adds up to 1,301.6 ps, with 795.9 ps in csh_dma_rd and
+505.7 ps in csh_prp. Each part is within 1000 ps, so each layout holds its
+own part and the partner stays within the budget it assumes. The parts in
+csh_dma_ret are 22.1 to 53.4 ps. No register was added.
+
+The unit sums differ from the lengths of section 6.1, because the full
+block and the units are mapped in separate runs. The ``prp_hrd_ready``
+path is 1,376.7 ps in the full block, and the worst path from csh_prp into
+csh_dma_wr is 1,141.8 ps there, against 736.3 ps of parts for the same
+signal (``prp_chunk_seg0_len``, 99.1 and 637.2 ps). In the full-block
+netlist that path runs from the csh_prp flop through a chain of 12
+majority cells, and even there the csh_prp side is only its flop. The
+layouts are built from the unit netlists, so the unit parts are the ones
+that the layouts time.
 
 7 What was not run
 ==================
@@ -375,8 +483,9 @@ belong to ``make pnr``, which was not part of this work. The gate-level
 checks of section 5 use the netlist before placement, so they see no buffer
 or clock tree that placement adds.
 
-The figures of section 6.1 come from the search of ``syn/synth_timing.tcl``
-run alone on the database of ``make synth``. A whole ``make synth`` with
-the new search was not run. The port parts of section 6.2 are from
-synthesized unit netlists only, since no unit was laid out with the
-measurement in ``syn/pnr_timing.tcl``.
+The port parts of sections 6.2 and 6.3 come from synthesized unit netlists
+with ideal port drivers and no wires. Wires and buffers added in layout
+lengthen the parts, so a path that fits here can still miss after layout,
+which ``make pnr-report`` checks on the routed units. The paths of section
+6.2 start and end at unit flops and macros, and paths that start or end at
+a port of ``csh_nvme`` were not paired.

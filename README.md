@@ -138,14 +138,14 @@ figures by `make synth` (doc/synthesis.rst).
 
 | Target | Requirement | Measured | Measured by |
 |--------|-------------|----------|-------------|
-| Flip-flops | under 24,000 | 18,667 | `make synth` |
-| Standard-cell area, macros excluded | under 0.03 mm2 | 0.0155 mm2 (15,463 um2) | `make synth` |
+| Flip-flops | under 24,000 | 19,503 | `make synth` |
+| Standard-cell area, macros excluded | under 0.03 mm2 | 0.0169 mm2 (16,933 um2) | `make synth` |
 | Sequential 128 KiB reads, eight queues at QD 32, host W | at least 22 B/cycle | 31.7 B/cycle | `make test` (`perf_seq_read`) |
 | Sequential 128 KiB writes, 320-cycle host read latency, host R | at least 22 B/cycle | 31.1 B/cycle | `make test` (`perf_seq_write`) |
 | Same, PRP1 at a dword offset | at least 22 B/cycle | 29.9 B/cycle | `make test` (`perf_seq_write_dword`) |
 | Same, PRP1 at offset 0, back-end slots shuffled | at least 22 B/cycle | 31.9 B/cycle | `make test` (`perf_seq_write_shuffle`) |
 | Random 4 KiB reads, 32 queues, back end after 640 cycles | one completion per 160 cycles or better | one per 132 cycles | `make test` (`perf_rand_read`) |
-| Setup slack at the slow corner after synthesis, 320 MHz | not negative | +1,362 ps (ideal clocks, before placement) | `make synth` |
+| Setup slack at the slow corner after synthesis, 320 MHz | not negative | +1,255 ps (ideal clocks, before placement) | `make synth` |
 
 The throughput figures come from the top-level tests of this revision, with
 every unit's per-queue state in RAM rows. The area figures come from the
@@ -153,12 +153,14 @@ last `make synth` named in doc/synthesis.rst.
 
 ## Layout
 
-Synthesis of the full block gives about 140,000 cells, and one run of the
-OpenROAD flow on these machines (24 GB) fits about 60,000 ASAP7 cells. The
-block is therefore laid out unit by unit (`make pnr`), each unit as its own
-top from the one configuration (syn/config.mk, `PNR_UNIT`) and the one SDC
-(syn/constraint.sdc). csh_dma is laid out as its read and write movers, so
-every run stays below about 30,000 cells. Each unit's ports get the same
+Synthesis of the full block (`make synth`) gives about 126,000 cells, and
+one run of the OpenROAD flow on these machines (24 GB) fits about 60,000
+ASAP7 cells. The block is therefore laid out unit by unit (`make pnr`),
+each unit as its own top from the one configuration (syn/config.mk,
+`PNR_UNIT`) and the one SDC (syn/constraint.sdc). csh_dma is laid out as
+its read and write movers and csh_dma_ret, which holds the chunk steering
+and the return and error arbiters between them, so every run stays below
+about 30,000 cells. Each unit's ports get the same
 third-of-period budgets as the top's ports, with separate minimum and
 maximum delays, counted from the clock as it reaches a flop of the unit
 because every partner sits on the same clock tree. `make pnr-report` reads
@@ -188,7 +190,7 @@ flop between (known issues). Its input parts over 1000 ps (`regs_cq_db_qid`
 1,271 ps, `regs_ctrl_stop` 1,253 ps, `qctx_sq_deleting` 1,099 ps,
 `cmd_cpl_sqid` 1,032 ps and `qctx_cq_valid` 1,005 ps) are timed whole by
 the csh_cpl layout when the driver's part stays within 1000 ps. The drivers
-in csh_regs and csh_qctx take at most 250 ps in the unit netlists of
+in csh_regs and csh_qctx take at most 279 ps in the unit netlists of
 doc/synthesis.rst, section 6.2, and the part of `cmd_cpl_sqid` takes 172 ps
 in the csh_cmd layout. csh_cmd has twelve input parts over 1000 ps, the worst
 1,334 ps behind `be_tdone_ctx`, on inputs from csh_be, csh_dma, csh_fetch and
@@ -197,13 +199,14 @@ layout, and the others are not laid out but have no pair with csh_cmd over
 1000 ps in the unit netlists of section 6.2.
 
 Synthesis of the full block (`make synth`) times every path between units,
-with ideal clocks and no wires. Nineteen pairs of units have a path over
-1000 ps, the worst 1,451 ps from csh_qctx into the row RAM of csh_fetch.
-On the unit netlists measured in doc/synthesis.rst, section 6, one side of
-every boundary stays within 1000 ps, so each such path is timed whole by one
-unit's layout. The split of the path from csh_dma into the pending entries
-of the pipelined PRP lookup (1,284 ps) was not measured on the unit
-netlists.
+with ideal clocks and no wires. Twenty pairs of units have a path over
+1000 ps, the worst 1,421 ps from csh_qctx into the row RAM of csh_fetch.
+On the unit netlists of all twelve layout units, measured in
+doc/synthesis.rst, section 6, one side of every boundary stays within
+1000 ps, so each such path is timed whole by one unit's layout. This holds
+for the path from csh_dma_rd into the pending entries of csh_prp (1,377 ps
+in the full block, parts of 796 and 506 ps) and for the chunk handshakes
+that pass through csh_dma_ret, whose parts add up to at most 990 ps.
 
 The netlist that `make synth` writes for this revision passes the top-level
 tests read_one and write_basic (`make gl-test`), and started from unknown
@@ -220,7 +223,7 @@ dv/tests/known_issues.txt lists no test.
 | Item | Status and reason |
 |------|-------------------|
 | `make pnr` | Routed with every figure met: csh_be, csh_irq, csh_qctx, csh_cmd and csh_regs, the last from the RTL before DR-28. Routed with one miss: csh_cpl, whose hold slack at the fast corner is -0.2 ps on inputs of `qctx_rd_row` that drive the write data of its CQ attribute RAM with no flop between. A register on that row, or a hold margin in the flow, would close it, and the unit was not laid out again. Not finished: csh_dma_rd, in its third attempt, was stopped after 84 minutes of detailed routing, with 3,837 violations at 90% of its first iteration, to free memory for the other runs (its second attempt had 6,811 after the first iteration). csh_fw was stopped in detailed routing with 907 violations left when this revision was written, csh_fetch was stopped in global routing, and csh_prp was stopped early twice because its RTL changed under it. csh_dma_wr was not started. These runs shared one 8-core, 24 GB machine with CI, synthesis and gate-level builds, up to five at a time, and the detailed route of csh_dma_rd alone took 8 GB. The glue of csh_dma between its two movers (return and error arbiters) is laid out in neither mover. Release 1.0 waits for these layouts. |
-| Paths between units | In the unit netlists of doc/synthesis.rst, section 6.2, eight port parts are over 1000 ps, all in csh_fetch (worst 1,321 ps behind `qctx_sq_deleting`, 1,183 ps before `fetch_sqt_rd_qid`) or csh_irq (1,073 ps behind `regs_msix_addr`), each facing a partner part of at most 250 ps. These parts were measured before DR-27 to DR-29, the pipelined PRP lookup and the CQ attribute RAM of csh_cpl, and the split of the 1,284 ps path from csh_dma into the PRP lookup was not measured. After layout, csh_cmd has twelve input parts over 1000 ps (worst 1,334 ps behind `be_tdone_ctx`) and csh_cpl five (worst 1,271 ps behind `regs_cq_db_qid`), each facing a driver part within 1000 ps, and csh_be, csh_irq, csh_qctx and csh_regs keep every part within 1000 ps. |
+| Paths between units | In the unit netlists of this revision (doc/synthesis.rst, section 6.2), eight port parts are over 1000 ps, all in csh_fetch (worst 1,290 ps behind `qctx_sq_deleting`, 1,190 ps before `fetch_sqt_rd_qid`) or csh_irq (1,073 ps behind `regs_msix_addr`), each facing partner parts of at most 278 ps. After layout, csh_cmd has twelve input parts over 1000 ps (worst 1,334 ps behind `be_tdone_ctx`) and csh_cpl five (worst 1,271 ps behind `regs_cq_db_qid`), each facing a driver part within 1000 ps, and csh_be, csh_irq, csh_qctx and csh_regs keep every part within 1000 ps. |
 | Property 1 (one completion per fetched entry) | Not proved end to end (doc/formal.rst, sections 4 and 8). The first link is proved for all depths as two proofs of csh_fetch split at its staging ring (fetch_ptr and fetch_ring), joined by one step argued in section 2.2 rather than checked by a tool, while the whole-unit check fetch_bmc stops at depth 9, before the first offer at step 13. The record link of csh_cpl is proved for all depths at four contexts and bounded at depth 20 at eight (cpl_records, first CQ entry at step 15, first frees at step 16). cmd_owner stops at depth 26, and the links marked unproved in section 4, among them the CQ entry write of csh_dma_wr, rest on simulation. The reference model checks every CQ entry of every test. |
 | Property 3 (SQ head never passes tail) | Proved for all depths by fetch_ptr, with queues of up to 16 entries and a stand-in for the staging ring that allows every order the ring can give. On the whole unit with its real ring, fetch_bmc checks it to depth 9 only, where no consumed head moves. |
 | Property 4 (PRP ranges) | The segment and read-split proofs are unbounded, but prp_map stops at depth 16, one step before the first chunk resolved from a list entry. A chained list is reached only by the narrowed cover task prp_chain_cover (step 30). |
