@@ -223,7 +223,27 @@ PNR_WORK  := $(abspath $(BUILD)/pnr)
 PNR_FLOW   = TMPDIR=/tmp NUM_CORES=$(NPROC) $(MAKE) --no-print-directory \
   -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(PNR_WORK)/$(1) PNR_UNIT=$(1)
 
-.PHONY: pnr pnr-report
+.PHONY: pnr pnr-report port-parts
+
+# Port parts of each unit on its synthesized netlist, before layout
+PARTS_WORK := $(abspath $(BUILD)/parts)
+
+port-parts:
+	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || { \
+	  echo "ERROR FLOW_HOME does not point to the OpenROAD flow scripts"; exit 1; }
+	@mkdir -p $(PARTS_WORK)
+	@for unit in $(PNR_UNITS); do \
+	  echo "port-parts: $$unit, flow log in $(PARTS_WORK)/$$unit.log"; \
+	  { $(call PNR_FLOW,$$unit) WORK_HOME=$(PARTS_WORK)/$$unit clean_synth && \
+	    $(call PNR_FLOW,$$unit) WORK_HOME=$(PARTS_WORK)/$$unit synth && \
+	    $(call PNR_FLOW,$$unit) WORK_HOME=$(PARTS_WORK)/$$unit run \
+	      RUN_SCRIPT=$(abspath syn/unit_parts.tcl) RUN_LOG_NAME_STEM=unit_parts; \
+	  } > $(PARTS_WORK)/$$unit.log 2>&1 || { tail -20 $(PARTS_WORK)/$$unit.log; \
+	    echo "ERROR flow failed for $$unit, see $(PARTS_WORK)/$$unit.log"; exit 1; }; \
+	  grep -q "^unit_parts port worst out" $(PARTS_WORK)/$$unit.log || { \
+	    echo "ERROR no port parts for $$unit in $(PARTS_WORK)/$$unit.log"; exit 1; }; \
+	  grep "^unit_parts" $(PARTS_WORK)/$$unit.log > $(PARTS_WORK)/$$unit.parts; \
+	done
 
 # Units run one after another, because one run takes most of the memory
 pnr:

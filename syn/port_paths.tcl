@@ -109,3 +109,30 @@ proc report_port_parts { tag partner_delay_ps } {
     puts [format "%s worst %s %.1f" $tag $side [dict get $worst $side]]
   }
 }
+
+# ----------------------------------------------------------------------------
+# Paths through a unit
+# ----------------------------------------------------------------------------
+# The logic from each input bus to each output bus it reaches, so that a path
+# crossing two boundaries can be summed from the parts of every unit on it
+proc report_through_paths { tag partner_delay_ps } {
+  set period_ps [expr {[get_property [get_clocks core_clk] period]}]
+  set outputs   [all_outputs]
+  set count     [expr {[llength $outputs] + 1}]
+
+  dict for {bus ports} [port_bus_groups [all_inputs -no_clocks]] {
+    set worst [dict create]
+    set path_ends [find_timing_paths -path_delay max -scenes WC -from $ports -to $outputs \
+      -group_path_count $count -endpoint_path_count 1]
+    foreach path_end $path_ends {
+      regsub {\[[0-9]+\]$} [get_full_name [$path_end pin]] {} out_bus
+      set logic [expr {$period_ps - 2 * $partner_delay_ps - [$path_end slack] * 1e12}]
+      if {![dict exists $worst $out_bus] || $logic > [dict get $worst $out_bus]} {
+        dict set worst $out_bus $logic
+      }
+    }
+    dict for {out_bus logic} $worst {
+      puts [format "%s through %s %s %.1f" $tag $bus $out_bus $logic]
+    }
+  }
+}
