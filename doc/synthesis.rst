@@ -343,13 +343,13 @@ and stop with an error when that line is missing or cannot be read.
 
 The parts of this revision were measured on the synthesized netlist of each
 of the twelve units in ``PNR_UNITS`` of the Makefile, which are the
-netlists that ``make pnr`` lays out. No make target runs this measurement.
-For each unit, the flow's ``synth`` target was run with ``PNR_UNIT`` set and
-a work folder of its own, and then the flow's ``run`` target with a script
-that loads ``1_synth.odb``, sources ``syn/port_paths.tcl`` and calls
-``report_port_parts``. That procedure gives only the worst output behind
-each input, so the logic from each input to each output was also taken, from
-the worst path of ``find_timing_paths`` from the input to every output. The
+netlists that ``make pnr`` lays out. ``make port-parts`` runs the flow's
+``synth`` target for each unit with ``PNR_UNIT`` set and a work folder of
+its own under ``build/parts``, and then ``syn/unit_parts.tcl``, which loads
+``1_synth.odb`` and prints the parts of ``report_port_parts`` and, from
+``report_through_paths``, the logic from each input bus to each output bus
+it reaches. The lines go to ``build/parts/<unit>.parts``, and the target
+fails when a unit gives none. The
 unit connections of the top level and of csh_dma pair the parts into paths.
 
 A path that passes through a unit from an input to an output crosses two

@@ -88,6 +88,7 @@ Icarus Verilog. None of these is part of CI.
 | gl-test    | Top-level tests read_one and write_basic on the synthesized netlist in Verilator, port logs compared with the RTL (outside CI) |
 | gl-reset   | Netlist started from unknown state in Icarus, every control output known after reset (outside CI) |
 | pnr        | Layout of each unit through the OpenROAD flow, then `pnr-report` (outside CI) |
+| port-parts | Port parts and paths through each unit on its synthesized netlist (doc/synthesis.rst, section 6.2, outside CI) |
 | regress    | A random test (`REGRESS_TEST`, `random_mixed` by default) on `SEEDS` further seeds from `SEED0`, each failing seed listed (outside CI) |
 
 At gate level the reference model, the port checkers and the port log bound
