@@ -349,8 +349,11 @@ its own under ``build/parts``, and then ``syn/unit_parts.tcl``, which loads
 ``1_synth.odb`` and prints the parts of ``report_port_parts`` and, from
 ``report_through_paths``, the logic from each input bus to each output bus
 it reaches. The lines go to ``build/parts/<unit>.parts``, and the target
-fails when a unit gives none. The
-unit connections of the top level and of csh_dma pair the parts into paths.
+fails when a unit gives none. The figures of csh_dma_ret below come from
+``make port-parts PNR_UNITS=csh_dma_ret``. Those of the other eleven units
+come from the same flow steps and the same two measurements, run by hand
+before the target existed, and were not run again through it. The unit
+connections of the top level and of csh_dma pair the parts into paths.
 
 A path that passes through a unit from an input to an output crosses two
 boundaries, and the rule of section 6 holds at each of them with the parts
