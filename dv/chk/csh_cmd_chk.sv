@@ -824,6 +824,13 @@ module csh_cmd_chk (
                    alloc_ok_q[2] && !regs_ctrl_stop && (stop_hist_q == '0) |-> !cmd_ctx_err[alloc_ctx_q[2]])
   else $error("csh_cmd_chk: error flag of context %0d still set after its allocation", alloc_ctx_q[2]);
 
+  // The parser marks an entry it takes during a stop, so no descriptor or
+  // mailbox entry escapes the abort of kind 2
+  a_no_dispatch_in_stop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fetch_cmd_valid && fetch_cmd_ready && regs_ctrl_stop |=> !cmd_disp_valid)
+  else $error("csh_cmd_chk: entry taken during a stop is offered for dispatch");
+
   // Cycle r, in which the first error is written, lies before the chunk
   // return that carries it to the back end
   a_bechunk_err_flagged :
