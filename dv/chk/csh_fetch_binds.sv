@@ -59,6 +59,7 @@ bind csh_fetch csh_fetch_chk #(
     .r1_issued       (u_row.fetch_r1_issued),
     .r1_retired_new  (u_row.fetch_r1_retired_new),
     .sq_idle         (fetch_sq_idle),
+    .fetch_idle      (fetch_idle),
     .ring_leave      (u_ring.ring_leave),
     .ring_head_sqid  (u_ring.ring_head_sqid),
     .fetch_cmd_slot  (fetch_cmd_slot),

@@ -59,6 +59,7 @@ module csh_fetch_chk #(
     input logic [CNT_W-1:0]            r1_issued,
     input logic [CNT_W-1:0]            r1_retired_new,
     input logic [NUM_QUEUES-1:0]       sq_idle,
+    input logic                        fetch_idle,
     input logic                        ring_leave,
     input logic [QID_W-1:0]            ring_head_sqid,
     input logic [QPTR_W-1:0]           fetch_cmd_slot,
@@ -215,6 +216,22 @@ module csh_fetch_chk #(
       else $error("csh_fetch_chk: SQ %0d idle with %0d in flight", queue_index, count_q[queue_index]);
     end
   endgenerate
+
+  // An entry counts for the drain from its issue until the parser takes it,
+  // when its context takes over, so no idle cycle falls in between
+  int unsigned staged_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      staged_q <= 0;
+    end else begin
+      staged_q <= staged_q + (c2_issue ? 32'(c2_n) : 0) - ((ring_leave || drop_valid) ? 1 : 0);
+    end
+  end
+
+  a_idle_no_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_idle |-> (staged_q == 0) && !fetch_cmd_valid)
+  else $error("csh_fetch_chk: idle with %0d entries in the ring and entry offered %0b", staged_q, fetch_cmd_valid);
 
   // ----------------------------------------------------------------------------
   // Fetch pointer order and slot indices
