@@ -70,6 +70,8 @@ module csh_be_model
   int unsigned lba_shift[5]   = '{9, 9, 9, 9, 9};
   // Withholds done for every command not aborted, so its context stays held
   bit          hold_done      = 0;
+  // Keeps sending the slots of an aborted command, as rule B8 allows
+  bit          slots_after_abort = 0;
 
   bit [14:0]   inject_status[int unsigned];
   int          inject_slot_err[int unsigned];
@@ -219,7 +221,7 @@ module csh_be_model
       if (kind == 2'd1) hit = hit && commands[ctx].sqid == sqid;
       if (hit && !commands[ctx].done_queued && !commands[ctx].aborted) begin
         commands[ctx].aborted = 1'b1;
-        commands[ctx].pending.delete();
+        if (!slots_after_abort) commands[ctx].pending.delete();
         commands[ctx].status = ST_ABORT_REQUESTED;
       end
     end
@@ -412,7 +414,7 @@ module csh_be_model
     foreach (recent_aborts[i]) begin
       if (abort_hits(recent_aborts[i], cmd.sqid, cmd.cid, cmd.seq)) begin
         cmd.aborted = 1'b1;
-        cmd.pending.delete();
+        if (!slots_after_abort) cmd.pending.delete();
         cmd.status = ST_ABORT_REQUESTED;
       end
     end
