@@ -20,6 +20,7 @@ dv/tb/csh_feature_tests.sv
 dv/tb/csh_error_tests.sv
 dv/tb/csh_random_tests.sv
 dv/tb/csh_review_tests.sv
+dv/tb/csh_stop_tests.sv
 dv/tb/csh_tb_top.sv
 dv/tb/csh_tb_binds.sv
 dv/tb/csh_tb_dpi.cpp

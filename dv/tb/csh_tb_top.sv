@@ -454,6 +454,7 @@ module csh_tb_top;
   csh_error_tests   u_error_tests ();
   csh_random_tests  u_random_tests ();
   csh_review_tests  u_review_tests ();
+  csh_stop_tests    u_stop_tests ();
 
   // --------------------------------------------------------------------------
   // Reset behaviour at the ports

@@ -17,7 +17,8 @@ module csh_top_tests;
   function automatic int unsigned owners(input string name);
     return int'(csh_tb_top.u_read_tests.owns(name)) + int'(csh_tb_top.u_corner_tests.owns(name)) +
            int'(csh_tb_top.u_feature_tests.owns(name)) + int'(csh_tb_top.u_error_tests.owns(name)) +
-           int'(csh_tb_top.u_random_tests.owns(name)) + int'(csh_tb_top.u_review_tests.owns(name));
+           int'(csh_tb_top.u_random_tests.owns(name)) + int'(csh_tb_top.u_review_tests.owns(name)) +
+           int'(csh_tb_top.u_stop_tests.owns(name));
   endfunction
 
   // The watchdog reports the window of the module that runs the test
@@ -28,6 +29,7 @@ module csh_top_tests;
     else if (csh_tb_top.u_error_tests.owns(test_name)) csh_tb_top.u_error_tests.print_stats(label);
     else if (csh_tb_top.u_random_tests.owns(test_name)) csh_tb_top.u_random_tests.print_stats(label);
     else if (csh_tb_top.u_review_tests.owns(test_name)) csh_tb_top.u_review_tests.print_stats(label);
+    else if (csh_tb_top.u_stop_tests.owns(test_name)) csh_tb_top.u_stop_tests.print_stats(label);
   endfunction
 
   // --------------------------------------------------------------------------

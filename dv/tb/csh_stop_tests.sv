@@ -1,0 +1,601 @@
+// ============================================================================
+// csh_stop_tests.sv
+// Top-level tests of stops and recorded statuses
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module csh_stop_tests;
+  import csh_tb_pkg::*;
+
+  `include "dv/tb/csh_tb_steps.svh"
+
+  // --------------------------------------------------------------------------
+  // Port watch
+  // --------------------------------------------------------------------------
+  // Cycle r of a stop lies STOP_DELAY cycles after the later of the AW and W
+  // handshakes of the BAR0 write that starts it
+  localparam int unsigned STOP_DELAY    = 3;
+  localparam int unsigned HELD_RETURNS  = 4;
+  localparam int unsigned BURST_WINDOW  = 8;
+  localparam int unsigned MAX_RECORDS   = 4096;
+
+  typedef struct {
+    longint unsigned at;
+    int unsigned     ctx;
+    int unsigned     chunk;
+    bit [31:0]       addr;
+    bit [15:0]       seq;
+    bit              err;
+  } record_t;
+
+  bit              watch;
+  longint unsigned cc_aw_at;
+  longint unsigned last_w_at;
+  longint unsigned abort_all_at;
+  bit [15:0]       abort_all_seq;
+  longint unsigned sq_lo;
+  longint unsigned sq_hi;
+  longint unsigned sq_ar_at;
+  int              sq_ar_id;
+  longint unsigned sq_rlast_at;
+  longint unsigned quiet_from;
+  int unsigned     quiet_hits;
+  record_t         cmds[$];
+  record_t         slots[$];
+  record_t         returns[$];
+  record_t         dones[$];
+  record_t         buf_reads[$];
+  record_t         buf_writes[$];
+
+  function automatic void watch_start();
+    cc_aw_at = 0;
+    last_w_at = 0;
+    abort_all_at = 0;
+    abort_all_seq = 0;
+    sq_ar_at = 0;
+    sq_ar_id = -1;
+    sq_rlast_at = 0;
+    quiet_from = 0;
+    quiet_hits = 0;
+    cmds.delete();
+    slots.delete();
+    returns.delete();
+    dones.delete();
+    buf_reads.delete();
+    buf_writes.delete();
+    watch = 1'b1;
+  endfunction
+
+  function automatic record_t note(int unsigned ctx, int unsigned chunk, bit [31:0] addr, bit [15:0] seq, bit err);
+    record_t entry;
+    entry.at = cycle;
+    entry.ctx = ctx;
+    entry.chunk = chunk;
+    entry.addr = addr;
+    entry.seq = seq;
+    entry.err = err;
+    return entry;
+  endfunction
+
+  always @(posedge csh_tb_top.clk) begin
+    if (watch && csh_tb_top.rst_n) begin
+      // BAR0 accesses are issued one at a time, so the W before a B is its own
+      if (csh_tb_top.s_axil_awvalid && csh_tb_top.s_axil_awready && csh_tb_top.s_axil_awaddr == BAR_CC)
+        cc_aw_at = cycle;
+      if (csh_tb_top.s_axil_wvalid && csh_tb_top.s_axil_wready) last_w_at = cycle;
+
+      if (csh_tb_top.be_abort_valid && csh_tb_top.be_abort_ready && csh_tb_top.be_abort_kind == 2'd2) begin
+        abort_all_at = cycle;
+        abort_all_seq = csh_tb_top.be_abort_seq;
+      end
+      if (csh_tb_top.be_cmd_valid && csh_tb_top.be_cmd_ready && cmds.size() < MAX_RECORDS)
+        cmds.push_back(note(csh_tb_top.be_cmd_ctx, csh_tb_top.be_cmd_cid, 32'(csh_tb_top.be_cmd_sqid),
+                            csh_tb_top.be_cmd_seq, 1'b0));
+      if (csh_tb_top.be_slot_valid && csh_tb_top.be_slot_ready && slots.size() < MAX_RECORDS)
+        slots.push_back(note(csh_tb_top.be_slot_ctx, csh_tb_top.be_slot_chunk, csh_tb_top.be_slot_addr, 16'h0,
+                             csh_tb_top.be_slot_err));
+      if (csh_tb_top.be_chunk_valid && csh_tb_top.be_chunk_ready && returns.size() < MAX_RECORDS)
+        returns.push_back(note(csh_tb_top.be_chunk_ctx, csh_tb_top.be_chunk_chunk, csh_tb_top.be_chunk_addr, 16'h0,
+                               csh_tb_top.be_chunk_err));
+      if (csh_tb_top.be_done_valid && csh_tb_top.be_done_ready && dones.size() < MAX_RECORDS)
+        dones.push_back(note(csh_tb_top.be_done_ctx, 0, 32'h0, 16'h0, 1'b0));
+      if (csh_tb_top.m_axi_buf_arvalid && csh_tb_top.m_axi_buf_arready && buf_reads.size() < MAX_RECORDS)
+        buf_reads.push_back(note(0, 0, csh_tb_top.m_axi_buf_araddr, 16'h0, 1'b0));
+      if (csh_tb_top.m_axi_buf_awvalid && csh_tb_top.m_axi_buf_awready && buf_writes.size() < MAX_RECORDS)
+        buf_writes.push_back(note(0, 0, csh_tb_top.m_axi_buf_awaddr, 16'h0, 1'b0));
+
+      // The SQ read under test
+      if (csh_tb_top.m_axi_host_arvalid && csh_tb_top.m_axi_host_arready && sq_ar_at == 0 &&
+          csh_tb_top.m_axi_host_araddr >= sq_lo && csh_tb_top.m_axi_host_araddr < sq_hi) begin
+        sq_ar_at = cycle;
+        sq_ar_id = csh_tb_top.m_axi_host_arid;
+      end
+      if (csh_tb_top.m_axi_host_rvalid && csh_tb_top.m_axi_host_rready && csh_tb_top.m_axi_host_rlast &&
+          sq_ar_at != 0 && sq_rlast_at == 0 && int'(csh_tb_top.m_axi_host_rid) == sq_ar_id)
+        sq_rlast_at = cycle;
+
+      // No host access once CSTS has been read as stopped
+      if (quiet_from != 0 && cycle > quiet_from &&
+          ((csh_tb_top.m_axi_host_arvalid && csh_tb_top.m_axi_host_arready) ||
+           (csh_tb_top.m_axi_host_awvalid && csh_tb_top.m_axi_host_awready))) begin
+        quiet_hits++;
+        if (quiet_hits <= 4)
+          tb_error($sformatf("host access at %h, %0d cycles after CSTS was read as stopped",
+                             csh_tb_top.m_axi_host_arvalid ? csh_tb_top.m_axi_host_araddr :
+                                                             csh_tb_top.m_axi_host_awaddr, cycle - quiet_from));
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Common steps
+  // --------------------------------------------------------------------------
+  function automatic bit seq_older(bit [15:0] reference, bit [15:0] candidate);
+    bit [15:0] distance;
+    distance = reference - candidate;
+    return distance >= 1 && distance <= 16'd32767;
+  endfunction
+
+  // Writes CC and returns the cycle of its later handshake
+  task automatic write_cc(input bit [31:0] value, output longint unsigned at);
+    csh_tb_top.u_axil.write(BAR_CC, value);
+    at = (cc_aw_at > last_w_at) ? cc_aw_at : last_w_at;
+  endtask
+
+  task automatic poll_csts(input bit [31:0] mask, input bit [31:0] value, input longint unsigned limit,
+                           input string what, output longint unsigned at);
+    bit [31:0] csts;
+    longint unsigned start;
+    start = cycle;
+    at = 0;
+    do begin
+      csh_tb_top.u_axil.read(BAR_CSTS, csts);
+      if ((csts & mask) == value) at = cycle;
+    end while (at == 0 && cycle - start < limit);
+    if (at == 0) tb_error($sformatf("%s: CSTS %h, not %h under mask %h after %0d cycles", what, csts, value, mask, limit));
+  endtask
+
+  // Each rule of a stop at the back-end and buffer ports, from cycle r
+  task automatic check_stop_ports(input longint unsigned r, input string what, output int unsigned late_slots,
+                                  output int unsigned clean_after);
+    late_slots = 0;
+    clean_after = 0;
+    if (abort_all_at == 0) begin
+      tb_error($sformatf("%s: no abort of kind 2 after the stop at %0d", what, r));
+      return;
+    end
+
+    // Every descriptor taken after the stop is hit by its abort
+    foreach (cmds[i]) begin
+      if (cmds[i].at >= r && !seq_older(abort_all_seq, cmds[i].seq))
+        tb_error($sformatf("%s: descriptor ctx %0d seq %0d taken at %0d, after the stop at %0d, is not hit by the abort with seq %0d",
+                           what, cmds[i].ctx, cmds[i].seq, cmds[i].at, r, abort_all_seq));
+    end
+
+    // A slot taken from r on moves nothing and comes back flagged
+    foreach (slots[i]) begin
+      bit back;
+      if (slots[i].at < r) continue;
+      late_slots++;
+      back = 1'b0;
+      foreach (returns[j]) begin
+        if (returns[j].at > slots[i].at && returns[j].addr == slots[i].addr) begin
+          back = 1'b1;
+          if (!returns[j].err)
+            tb_error($sformatf("%s: slot of ctx %0d chunk %0d taken at %0d, after the stop at %0d, came back at %0d without be_chunk_err",
+                               what, slots[i].ctx, slots[i].chunk, slots[i].at, r, returns[j].at));
+          break;
+        end
+      end
+      if (!back) tb_error($sformatf("%s: slot of ctx %0d chunk %0d taken at %0d never came back", what, slots[i].ctx,
+                                    slots[i].chunk, slots[i].at));
+      foreach (buf_reads[j])
+        if (buf_reads[j].at > slots[i].at && buf_reads[j].addr[31:12] == slots[i].addr[31:12])
+          tb_error($sformatf("%s: buffer read at %h at %0d, of a slot taken after the stop", what, buf_reads[j].addr,
+                             buf_reads[j].at));
+      foreach (buf_writes[j])
+        if (buf_writes[j].at > slots[i].at && buf_writes[j].addr[31:12] == slots[i].addr[31:12])
+          tb_error($sformatf("%s: buffer write at %h at %0d, of a slot taken after the stop", what, buf_writes[j].addr,
+                             buf_writes[j].at));
+    end
+
+    // Only returns formed before r may still come back clean
+    foreach (returns[i]) if (returns[i].at >= r && !returns[i].err) clean_after++;
+    if (clean_after > HELD_RETURNS)
+      tb_error($sformatf("%s: %0d chunks came back without be_chunk_err after the stop at %0d, at most %0d allowed", what,
+                         clean_after, r, HELD_RETURNS));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // dr43_stop_fetch_landing
+  // --------------------------------------------------------------------------
+  // An SQ read of eight Writes is the only transfer outstanding when CC.EN
+  // is cleared, or CC.SHN set to 10b, and its data lands at a swept distance
+  // from the stop: long after it, within a few cycles on either side, and
+  // early enough that some Writes reach the back end first. The back end keeps
+  // sending the slots of aborted commands. No descriptor may escape the
+  // abort, no slot taken after r may move data or come back clean, and the
+  // controller may report the drain only once the landed entries are freed.
+  localparam int unsigned LAND_DELAY   = 600;
+  localparam int unsigned LAND_ENTRIES = 8;
+  localparam int          LAND_SWEEP[10] = '{400, 24, 10, 4, 1, 0, -3, -8, -30, -90};
+
+  task automatic land_round(input int distance, input bit shutdown, input int unsigned rlast_after_ar,
+                            output longint unsigned measured);
+    int unsigned uids[$];
+    longint unsigned post_at;
+    longint unsigned cc_at;
+    longint unsigned r;
+    longint unsigned drained_at;
+    longint unsigned cqes_before;
+    longint unsigned start;
+    longint          target;
+    int unsigned late_slots;
+    int unsigned clean_after;
+    int unsigned reached;
+    bit [31:0] cc;
+    string kind;
+    string what;
+
+    kind = shutdown ? "shutdown" : "disable";
+    what = $sformatf("dr43 %s, data %0d cycles after r", kind, distance);
+    csh_tb_top.u_drv.make_pair(1, 64, 0);
+    sq_lo = csh_tb_top.u_ref.sqs[1].base;
+    sq_hi = sq_lo + 64 * 64;
+    csh_tb_top.u_host_mem.clear_delays();
+    csh_tb_top.u_host_mem.add_delay(sq_lo, sq_hi - 1, LAND_DELAY);
+    watch_start();
+
+    for (int n = 0; n < LAND_ENTRIES; n++) begin
+      int unsigned uid;
+      csh_tb_top.u_drv.submit_io(1, OPC_WRITE, 2, 64'h1_0000 + 64'(n) * 4, 3, 0, 0, uid);
+      uids.push_back(uid);
+    end
+    csh_tb_top.u_axil.read(BAR_CC, cc);
+    csh_tb_top.u_drv.ring(1);
+    start = cycle;
+    while (sq_ar_at == 0 && cycle - start < 20000) @(posedge csh_tb_top.clk);
+    if (sq_ar_at == 0) begin
+      tb_error($sformatf("%s: no read of SQ 1 within 20000 cycles", what));
+      return;
+    end
+
+    // The CC write is timed from the SQ read, so its data land the given
+    // distance after r
+    csh_tb_top.u_ref.allow_implicit_all();
+    cqes_before = csh_tb_top.u_ref.completions;
+    target = longint'(sq_ar_at) + longint'(rlast_after_ar) - longint'(STOP_DELAY) - 1 - longint'(distance);
+    post_at = (target > longint'(sq_ar_at)) ? longint'(target) : sq_ar_at + 1;
+    while (cycle < post_at) @(posedge csh_tb_top.clk);
+    if (shutdown) write_cc(cc | (32'h2 << 14), cc_at);
+    else write_cc(cc & ~32'h1, cc_at);
+    r = cc_at + STOP_DELAY;
+
+    if (shutdown) poll_csts(32'hC, 32'h8, 200000, what, drained_at);
+    else poll_csts(32'h1, 32'h0, 200000, what, drained_at);
+    quiet_from = drained_at;
+    while (sq_rlast_at == 0 && cycle - drained_at < 4000) @(posedge csh_tb_top.clk);
+    measured = sq_rlast_at - sq_ar_at;
+    if (sq_rlast_at == 0 || drained_at <= sq_rlast_at)
+      tb_error($sformatf("%s: drain reported at %0d, before the SQ data landed at %0d", what, drained_at,
+                         sq_rlast_at));
+    wait_cycles(2000);
+    quiet_from = 0;
+
+    check_stop_ports(r, what, late_slots, clean_after);
+    reached = 0;
+    foreach (uids[i]) if (csh_tb_top.u_ref.commands[uids[i]].be_seen) reached++;
+    tb_info($sformatf("%s: CC write at %0d, r %0d, SQ AR %0d, data at %0d (r %s %0d), abort seq %0d at %0d, %0d of %0d Writes at the back end, %0d slots after r, %0d clean returns after r, %0d CQ entries, drain read at %0d",
+                      what, cc_at, r, sq_ar_at, sq_rlast_at, sq_rlast_at >= r ? "+" : "-",
+                      sq_rlast_at >= r ? sq_rlast_at - r : r - sq_rlast_at, abort_all_seq, abort_all_at, reached,
+                      LAND_ENTRIES, late_slots, clean_after, csh_tb_top.u_ref.completions - cqes_before, drained_at));
+    if (sq_rlast_at >= r && reached != 0)
+      tb_error($sformatf("%s: %0d Writes fetched after the stop reached the back end", what, reached));
+    watch = 1'b0;
+
+    // Back to DISABLED, then enabled again
+    if (shutdown) begin
+      csh_tb_top.u_axil.read(BAR_CC, cc);
+      csh_tb_top.u_axil.write(BAR_CC, cc & ~32'h1);
+      poll_csts(32'h1, 32'h0, 200000, what, drained_at);
+    end
+    wait_cycles(500);
+    csh_tb_top.u_host_mem.clear_delays();
+    csh_tb_top.u_corner_tests.forget_queues();
+    csh_tb_top.u_drv.enable(16, 3'b000);
+  endtask
+
+  task automatic test_stop_fetch_landing();
+    longint unsigned measured;
+    int unsigned rlast_after_ar;
+
+    bring_up(16);
+    csh_tb_top.u_be.latency = 20;
+    csh_tb_top.u_be.shuffle = 1'b0;
+    csh_tb_top.u_be.slots_after_abort = 1'b1;
+
+    // The first round lands long after the stop and measures the read
+    rlast_after_ar = LAND_DELAY;
+    for (int i = 0; i < $size(LAND_SWEEP); i++) begin
+      land_round(LAND_SWEEP[i], 1'b0, rlast_after_ar, measured);
+      if (i == 0) rlast_after_ar = measured;
+    end
+    land_round(4, 1'b1, rlast_after_ar, measured);
+    land_round(-8, 1'b1, rlast_after_ar, measured);
+    csh_tb_top.u_be.slots_after_abort = 1'b0;
+
+    // The controller still works
+    csh_tb_top.u_drv.make_pair(1, 64, 0);
+    for (int n = 0; n < 8; n++) begin
+      int unsigned uid;
+      csh_tb_top.u_drv.submit_io(1, (n % 2) ? OPC_READ : OPC_WRITE, 2, 64'h2_0000 + 64'(n) * 4, 3, 0, 0, uid);
+    end
+    csh_tb_top.u_drv.ring(1);
+    end_test(1'b1);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // dr45_stop_held_returns
+  // --------------------------------------------------------------------------
+  // The back end holds be_chunk_ready low while Reads finish, so returns
+  // formed before the stop wait in the block. CC.EN is cleared and the back
+  // end takes returns again 40 cycles after r. At most four returns may come
+  // back clean after r, each with its data moved in full, and every later
+  // return carries be_chunk_err.
+  task automatic test_stop_held_returns();
+    longint unsigned cc_at;
+    longint unsigned r;
+    longint unsigned drained_at;
+    longint unsigned first_flagged;
+    int unsigned late_slots;
+    int unsigned clean_after;
+    int unsigned flagged_after;
+    bit [31:0] cc;
+    string what;
+
+    what = "dr45_stop_held_returns";
+    bring_up(16);
+    csh_tb_top.u_drv.make_pair(1, 64, 0);
+    csh_tb_top.u_be.latency = 10;
+    csh_tb_top.u_be.shuffle = 1'b0;
+    csh_tb_top.u_be.chunk_gap_pct = 100;
+    sq_lo = 0;
+    sq_hi = 0;
+    watch_start();
+
+    for (int n = 0; n < 12; n++) begin
+      int unsigned uid;
+      csh_tb_top.u_drv.submit_io(1, OPC_READ, 2, 64'h100 + 64'(n) * 8, 3, 0, 0, uid);
+    end
+    csh_tb_top.u_drv.ring(1);
+    wait_cycles(4000);
+    if (!csh_tb_top.be_chunk_valid) tb_error($sformatf("%s: no chunk return waits at the port", what));
+
+    csh_tb_top.u_ref.allow_implicit_all();
+    csh_tb_top.u_axil.read(BAR_CC, cc);
+    write_cc(cc & ~32'h1, cc_at);
+    r = cc_at + STOP_DELAY;
+    while (cycle < r + 40) @(posedge csh_tb_top.clk);
+    csh_tb_top.u_be.chunk_gap_pct = 0;
+    poll_csts(32'h1, 32'h0, 200000, what, drained_at);
+    quiet_from = drained_at;
+    wait_cycles(2000);
+    quiet_from = 0;
+
+    check_stop_ports(r, what, late_slots, clean_after);
+    flagged_after = 0;
+    first_flagged = 0;
+    foreach (returns[i]) begin
+      if (returns[i].at < r) continue;
+      if (returns[i].err) begin
+        flagged_after++;
+        if (first_flagged == 0) first_flagged = returns[i].at;
+      end else if (first_flagged != 0) begin
+        tb_error($sformatf("%s: clean return of ctx %0d chunk %0d at %0d follows a flagged one at %0d", what,
+                           returns[i].ctx, returns[i].chunk, returns[i].at, first_flagged));
+      end
+    end
+    if (clean_after == 0 || flagged_after == 0)
+      tb_error($sformatf("%s: %0d clean and %0d flagged returns after r, the case is not reached", what, clean_after,
+                         flagged_after));
+    tb_info($sformatf("%s: CC write at %0d, r %0d, %0d clean returns after r, %0d flagged from %0d, %0d slots after r, drain read at %0d",
+                      what, cc_at, r, clean_after, flagged_after, first_flagged, late_slots, drained_at));
+    watch = 1'b0;
+    wait_cycles(500);
+    csh_tb_top.u_corner_tests.forget_queues();
+    csh_tb_top.u_drv.enable(16, 3'b000);
+    end_test(1'b1);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // dr46_status_not_recorded
+  // --------------------------------------------------------------------------
+  // A done status and a firmware completion status are not recorded errors.
+  // First the back end sends be_done with 0281h for an 8 KiB Read as soon as
+  // it presents slot 1, while slow buffer reads leave most bursts of chunk 1
+  // to start later. Then firmware writes its completion with Invalid Field
+  // while its Identify DMA still has buffer reads to start. In both cases the
+  // data must move in full and come back clean, and the CQ entry carries the
+  // status.
+  localparam int unsigned DONE_SLBA = 64'h3000;
+
+  task automatic done_status_case();
+    int unsigned uid;
+    int unsigned ctx;
+    int unsigned cid;
+    longint unsigned done_at;
+    bit [31:0] slot1;
+    int unsigned later;
+    string what;
+
+    what = "dr46 done status 0281h";
+    csh_tb_top.u_be.latency = 10;
+    csh_tb_top.u_be.shuffle = 1'b0;
+    csh_tb_top.u_be.early_done_pct = 100;
+    csh_tb_top.u_buf_mem.ready_gap_pct = 90;
+    watch_start();
+    csh_tb_top.u_drv.submit_io(1, OPC_READ, 2, DONE_SLBA, 1, 0, 0, uid);
+    cid = csh_tb_top.u_drv.results[uid].cid;
+    csh_tb_top.u_be.inject_status[csh_tb_top.u_be.command_key(1, cid)] = ST_UNRECOVERED;
+    csh_tb_top.u_ref.expect_status(uid, ST_UNRECOVERED);
+    csh_tb_top.u_drv.ring(1);
+    wait_status(uid, 100000, ST_UNRECOVERED, what);
+    watch = 1'b0;
+
+    ctx = csh_tb_top.u_ref.commands[uid].be_ctx;
+    done_at = 0;
+    foreach (dones[i]) if (dones[i].ctx == ctx) done_at = dones[i].at;
+    slot1 = 0;
+    foreach (slots[i]) if (slots[i].ctx == ctx && slots[i].chunk == 1) slot1 = slots[i].addr;
+    later = 0;
+    foreach (buf_reads[i])
+      if (slot1 != 0 && buf_reads[i].addr[31:12] == slot1[31:12] && buf_reads[i].at >= done_at + BURST_WINDOW) later++;
+    foreach (returns[i])
+      if (returns[i].ctx == ctx && returns[i].err)
+        tb_error($sformatf("%s: chunk %0d came back with be_chunk_err at %0d", what, returns[i].chunk, returns[i].at));
+    if (done_at == 0 || later == 0)
+      tb_error($sformatf("%s: done at %0d and no buffer read of chunk 1 from %0d cycles later, the case is not reached",
+                         what, done_at, BURST_WINDOW));
+    tb_info($sformatf("%s: done at %0d, %0d buffer reads of chunk 1 started %0d or more cycles later", what, done_at,
+                      later, BURST_WINDOW));
+    csh_tb_top.u_be.early_done_pct = 0;
+  endtask
+
+  task automatic fw_status_case();
+    int unsigned uid;
+    bit [63:0] prp1;
+    bit [63:0] prp2;
+    bit [31:0] sqe_words[16];
+    bit [31:0] value;
+    bit [31:0] buffer;
+    bit [31:0] ret;
+    sqe_t sqe;
+    int unsigned ctx;
+    int unsigned cid;
+    int unsigned later;
+    int unsigned bad;
+    longint unsigned cpl_at;
+    longint unsigned start;
+    bit ok;
+    string what;
+
+    what = "dr46 firmware status before its DMA ends";
+    csh_tb_top.u_fw.stop();
+    csh_tb_top.u_buf_mem.ready_gap_pct = 95;
+    csh_tb_top.u_drv.build_prps(csh_tb_top.u_ref.next_uid, 4096, 0, 0, prp1, prp2);
+    cid = csh_tb_top.u_drv.take_cid(0);
+    sqe = csh_tb_top.u_drv.admin_sqe(ADM_IDENTIFY, 16'(cid));
+    sqe[6] = prp1[31:0];
+    sqe[7] = prp1[63:32];
+    sqe[8] = prp2[31:0];
+    sqe[9] = prp2[63:32];
+    sqe[10] = 1;
+    csh_tb_top.u_drv.submit_sqe(0, sqe, uid);
+    csh_tb_top.u_ref.expect_identify(uid, 1, prp1, prp2);
+    csh_tb_top.u_drv.ring(0);
+
+    // Firmware takes the entry by hand
+    start = cycle;
+    do csh_tb_top.u_apb.read(CSH_APB_MBOX_COUNT, value);
+    while (value[CSH_APB_MBOX_COUNT_LSB+:CSH_APB_MBOX_COUNT_W] == 0 && cycle - start < 20000);
+    csh_tb_top.u_apb.read(CSH_APB_MBOX_INFO, value);
+    ctx = value[CSH_APB_MBOX_CTX_LSB+:CSH_APB_MBOX_CTX_W];
+    for (int i = 0; i < 16; i++) csh_tb_top.u_apb.read(CSH_APB_MBOX_SQE + 12'(4 * i), sqe_words[i]);
+    csh_tb_top.u_apb.write(CSH_APB_MBOX_POP, 32'h1 << CSH_APB_MBOX_POP_LSB);
+    csh_tb_top.u_ref.observe_mailbox(0, sqe_words);
+    buffer = BUF_FW_BASE + 32'(ctx) * PAGE_BYTES;
+    for (int unsigned i = 0; i < PAGE_BYTES; i++)
+      csh_tb_top.u_buf_mem.write_byte(buffer + i, identify_byte(1, 0, i));
+
+    // DMA request, then the completion at once
+    watch_start();
+    csh_tb_top.u_apb.write(CSH_APB_FWDMA_CTX, ctx);
+    csh_tb_top.u_apb.write(CSH_APB_FWDMA_TOTAL, PAGE_BYTES);
+    csh_tb_top.u_apb.write(CSH_APB_FWDMA_CHUNK, 0);
+    csh_tb_top.u_apb.write(CSH_APB_FWDMA_BYTES, PAGE_BYTES);
+    csh_tb_top.u_apb.write(CSH_APB_FWDMA_BUFADDR, buffer);
+    csh_tb_top.u_apb.write(CSH_APB_FWDMA_DIR, {31'h0, CSH_APB_DMA_DIR_TO_HOST});
+    csh_tb_top.u_apb.write(CSH_APB_FWDMA_CTRL, 32'h1 << CSH_APB_FWDMA_GO_LSB);
+    csh_tb_top.u_ref.observe_fw_completion(0, cid, ST_INVALID_FIELD, 32'h0);
+    csh_tb_top.u_apb.write(CSH_APB_FWCPL_CTX, ctx);
+    csh_tb_top.u_apb.write(CSH_APB_FWCPL_STATUS, {17'h0, ST_INVALID_FIELD});
+    csh_tb_top.u_apb.write(CSH_APB_FWCPL_DW0, 32'h0);
+    csh_tb_top.u_apb.write(CSH_APB_FWCPL_DW1, 32'h0);
+    csh_tb_top.u_apb.write(CSH_APB_FWCPL_NDMA, 1);
+    csh_tb_top.u_apb.write(CSH_APB_FWCPL_CTRL, 32'h1 << CSH_APB_FWCPL_GO_LSB);
+    cpl_at = cycle;
+
+    // The request returns once, with the bytes moved
+    start = cycle;
+    do csh_tb_top.u_apb.read(CSH_APB_FWDMA_RET_COUNT, value);
+    while (value[CSH_APB_FWDMA_RET_COUNT_LSB+:CSH_APB_FWDMA_RET_COUNT_W] == 0 && cycle - start < 20000);
+    csh_tb_top.u_apb.read(CSH_APB_FWDMA_RET, ret);
+    csh_tb_top.u_apb.write(CSH_APB_FWDMA_RET_POP, 32'h1 << CSH_APB_FWDMA_RET_POP_LSB);
+    if (ret[CSH_APB_FWDMA_RET_CTX_LSB+:CSH_APB_FWDMA_RET_CTX_W] != ctx ||
+        ret[CSH_APB_FWDMA_RET_STATUS_LSB+:CSH_APB_FWDMA_RET_STATUS_W] != 0)
+      tb_error($sformatf("%s: DMA return %h, expected ctx %0d with status 0", what, ret, ctx));
+    csh_tb_top.u_drv.wait_done(uid, 100000, ok);
+    if (ok) expect_status(uid, ST_INVALID_FIELD, what);
+    watch = 1'b0;
+
+    later = 0;
+    foreach (buf_reads[i]) if (buf_reads[i].addr[31:12] == buffer[31:12] && buf_reads[i].at >= cpl_at + BURST_WINDOW) later++;
+    if (later == 0)
+      tb_error($sformatf("%s: no buffer read of the DMA from %0d cycles after the completion at %0d, the case is not reached",
+                         what, BURST_WINDOW, cpl_at));
+    bad = 0;
+    for (int unsigned i = 0; i < PAGE_BYTES; i++)
+      if (csh_tb_top.u_host_mem.read_byte(prp1 + i) != identify_byte(1, 0, i)) bad++;
+    if (bad != 0) tb_error($sformatf("%s: %0d bytes of the Identify data missing in host memory", what, bad));
+    tb_info($sformatf("%s: completion written at %0d, %0d buffer reads of the DMA started %0d or more cycles later",
+                      what, cpl_at, later, BURST_WINDOW));
+
+    csh_tb_top.u_buf_mem.ready_gap_pct = 0;
+    csh_tb_top.u_fw.halted = 1'b0;
+    fork
+      csh_tb_top.u_fw.run();
+    join_none
+  endtask
+
+  task automatic test_status_not_recorded();
+    bring_up(16);
+    csh_tb_top.u_drv.make_pair(1, 64, 0);
+    sq_lo = 0;
+    sq_hi = 0;
+    done_status_case();
+    fw_status_case();
+    end_test(1'b1);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Test selection
+  // --------------------------------------------------------------------------
+  function automatic bit owns(input string name);
+    case (name)
+      "dr43_stop_fetch_landing":  return 1'b1;
+      "dr45_stop_held_returns":   return 1'b1;
+      "dr46_status_not_recorded": return 1'b1;
+      default:                    return 1'b0;
+    endcase
+  endfunction
+
+  task automatic run_test(input string name);
+    case (name)
+      "dr43_stop_fetch_landing":  test_stop_fetch_landing();
+      "dr45_stop_held_returns":   test_stop_held_returns();
+      "dr46_status_not_recorded": test_status_not_recorded();
+      default:                    tb_error($sformatf("stop test %s has no body", name));
+    endcase
+  endtask
+
+  initial begin
+    string name;
+    if ($value$plusargs("TEST=%s", name) && owns(name)) begin
+      void'($value$plusargs("SEED=%d", seed));
+      void'($urandom(seed));
+      run_test(name);
+    end
+  end
+
+endmodule
