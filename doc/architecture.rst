@@ -523,19 +523,63 @@ queues of such Writes with the slots in order and shuffled.
 ------------------------
 
 ``csh_cmd`` keeps one flag per context in flops and drives them on
-``cmd_ctx_err`` (NUM_CTX bits). Every row write of tracker stage S2 also
-writes the flag of its context with whether the new row holds an error or
-abort status. The flag therefore rises at the end of cycle r, the cycle in
-which the first error or abort of the command is written, stays set while the
-row keeps the error, and falls when an allocation writes a fresh row without
-a check failure. A context is allocated again only after all of its chunks
-have returned, so no chunk ever sees the flag of an earlier command.
+``cmd_ctx_err`` (NUM_CTX bits). The flag follows the error field of the
+context row, which holds the first recorded error of the command. The kinds
+that are recorded are listed in the following table.
 
-A disable or an abrupt shutdown marks every command in flight at once, so
-while ``regs_ctrl_stop`` is high every flag is set, from the cycle after the
-stop begins. A chunk may then be dropped before its command reaches any
-checkpoint, so during a stop the tracker also marks the operation that reaches
-the completion point, and the last chunk comes back with ``be_chunk_err``.
+======  ==================================  ==============================================
+Status  Recorded error                      Written by
+======  ==================================  ==============================================
+Check   Check failure                       Allocation of an entry that failed a check
+0004h   Data Transfer Error                 Chunk return with that status
+0006h   Internal Error                      Chunk return with that status
+4013h   PRP Offset Invalid                  Chunk return with that status
+0281h   Unrecovered Read Error              Slot with ``be_slot_err``
+0007h   Command Abort Requested             Checkpoint that matches an armed abort slot
+0008h   Command Aborted due to SQ Deletion  Checkpoint of a command of a deleting SQ, or any
+                                            checkpoint during a stop
+======  ==================================  ==============================================
+
+The checks are those of section 5.3 of the interface specification. A chunk
+that fails in ``csh_prp`` carries its status through ``csh_dma`` to the
+tracker, and the checkpoints include the allocation. The status of
+``be_done`` or FWCPL_STATUS is kept in a field of its own and never sets the
+flag, so the chunks of a command still move after a done or a firmware
+completion with an error status. Every row write of tracker
+stage S2 also writes the flag of its context with whether the new error field
+is nonzero. The flag therefore rises at the end of cycle r, the cycle in which
+the first error of the command is written, and stays set while the row keeps
+it. An allocation writes a fresh row whose error field is the status that the
+parser gave the entry, so the flag falls for an entry that passed its checks
+and was not marked, and stays set for one that failed or was marked. Such an
+entry reaches its completion point at once and never gets a chunk. A context
+is allocated again only after all of its chunks have returned, so no chunk
+ever sees the flag of an earlier command.
+
+A disable or an abrupt shutdown marks every command in flight at once.
+``regs_ctrl_stop`` is a flop of ``csh_regs_ctrl`` that is high from the cycle
+after the controller enters its drain or abrupt shutdown state until the drain
+has ended, and its first high cycle is cycle r of the stop. In every cycle in
+which it is high, every flag flop is written with 1, and this write takes
+priority over the row write of that cycle. An allocation during the stop
+therefore leaves its flag set, and ``cmd_ctx_err`` is all ones from r + 1
+until the first allocation after the stop. While the stop lasts, the tracker
+marks every operation other than an allocation, including the one that
+reaches the completion point. A chunk may have been dropped before its command
+reached any checkpoint, and the last chunk must still come back with
+``be_chunk_err``.
+
+The parser samples ``regs_ctrl_stop`` when it takes an entry from the staging
+ring. An entry taken from cycle r on is marked there, with 0008h unless it
+failed a check or matches a slot, so it goes neither to ``be_cmd`` nor to the
+mailbox, and it is freed without a CQ entry
+once its allocation has completed it. An entry taken before r is dispatched
+normally. Its fetch sequence number lies below ``be_abort_seq`` of the abort of
+kind 2, because ``csh_fw`` takes that number from the staging ring when the
+DISABLE or SHN_ABRUPT event leaves ``csh_regs``, in cycle r or later, and an
+entry is numbered at least two cycles before the parser takes it. The back end
+therefore applies the abort to every command that reaches it after the stop
+has begun.
 
 The vector leaves ``csh_cmd`` straight from the flops. Each reader selects the
 bit of a context it holds with a 256-to-1 multiplexer and registers the result
@@ -570,7 +614,8 @@ following table.
 =========  ==============================================================
 Cycle      Event
 =========  ==============================================================
-r          Tracker S2 writes the row with the error and sets the flag flop
+r          Tracker S2 writes the row with the error and sets the flag flop,
+           or ``regs_ctrl_stop`` is first high and sets every flag flop
 r + 1      ``cmd_ctx_err`` bit set, sampled by every reader
 r + 2      Registered flags set, so no AR register load, no list fill in
            S5, and the list request register withdraws
@@ -619,8 +664,8 @@ of its segment, which are the empty beats of skipped buffer bursts, but
 presents no W beat, so the W beats on the port always match an issued AW. A
 skipped buffer burst enters the buffer read tracker as an empty burst of its
 length. W data waits for the buffer read in any case, so holding the AW until
-the buffer burst has been taken costs no throughput (``perf_seq_read`` moves
-31.7 bytes per cycle on host W).
+the buffer burst has been taken costs no throughput (``perf_seq_read`` in
+``make test`` moves 31.7 bytes per cycle on host W).
 
 A chunk entry of ``csh_dma_wr`` is done when its last host burst has left the
 gate, the realigner has walked its last segment and no issued host burst of
@@ -636,12 +681,23 @@ like any other return. The command therefore completes exactly once, after its
 last chunk is back. ``be_chunk_err`` is formed only in tracker S2 of a return,
 from the row after that write, and reaches ``be_chunk`` through the output
 buffer and the ``csh_be`` skid, so cycle r always lies before the first
-``be_chunk_valid`` with ``be_chunk_err`` of the command. The flags add 256 flops
-in ``csh_cmd`` and about 20 in the readers, and the host burst gate adds about
-450 to ``csh_dma_wr``. Each registered flag has its own 256-to-1 selector, about
-22 in all (4 in ``csh_prp`` and 9 in each mover), or about 5,600 two-input
-cells, and each bit of ``cmd_ctx_err`` drives about 20 selector inputs in two
-units.
+``be_chunk_valid`` with ``be_chunk_err`` of the command.
+
+A return formed in S2 before r keeps its payload while it waits, because a
+presented transfer is never changed. The output buffer holds two returns and
+the skid two more, so at most four returns formed before r reach ``be_chunk``
+after r without ``be_chunk_err``, whatever ``be_chunk_ready`` does. Each of
+them had moved its chunk completely, because a chunk is returned only after
+its last burst has ended. Every return formed from r on carries
+``be_chunk_err``.
+
+The flags add 256 flops in ``csh_cmd`` and 18 in the readers (2 in
+``csh_prp`` and one per chunk entry in each mover), and the host burst gate
+adds about 450 to ``csh_dma_wr``. The readers have 22 selectors of 256 to 1:
+two per flag in ``csh_prp``, one per chunk entry in each mover and one for the
+chunk taken by each mover. Each selector is 255 two-input multiplexers, so
+they come to about 5,600 multiplexer cells, and each bit of ``cmd_ctx_err``
+drives 22 selector inputs in ``csh_prp`` and ``csh_dma``.
 
 5 Unit interfaces
 =================
