@@ -84,6 +84,14 @@ is stated here only, and later sections refer to it by name.
    * - Firmware DMA requests
      - 16
      - Issued and not yet popped from the return FIFO
+   * - Stop delay
+     - 3 cycles
+     - From the BAR0 write that starts a disable or an abrupt shutdown to
+       cycle r of the stop
+   * - Returns held at a stop
+     - 4
+     - Chunk returns without ``be_chunk_err`` that can still reach
+       ``be_chunk`` after cycle r of a stop
    * - Abort slots
      - 4
      - Concurrent aborts by SQID and CID
@@ -1933,17 +1941,40 @@ When CC.EN is cleared while the controller is not DISABLED, the disable
 sequence starts. Fetching stops, an abort of kind 2 goes to the back end,
 DISABLING is raised, and all commands in flight are marked aborted. The marking
 takes effect for every command in one cycle, the cycle after the sequence
-starts, and that cycle is the cycle r of section 5.6 for each of them. Every
-chunk returned after it carries ``be_chunk_err``, including the last chunk of a
-command. Each command runs to its completion point and is freed without a CQ
-entry or message. CQ entries and messages already queued are still written.
-Firmware must complete the commands it holds. When all contexts are free and no
-host or buffer transfer is outstanding, all queues become invalid, CSTS.RDY and
-CSTS.CFS are cleared, CSTS.SHST is cleared unless a shutdown was reported
-(section 10.4), and DISABLED is raised. After a read of CSTS returns RDY = 0,
-the block issues no host access until it is enabled again. This idle condition,
-and those of the shutdowns below, must hold for 4 consecutive cycles before
-they take effect.
+starts, and that cycle is the cycle r of section 5.6 for each of them. While
+the controller is READY, shutting down or failed, r is the stop delay
+(section 1) after the later of the AW and W handshakes of the BAR0 write that
+clears CC.EN.
+
+From r until the disable ends, every command is marked at each checkpoint it
+passes, also at the one where it reaches its completion point. An entry that
+the command checks take in that time is marked there. It is passed neither to
+the back end nor to the mailbox, and it is freed without a CQ entry. Every
+command that reaches the back end during the disable was taken by the command
+checks before r, so its sequence number lies below ``be_abort_seq`` of the
+abort of kind 2. A slot taken at r or later moves no data.
+
+Every chunk return formed from r on carries ``be_chunk_err``, including the
+last chunk of a command. A return formed before r keeps the
+``be_chunk_err`` it was formed with while it waits to be taken, so as many as
+the returns held at a stop (section 1) can reach ``be_chunk`` after r without
+it. Each of them has moved its chunk completely.
+
+Each command runs to its completion point and is freed without a CQ entry or
+message. CQ entries and messages already queued are still written. Firmware
+must complete the commands it holds. A DMA request of such a command that
+returns from r on reports Command Aborted due to SQ Deletion (0008h), unless an
+error was recorded earlier. The disable ends when no SQ read is queued or
+outstanding, the staging ring holds no fetched entry, all contexts are free
+and no host or buffer transfer is outstanding. A fetched entry takes its
+context in the cycle in which the command checks take it from the staging
+ring, so an entry is counted in every cycle between the landing of its SQ read
+and its completion. All queues then become invalid, CSTS.RDY and CSTS.CFS are
+cleared, CSTS.SHST is cleared unless a shutdown was reported (section 10.4),
+and DISABLED is raised. After a read of CSTS returns RDY = 0, the block issues
+no host access until it is enabled again. This idle condition, and those of
+the shutdowns below, must hold for 4 consecutive cycles before they take
+effect.
 
 A disable that has started always finishes. If CC.EN is set again before
 then, the enable sequence starts after the disable has ended.
@@ -1954,7 +1985,8 @@ then, the enable sequence starts after the disable has ended.
 A shutdown starts when the controller is READY and CC.SHN is not 00b. For SHN =
 01b CSTS.SHST becomes 01b, fetching stops, SHN_NORMAL is raised, and the
 commands in flight complete with CQ entries and messages. The host must keep
-consuming its CQs. When no context is held by the hardware path, no host or
+consuming its CQs. When no SQ read is queued or outstanding, the staging ring
+holds no fetched entry, no context is held by the hardware path, no host or
 buffer transfer is outstanding, and firmware has written SHN_ACK, CSTS.SHST
 becomes 10b. An acknowledge written earlier is remembered. CSTS.RDY stays 1.
 
@@ -1962,7 +1994,9 @@ becomes 10b. An acknowledge written earlier is remembered. CSTS.RDY stays 1.
 --------------------
 
 For SHN = 10b or 11b CSTS.SHST becomes 01b, SHN_ABRUPT is raised, and the
-commands in flight are aborted and drained as for a disable, without CQ entries.
+commands in flight are aborted and drained as for a disable, without CQ
+entries. Cycle r is the stop delay after the BAR0 write that sets CC.SHN,
+and the rules of section 10.2 from r on apply until the drain has ended.
 CSTS.RDY stays 1 while CC.EN is 1, and the queues stay valid. CSTS.SHST becomes
 10b once the drain has ended and firmware has written SHN_ACK.
 
@@ -2013,14 +2047,19 @@ Only a command fetched before the Abort command can match, so a later command
 that reuses the CID is never hit. The back end applies the same rule to
 ``be_abort``. For kinds 1 and 2, ``be_abort_seq`` is the next number to be
 assigned, so all commands already numbered are older and no later one is hit.
-For kind 1 it is taken in the cycle the SQ's deleting state is set.
+For kind 1 it is taken in the cycle the SQ's deleting state is set, and for
+kind 2 in cycle r of the stop or, while other controller events are being
+sent, a few cycles later.
 
 A matching command is marked aborted at any checkpoint it passes before its
 completion point (allocation, dispatch, slot arrival, chunk return and done).
-A disable or an abrupt shutdown marks every command at once (section 10.2).
-A marked command moves no more data and completes with Command Abort Requested
-(0007h), or with an error recorded earlier. A command whose checks failed
-completes with its own status.
+A disable or an abrupt shutdown marks every command at once, and at every
+checkpoint until it ends (section 10.2). A marked command moves no more data.
+A command marked by a slot completes with Command Abort Requested (0007h), or
+with an error recorded earlier. A command marked by a deletion or a stop, and
+by no slot, records Command Aborted due to SQ Deletion (0008h) unless an error
+was recorded earlier. It gets no CQ entry, and firmware sees that status in
+FWDMA_RET. A command whose checks failed completes with its own status.
 
 The slot state is set at the completion point of the matching command, from
 the status of its CQ entry. The slot moves to ABORTED when that status is
