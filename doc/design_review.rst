@@ -664,3 +664,108 @@ architecture and the interface specification.
      - Architecture section 4.2 gives the selector count. The selectors
        and the flag buffering are in the synthesis figures of this revision.
      - ``make synth`` (flip-flop and area figures of doc/synthesis.rst).
+
+Rows DR-43 to DR-46 come from a review of the stop and the recorded-error
+flags (architecture, section 4.2, and interface, sections 10.2 to 10.7) by a
+reviewer who had only the architecture and the interface specification. None
+of them needed an RTL change. Each was checked against the RTL by a top-level
+test written from the corrected specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 32 10 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-43
+     - An SQ read of eight Writes is outstanding when CC.EN is cleared. The
+       entries land after the stop has begun and are numbered from
+       ``be_abort_seq`` on, so the abort of kind 2 misses them. Allocated,
+       checked and dispatched like other entries, they would reach the back
+       end, a slot of one of them would be dropped by its set flag, and the
+       slot would come back without ``be_chunk_err`` although no host data
+       reached it.
+     - High, data corruption (in the plan as written)
+     - None needed in the RTL. The parser samples ``regs_ctrl_stop`` when it
+       takes an entry and marks an entry taken from r on with 0008h, so it
+       is neither dispatched nor put in the mailbox and completes at its
+       allocation. An entry taken before r is numbered below
+       ``be_abort_seq``, and while the stop lasts the tracker marks every
+       operation but an allocation. Architecture section 4.2 and interface
+       sections 10.2 and 10.7 now say so.
+     - Top-level test ``dr43_stop_fetch_landing`` (the SQ data landing from
+       long after r to 90 cycles before it over ten disables and two abrupt
+       shutdowns, the back end sending the slots of aborted commands, every
+       descriptor after r required to be hit by the abort and every slot
+       taken from r on to move nothing and come back flagged), which fails
+       when the parser ignores the stop. Unit tests ``cmd_abort`` and
+       ``cmd_small`` (stop phases, no dispatch of an entry taken during a
+       stop). csh_cmd_chk assertion ``a_no_dispatch_in_stop``.
+   * - DR-44
+     - A disable starts while an SQ read is the only transfer outstanding.
+       Had the idle condition held from the landing of the read until the
+       parser took the first entry, the 4 idle cycles could pass in that gap.
+       The stop would end, and the entries would be dispatched and run after
+       DISABLED, or after SHST reads 10b in an abrupt shutdown.
+     - Medium, host access after the drain (in the plan as written)
+     - None needed in the RTL. ``fetch_idle`` is false while a pick, row
+       read or SQ read is in progress, while a staging slot is reserved or
+       filled and while the ring offers an entry to the parser, and the parser
+       takes a context in the cycle in which it takes the entry, so
+       ``cmd_idle`` is false from the next cycle. Interface sections 10.2 and
+       10.3 now name the SQ reads and the staging ring in the idle condition.
+     - csh_fetch_chk assertion ``a_idle_no_entry`` (``fetch_idle`` only with
+       no entry between its issue and the parser, counted by the checker),
+       which fails in unit tests ``fetch_basic`` and ``fetch_multi`` when the
+       staging ring is left out of ``fetch_idle``. Top-level test
+       ``dr43_stop_fetch_landing`` (no host access after CSTS reads RDY 0 or
+       SHST 10b, the drain reported only after the SQ data landed, no
+       descriptor escaping the abort), which does not detect that change in
+       its timing.
+   * - DR-45
+     - The back end holds ``be_chunk_ready`` low. The last chunk of a command
+       is returned in tracker S2 at r - 1 with ``be_chunk_err`` clear and
+       waits in the output buffer and the ``csh_be`` skid. CC.EN is cleared,
+       and the chunk is taken at r + 20 still clear, although the
+       specification said that every chunk returned after r carries
+       ``be_chunk_err``. The specification did not tie r of a stop to a port
+       event either.
+     - Medium, specification mismatch
+     - None needed in the RTL, because a presented transfer is never changed
+       and each such return has moved its chunk completely. Interface section
+       10.2 now states the rule for returns formed from r on, bounds the
+       clean returns after r by the returns held at a stop (four), and places
+       r of a stop 3 cycles after the BAR0 write that starts it. Architecture
+       section 4.2 gives the output buffer and skid depths behind the bound.
+     - Top-level test ``dr45_stop_held_returns`` (``be_chunk_ready`` held low
+       under Reads until 40 cycles past r, at least one clean and one flagged
+       return after r required, at most four clean ones and no clean one
+       after a flagged one, each clean Read return checked by the reference
+       model for all its bytes). The bound is also checked in
+       ``dr43_stop_fetch_landing``, which takes r as 3 cycles after the write.
+   * - DR-46
+     - An 8 KiB Read gets ``be_done`` with 0281h while slot 1 is presented.
+       If the flag followed every nonzero status of the row, chunk 1 would be
+       skipped and the host would never get it, although interface section
+       5.6 does not count a done status as a recorded error. A nonzero
+       FWCPL_STATUS written while the command's firmware DMA is in flight
+       would drop the DMA the same way. The plan also left the flag of an
+       allocation marked by an abort slot undefined. The first two cases
+       repeat DR-41.
+     - Medium, specification mismatch (in the plan as written)
+     - None needed in the RTL. The flag follows the error field of the row,
+       which only the kinds listed in architecture section 4.2 write. The
+       done status and FWCPL_STATUS have a field of their own. An allocation
+       marked at the parser, by a slot, a deletion or a stop, writes its mark
+       into the error field, keeps the flag set and completes at once.
+     - Top-level test ``dr46_status_not_recorded`` (the done status taken
+       before buffer reads of chunk 1 start, FWCPL_STATUS written before
+       buffer reads of the Identify DMA start, all data required at the host
+       with no flagged return, a DMA status of 0 and the two statuses in the
+       CQ entries). csh_cmd_chk assertion ``a_err_flag_follows_row``, which
+       covers allocations too. Unit test ``cmd_abort``, whose reference
+       expects no dispatch of an entry matched by a slot. No top-level test
+       arms a slot for an entry that is still in the staging ring.
