@@ -477,6 +477,29 @@ module csh_review_tests;
   longint unsigned dr33_first_ar_at[DR33_CHUNKS];
   longint unsigned dr33_last_ar_at[DR33_CHUNKS];
 
+  // Stop cases. A disable or an abrupt shutdown marks every command in the
+  // cycle after its sequence starts, and the CC write takes effect before its
+  // B response. No burst of the command may therefore start 9 or more cycles
+  // after the first cycle of that response.
+  localparam int unsigned DR33_STOP_WINDOW = 9;
+  localparam int unsigned DR33_LIST_DELAY  = 400;
+  localparam int unsigned DR33_STOP_LIMIT  = 40000;
+  localparam int unsigned DR33_ABORT_LIMIT = 2000;
+
+  bit              dr33_stop_armed;
+  bit              dr33_stop_taken;
+  longint unsigned dr33_stop_b_at;
+  longint unsigned dr33_abort_at;
+  bit [1:0]        dr33_abort_kind;
+  bit [15:0]       dr33_abort_seq;
+  int unsigned     dr33_late_starts;
+  longint unsigned dr33_late_at;
+  longint unsigned dr33_late_addr;
+  bit              dr33_late_buffer;
+  int unsigned     dr33_stop_writes;
+  bit              dr33_host_ar_held;
+  bit              dr33_buf_ar_held;
+
   function automatic int dr33_slot_chunk(bit [31:0] addr);
     for (int k = 0; k < DR33_CHUNKS; k++)
       if (dr33_slot_at[k] != 0 && dr33_slot_addr[k][31:12] == addr[31:12]) return k;
@@ -491,6 +514,16 @@ module csh_review_tests;
   function automatic void dr33_note_ar(int k);
     if (dr33_first_ar_at[k] == 0) dr33_first_ar_at[k] = cycle;
     dr33_last_ar_at[k] = cycle;
+  endfunction
+
+  function automatic void dr33_note_start(bit buffer_port, longint unsigned addr);
+    if (dr33_stop_b_at == 0 || cycle < dr33_stop_b_at + DR33_STOP_WINDOW) return;
+    if (dr33_late_starts == 0) begin
+      dr33_late_at = cycle;
+      dr33_late_addr = addr;
+      dr33_late_buffer = buffer_port;
+    end
+    dr33_late_starts++;
   endfunction
 
   function automatic int unsigned dr33_unmarked(bit [31:0] addr);
@@ -565,6 +598,32 @@ module csh_review_tests;
         k = dr33_page_chunk(csh_tb_top.m_axi_host_awaddr);
         if (k >= 0) dr33_host_aw[k]++;
       end
+
+      // Stop write and the abort that follows it
+      if (dr33_stop_armed && csh_tb_top.s_axil_awvalid && csh_tb_top.s_axil_awready &&
+          csh_tb_top.s_axil_awaddr[13:2] == BAR_CC[13:2])
+        dr33_stop_taken = 1'b1;
+      if (dr33_stop_taken && dr33_stop_b_at == 0 && csh_tb_top.s_axil_bvalid) dr33_stop_b_at = cycle;
+      if (dr33_stop_taken && dr33_abort_at == 0 && csh_tb_top.be_abort_valid && csh_tb_top.be_abort_ready) begin
+        dr33_abort_at = cycle;
+        dr33_abort_kind = csh_tb_top.be_abort_kind;
+        dr33_abort_seq = csh_tb_top.be_abort_seq;
+      end
+
+      // Burst starts and write bursts of the command after the stop
+      if (csh_tb_top.m_axi_host_arvalid && !dr33_host_ar_held &&
+          ((csh_tb_top.m_axi_host_araddr >> 12) == dr33_list_page || dr33_page_chunk(csh_tb_top.m_axi_host_araddr) >= 0))
+        dr33_note_start(1'b0, csh_tb_top.m_axi_host_araddr);
+      if (csh_tb_top.m_axi_buf_arvalid && !dr33_buf_ar_held && dr33_slot_chunk(csh_tb_top.m_axi_buf_araddr) >= 0)
+        dr33_note_start(1'b1, 64'(csh_tb_top.m_axi_buf_araddr));
+      dr33_host_ar_held = csh_tb_top.m_axi_host_arvalid && !csh_tb_top.m_axi_host_arready;
+      dr33_buf_ar_held = csh_tb_top.m_axi_buf_arvalid && !csh_tb_top.m_axi_buf_arready;
+      if (dr33_stop_taken && csh_tb_top.m_axi_host_awvalid && csh_tb_top.m_axi_host_awready &&
+          dr33_page_chunk(csh_tb_top.m_axi_host_awaddr) >= 0)
+        dr33_stop_writes++;
+      if (dr33_stop_taken && csh_tb_top.m_axi_buf_awvalid && csh_tb_top.m_axi_buf_awready &&
+          dr33_slot_chunk(csh_tb_top.m_axi_buf_awaddr) >= 0)
+        dr33_stop_writes++;
     end
   end
 
@@ -610,6 +669,14 @@ module csh_review_tests;
       dr33_first_ar_at[k] = 0;
       dr33_last_ar_at[k] = 0;
     end
+    dr33_stop_armed = 1'b0;
+    dr33_stop_taken = 1'b0;
+    dr33_stop_b_at = 0;
+    dr33_abort_at = 0;
+    dr33_late_starts = 0;
+    dr33_stop_writes = 0;
+    dr33_host_ar_held = 1'b0;
+    dr33_buf_ar_held = 1'b0;
     dr33_watch = 1'b1;
   endtask
 
@@ -842,33 +909,283 @@ module csh_review_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // dr33 stop cases
+  // --------------------------------------------------------------------------
+  // The list read is held 400 cycles longer, so the stop falls after chunk 0
+  // came back clean and well before chunks 1 and 2 get their entries. The
+  // back end withholds be_done until an abort hits the command.
+  task automatic dr33_stop_start(input bit [7:0] opcode, input longint unsigned slba, input string what,
+                                 output int unsigned uid);
+    longint unsigned list_base;
+    longint unsigned start;
+
+    dr33_start();
+    csh_tb_top.u_be.hold_done = 1'b1;
+    dr33_submit(opcode, slba, uid);
+    list_base = dr33_list_page << 12;
+    csh_tb_top.u_host_mem.add_delay(list_base, list_base + PAGE_BYTES - 1, DR33_LIST_DELAY);
+    csh_tb_top.u_drv.ring(1);
+    dr33_wait_list(what);
+
+    start = cycle;
+    while (dr33_back_at[0] == 0 && cycle - start < 20000) @(posedge csh_tb_top.clk);
+    if (dr33_back_at[0] == 0 || dr33_back_err[0] || dr33_list_r_at != 0)
+      tb_error($sformatf("%s: chunk 0 back at %0d with be_chunk_err %0d, list data at %0d, the case is not reached",
+                         what, dr33_back_at[0], dr33_back_err[0], dr33_list_r_at));
+
+    // No CQ entry or message may follow the stop
+    csh_tb_top.u_ref.allow_implicit_all();
+    csh_tb_top.u_corner_tests.cq_quiet_from = cycle;
+  endtask
+
+  // The CC write of the stop, with the monitor armed for its B response
+  task automatic dr33_stop_write(input bit [31:0] value, input string what);
+    longint unsigned start;
+
+    dr33_stop_armed = 1'b1;
+    csh_tb_top.u_axil.write(BAR_CC, value);
+    dr33_stop_armed = 1'b0;
+    if (dr33_stop_b_at == 0) tb_error($sformatf("%s: no B response seen for the CC write", what));
+
+    // Without the abort the back end would hold be_done for good
+    start = cycle;
+    while (dr33_abort_at == 0 && cycle - start < DR33_ABORT_LIMIT) @(posedge csh_tb_top.clk);
+    if (dr33_abort_at == 0) begin
+      tb_error($sformatf("%s: no be_abort within %0d cycles of the CC write", what, DR33_ABORT_LIMIT));
+      csh_tb_top.u_be.hold_done = 1'b0;
+    end
+  endtask
+
+  // Polls CSTS until RDY reads 0. RDY must stay 1 while the list read is out,
+  // because the disable ends only once no host transfer is outstanding.
+  task automatic dr33_poll_disable(input bit [1:0] shst, input bit list_waits, input string what);
+    bit [31:0] csts;
+    longint unsigned start;
+    int unsigned waiting_reads;
+
+    start = cycle;
+    waiting_reads = 0;
+    do begin
+      csh_tb_top.u_axil.read(BAR_CSTS, csts);
+      if (csts[0] && dr33_list_r_at == 0) waiting_reads++;
+      if (!csts[0] && (dr33_list_r_at == 0 || dr33_back_at[1] == 0 || dr33_back_at[2] == 0))
+        tb_error($sformatf("%s: CSTS.RDY reads 0 before the list read landed and chunks 1 and 2 came back", what));
+      if (csts[3:2] != shst) tb_error($sformatf("%s: CSTS.SHST %b during the disable, expected %b", what, csts[3:2], shst));
+    end while (csts[0] && cycle - start < DR33_STOP_LIMIT);
+    if (csts[0]) begin
+      tb_error($sformatf("%s: CSTS.RDY still 1 %0d cycles after CC.EN was cleared (%s)", what, cycle - start,
+                         csh_tb_top.u_corner_tests.port_state()));
+      return;
+    end
+    if (!csh_tb_top.u_corner_tests.ports_idle())
+      tb_error($sformatf("%s: CSTS.RDY read 0 with transfers open (%s)", what, csh_tb_top.u_corner_tests.port_state()));
+    if (csts[1]) tb_error($sformatf("%s: CSTS.CFS set after the disable (CSTS %h)", what, csts));
+    if (list_waits && waiting_reads == 0)
+      tb_error($sformatf("%s: no CSTS read while the list read was outstanding, the case is not reached", what));
+
+    // From here until the next enable the block issues no host access
+    csh_tb_top.u_corner_tests.host_quiet = 1'b1;
+    csh_tb_top.u_corner_tests.host_quiet_reported = 1'b0;
+    tb_info($sformatf("%s: CSTS.RDY read 0 %0d cycles after CC.EN was cleared, CSTS %h, %0d reads with RDY 1 while the list read was out",
+                      what, cycle - start, csts, waiting_reads));
+  endtask
+
+  task automatic dr33_expect_event(input int bit_index, input longint unsigned count_before, input string what);
+    longint unsigned start;
+    start = cycle;
+    while (csh_tb_top.u_fw.events_seen[bit_index] == count_before && cycle - start < 5000) @(posedge csh_tb_top.clk);
+    if (csh_tb_top.u_fw.events_seen[bit_index] == count_before)
+      tb_error($sformatf("%s: event bit %0d not raised", what, bit_index));
+  endtask
+
+  // Nothing of the command started after the window, and it left no CQ entry
+  task automatic dr33_expect_stopped(input int unsigned uid, input longint unsigned entries_before, input string what);
+    bit [15:0] next_seq;
+
+    next_seq = csh_tb_top.u_ref.commands[uid].be_seq + 16'd1;
+    if (dr33_abort_at != 0 && (dr33_abort_kind != 2'd2 || dr33_abort_seq != next_seq))
+      tb_error($sformatf("%s: be_abort kind %0d seq %0d after the CC write, expected kind 2 seq %0d", what,
+                         dr33_abort_kind, dr33_abort_seq, next_seq));
+    if (dr33_list_r_at == 0 || dr33_list_r_at < dr33_stop_b_at + DR33_MARGIN)
+      tb_error($sformatf("%s: list data at %0d, CC write answered at %0d, the case is not reached", what,
+                         dr33_list_r_at, dr33_stop_b_at));
+    if (dr33_late_starts != 0)
+      tb_error($sformatf("%s: %0d bursts of the command started %0d or more cycles after the CC write B at %0d, the first a %s at %h at %0d",
+                         what, dr33_late_starts, DR33_STOP_WINDOW, dr33_stop_b_at,
+                         dr33_late_buffer ? "buffer AR" : "host AR", dr33_late_addr, dr33_late_at));
+    if (dr33_stop_writes != 0)
+      tb_error($sformatf("%s: %0d host or buffer write bursts of the command after the CC write", what, dr33_stop_writes));
+    dr33_expect_still(what);
+    if (csh_tb_top.u_ref.cqs[1].entries != entries_before || csh_tb_top.u_ref.is_complete(uid))
+      tb_error($sformatf("%s: %0d CQ entries after the stop, expected none", what,
+                         csh_tb_top.u_ref.cqs[1].entries - entries_before));
+    tb_info($sformatf("%s: CC write B at %0d, be_abort at %0d, done at %0d, list data at %0d", what, dr33_stop_b_at,
+                      dr33_abort_at, dr33_done_at, dr33_list_r_at));
+  endtask
+
+  // Enabled again, a Read of three chunks through the list completes
+  task automatic dr33_stop_restart(input int unsigned uid, input bit [7:0] opcode, input longint unsigned slba,
+                                   input string what);
+    bit [31:0] csts;
+    int unsigned next_uid;
+
+    wait_cycles(1000);
+    dr33_watch = 1'b0;
+    csh_tb_top.u_be.hold_done = 1'b0;
+    csh_tb_top.u_host_mem.clear_delays();
+    if (opcode == OPC_WRITE) csh_tb_top.u_ref.mark_flash_unknown(uid);
+    csh_tb_top.u_corner_tests.forget_queues();
+
+    csh_tb_top.u_corner_tests.host_quiet = 1'b0;
+    csh_tb_top.u_corner_tests.cq_quiet_from = 0;
+    csh_tb_top.u_drv.enable(16, 3'b000);
+    csh_tb_top.u_axil.read(BAR_CSTS, csts);
+    if (csts[3:0] != 4'h1) tb_error($sformatf("%s: CSTS %h after the next enable, expected RDY 1, CFS 0, SHST 00b", what, csts));
+    csh_tb_top.u_drv.make_pair(1, 16, 0);
+    csh_tb_top.u_drv.submit_io(1, OPC_READ, 2, slba, DR33_CHUNKS - 1, 0, 0, next_uid);
+    csh_tb_top.u_drv.ring(1);
+    wait_status(next_uid, 40000, ST_SUCCESS, $sformatf("%s: Read after the next enable", what));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // dr33_list_wait_disable and dr33_write_list_wait_disable
+  // --------------------------------------------------------------------------
+  // The host clears CC.EN while chunks 1 and 2 wait for the list. The
+  // command is freed without a CQ entry once the list has landed and both
+  // chunks came back flagged, and only then does CSTS.RDY fall.
+  task automatic test_dr33_disable(input bit [7:0] opcode);
+    int unsigned uid;
+    longint unsigned entries_before;
+    longint unsigned disabling_before;
+    longint unsigned disabled_before;
+    bit [31:0] cc;
+    string what;
+
+    what = (opcode == OPC_WRITE) ? "dr33_write_list_wait_disable" : "dr33_list_wait_disable";
+    dr33_stop_start(opcode, (opcode == OPC_WRITE) ? 64'h3_E100 : 64'h1300, what, uid);
+    entries_before = csh_tb_top.u_ref.cqs[1].entries;
+    disabling_before = csh_tb_top.u_fw.events_seen[CSH_APB_EVT_DISABLING];
+    disabled_before = csh_tb_top.u_fw.events_seen[CSH_APB_EVT_DISABLED];
+
+    csh_tb_top.u_axil.read(BAR_CC, cc);
+    dr33_stop_write(cc & ~32'h1, what);
+    dr33_poll_disable(2'b00, 1'b1, what);
+    dr33_expect_event(CSH_APB_EVT_DISABLING, disabling_before, what);
+    dr33_expect_event(CSH_APB_EVT_DISABLED, disabled_before, what);
+    dr33_expect_stopped(uid, entries_before, what);
+
+    dr33_stop_restart(uid, opcode, (opcode == OPC_WRITE) ? 64'h1380 : 64'h1300, what);
+    end_test(1'b1);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // dr33_list_wait_shutdown
+  // --------------------------------------------------------------------------
+  // The host requests an abrupt shutdown while chunks 1 and 2 wait for the
+  // list. Firmware acknowledges at once, so CSTS.SHST must read 01b until the
+  // drain has ended and 10b after it, with RDY 1 and the queues still valid.
+  // A later CC.EN clear keeps SHST at 10b, and the next enable clears it.
+  task automatic test_dr33_shutdown();
+    int unsigned uid;
+    longint unsigned entries_before;
+    longint unsigned shutdown_before;
+    longint unsigned db_errors;
+    longint unsigned start;
+    int unsigned waiting_reads;
+    bit [31:0] cc;
+    bit [31:0] csts;
+    string what;
+
+    what = "dr33_list_wait_shutdown";
+    dr33_stop_start(OPC_READ, 64'h1400, what, uid);
+    entries_before = csh_tb_top.u_ref.cqs[1].entries;
+    shutdown_before = csh_tb_top.u_fw.events_seen[CSH_APB_EVT_SHN_ABRUPT];
+    csh_tb_top.u_corner_tests.shn_ack_cycle = 0;
+
+    csh_tb_top.u_axil.read(BAR_CC, cc);
+    dr33_stop_write(cc | (32'h2 << 14), what);
+
+    // Drain with RDY held at 1
+    start = cycle;
+    waiting_reads = 0;
+    do begin
+      csh_tb_top.u_axil.read(BAR_CSTS, csts);
+      if (csts[3:2] == 2'b01 && dr33_list_r_at == 0) waiting_reads++;
+      if (csts[0] !== 1'b1 || csts[1])
+        tb_error($sformatf("%s: CSTS %h during the abrupt shutdown, expected RDY 1 and CFS 0", what, csts));
+      if (csts[3:2] == 2'b10 && (dr33_list_r_at == 0 || dr33_back_at[1] == 0 || dr33_back_at[2] == 0))
+        tb_error($sformatf("%s: CSTS.SHST reads 10b before the list read landed and chunks 1 and 2 came back", what));
+      else if (csts[3:2] != 2'b01 && csts[3:2] != 2'b10)
+        tb_error($sformatf("%s: CSTS.SHST %b after the shutdown request", what, csts[3:2]));
+    end while (csts[3:2] != 2'b10 && csts[0] === 1'b1 && cycle - start < DR33_STOP_LIMIT);
+    if (csts[3:2] != 2'b10)
+      tb_error($sformatf("%s: CSTS.SHST %b %0d cycles after the shutdown request (%s)", what, csts[3:2],
+                         cycle - start, csh_tb_top.u_corner_tests.port_state()));
+    if (!csh_tb_top.u_corner_tests.ports_idle())
+      tb_error($sformatf("%s: CSTS.SHST reads 10b with transfers open (%s)", what, csh_tb_top.u_corner_tests.port_state()));
+    if (waiting_reads == 0)
+      tb_error($sformatf("%s: no CSTS read while the list read was outstanding, the case is not reached", what));
+    if (csh_tb_top.u_corner_tests.shn_ack_cycle == 0 || csh_tb_top.u_corner_tests.shn_ack_cycle > dr33_list_r_at)
+      tb_error($sformatf("%s: SHN_ACK at %0d, not before the list data at %0d, the case is not reached", what,
+                         csh_tb_top.u_corner_tests.shn_ack_cycle, dr33_list_r_at));
+    tb_info($sformatf("%s: SHST 10b %0d cycles after the request, SHN_ACK at %0d, %0d reads of 01b while the list read was out",
+                      what, cycle - start, csh_tb_top.u_corner_tests.shn_ack_cycle, waiting_reads));
+    dr33_expect_event(CSH_APB_EVT_SHN_ABRUPT, shutdown_before, what);
+    dr33_expect_stopped(uid, entries_before, what);
+
+    // Still enabled, the queues stay valid and take a CQ head doorbell
+    db_errors = csh_tb_top.u_fw.events_seen[CSH_APB_EVT_DB_ERR];
+    csh_tb_top.u_axil.write(cq_head_doorbell(1), 32'(csh_tb_top.u_drv.cqs[1].head));
+    wait_cycles(2000);
+    if (csh_tb_top.u_fw.events_seen[CSH_APB_EVT_DB_ERR] != db_errors)
+      tb_error($sformatf("%s: CQ head doorbell after the shutdown raised DB_ERR (info %h)", what,
+                         csh_tb_top.u_fw.last_dberr_info));
+    csh_tb_top.u_axil.read(BAR_CSTS, csts);
+    if (csts[3:0] != 4'b1001) tb_error($sformatf("%s: CSTS %h after the drain, expected RDY 1 and SHST 10b", what, csts));
+
+    // CC.EN cleared: the disable runs and SHST keeps 10b
+    csh_tb_top.u_axil.read(BAR_CC, cc);
+    csh_tb_top.u_axil.write(BAR_CC, cc & ~32'h1);
+    dr33_poll_disable(2'b10, 1'b0, what);
+
+    dr33_stop_restart(uid, OPC_READ, 64'h1400, what);
+    end_test(1'b1);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Test selection
   // --------------------------------------------------------------------------
   function automatic bit owns(input string name);
     case (name)
-      "dr17_sq_head_lag":           return 1'b1;
-      "dr18_cq_release_burst":      return 1'b1;
-      "doorbell_cq_delete_race":    return 1'b1;
-      "dr25_armed_cq_delete":       return 1'b1;
-      "dr33_list_wait_buf_error":   return 1'b1;
-      "dr33_list_wait_delete_sq":   return 1'b1;
-      "dr33_list_wait_abort":       return 1'b1;
-      "dr33_write_list_wait_error": return 1'b1;
-      default:                      return 1'b0;
+      "dr17_sq_head_lag":             return 1'b1;
+      "dr18_cq_release_burst":        return 1'b1;
+      "doorbell_cq_delete_race":      return 1'b1;
+      "dr25_armed_cq_delete":         return 1'b1;
+      "dr33_list_wait_buf_error":     return 1'b1;
+      "dr33_list_wait_delete_sq":     return 1'b1;
+      "dr33_list_wait_abort":         return 1'b1;
+      "dr33_write_list_wait_error":   return 1'b1;
+      "dr33_list_wait_disable":       return 1'b1;
+      "dr33_list_wait_shutdown":      return 1'b1;
+      "dr33_write_list_wait_disable": return 1'b1;
+      default:                        return 1'b0;
     endcase
   endfunction
 
   task automatic run_test(input string name);
     case (name)
-      "dr17_sq_head_lag":           test_dr17();
-      "dr18_cq_release_burst":      test_dr18();
-      "doorbell_cq_delete_race":    test_cq_delete_race();
-      "dr25_armed_cq_delete":       test_dr25();
-      "dr33_list_wait_buf_error":   test_dr33_buf_error();
-      "dr33_list_wait_delete_sq":   test_dr33_delete_sq();
-      "dr33_list_wait_abort":       test_dr33_abort();
-      "dr33_write_list_wait_error": test_dr33_write_error();
-      default:                      tb_error($sformatf("review test %s has no body", name));
+      "dr17_sq_head_lag":             test_dr17();
+      "dr18_cq_release_burst":        test_dr18();
+      "doorbell_cq_delete_race":      test_cq_delete_race();
+      "dr25_armed_cq_delete":         test_dr25();
+      "dr33_list_wait_buf_error":     test_dr33_buf_error();
+      "dr33_list_wait_delete_sq":     test_dr33_delete_sq();
+      "dr33_list_wait_abort":         test_dr33_abort();
+      "dr33_write_list_wait_error":   test_dr33_write_error();
+      "dr33_list_wait_disable":       test_dr33_disable(OPC_READ);
+      "dr33_list_wait_shutdown":      test_dr33_shutdown();
+      "dr33_write_list_wait_disable": test_dr33_disable(OPC_WRITE);
+      default:                        tb_error($sformatf("review test %s has no body", name));
     endcase
   endtask
 
