@@ -911,31 +911,26 @@ module csh_review_tests;
   // --------------------------------------------------------------------------
   // dr33 stop cases
   // --------------------------------------------------------------------------
-  // The list read is held 400 cycles longer, so the stop falls after chunk 0
-  // came back clean and well before chunks 1 and 2 get their entries. The
-  // back end withholds be_done until an abort hits the command.
-  task automatic dr33_stop_start(input bit [7:0] opcode, input longint unsigned slba, input string what,
-                                 output int unsigned uid);
-    longint unsigned list_base;
+  // Each test runs rounds of one command on a fresh enable. The list read is
+  // held 400 cycles longer, and the back end has sent be_done before the
+  // stop, so no checkpoint but the chunk returns is left and only the stop
+  // itself can keep chunks 1 and 2 from moving. Round 0 stops as soon as chunk
+  // 0 is back, about 570 cycles before the list lands. The later rounds issue
+  // the CC write from 3 to 63 cycles before the list lands, so the window is
+  // met only if the stop takes effect within it, and each round uses another
+  // context.
+  localparam int unsigned DR33_LEAD_STEP = 3;
+  localparam int unsigned DR33_ROUNDS    = 22;
+
+  longint unsigned dr33_list_latency;
+  int unsigned     dr33_tight_rounds;
+
+  task automatic dr33_expect_event(input int bit_index, input longint unsigned count_before, input string what);
     longint unsigned start;
-
-    dr33_start();
-    csh_tb_top.u_be.hold_done = 1'b1;
-    dr33_submit(opcode, slba, uid);
-    list_base = dr33_list_page << 12;
-    csh_tb_top.u_host_mem.add_delay(list_base, list_base + PAGE_BYTES - 1, DR33_LIST_DELAY);
-    csh_tb_top.u_drv.ring(1);
-    dr33_wait_list(what);
-
     start = cycle;
-    while (dr33_back_at[0] == 0 && cycle - start < 20000) @(posedge csh_tb_top.clk);
-    if (dr33_back_at[0] == 0 || dr33_back_err[0] || dr33_list_r_at != 0)
-      tb_error($sformatf("%s: chunk 0 back at %0d with be_chunk_err %0d, list data at %0d, the case is not reached",
-                         what, dr33_back_at[0], dr33_back_err[0], dr33_list_r_at));
-
-    // No CQ entry or message may follow the stop
-    csh_tb_top.u_ref.allow_implicit_all();
-    csh_tb_top.u_corner_tests.cq_quiet_from = cycle;
+    while (csh_tb_top.u_fw.events_seen[bit_index] == count_before && cycle - start < 5000) @(posedge csh_tb_top.clk);
+    if (csh_tb_top.u_fw.events_seen[bit_index] == count_before)
+      tb_error($sformatf("%s: event bit %0d not raised", what, bit_index));
   endtask
 
   // The CC write of the stop, with the monitor armed for its B response
@@ -947,13 +942,9 @@ module csh_review_tests;
     dr33_stop_armed = 1'b0;
     if (dr33_stop_b_at == 0) tb_error($sformatf("%s: no B response seen for the CC write", what));
 
-    // Without the abort the back end would hold be_done for good
     start = cycle;
     while (dr33_abort_at == 0 && cycle - start < DR33_ABORT_LIMIT) @(posedge csh_tb_top.clk);
-    if (dr33_abort_at == 0) begin
-      tb_error($sformatf("%s: no be_abort within %0d cycles of the CC write", what, DR33_ABORT_LIMIT));
-      csh_tb_top.u_be.hold_done = 1'b0;
-    end
+    if (dr33_abort_at == 0) tb_error($sformatf("%s: no be_abort within %0d cycles of the CC write", what, DR33_ABORT_LIMIT));
   endtask
 
   // Polls CSTS until RDY reads 0. RDY must stay 1 while the list read is out,
@@ -986,126 +977,18 @@ module csh_review_tests;
     // From here until the next enable the block issues no host access
     csh_tb_top.u_corner_tests.host_quiet = 1'b1;
     csh_tb_top.u_corner_tests.host_quiet_reported = 1'b0;
-    tb_info($sformatf("%s: CSTS.RDY read 0 %0d cycles after CC.EN was cleared, CSTS %h, %0d reads with RDY 1 while the list read was out",
-                      what, cycle - start, csts, waiting_reads));
+    if (list_waits)
+      tb_info($sformatf("%s: CSTS.RDY read 0 %0d cycles after CC.EN was cleared, %0d reads with RDY 1 while the list read was out",
+                        what, cycle - start, waiting_reads));
   endtask
 
-  task automatic dr33_expect_event(input int bit_index, input longint unsigned count_before, input string what);
-    longint unsigned start;
-    start = cycle;
-    while (csh_tb_top.u_fw.events_seen[bit_index] == count_before && cycle - start < 5000) @(posedge csh_tb_top.clk);
-    if (csh_tb_top.u_fw.events_seen[bit_index] == count_before)
-      tb_error($sformatf("%s: event bit %0d not raised", what, bit_index));
-  endtask
-
-  // Nothing of the command started after the window, and it left no CQ entry
-  task automatic dr33_expect_stopped(input int unsigned uid, input longint unsigned entries_before, input string what);
-    bit [15:0] next_seq;
-
-    next_seq = csh_tb_top.u_ref.commands[uid].be_seq + 16'd1;
-    if (dr33_abort_at != 0 && (dr33_abort_kind != 2'd2 || dr33_abort_seq != next_seq))
-      tb_error($sformatf("%s: be_abort kind %0d seq %0d after the CC write, expected kind 2 seq %0d", what,
-                         dr33_abort_kind, dr33_abort_seq, next_seq));
-    if (dr33_list_r_at == 0 || dr33_list_r_at < dr33_stop_b_at + DR33_MARGIN)
-      tb_error($sformatf("%s: list data at %0d, CC write answered at %0d, the case is not reached", what,
-                         dr33_list_r_at, dr33_stop_b_at));
-    if (dr33_late_starts != 0)
-      tb_error($sformatf("%s: %0d bursts of the command started %0d or more cycles after the CC write B at %0d, the first a %s at %h at %0d",
-                         what, dr33_late_starts, DR33_STOP_WINDOW, dr33_stop_b_at,
-                         dr33_late_buffer ? "buffer AR" : "host AR", dr33_late_addr, dr33_late_at));
-    if (dr33_stop_writes != 0)
-      tb_error($sformatf("%s: %0d host or buffer write bursts of the command after the CC write", what, dr33_stop_writes));
-    dr33_expect_still(what);
-    if (csh_tb_top.u_ref.cqs[1].entries != entries_before || csh_tb_top.u_ref.is_complete(uid))
-      tb_error($sformatf("%s: %0d CQ entries after the stop, expected none", what,
-                         csh_tb_top.u_ref.cqs[1].entries - entries_before));
-    tb_info($sformatf("%s: CC write B at %0d, be_abort at %0d, done at %0d, list data at %0d", what, dr33_stop_b_at,
-                      dr33_abort_at, dr33_done_at, dr33_list_r_at));
-  endtask
-
-  // Enabled again, a Read of three chunks through the list completes
-  task automatic dr33_stop_restart(input int unsigned uid, input bit [7:0] opcode, input longint unsigned slba,
-                                   input string what);
+  // Polls CSTS through an abrupt shutdown. SHST must read 01b until the drain
+  // has ended and 10b after it, with RDY held at 1.
+  task automatic dr33_poll_shutdown(input bit list_waits, input string what);
     bit [31:0] csts;
-    int unsigned next_uid;
-
-    wait_cycles(1000);
-    dr33_watch = 1'b0;
-    csh_tb_top.u_be.hold_done = 1'b0;
-    csh_tb_top.u_host_mem.clear_delays();
-    if (opcode == OPC_WRITE) csh_tb_top.u_ref.mark_flash_unknown(uid);
-    csh_tb_top.u_corner_tests.forget_queues();
-
-    csh_tb_top.u_corner_tests.host_quiet = 1'b0;
-    csh_tb_top.u_corner_tests.cq_quiet_from = 0;
-    csh_tb_top.u_drv.enable(16, 3'b000);
-    csh_tb_top.u_axil.read(BAR_CSTS, csts);
-    if (csts[3:0] != 4'h1) tb_error($sformatf("%s: CSTS %h after the next enable, expected RDY 1, CFS 0, SHST 00b", what, csts));
-    csh_tb_top.u_drv.make_pair(1, 16, 0);
-    csh_tb_top.u_drv.submit_io(1, OPC_READ, 2, slba, DR33_CHUNKS - 1, 0, 0, next_uid);
-    csh_tb_top.u_drv.ring(1);
-    wait_status(next_uid, 40000, ST_SUCCESS, $sformatf("%s: Read after the next enable", what));
-  endtask
-
-  // --------------------------------------------------------------------------
-  // dr33_list_wait_disable and dr33_write_list_wait_disable
-  // --------------------------------------------------------------------------
-  // The host clears CC.EN while chunks 1 and 2 wait for the list. The
-  // command is freed without a CQ entry once the list has landed and both
-  // chunks came back flagged, and only then does CSTS.RDY fall.
-  task automatic test_dr33_disable(input bit [7:0] opcode);
-    int unsigned uid;
-    longint unsigned entries_before;
-    longint unsigned disabling_before;
-    longint unsigned disabled_before;
-    bit [31:0] cc;
-    string what;
-
-    what = (opcode == OPC_WRITE) ? "dr33_write_list_wait_disable" : "dr33_list_wait_disable";
-    dr33_stop_start(opcode, (opcode == OPC_WRITE) ? 64'h3_E100 : 64'h1300, what, uid);
-    entries_before = csh_tb_top.u_ref.cqs[1].entries;
-    disabling_before = csh_tb_top.u_fw.events_seen[CSH_APB_EVT_DISABLING];
-    disabled_before = csh_tb_top.u_fw.events_seen[CSH_APB_EVT_DISABLED];
-
-    csh_tb_top.u_axil.read(BAR_CC, cc);
-    dr33_stop_write(cc & ~32'h1, what);
-    dr33_poll_disable(2'b00, 1'b1, what);
-    dr33_expect_event(CSH_APB_EVT_DISABLING, disabling_before, what);
-    dr33_expect_event(CSH_APB_EVT_DISABLED, disabled_before, what);
-    dr33_expect_stopped(uid, entries_before, what);
-
-    dr33_stop_restart(uid, opcode, (opcode == OPC_WRITE) ? 64'h1380 : 64'h1300, what);
-    end_test(1'b1);
-  endtask
-
-  // --------------------------------------------------------------------------
-  // dr33_list_wait_shutdown
-  // --------------------------------------------------------------------------
-  // The host requests an abrupt shutdown while chunks 1 and 2 wait for the
-  // list. Firmware acknowledges at once, so CSTS.SHST must read 01b until the
-  // drain has ended and 10b after it, with RDY 1 and the queues still valid.
-  // A later CC.EN clear keeps SHST at 10b, and the next enable clears it.
-  task automatic test_dr33_shutdown();
-    int unsigned uid;
-    longint unsigned entries_before;
-    longint unsigned shutdown_before;
-    longint unsigned db_errors;
     longint unsigned start;
     int unsigned waiting_reads;
-    bit [31:0] cc;
-    bit [31:0] csts;
-    string what;
 
-    what = "dr33_list_wait_shutdown";
-    dr33_stop_start(OPC_READ, 64'h1400, what, uid);
-    entries_before = csh_tb_top.u_ref.cqs[1].entries;
-    shutdown_before = csh_tb_top.u_fw.events_seen[CSH_APB_EVT_SHN_ABRUPT];
-    csh_tb_top.u_corner_tests.shn_ack_cycle = 0;
-
-    csh_tb_top.u_axil.read(BAR_CC, cc);
-    dr33_stop_write(cc | (32'h2 << 14), what);
-
-    // Drain with RDY held at 1
     start = cycle;
     waiting_reads = 0;
     do begin
@@ -1123,32 +1006,168 @@ module csh_review_tests;
                          cycle - start, csh_tb_top.u_corner_tests.port_state()));
     if (!csh_tb_top.u_corner_tests.ports_idle())
       tb_error($sformatf("%s: CSTS.SHST reads 10b with transfers open (%s)", what, csh_tb_top.u_corner_tests.port_state()));
-    if (waiting_reads == 0)
-      tb_error($sformatf("%s: no CSTS read while the list read was outstanding, the case is not reached", what));
-    if (csh_tb_top.u_corner_tests.shn_ack_cycle == 0 || csh_tb_top.u_corner_tests.shn_ack_cycle > dr33_list_r_at)
-      tb_error($sformatf("%s: SHN_ACK at %0d, not before the list data at %0d, the case is not reached", what,
-                         csh_tb_top.u_corner_tests.shn_ack_cycle, dr33_list_r_at));
-    tb_info($sformatf("%s: SHST 10b %0d cycles after the request, SHN_ACK at %0d, %0d reads of 01b while the list read was out",
-                      what, cycle - start, csh_tb_top.u_corner_tests.shn_ack_cycle, waiting_reads));
-    dr33_expect_event(CSH_APB_EVT_SHN_ABRUPT, shutdown_before, what);
-    dr33_expect_stopped(uid, entries_before, what);
+    if (list_waits) begin
+      if (waiting_reads == 0)
+        tb_error($sformatf("%s: no CSTS read while the list read was outstanding, the case is not reached", what));
+      if (csh_tb_top.u_corner_tests.shn_ack_cycle == 0 || csh_tb_top.u_corner_tests.shn_ack_cycle > dr33_list_r_at)
+        tb_error($sformatf("%s: SHN_ACK at %0d, not before the list data at %0d, the case is not reached", what,
+                           csh_tb_top.u_corner_tests.shn_ack_cycle, dr33_list_r_at));
+      tb_info($sformatf("%s: SHST 10b %0d cycles after the request, SHN_ACK at %0d, %0d reads of 01b while the list read was out",
+                        what, cycle - start, csh_tb_top.u_corner_tests.shn_ack_cycle, waiting_reads));
+    end
+  endtask
 
-    // Still enabled, the queues stay valid and take a CQ head doorbell
-    db_errors = csh_tb_top.u_fw.events_seen[CSH_APB_EVT_DB_ERR];
-    csh_tb_top.u_axil.write(cq_head_doorbell(1), 32'(csh_tb_top.u_drv.cqs[1].head));
-    wait_cycles(2000);
-    if (csh_tb_top.u_fw.events_seen[CSH_APB_EVT_DB_ERR] != db_errors)
-      tb_error($sformatf("%s: CQ head doorbell after the shutdown raised DB_ERR (info %h)", what,
-                         csh_tb_top.u_fw.last_dberr_info));
+  // Nothing of the command started after the window, and it left no CQ entry.
+  // When the list landed inside the window, chunk 1 may have started bursts
+  // before it closed, so only the window itself is checked.
+  task automatic dr33_expect_stopped(input int unsigned uid, input longint unsigned entries_before, input bit early,
+                                     input string what);
+    bit [15:0] next_seq;
+    bit list_late;
+
+    next_seq = csh_tb_top.u_ref.commands[uid].be_seq + 16'd1;
+    list_late = dr33_list_r_at >= dr33_stop_b_at + DR33_STOP_WINDOW;
+    if (dr33_abort_at != 0 && (dr33_abort_kind != 2'd2 || dr33_abort_seq != next_seq))
+      tb_error($sformatf("%s: be_abort kind %0d seq %0d after the CC write, expected kind 2 seq %0d", what,
+                         dr33_abort_kind, dr33_abort_seq, next_seq));
+    if (early && (dr33_list_r_at == 0 || dr33_list_r_at < dr33_stop_b_at + DR33_MARGIN))
+      tb_error($sformatf("%s: list data at %0d, CC write answered at %0d, the case is not reached", what,
+                         dr33_list_r_at, dr33_stop_b_at));
+    if (dr33_late_starts != 0)
+      tb_error($sformatf("%s: %0d bursts of the command started %0d or more cycles after the CC write B at %0d, the first a %s at %h at %0d",
+                         what, dr33_late_starts, DR33_STOP_WINDOW, dr33_stop_b_at,
+                         dr33_late_buffer ? "buffer AR" : "host AR", dr33_late_addr, dr33_late_at));
+    for (int k = 1; k < DR33_CHUNKS; k++)
+      if (dr33_back_at[k] > dr33_stop_b_at + 1 && !dr33_back_err[k])
+        tb_error($sformatf("%s: chunk %0d came back at %0d after the stop without be_chunk_err", what, k, dr33_back_at[k]));
+    if (list_late) begin
+      if (dr33_stop_writes != 0)
+        tb_error($sformatf("%s: %0d host or buffer write bursts of the command after the CC write", what, dr33_stop_writes));
+      dr33_expect_still(what);
+      dr33_tight_rounds += int'(!early && dr33_list_r_at < dr33_stop_b_at + DR33_MARGIN);
+    end
+    if (csh_tb_top.u_ref.cqs[1].entries != entries_before || csh_tb_top.u_ref.is_complete(uid))
+      tb_error($sformatf("%s: %0d CQ entries after the stop, expected none", what,
+                         csh_tb_top.u_ref.cqs[1].entries - entries_before));
+    tb_info($sformatf("%s: ctx %0d, CC write B at %0d, be_abort at %0d, list data %0d cycles after the B, chunks back at %0d and %0d",
+                      what, dr33_ctx, dr33_stop_b_at, dr33_abort_at, longint'(dr33_list_r_at) - longint'(dr33_stop_b_at),
+                      dr33_back_at[1], dr33_back_at[2]));
+  endtask
+
+  task automatic dr33_enable_again(input string what);
+    bit [31:0] csts;
+    csh_tb_top.u_corner_tests.host_quiet = 1'b0;
+    csh_tb_top.u_corner_tests.cq_quiet_from = 0;
+    csh_tb_top.u_drv.enable(16, 3'b000);
     csh_tb_top.u_axil.read(BAR_CSTS, csts);
-    if (csts[3:0] != 4'b1001) tb_error($sformatf("%s: CSTS %h after the drain, expected RDY 1 and SHST 10b", what, csts));
+    if (csts[3:0] != 4'h1) tb_error($sformatf("%s: CSTS %h after the next enable, expected RDY 1, CFS 0, SHST 00b", what, csts));
+    csh_tb_top.u_drv.make_pair(1, 16, 0);
+  endtask
 
-    // CC.EN cleared: the disable runs and SHST keeps 10b
+  // One command stopped by a disable or an abrupt shutdown, lead cycles before
+  // its list lands, or as soon as chunk 0 is back for a negative lead
+  task automatic dr33_stop_round(input bit [7:0] opcode, input longint unsigned slba, input bit abrupt, input int lead,
+                                 input string what);
+    int unsigned uid;
+    longint unsigned entries_before;
+    longint unsigned seen_before[CSH_APB_EVT_W];
+    longint unsigned list_base;
+    longint unsigned start;
+    bit [31:0] cc;
+    bit early;
+
+    early = lead < 0;
+    dr33_submit(opcode, slba, uid);
+    list_base = dr33_list_page << 12;
+    csh_tb_top.u_host_mem.add_delay(list_base, list_base + PAGE_BYTES - 1, DR33_LIST_DELAY);
+    csh_tb_top.u_drv.ring(1);
+    dr33_wait_list(what);
+
+    start = cycle;
+    while (dr33_back_at[0] == 0 && cycle - start < 20000) @(posedge csh_tb_top.clk);
+    if (!early) while (cycle + lead < dr33_list_ar_at + dr33_list_latency) @(posedge csh_tb_top.clk);
+    if (dr33_back_at[0] == 0 || dr33_back_err[0] || dr33_done_at == 0 || dr33_list_r_at != 0)
+      tb_error($sformatf("%s: chunk 0 back at %0d with be_chunk_err %0d, done at %0d, list data at %0d, the case is not reached",
+                         what, dr33_back_at[0], dr33_back_err[0], dr33_done_at, dr33_list_r_at));
+
+    // No CQ entry or message may follow the stop
+    entries_before = csh_tb_top.u_ref.cqs[1].entries;
+    csh_tb_top.u_ref.allow_implicit_all();
+    csh_tb_top.u_corner_tests.cq_quiet_from = cycle;
+    csh_tb_top.u_corner_tests.shn_ack_cycle = 0;
+    foreach (seen_before[i]) seen_before[i] = csh_tb_top.u_fw.events_seen[i];
+
     csh_tb_top.u_axil.read(BAR_CC, cc);
-    csh_tb_top.u_axil.write(BAR_CC, cc & ~32'h1);
-    dr33_poll_disable(2'b10, 1'b0, what);
+    if (abrupt) begin
+      dr33_stop_write(cc | (32'h2 << 14), what);
+      dr33_poll_shutdown(early, what);
+      dr33_expect_event(CSH_APB_EVT_SHN_ABRUPT, seen_before[CSH_APB_EVT_SHN_ABRUPT], what);
+    end else begin
+      dr33_stop_write(cc & ~32'h1, what);
+      dr33_poll_disable(2'b00, early, what);
+      dr33_expect_event(CSH_APB_EVT_DISABLING, seen_before[CSH_APB_EVT_DISABLING], what);
+      dr33_expect_event(CSH_APB_EVT_DISABLED, seen_before[CSH_APB_EVT_DISABLED], what);
+    end
+    if (early) dr33_list_latency = dr33_list_r_at - dr33_list_ar_at;
+    dr33_expect_stopped(uid, entries_before, early, what);
 
-    dr33_stop_restart(uid, OPC_READ, 64'h1400, what);
+    // Still enabled after the shutdown, the queues stay valid and take a CQ
+    // head doorbell. CC.EN cleared then runs the disable, and SHST keeps 10b.
+    if (abrupt) begin
+      bit [31:0] csts;
+      longint unsigned db_errors;
+      db_errors = csh_tb_top.u_fw.events_seen[CSH_APB_EVT_DB_ERR];
+      csh_tb_top.u_axil.write(cq_head_doorbell(1), 32'(csh_tb_top.u_drv.cqs[1].head));
+      wait_cycles(500);
+      if (csh_tb_top.u_fw.events_seen[CSH_APB_EVT_DB_ERR] != db_errors)
+        tb_error($sformatf("%s: CQ head doorbell after the shutdown raised DB_ERR (info %h)", what,
+                           csh_tb_top.u_fw.last_dberr_info));
+      csh_tb_top.u_axil.read(BAR_CSTS, csts);
+      if (csts[3:0] != 4'b1001) tb_error($sformatf("%s: CSTS %h after the drain, expected RDY 1 and SHST 10b", what, csts));
+      csh_tb_top.u_axil.read(BAR_CC, cc);
+      csh_tb_top.u_axil.write(BAR_CC, cc & ~32'h1);
+      dr33_poll_disable(2'b10, 1'b0, what);
+    end
+
+    wait_cycles(200);
+    dr33_watch = 1'b0;
+    csh_tb_top.u_host_mem.clear_delays();
+    if (opcode == OPC_WRITE) csh_tb_top.u_ref.mark_flash_unknown(uid);
+    csh_tb_top.u_corner_tests.forget_queues();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // dr33_list_wait_disable, dr33_list_wait_shutdown and
+  // dr33_write_list_wait_disable
+  // --------------------------------------------------------------------------
+  // The host clears CC.EN, or requests an abrupt shutdown, while chunks 1 and
+  // 2 wait for the list. After the last round the controller is enabled again
+  // and a Read of three chunks through a list completes.
+  task automatic test_dr33_stop(input bit [7:0] opcode, input bit abrupt);
+    int unsigned uid;
+    longint unsigned slba;
+    string what;
+
+    what = abrupt ? "dr33_list_wait_shutdown" :
+           (opcode == OPC_WRITE) ? "dr33_write_list_wait_disable" : "dr33_list_wait_disable";
+    slba = (opcode == OPC_WRITE) ? 64'h3_E100 : abrupt ? 64'h1400 : 64'h1300;
+    dr33_tight_rounds = 0;
+    dr33_start();
+    for (int round = 0; round < DR33_ROUNDS; round++) begin
+      if (round != 0) dr33_enable_again($sformatf("%s round %0d", what, round));
+      dr33_stop_round(opcode, slba, abrupt, (round == 0) ? -1 : round * DR33_LEAD_STEP,
+                      $sformatf("%s round %0d", what, round));
+    end
+    if (dr33_tight_rounds == 0)
+      tb_error($sformatf("%s: no round had the list land after the window and within %0d cycles of the stop", what,
+                         DR33_MARGIN));
+    tb_info($sformatf("%s: %0d rounds had the list land after the window and within %0d cycles of the stop", what,
+                      dr33_tight_rounds, DR33_MARGIN));
+
+    dr33_enable_again(what);
+    csh_tb_top.u_drv.submit_io(1, OPC_READ, 2, (opcode == OPC_WRITE) ? 64'h1380 : slba, DR33_CHUNKS - 1, 0, 0, uid);
+    csh_tb_top.u_drv.ring(1);
+    wait_status(uid, 40000, ST_SUCCESS, $sformatf("%s: Read after the next enable", what));
     end_test(1'b1);
   endtask
 
@@ -1182,9 +1201,9 @@ module csh_review_tests;
       "dr33_list_wait_delete_sq":     test_dr33_delete_sq();
       "dr33_list_wait_abort":         test_dr33_abort();
       "dr33_write_list_wait_error":   test_dr33_write_error();
-      "dr33_list_wait_disable":       test_dr33_disable(OPC_READ);
-      "dr33_list_wait_shutdown":      test_dr33_shutdown();
-      "dr33_write_list_wait_disable": test_dr33_disable(OPC_WRITE);
+      "dr33_list_wait_disable":       test_dr33_stop(OPC_READ, 1'b0);
+      "dr33_list_wait_shutdown":      test_dr33_stop(OPC_READ, 1'b1);
+      "dr33_write_list_wait_disable": test_dr33_stop(OPC_WRITE, 1'b0);
       default:                        tb_error($sformatf("review test %s has no body", name));
     endcase
   endtask
