@@ -488,11 +488,13 @@ module csh_review_tests;
 
   bit              dr33_stop_armed;
   bit              dr33_stop_taken;
+  longint unsigned dr33_stop_aw_at;
   longint unsigned dr33_stop_b_at;
   longint unsigned dr33_abort_at;
   bit [1:0]        dr33_abort_kind;
   bit [15:0]       dr33_abort_seq;
   int unsigned     dr33_late_starts;
+  int unsigned     dr33_near_starts;
   longint unsigned dr33_late_at;
   longint unsigned dr33_late_addr;
   bit              dr33_late_buffer;
@@ -517,7 +519,11 @@ module csh_review_tests;
   endfunction
 
   function automatic void dr33_note_start(bit buffer_port, longint unsigned addr);
-    if (dr33_stop_b_at == 0 || cycle < dr33_stop_b_at + DR33_STOP_WINDOW) return;
+    if (dr33_stop_b_at == 0) return;
+    if (cycle < dr33_stop_b_at + DR33_STOP_WINDOW) begin
+      dr33_near_starts++;
+      return;
+    end
     if (dr33_late_starts == 0) begin
       dr33_late_at = cycle;
       dr33_late_addr = addr;
@@ -601,8 +607,10 @@ module csh_review_tests;
 
       // Stop write and the abort that follows it
       if (dr33_stop_armed && csh_tb_top.s_axil_awvalid && csh_tb_top.s_axil_awready &&
-          csh_tb_top.s_axil_awaddr[13:2] == BAR_CC[13:2])
+          csh_tb_top.s_axil_awaddr[13:2] == BAR_CC[13:2] && !dr33_stop_taken) begin
         dr33_stop_taken = 1'b1;
+        dr33_stop_aw_at = cycle;
+      end
       if (dr33_stop_taken && dr33_stop_b_at == 0 && csh_tb_top.s_axil_bvalid) dr33_stop_b_at = cycle;
       if (dr33_stop_taken && dr33_abort_at == 0 && csh_tb_top.be_abort_valid && csh_tb_top.be_abort_ready) begin
         dr33_abort_at = cycle;
@@ -674,6 +682,7 @@ module csh_review_tests;
     dr33_stop_b_at = 0;
     dr33_abort_at = 0;
     dr33_late_starts = 0;
+    dr33_near_starts = 0;
     dr33_stop_writes = 0;
     dr33_host_ar_held = 1'b0;
     dr33_buf_ar_held = 1'b0;
@@ -915,15 +924,20 @@ module csh_review_tests;
   // held 400 cycles longer, and the back end has sent be_done before the
   // stop, so no checkpoint but the chunk returns is left and only the stop
   // itself can keep chunks 1 and 2 from moving. Round 0 stops as soon as chunk
-  // 0 is back, about 570 cycles before the list lands. The later rounds issue
+  // 0 is back, about 570 cycles before the list lands. The next rounds issue
   // the CC write from 3 to 63 cycles before the list lands, so the window is
-  // met only if the stop takes effect within it, and each round uses another
-  // context.
-  localparam int unsigned DR33_LEAD_STEP = 3;
-  localparam int unsigned DR33_ROUNDS    = 22;
+  // met only if the stop takes effect within it. The last rounds issue it 3
+  // to 57 cycles after the list landed, while chunks 1 and 2 move, so bursts
+  // started before the window must complete and none may start after it.
+  // Each round uses another context.
+  localparam int unsigned DR33_LEAD_STEP   = 3;
+  localparam int unsigned DR33_WAIT_ROUNDS = 21;
+  localparam int unsigned DR33_LAG_STEP    = 6;
+  localparam int unsigned DR33_MOVE_ROUNDS = 10;
 
   longint unsigned dr33_list_latency;
   int unsigned     dr33_tight_rounds;
+  int unsigned     dr33_near_total;
 
   task automatic dr33_expect_event(input int bit_index, input longint unsigned count_before, input string what);
     longint unsigned start;
@@ -1040,18 +1054,23 @@ module csh_review_tests;
     for (int k = 1; k < DR33_CHUNKS; k++)
       if (dr33_back_at[k] > dr33_stop_b_at + 1 && !dr33_back_err[k])
         tb_error($sformatf("%s: chunk %0d came back at %0d after the stop without be_chunk_err", what, k, dr33_back_at[k]));
+    dr33_near_total += dr33_near_starts;
     if (list_late) begin
       if (dr33_stop_writes != 0)
         tb_error($sformatf("%s: %0d host or buffer write bursts of the command after the CC write", what, dr33_stop_writes));
       dr33_expect_still(what);
       dr33_tight_rounds += int'(!early && dr33_list_r_at < dr33_stop_b_at + DR33_MARGIN);
     end
-    if (csh_tb_top.u_ref.cqs[1].entries != entries_before || csh_tb_top.u_ref.is_complete(uid))
+    // A chunk back after the stop puts the completion point after it too
+    if (dr33_back_at[1] <= dr33_stop_b_at + 1 && dr33_back_at[2] <= dr33_stop_b_at + 1)
+      tb_error($sformatf("%s: chunks 1 and 2 back at %0d and %0d, before the stop at %0d, the case is not reached", what,
+                         dr33_back_at[1], dr33_back_at[2], dr33_stop_b_at));
+    else if (csh_tb_top.u_ref.cqs[1].entries != entries_before || csh_tb_top.u_ref.is_complete(uid))
       tb_error($sformatf("%s: %0d CQ entries after the stop, expected none", what,
                          csh_tb_top.u_ref.cqs[1].entries - entries_before));
-    tb_info($sformatf("%s: ctx %0d, CC write B at %0d, be_abort at %0d, list data %0d cycles after the B, chunks back at %0d and %0d",
-                      what, dr33_ctx, dr33_stop_b_at, dr33_abort_at, longint'(dr33_list_r_at) - longint'(dr33_stop_b_at),
-                      dr33_back_at[1], dr33_back_at[2]));
+    tb_info($sformatf("%s: ctx %0d, CC write AW at %0d and B at %0d, be_abort at %0d, list data %0d cycles after the B, chunks back at %0d (err %0d) and %0d (err %0d), %0d burst starts inside the window",
+                      what, dr33_ctx, dr33_stop_aw_at, dr33_stop_b_at, dr33_abort_at, longint'(dr33_list_r_at) - longint'(dr33_stop_b_at),
+                      dr33_back_at[1], dr33_back_err[1], dr33_back_at[2], dr33_back_err[2], dr33_near_starts));
   endtask
 
   task automatic dr33_enable_again(input string what);
@@ -1065,18 +1084,17 @@ module csh_review_tests;
   endtask
 
   // One command stopped by a disable or an abrupt shutdown, lead cycles before
-  // its list lands, or as soon as chunk 0 is back for a negative lead
-  task automatic dr33_stop_round(input bit [7:0] opcode, input longint unsigned slba, input bit abrupt, input int lead,
-                                 input string what);
+  // its list lands (after it for a negative lead), or as soon as chunk 0 is
+  // back in the early round
+  task automatic dr33_stop_round(input bit [7:0] opcode, input longint unsigned slba, input bit abrupt, input bit early,
+                                 input int lead, input string what);
     int unsigned uid;
     longint unsigned entries_before;
     longint unsigned seen_before[CSH_APB_EVT_W];
     longint unsigned list_base;
     longint unsigned start;
     bit [31:0] cc;
-    bit early;
 
-    early = lead < 0;
     dr33_submit(opcode, slba, uid);
     list_base = dr33_list_page << 12;
     csh_tb_top.u_host_mem.add_delay(list_base, list_base + PAGE_BYTES - 1, DR33_LIST_DELAY);
@@ -1085,8 +1103,8 @@ module csh_review_tests;
 
     start = cycle;
     while (dr33_back_at[0] == 0 && cycle - start < 20000) @(posedge csh_tb_top.clk);
-    if (!early) while (cycle + lead < dr33_list_ar_at + dr33_list_latency) @(posedge csh_tb_top.clk);
-    if (dr33_back_at[0] == 0 || dr33_back_err[0] || dr33_done_at == 0 || dr33_list_r_at != 0)
+    if (!early) while (longint'(cycle) + lead < longint'(dr33_list_ar_at + dr33_list_latency)) @(posedge csh_tb_top.clk);
+    if (dr33_back_at[0] == 0 || dr33_back_err[0] || dr33_done_at == 0 || (dr33_list_r_at != 0) != (lead < 0))
       tb_error($sformatf("%s: chunk 0 back at %0d with be_chunk_err %0d, done at %0d, list data at %0d, the case is not reached",
                          what, dr33_back_at[0], dr33_back_err[0], dr33_done_at, dr33_list_r_at));
 
@@ -1152,17 +1170,19 @@ module csh_review_tests;
            (opcode == OPC_WRITE) ? "dr33_write_list_wait_disable" : "dr33_list_wait_disable";
     slba = (opcode == OPC_WRITE) ? 64'h3_E100 : abrupt ? 64'h1400 : 64'h1300;
     dr33_tight_rounds = 0;
+    dr33_near_total = 0;
     dr33_start();
-    for (int round = 0; round < DR33_ROUNDS; round++) begin
+    for (int round = 0; round <= DR33_WAIT_ROUNDS + DR33_MOVE_ROUNDS; round++) begin
+      int lead;
+      lead = (round <= DR33_WAIT_ROUNDS) ? round * DR33_LEAD_STEP : (DR33_WAIT_ROUNDS - round) * DR33_LAG_STEP + 3;
       if (round != 0) dr33_enable_again($sformatf("%s round %0d", what, round));
-      dr33_stop_round(opcode, slba, abrupt, (round == 0) ? -1 : round * DR33_LEAD_STEP,
-                      $sformatf("%s round %0d", what, round));
+      dr33_stop_round(opcode, slba, abrupt, round == 0, lead, $sformatf("%s round %0d", what, round));
     end
-    if (dr33_tight_rounds == 0)
-      tb_error($sformatf("%s: no round had the list land after the window and within %0d cycles of the stop", what,
-                         DR33_MARGIN));
-    tb_info($sformatf("%s: %0d rounds had the list land after the window and within %0d cycles of the stop", what,
-                      dr33_tight_rounds, DR33_MARGIN));
+    if (dr33_tight_rounds == 0 || dr33_near_total == 0)
+      tb_error($sformatf("%s: %0d rounds had the list land after the window and within %0d cycles of the stop, %0d bursts started inside the window, the case is not reached",
+                         what, dr33_tight_rounds, DR33_MARGIN, dr33_near_total));
+    tb_info($sformatf("%s: %0d rounds had the list land after the window and within %0d cycles of the stop, %0d bursts started inside the window",
+                      what, dr33_tight_rounds, DR33_MARGIN, dr33_near_total));
 
     dr33_enable_again(what);
     csh_tb_top.u_drv.submit_io(1, OPC_READ, 2, (opcode == OPC_WRITE) ? 64'h1380 : slba, DR33_CHUNKS - 1, 0, 0, uid);
