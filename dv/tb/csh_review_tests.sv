@@ -477,6 +477,31 @@ module csh_review_tests;
   longint unsigned dr33_first_ar_at[DR33_CHUNKS];
   longint unsigned dr33_last_ar_at[DR33_CHUNKS];
 
+  // Stop cases. A disable or an abrupt shutdown marks every command in the
+  // cycle after its sequence starts, and the CC write takes effect before its
+  // B response. No burst of the command may therefore start 9 or more cycles
+  // after the first cycle of that response.
+  localparam int unsigned DR33_STOP_WINDOW = 9;
+  localparam int unsigned DR33_LIST_DELAY  = 400;
+  localparam int unsigned DR33_STOP_LIMIT  = 40000;
+  localparam int unsigned DR33_ABORT_LIMIT = 2000;
+
+  bit              dr33_stop_armed;
+  bit              dr33_stop_taken;
+  longint unsigned dr33_stop_aw_at;
+  longint unsigned dr33_stop_b_at;
+  longint unsigned dr33_abort_at;
+  bit [1:0]        dr33_abort_kind;
+  bit [15:0]       dr33_abort_seq;
+  int unsigned     dr33_late_starts;
+  int unsigned     dr33_near_starts;
+  longint unsigned dr33_late_at;
+  longint unsigned dr33_late_addr;
+  bit              dr33_late_buffer;
+  int unsigned     dr33_stop_writes;
+  bit              dr33_host_ar_held;
+  bit              dr33_buf_ar_held;
+
   function automatic int dr33_slot_chunk(bit [31:0] addr);
     for (int k = 0; k < DR33_CHUNKS; k++)
       if (dr33_slot_at[k] != 0 && dr33_slot_addr[k][31:12] == addr[31:12]) return k;
@@ -491,6 +516,20 @@ module csh_review_tests;
   function automatic void dr33_note_ar(int k);
     if (dr33_first_ar_at[k] == 0) dr33_first_ar_at[k] = cycle;
     dr33_last_ar_at[k] = cycle;
+  endfunction
+
+  function automatic void dr33_note_start(bit buffer_port, longint unsigned addr);
+    if (dr33_stop_b_at == 0) return;
+    if (cycle < dr33_stop_b_at + DR33_STOP_WINDOW) begin
+      dr33_near_starts++;
+      return;
+    end
+    if (dr33_late_starts == 0) begin
+      dr33_late_at = cycle;
+      dr33_late_addr = addr;
+      dr33_late_buffer = buffer_port;
+    end
+    dr33_late_starts++;
   endfunction
 
   function automatic int unsigned dr33_unmarked(bit [31:0] addr);
@@ -565,6 +604,34 @@ module csh_review_tests;
         k = dr33_page_chunk(csh_tb_top.m_axi_host_awaddr);
         if (k >= 0) dr33_host_aw[k]++;
       end
+
+      // Stop write and the abort that follows it
+      if (dr33_stop_armed && csh_tb_top.s_axil_awvalid && csh_tb_top.s_axil_awready &&
+          csh_tb_top.s_axil_awaddr[13:2] == BAR_CC[13:2] && !dr33_stop_taken) begin
+        dr33_stop_taken = 1'b1;
+        dr33_stop_aw_at = cycle;
+      end
+      if (dr33_stop_taken && dr33_stop_b_at == 0 && csh_tb_top.s_axil_bvalid) dr33_stop_b_at = cycle;
+      if (dr33_stop_taken && dr33_abort_at == 0 && csh_tb_top.be_abort_valid && csh_tb_top.be_abort_ready) begin
+        dr33_abort_at = cycle;
+        dr33_abort_kind = csh_tb_top.be_abort_kind;
+        dr33_abort_seq = csh_tb_top.be_abort_seq;
+      end
+
+      // Burst starts and write bursts of the command after the stop
+      if (csh_tb_top.m_axi_host_arvalid && !dr33_host_ar_held &&
+          ((csh_tb_top.m_axi_host_araddr >> 12) == dr33_list_page || dr33_page_chunk(csh_tb_top.m_axi_host_araddr) >= 0))
+        dr33_note_start(1'b0, csh_tb_top.m_axi_host_araddr);
+      if (csh_tb_top.m_axi_buf_arvalid && !dr33_buf_ar_held && dr33_slot_chunk(csh_tb_top.m_axi_buf_araddr) >= 0)
+        dr33_note_start(1'b1, 64'(csh_tb_top.m_axi_buf_araddr));
+      dr33_host_ar_held = csh_tb_top.m_axi_host_arvalid && !csh_tb_top.m_axi_host_arready;
+      dr33_buf_ar_held = csh_tb_top.m_axi_buf_arvalid && !csh_tb_top.m_axi_buf_arready;
+      if (dr33_stop_taken && csh_tb_top.m_axi_host_awvalid && csh_tb_top.m_axi_host_awready &&
+          dr33_page_chunk(csh_tb_top.m_axi_host_awaddr) >= 0)
+        dr33_stop_writes++;
+      if (dr33_stop_taken && csh_tb_top.m_axi_buf_awvalid && csh_tb_top.m_axi_buf_awready &&
+          dr33_slot_chunk(csh_tb_top.m_axi_buf_awaddr) >= 0)
+        dr33_stop_writes++;
     end
   end
 
@@ -610,6 +677,15 @@ module csh_review_tests;
       dr33_first_ar_at[k] = 0;
       dr33_last_ar_at[k] = 0;
     end
+    dr33_stop_armed = 1'b0;
+    dr33_stop_taken = 1'b0;
+    dr33_stop_b_at = 0;
+    dr33_abort_at = 0;
+    dr33_late_starts = 0;
+    dr33_near_starts = 0;
+    dr33_stop_writes = 0;
+    dr33_host_ar_held = 1'b0;
+    dr33_buf_ar_held = 1'b0;
     dr33_watch = 1'b1;
   endtask
 
@@ -842,33 +918,313 @@ module csh_review_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // dr33 stop cases
+  // --------------------------------------------------------------------------
+  // Each test runs rounds of one command on a fresh enable. The list read is
+  // held 400 cycles longer, and the back end has sent be_done before the
+  // stop, so no checkpoint but the chunk returns is left and only the stop
+  // itself can keep chunks 1 and 2 from moving. Round 0 stops as soon as chunk
+  // 0 is back, about 570 cycles before the list lands. The next rounds issue
+  // the CC write from 3 to 63 cycles before the list lands, so the window is
+  // met only if the stop takes effect within it. The last rounds issue it 3
+  // to 57 cycles after the list landed, while chunks 1 and 2 move, so bursts
+  // started before the window must complete and none may start after it.
+  // Each round uses another context.
+  localparam int unsigned DR33_LEAD_STEP   = 3;
+  localparam int unsigned DR33_WAIT_ROUNDS = 21;
+  localparam int unsigned DR33_LAG_STEP    = 6;
+  localparam int unsigned DR33_MOVE_ROUNDS = 10;
+
+  longint unsigned dr33_list_latency;
+  int unsigned     dr33_tight_rounds;
+  int unsigned     dr33_near_total;
+
+  task automatic dr33_expect_event(input int bit_index, input longint unsigned count_before, input string what);
+    longint unsigned start;
+    start = cycle;
+    while (csh_tb_top.u_fw.events_seen[bit_index] == count_before && cycle - start < 5000) @(posedge csh_tb_top.clk);
+    if (csh_tb_top.u_fw.events_seen[bit_index] == count_before)
+      tb_error($sformatf("%s: event bit %0d not raised", what, bit_index));
+  endtask
+
+  // The CC write of the stop, with the monitor armed for its B response
+  task automatic dr33_stop_write(input bit [31:0] value, input string what);
+    longint unsigned start;
+
+    dr33_stop_armed = 1'b1;
+    csh_tb_top.u_axil.write(BAR_CC, value);
+    dr33_stop_armed = 1'b0;
+    if (dr33_stop_b_at == 0) tb_error($sformatf("%s: no B response seen for the CC write", what));
+
+    start = cycle;
+    while (dr33_abort_at == 0 && cycle - start < DR33_ABORT_LIMIT) @(posedge csh_tb_top.clk);
+    if (dr33_abort_at == 0) tb_error($sformatf("%s: no be_abort within %0d cycles of the CC write", what, DR33_ABORT_LIMIT));
+  endtask
+
+  // Polls CSTS until RDY reads 0. RDY must stay 1 while the list read is out,
+  // because the disable ends only once no host transfer is outstanding.
+  task automatic dr33_poll_disable(input bit [1:0] shst, input bit list_waits, input string what);
+    bit [31:0] csts;
+    longint unsigned start;
+    int unsigned waiting_reads;
+
+    start = cycle;
+    waiting_reads = 0;
+    do begin
+      csh_tb_top.u_axil.read(BAR_CSTS, csts);
+      if (csts[0] && dr33_list_r_at == 0) waiting_reads++;
+      if (!csts[0] && (dr33_list_r_at == 0 || dr33_back_at[1] == 0 || dr33_back_at[2] == 0))
+        tb_error($sformatf("%s: CSTS.RDY reads 0 before the list read landed and chunks 1 and 2 came back", what));
+      if (csts[3:2] != shst) tb_error($sformatf("%s: CSTS.SHST %b during the disable, expected %b", what, csts[3:2], shst));
+    end while (csts[0] && cycle - start < DR33_STOP_LIMIT);
+    if (csts[0]) begin
+      tb_error($sformatf("%s: CSTS.RDY still 1 %0d cycles after CC.EN was cleared (%s)", what, cycle - start,
+                         csh_tb_top.u_corner_tests.port_state()));
+      return;
+    end
+    if (!csh_tb_top.u_corner_tests.ports_idle())
+      tb_error($sformatf("%s: CSTS.RDY read 0 with transfers open (%s)", what, csh_tb_top.u_corner_tests.port_state()));
+    if (csts[1]) tb_error($sformatf("%s: CSTS.CFS set after the disable (CSTS %h)", what, csts));
+    if (list_waits && waiting_reads == 0)
+      tb_error($sformatf("%s: no CSTS read while the list read was outstanding, the case is not reached", what));
+
+    // From here until the next enable the block issues no host access
+    csh_tb_top.u_corner_tests.host_quiet = 1'b1;
+    csh_tb_top.u_corner_tests.host_quiet_reported = 1'b0;
+    if (list_waits)
+      tb_info($sformatf("%s: CSTS.RDY read 0 %0d cycles after CC.EN was cleared, %0d reads with RDY 1 while the list read was out",
+                        what, cycle - start, waiting_reads));
+  endtask
+
+  // Polls CSTS through an abrupt shutdown. SHST must read 01b until the drain
+  // has ended and 10b after it, with RDY held at 1.
+  task automatic dr33_poll_shutdown(input bit list_waits, input string what);
+    bit [31:0] csts;
+    longint unsigned start;
+    int unsigned waiting_reads;
+
+    start = cycle;
+    waiting_reads = 0;
+    do begin
+      csh_tb_top.u_axil.read(BAR_CSTS, csts);
+      if (csts[3:2] == 2'b01 && dr33_list_r_at == 0) waiting_reads++;
+      if (csts[0] !== 1'b1 || csts[1])
+        tb_error($sformatf("%s: CSTS %h during the abrupt shutdown, expected RDY 1 and CFS 0", what, csts));
+      if (csts[3:2] == 2'b10 && (dr33_list_r_at == 0 || dr33_back_at[1] == 0 || dr33_back_at[2] == 0))
+        tb_error($sformatf("%s: CSTS.SHST reads 10b before the list read landed and chunks 1 and 2 came back", what));
+      else if (csts[3:2] != 2'b01 && csts[3:2] != 2'b10)
+        tb_error($sformatf("%s: CSTS.SHST %b after the shutdown request", what, csts[3:2]));
+    end while (csts[3:2] != 2'b10 && csts[0] === 1'b1 && cycle - start < DR33_STOP_LIMIT);
+    if (csts[3:2] != 2'b10)
+      tb_error($sformatf("%s: CSTS.SHST %b %0d cycles after the shutdown request (%s)", what, csts[3:2],
+                         cycle - start, csh_tb_top.u_corner_tests.port_state()));
+    if (!csh_tb_top.u_corner_tests.ports_idle())
+      tb_error($sformatf("%s: CSTS.SHST reads 10b with transfers open (%s)", what, csh_tb_top.u_corner_tests.port_state()));
+    if (list_waits) begin
+      if (waiting_reads == 0)
+        tb_error($sformatf("%s: no CSTS read while the list read was outstanding, the case is not reached", what));
+      if (csh_tb_top.u_corner_tests.shn_ack_cycle == 0 || csh_tb_top.u_corner_tests.shn_ack_cycle > dr33_list_r_at)
+        tb_error($sformatf("%s: SHN_ACK at %0d, not before the list data at %0d, the case is not reached", what,
+                           csh_tb_top.u_corner_tests.shn_ack_cycle, dr33_list_r_at));
+      tb_info($sformatf("%s: SHST 10b %0d cycles after the request, SHN_ACK at %0d, %0d reads of 01b while the list read was out",
+                        what, cycle - start, csh_tb_top.u_corner_tests.shn_ack_cycle, waiting_reads));
+    end
+  endtask
+
+  // Nothing of the command started after the window, and it left no CQ entry.
+  // When the list landed inside the window, chunk 1 may have started bursts
+  // before it closed, so only the window itself is checked.
+  task automatic dr33_expect_stopped(input int unsigned uid, input longint unsigned entries_before, input bit early,
+                                     input string what);
+    bit [15:0] next_seq;
+    bit list_late;
+
+    next_seq = csh_tb_top.u_ref.commands[uid].be_seq + 16'd1;
+    list_late = dr33_list_r_at >= dr33_stop_b_at + DR33_STOP_WINDOW;
+    if (dr33_abort_at != 0 && (dr33_abort_kind != 2'd2 || dr33_abort_seq != next_seq))
+      tb_error($sformatf("%s: be_abort kind %0d seq %0d after the CC write, expected kind 2 seq %0d", what,
+                         dr33_abort_kind, dr33_abort_seq, next_seq));
+    if (early && (dr33_list_r_at == 0 || dr33_list_r_at < dr33_stop_b_at + DR33_MARGIN))
+      tb_error($sformatf("%s: list data at %0d, CC write answered at %0d, the case is not reached", what,
+                         dr33_list_r_at, dr33_stop_b_at));
+    if (dr33_late_starts != 0)
+      tb_error($sformatf("%s: %0d bursts of the command started %0d or more cycles after the CC write B at %0d, the first a %s at %h at %0d",
+                         what, dr33_late_starts, DR33_STOP_WINDOW, dr33_stop_b_at,
+                         dr33_late_buffer ? "buffer AR" : "host AR", dr33_late_addr, dr33_late_at));
+    for (int k = 1; k < DR33_CHUNKS; k++)
+      if (dr33_back_at[k] > dr33_stop_b_at + 1 && !dr33_back_err[k])
+        tb_error($sformatf("%s: chunk %0d came back at %0d after the stop without be_chunk_err", what, k, dr33_back_at[k]));
+    dr33_near_total += dr33_near_starts;
+    if (list_late) begin
+      if (dr33_stop_writes != 0)
+        tb_error($sformatf("%s: %0d host or buffer write bursts of the command after the CC write", what, dr33_stop_writes));
+      dr33_expect_still(what);
+      dr33_tight_rounds += int'(!early && dr33_list_r_at < dr33_stop_b_at + DR33_MARGIN);
+    end
+    // A chunk back after the stop puts the completion point after it too
+    if (dr33_back_at[1] <= dr33_stop_b_at + 1 && dr33_back_at[2] <= dr33_stop_b_at + 1)
+      tb_error($sformatf("%s: chunks 1 and 2 back at %0d and %0d, before the stop at %0d, the case is not reached", what,
+                         dr33_back_at[1], dr33_back_at[2], dr33_stop_b_at));
+    else if (csh_tb_top.u_ref.cqs[1].entries != entries_before || csh_tb_top.u_ref.is_complete(uid))
+      tb_error($sformatf("%s: %0d CQ entries after the stop, expected none", what,
+                         csh_tb_top.u_ref.cqs[1].entries - entries_before));
+    tb_info($sformatf("%s: ctx %0d, CC write AW at %0d and B at %0d, be_abort at %0d, list data %0d cycles after the B, chunks back at %0d (err %0d) and %0d (err %0d), %0d burst starts inside the window",
+                      what, dr33_ctx, dr33_stop_aw_at, dr33_stop_b_at, dr33_abort_at, longint'(dr33_list_r_at) - longint'(dr33_stop_b_at),
+                      dr33_back_at[1], dr33_back_err[1], dr33_back_at[2], dr33_back_err[2], dr33_near_starts));
+  endtask
+
+  task automatic dr33_enable_again(input string what);
+    bit [31:0] csts;
+    csh_tb_top.u_corner_tests.host_quiet = 1'b0;
+    csh_tb_top.u_corner_tests.cq_quiet_from = 0;
+    csh_tb_top.u_drv.enable(16, 3'b000);
+    csh_tb_top.u_axil.read(BAR_CSTS, csts);
+    if (csts[3:0] != 4'h1) tb_error($sformatf("%s: CSTS %h after the next enable, expected RDY 1, CFS 0, SHST 00b", what, csts));
+    csh_tb_top.u_drv.make_pair(1, 16, 0);
+  endtask
+
+  // One command stopped by a disable or an abrupt shutdown, lead cycles before
+  // its list lands (after it for a negative lead), or as soon as chunk 0 is
+  // back in the early round
+  task automatic dr33_stop_round(input bit [7:0] opcode, input longint unsigned slba, input bit abrupt, input bit early,
+                                 input int lead, input string what);
+    int unsigned uid;
+    longint unsigned entries_before;
+    longint unsigned seen_before[CSH_APB_EVT_W];
+    longint unsigned list_base;
+    longint unsigned start;
+    bit [31:0] cc;
+
+    dr33_submit(opcode, slba, uid);
+    list_base = dr33_list_page << 12;
+    csh_tb_top.u_host_mem.add_delay(list_base, list_base + PAGE_BYTES - 1, DR33_LIST_DELAY);
+    csh_tb_top.u_drv.ring(1);
+    dr33_wait_list(what);
+
+    start = cycle;
+    while (dr33_back_at[0] == 0 && cycle - start < 20000) @(posedge csh_tb_top.clk);
+    if (!early) while (longint'(cycle) + lead < longint'(dr33_list_ar_at + dr33_list_latency)) @(posedge csh_tb_top.clk);
+    if (dr33_back_at[0] == 0 || dr33_back_err[0] || dr33_done_at == 0 || (dr33_list_r_at != 0) != (lead < 0))
+      tb_error($sformatf("%s: chunk 0 back at %0d with be_chunk_err %0d, done at %0d, list data at %0d, the case is not reached",
+                         what, dr33_back_at[0], dr33_back_err[0], dr33_done_at, dr33_list_r_at));
+
+    // No CQ entry or message may follow the stop
+    entries_before = csh_tb_top.u_ref.cqs[1].entries;
+    csh_tb_top.u_ref.allow_implicit_all();
+    csh_tb_top.u_corner_tests.cq_quiet_from = cycle;
+    csh_tb_top.u_corner_tests.shn_ack_cycle = 0;
+    foreach (seen_before[i]) seen_before[i] = csh_tb_top.u_fw.events_seen[i];
+
+    csh_tb_top.u_axil.read(BAR_CC, cc);
+    if (abrupt) begin
+      dr33_stop_write(cc | (32'h2 << 14), what);
+      dr33_poll_shutdown(early, what);
+      dr33_expect_event(CSH_APB_EVT_SHN_ABRUPT, seen_before[CSH_APB_EVT_SHN_ABRUPT], what);
+    end else begin
+      dr33_stop_write(cc & ~32'h1, what);
+      dr33_poll_disable(2'b00, early, what);
+      dr33_expect_event(CSH_APB_EVT_DISABLING, seen_before[CSH_APB_EVT_DISABLING], what);
+      dr33_expect_event(CSH_APB_EVT_DISABLED, seen_before[CSH_APB_EVT_DISABLED], what);
+    end
+    if (early) dr33_list_latency = dr33_list_r_at - dr33_list_ar_at;
+    dr33_expect_stopped(uid, entries_before, early, what);
+
+    // Still enabled after the shutdown, the queues stay valid and take a CQ
+    // head doorbell. CC.EN cleared then runs the disable, and SHST keeps 10b.
+    if (abrupt) begin
+      bit [31:0] csts;
+      longint unsigned db_errors;
+      db_errors = csh_tb_top.u_fw.events_seen[CSH_APB_EVT_DB_ERR];
+      csh_tb_top.u_axil.write(cq_head_doorbell(1), 32'(csh_tb_top.u_drv.cqs[1].head));
+      wait_cycles(500);
+      if (csh_tb_top.u_fw.events_seen[CSH_APB_EVT_DB_ERR] != db_errors)
+        tb_error($sformatf("%s: CQ head doorbell after the shutdown raised DB_ERR (info %h)", what,
+                           csh_tb_top.u_fw.last_dberr_info));
+      csh_tb_top.u_axil.read(BAR_CSTS, csts);
+      if (csts[3:0] != 4'b1001) tb_error($sformatf("%s: CSTS %h after the drain, expected RDY 1 and SHST 10b", what, csts));
+      csh_tb_top.u_axil.read(BAR_CC, cc);
+      csh_tb_top.u_axil.write(BAR_CC, cc & ~32'h1);
+      dr33_poll_disable(2'b10, 1'b0, what);
+    end
+
+    wait_cycles(200);
+    dr33_watch = 1'b0;
+    csh_tb_top.u_host_mem.clear_delays();
+    if (opcode == OPC_WRITE) csh_tb_top.u_ref.mark_flash_unknown(uid);
+    csh_tb_top.u_corner_tests.forget_queues();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // dr33_list_wait_disable, dr33_list_wait_shutdown and
+  // dr33_write_list_wait_disable
+  // --------------------------------------------------------------------------
+  // The host clears CC.EN, or requests an abrupt shutdown, while chunks 1 and
+  // 2 wait for the list. After the last round the controller is enabled again
+  // and a Read of three chunks through a list completes.
+  task automatic test_dr33_stop(input bit [7:0] opcode, input bit abrupt);
+    int unsigned uid;
+    longint unsigned slba;
+    string what;
+
+    what = abrupt ? "dr33_list_wait_shutdown" :
+           (opcode == OPC_WRITE) ? "dr33_write_list_wait_disable" : "dr33_list_wait_disable";
+    slba = (opcode == OPC_WRITE) ? 64'h3_E100 : abrupt ? 64'h1400 : 64'h1300;
+    dr33_tight_rounds = 0;
+    dr33_near_total = 0;
+    dr33_start();
+    for (int round = 0; round <= DR33_WAIT_ROUNDS + DR33_MOVE_ROUNDS; round++) begin
+      int lead;
+      lead = (round <= DR33_WAIT_ROUNDS) ? round * DR33_LEAD_STEP : (DR33_WAIT_ROUNDS - round) * DR33_LAG_STEP + 3;
+      if (round != 0) dr33_enable_again($sformatf("%s round %0d", what, round));
+      dr33_stop_round(opcode, slba, abrupt, round == 0, lead, $sformatf("%s round %0d", what, round));
+    end
+    if (dr33_tight_rounds == 0 || dr33_near_total == 0)
+      tb_error($sformatf("%s: %0d rounds had the list land after the window and within %0d cycles of the stop, %0d bursts started inside the window, the case is not reached",
+                         what, dr33_tight_rounds, DR33_MARGIN, dr33_near_total));
+    tb_info($sformatf("%s: %0d rounds had the list land after the window and within %0d cycles of the stop, %0d bursts started inside the window",
+                      what, dr33_tight_rounds, DR33_MARGIN, dr33_near_total));
+
+    dr33_enable_again(what);
+    csh_tb_top.u_drv.submit_io(1, OPC_READ, 2, (opcode == OPC_WRITE) ? 64'h1380 : slba, DR33_CHUNKS - 1, 0, 0, uid);
+    csh_tb_top.u_drv.ring(1);
+    wait_status(uid, 40000, ST_SUCCESS, $sformatf("%s: Read after the next enable", what));
+    end_test(1'b1);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Test selection
   // --------------------------------------------------------------------------
   function automatic bit owns(input string name);
     case (name)
-      "dr17_sq_head_lag":           return 1'b1;
-      "dr18_cq_release_burst":      return 1'b1;
-      "doorbell_cq_delete_race":    return 1'b1;
-      "dr25_armed_cq_delete":       return 1'b1;
-      "dr33_list_wait_buf_error":   return 1'b1;
-      "dr33_list_wait_delete_sq":   return 1'b1;
-      "dr33_list_wait_abort":       return 1'b1;
-      "dr33_write_list_wait_error": return 1'b1;
-      default:                      return 1'b0;
+      "dr17_sq_head_lag":             return 1'b1;
+      "dr18_cq_release_burst":        return 1'b1;
+      "doorbell_cq_delete_race":      return 1'b1;
+      "dr25_armed_cq_delete":         return 1'b1;
+      "dr33_list_wait_buf_error":     return 1'b1;
+      "dr33_list_wait_delete_sq":     return 1'b1;
+      "dr33_list_wait_abort":         return 1'b1;
+      "dr33_write_list_wait_error":   return 1'b1;
+      "dr33_list_wait_disable":       return 1'b1;
+      "dr33_list_wait_shutdown":      return 1'b1;
+      "dr33_write_list_wait_disable": return 1'b1;
+      default:                        return 1'b0;
     endcase
   endfunction
 
   task automatic run_test(input string name);
     case (name)
-      "dr17_sq_head_lag":           test_dr17();
-      "dr18_cq_release_burst":      test_dr18();
-      "doorbell_cq_delete_race":    test_cq_delete_race();
-      "dr25_armed_cq_delete":       test_dr25();
-      "dr33_list_wait_buf_error":   test_dr33_buf_error();
-      "dr33_list_wait_delete_sq":   test_dr33_delete_sq();
-      "dr33_list_wait_abort":       test_dr33_abort();
-      "dr33_write_list_wait_error": test_dr33_write_error();
-      default:                      tb_error($sformatf("review test %s has no body", name));
+      "dr17_sq_head_lag":             test_dr17();
+      "dr18_cq_release_burst":        test_dr18();
+      "doorbell_cq_delete_race":      test_cq_delete_race();
+      "dr25_armed_cq_delete":         test_dr25();
+      "dr33_list_wait_buf_error":     test_dr33_buf_error();
+      "dr33_list_wait_delete_sq":     test_dr33_delete_sq();
+      "dr33_list_wait_abort":         test_dr33_abort();
+      "dr33_write_list_wait_error":   test_dr33_write_error();
+      "dr33_list_wait_disable":       test_dr33_stop(OPC_READ, 1'b0);
+      "dr33_list_wait_shutdown":      test_dr33_stop(OPC_READ, 1'b1);
+      "dr33_write_list_wait_disable": test_dr33_stop(OPC_WRITE, 1'b0);
+      default:                        tb_error($sformatf("review test %s has no body", name));
     endcase
   endtask
 
