@@ -8,9 +8,10 @@ host port. Per-queue and per-command state sits in SRAM macros. The block runs
 on one 320 MHz clock and targets ASAP7. RTL is Verilog-2005, and the testbench
 and checkers are SystemVerilog.
 
-This revision is a candidate for release 1.0. Every feature below is built and
-tested and meets its throughput and area targets, and the release waits for
-the unit layouts listed under Layout.
+This revision is release 1.0. Every feature below is built, wired into the
+top level and tested there, and meets its throughput and area targets. The
+units are laid out one by one, and the layout figures that are still missed
+are listed under Known issues.
 
 ## Block diagram
 
@@ -111,7 +112,7 @@ how many commands this check covered.
 
 | Feature | Top-level tests |
 |---------|-----------------|
-| BAR0 registers, enable, disable, normal and abrupt shutdown | `read_one`, `cc_en_clear_mid_transfer`, `shutdown_normal`, `shutdown_abrupt`, `dr33_list_wait_disable`, `dr33_list_wait_shutdown`, `dr33_write_list_wait_disable`, `random_mixed` |
+| BAR0 registers, enable, disable, normal and abrupt shutdown | `read_one`, `cc_en_clear_mid_transfer`, `shutdown_normal`, `shutdown_abrupt`, `dr33_list_wait_disable`, `dr33_list_wait_shutdown`, `dr33_write_list_wait_disable`, `dr43_stop_fetch_landing`, `dr45_stop_held_returns`, `random_mixed` |
 | Reset in mid-traffic, first access after reset, stale responses | `reset_mid_traffic`, `dr11_mask_reset`, `reset_block_stale`, `dr16_stale_response`, `random_init`, `random_reset` |
 | Doorbells in pointer RAMs, invalid doorbells with firmware events, reserved bits | `doorbell_errors`, `doorbell_sq_size`, `doorbell_reserved_bits`, `doorbell_cq_delete_race`, `dr17_sq_head_lag`, `random_control`, `random_host_faults` |
 | 33 queue pairs, queue primitives, deletion under traffic | `queue_primitives`, `delete_sq_in_flight`, `dr07_delete_sq_fetch_race`, `dr33_list_wait_delete_sq`, `random_mixed`, `random_control` |
@@ -126,8 +127,8 @@ how many commands this check covered.
 | Back-end descriptors, buffer-slot handoff, data-ready and done | `read_one`, `write_basic`, `cmd_flush_descriptor`, `dr01_prp_row_before_descriptor`, `dr02_done_before_slot`, `chunk_return_held`, `random_mixed` |
 | Data, CQ entry and MSI-X of a command in order on one write ID | every test, through the order checks of the reference model, `perf_rand_read`, `random_mixed` |
 | MSI-X table and PBA, aggregation, masking, Function Mask, MSI-X disabled | `agg_threshold`, `agg_time`, `msix_mask_pba`, `msix_fn_mask`, `msix_disabled`, `cq_ien_clear`, `msix_mask_queued`, `random_mixed`, `random_control` |
-| Aborts by SQID and CID | `abort_cid_reuse`, `abort_hit`, `dr33_list_wait_abort`, `random_mixed`, `random_control` |
-| Host and buffer error handling with error capture | `slverr_mid_write`, `sq_fetch_error`, `prp_list_read_error`, `host_b_error_read_data`, `host_b_error_cq_write`, `buf_read_error`, `buf_write_error`, `dr05_chunk_error_after_pass`, `dr33_list_wait_buf_error`, `dr33_write_list_wait_error`, `random_errors`, `random_host_faults` |
+| Aborts by SQID and CID | `abort_cid_reuse`, `abort_hit`, `dr33_list_wait_abort`, `path_list_withdraw`, `random_mixed`, `random_control` |
+| Host and buffer error handling with error capture | `slverr_mid_write`, `sq_fetch_error`, `prp_list_read_error`, `host_b_error_read_data`, `host_b_error_cq_write`, `buf_read_error`, `buf_write_error`, `dr05_chunk_error_after_pass`, `dr33_list_wait_buf_error`, `dr33_write_list_wait_error`, `dr46_status_not_recorded`, `random_errors`, `random_host_faults` |
 | Everything above, mixed at random | `random_mixed`, `random_control`, `random_errors` and `random_reset`, each on several seeds in CI and on further seeds with `make regress` |
 
 ## Measured results
@@ -228,13 +229,14 @@ dv/tests/known_issues.txt lists no test.
 | Property 1 (one completion per fetched entry) | Not proved end to end (doc/formal.rst, sections 4 and 8). The first link is proved for all depths as two proofs of csh_fetch split at its staging ring (fetch_ptr and fetch_ring), joined by one step argued in section 2.2 rather than checked by a tool, while the whole-unit check fetch_bmc stops at depth 9, before the first offer at step 13. The record link of csh_cpl is proved for all depths at four contexts and bounded at depth 20 at eight (cpl_records, first CQ entry at step 15, first frees at step 16). cmd_owner stops at depth 26, and the links marked unproved in section 4, among them the CQ entry write of csh_dma_wr, rest on simulation. The reference model checks every CQ entry of every test. |
 | Property 3 (SQ head never passes tail) | Proved for all depths by fetch_ptr, with queues of up to 16 entries and a stand-in for the staging ring that allows every order the ring can give. On the whole unit with its real ring, fetch_bmc checks it to depth 9 only, where no consumed head moves. |
 | Property 4 (PRP ranges) | The segment and read-split proofs are unbounded, but prp_map stops at depth 16, one step before the first chunk resolved from a list entry. A chained list is reached only by the narrowed cover task prp_chain_cover (step 30). |
-| Property 6 (context ownership) | Exclusive allocation is proved for all depths (cmd_freelist). The whole-unit ownership proof cmd_owner stops at depth 26, and the reuse of a context at step 31 is reached only by cmd_cover. |
+| Property 6 (context ownership) | Exclusive allocation is proved for all depths (cmd_freelist). The whole-unit ownership proof cmd_owner stops at depth 26, and the reuse of a context at step 31 is reached only by cmd_cover. A run of cmd_owner at depth 31 outside `make formal` found no counterexample to step 29 and ran out of its 840 s limit in step 30 (doc/formal.rst, section 7). |
 | Proof sizes | The cpl proofs give queues 2 to 4 entries and the fetch proof 1 to 16, so multi-page queues are explored in simulation only. |
 | Properties in simulation | The `a_map_*` assertions of prp_map and the wrapper assertions of fetch_bmc that need shadow state of the proof run in the proofs only (doc/formal.rst, section 6). |
 | Design-review coverage | DR-16 injects a stale R beat, B response and `be_done` after reset, but a stale B response held until the next write of the block cannot be told from the response of that write, and no stale buffer slot is injected. DR-4 is proved with the firmware completion input of csh_cmd driven freely rather than through APB, and the limit of 248 I/O contexts (DR-14) is checked in simulation only. |
 | Cover points | Two cover points of the test plan are reached by no test and are listed in dv/coverage/known_misses.txt with their reasons: `c_abort_full` of csh_be_chk (a full abort queue with a fifth abort waiting) and `c_return_out_of_order` of csh_cmd_chk (two DMA returns in reverse issue order back to back). |
 | Random tests | `random_reserve` fills the 248 I/O contexts, but it sees a command only from its descriptor or mailbox pop to its done or firmware completion, so the count it holds to the I/O limit is a lower bound of the block's own. `random_host_faults` checks the capture address of a CQ entry write error only within the CQ ring, and the directed test `host_b_error_cq_write` checks the exact entry. MSI-X write errors are injected at the top level by `random_host_faults` only. |
 | PRP lookup | The lookup is a five-stage pipeline that can take a chunk in every cycle, but the walker holds four chunks, one per list-read cookie value, so a stream that never stalls reaches four chunks in seven cycles (0.56 per cycle in prp_stream, `make test-unit`). This is far above the one chunk per 128 cycles that the targets need. A chunk in S4 when the output stalls is sent back and looked up again, which costs power but no throughput. |
-| Gate-level cycle count | On the netlist, write_basic passes with the same checked bytes as on the RTL but takes 94,547 cycles against 94,571 (`make gl-test`, doc/synthesis.rst, section 5). The cause was not looked into, so a difference in start-up state between the two models is not ruled out. |
+| Burst window check | The reference model starts its window at the first `be_chunk_err` return of a command, so in the random tests it checks data errors but not aborts, deletions or stops, whose window starts at the recorded mark and not at a port event. Those are checked by the directed tests `dr33_list_wait_abort`, `dr33_list_wait_delete_sq`, `dr33_list_wait_disable`, `dr33_list_wait_shutdown`, `dr33_write_list_wait_disable`, `dr43_stop_fetch_landing` and `path_list_withdraw`. After its error, chunk 0 of a command keeps reading until its own return records the error, which the interface specification allows. |
+| Stop tests | The tests `dr33_list_wait_disable`, `dr33_write_list_wait_disable` and `dr33_list_wait_shutdown` also passed on a copy of the RTL without the change that makes a stop set every recorded-error flag and mark the completing chunk, so in their scenarios that change is not visible at the ports. `dr43_stop_fetch_landing` passed on a copy whose fetch idle signal ignored the staging ring; the csh_fetch_chk assertion `a_idle_no_entry` catches that copy in the unit tests `fetch_basic` and `fetch_multi`. Neither copy was kept. |
 | Build time | The largest generated C++ file of the csh_regs unit testbench takes 70 s of CPU time to compile, because its tests run in one process and share the order of random draws. |
 | CI time | No single uninterrupted `.ci/run` of this revision was made. In a clean clone with an empty HOME, `.ci/run` passed lint, test (205 passed), elab and mutants (30 killed, m05 waived with its eqy proof passing) in 57 minutes, on the shared 8-core machine with up to five layouts, a synthesis and a gate-level build beside it. Its coverage step then stopped, because a coverage build of the csh_prp unit testbench refused `$past` of a function call in csh_prp_chk. That checker now samples through wires, and `make coverage` (205 passed, 23 minutes) and `make formal` (27 passed, 10 minutes) were run again in a fresh clean clone of this revision. |
