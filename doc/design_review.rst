@@ -516,6 +516,11 @@ architecture and the interface specification.
        check failed 19 of the 30 other top-level tests run, among them
        ``random_mixed``, ``random_errors``, ``buf_read_error`` and
        ``delete_sq_in_flight``. With the fix those 30 and 18 more pass.
+       Top-level tests ``dr33_list_wait_disable``,
+       ``dr33_list_wait_shutdown`` and ``dr33_write_list_wait_disable``
+       stop the controller in 32 rounds while chunks wait on a PRP list and
+       check the window from the CC write. They also pass with the stop
+       change of DR-43 taken out, so they do not show that change.
    * - DR-34
      - Entries 1 to 3 hold chunks of other contexts that keep missing. Entry
        0 is taken at cycle t and a list beat lands at t + 1, so S3 cannot
