@@ -519,8 +519,9 @@ architecture and the interface specification.
        Top-level tests ``dr33_list_wait_disable``,
        ``dr33_list_wait_shutdown`` and ``dr33_write_list_wait_disable``
        stop the controller in 32 rounds while chunks wait on a PRP list and
-       check the window from the CC write. They also pass with the stop
-       change of DR-43 taken out, so they do not show that change.
+       check the window from the CC write. They also pass on a copy without
+       the change that makes a stop set every flag and mark the completing
+       chunk, so they do not show that change.
    * - DR-34
      - Entries 1 to 3 hold chunks of other contexts that keep missing. Entry
        0 is taken at cycle t and a list beat lands at t + 1, so S3 cannot
