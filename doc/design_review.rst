@@ -175,7 +175,7 @@ figure, the table reports no results.
      - The free list is a 512 x 8 macro with a flop prefetch. Pending-list
        links live in the completion record rows and aggregation settings in the
        queue attribute rows.
-     - ``make synth``, which measured 18,667 flip-flops against the limit of
+     - ``make synth``, which measured 19,503 flip-flops against the limit of
        24,000 (doc/synthesis.rst, section 4).
    * - DR-11
      - The MSI-X table is a macro without reset, so Vector Control reads an
@@ -516,6 +516,12 @@ architecture and the interface specification.
        check failed 19 of the 30 other top-level tests run, among them
        ``random_mixed``, ``random_errors``, ``buf_read_error`` and
        ``delete_sq_in_flight``. With the fix those 30 and 18 more pass.
+       Top-level tests ``dr33_list_wait_disable``,
+       ``dr33_list_wait_shutdown`` and ``dr33_write_list_wait_disable``
+       stop the controller in 32 rounds while chunks wait on a PRP list and
+       check the window from the CC write. They also pass on a copy without
+       the change that makes a stop set every flag and mark the completing
+       chunk, so they do not show that change.
    * - DR-34
      - Entries 1 to 3 hold chunks of other contexts that keep missing. Entry
        0 is taken at cycle t and a list beat lands at t + 1, so S3 cannot
@@ -664,3 +670,224 @@ architecture and the interface specification.
      - Architecture section 4.2 gives the selector count. The selectors
        and the flag buffering are in the synthesis figures of this revision.
      - ``make synth`` (flip-flop and area figures of doc/synthesis.rst).
+
+Rows DR-43 to DR-51 come from a review of the stop, the recorded-error
+flags and the data path changes that came with them (architecture, sections
+1, 3.1 and 4, and interface, sections 5.6 and 10.2 to 10.7) by a reviewer who
+had only the requirements, the architecture and the interface specification.
+None of them needed an RTL change. Each was checked against the RTL by a
+test written from the corrected specification, top-level for DR-43 to DR-47
+and unit-level for DR-48 to DR-51 unless the row says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 32 10 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-43
+     - An SQ read of eight Writes is outstanding when CC.EN is cleared. The
+       entries land after the stop has begun and are numbered from
+       ``be_abort_seq`` on, so the abort of kind 2 misses them. Allocated,
+       checked and dispatched like other entries, they would reach the back
+       end, a slot of one of them would be dropped by its set flag, and the
+       slot would come back without ``be_chunk_err`` although no host data
+       reached it.
+     - High, data corruption (in the plan as written)
+     - None needed in the RTL. The parser samples ``regs_ctrl_stop`` when it
+       takes an entry and marks an entry taken from r on with 0008h, so it
+       is neither dispatched nor put in the mailbox and completes at its
+       allocation. An entry taken before r is numbered below
+       ``be_abort_seq``, and while the stop lasts the tracker marks every
+       operation but an allocation. Architecture section 4.2 and interface
+       sections 10.2 and 10.7 now say so.
+     - Top-level test ``dr43_stop_fetch_landing`` (the SQ data landing from
+       long after r to 90 cycles before it over ten disables and two abrupt
+       shutdowns, the back end sending the slots of aborted commands, every
+       descriptor after r required to be hit by the abort and every slot
+       taken from r on to move nothing and come back flagged), which fails
+       when the parser ignores the stop. Unit tests ``cmd_abort`` and
+       ``cmd_small`` (stop phases, no dispatch of an entry taken during a
+       stop). csh_cmd_chk assertion ``a_no_dispatch_in_stop``.
+   * - DR-44
+     - A disable starts while an SQ read is the only transfer outstanding.
+       Had the idle condition held from the landing of the read until the
+       parser took the first entry, the 4 idle cycles could pass in that gap.
+       The stop would end, and the entries would be dispatched and run after
+       DISABLED, or after SHST reads 10b in an abrupt shutdown.
+     - Medium, host access after the drain (in the plan as written)
+     - None needed in the RTL. ``fetch_idle`` is false while a pick, row
+       read or SQ read is in progress, while a staging slot is reserved or
+       filled and while the ring offers an entry to the parser, and the parser
+       takes a context in the cycle in which it takes the entry, so
+       ``cmd_idle`` is false from the next cycle. Interface sections 10.2 and
+       10.3 now name the SQ reads and the staging ring in the idle condition.
+     - csh_fetch_chk assertion ``a_idle_no_entry`` (``fetch_idle`` only with
+       no entry between its issue and the parser, counted by the checker),
+       which fails in unit tests ``fetch_basic`` and ``fetch_multi`` when the
+       staging ring is left out of ``fetch_idle``. Top-level test
+       ``dr43_stop_fetch_landing`` (no host access after CSTS reads RDY 0 or
+       SHST 10b, the drain reported only after the SQ data landed, no
+       descriptor escaping the abort), which does not detect that change in
+       its timing.
+   * - DR-45
+     - The back end holds ``be_chunk_ready`` low. The last chunk of a command
+       is returned in tracker S2 at r - 1 with ``be_chunk_err`` clear and
+       waits in the output buffer and the ``csh_be`` skid. CC.EN is cleared,
+       and the chunk is taken at r + 20 still clear, although the
+       specification said that every chunk returned after r carries
+       ``be_chunk_err``. The specification did not tie r of a stop to a port
+       event either.
+     - Medium, specification mismatch
+     - None needed in the RTL, because a presented transfer is never changed
+       and each such return has moved its chunk completely. Interface section
+       10.2 now states the rule for returns formed from r on, bounds the
+       clean returns after r by the returns held at a stop (four), and places
+       r of a stop 3 cycles after the BAR0 write that starts it. Architecture
+       section 4.2 gives the output buffer and skid depths behind the bound.
+     - Top-level test ``dr45_stop_held_returns`` (``be_chunk_ready`` held low
+       under Reads until 40 cycles past r, at least one clean and one flagged
+       return after r required, at most four clean ones and no clean one
+       after a flagged one, each clean Read return checked by the reference
+       model for all its bytes). The bound is also checked in
+       ``dr43_stop_fetch_landing``, which takes r as 3 cycles after the write.
+   * - DR-46
+     - An 8 KiB Read gets ``be_done`` with 0281h while slot 1 is presented.
+       If the flag followed every nonzero status of the row, chunk 1 would be
+       skipped and the host would never get it, although interface section
+       5.6 does not count a done status as a recorded error. A nonzero
+       FWCPL_STATUS written while the command's firmware DMA is in flight
+       would drop the DMA the same way. The plan also left the flag of an
+       allocation marked by an abort slot undefined. The first two cases
+       repeat DR-41.
+     - Medium, specification mismatch (in the plan as written)
+     - None needed in the RTL. The flag follows the error field of the row,
+       which only the kinds listed in architecture section 4.2 write. The
+       done status and FWCPL_STATUS have a field of their own. An allocation
+       marked at the parser, by a slot, a deletion or a stop, writes its mark
+       into the error field, keeps the flag set and completes at once.
+     - Top-level test ``dr46_status_not_recorded`` (the done status taken
+       before buffer reads of chunk 1 start, FWCPL_STATUS written before
+       buffer reads of the Identify DMA start, all data required at the host
+       with no flagged return, a DMA status of 0 and the two statuses in the
+       CQ entries). csh_cmd_chk assertion ``a_err_flag_follows_row``, which
+       covers allocations too. Unit test ``cmd_abort``, whose reference
+       expects no dispatch of an entry matched by a slot. No top-level test
+       arms a slot for an entry that is still in the staging ring.
+   * - DR-47
+     - A PRP list read is loaded into the request register of csh_prp in
+       cycle r, offered in r + 1 and not taken, and withdrawn in r + 2
+       because its context was flagged. The channel table called every
+       channel with valid and ready a standard handshake, which forbids
+       this, so a handshake checker written from the plan would fire. The
+       plan also named no flag reader for list reads in csh_dma. A holding
+       register there that waited for one of the four tags left to SQ and
+       list reads would first assert the list AR hundreds of cycles after r.
+     - Medium, specification mismatch (in the plan as written)
+     - None needed in the RTL. Architecture section 4.3 and the channel
+       table now state that ``prp_hrd_*`` is the one channel whose request
+       is withdrawn, in the cycle after its context is flagged and only
+       then, and that ``prp_hrd_ready`` is the grant of the AR arbiter of
+       csh_dma_rd, high only while the AR register is empty and a tag is
+       free, with the AR register loaded in that cycle, so csh_dma holds no
+       list read. New assertions ``a_hrd_withdrawn_when_flagged``
+       (csh_prp_chk) and ``a_prp_ready_on_request``, ``a_prp_take_free``
+       and ``a_prp_take_loads_ar`` (csh_dma_rd_chk).
+     - Top-level test ``path_list_withdraw``: an SQ fetch holds the AR
+       register while the host takes no AR, a Write waits for its list
+       read, and an abort slot marks it. All three chunks come back with
+       ``be_chunk_err`` 22 to 28 cycles after the last APB write of the
+       arm, with no AR on the list page, and cover point
+       ``c_hrd_withdrawn`` is hit, which none of the other 25 top-level
+       tests run with it reaches. Unit test ``prp_drop_wait``. The
+       assertions above in every test that binds the checkers.
+   * - DR-48
+     - Entry 2 of csh_dma_wr takes a new Read chunk while ``prog_ofs_q``
+       still holds 0 from reset or 3584 from its previous chunk, and the
+       flag is set before buffer burst 0 leaves the splitter. Host burst 0,
+       starting at 0, meets the release rule of the plan ("``prog_ofs_q``
+       has reached that start") with ``prog_stop_q`` still clear and is
+       issued. Burst 0 is then skipped, and the AW goes out with all strobes
+       clear.
+     - Low, specification mismatch (in the plan as written)
+     - None needed in the RTL. csh_dma_wr_gate issues a host burst only
+       when ``prog_seen_q`` is set and ``prog_ofs_q`` is at least its start,
+       drops it when ``prog_stop_q`` is set and ``prog_stop_ofs_q`` is at
+       most its start, counts a buffer burst taken without an AR as taken,
+       and clears ``prog_seen_q`` and ``prog_stop_q`` when the entry takes a
+       chunk. Architecture section 4.4 now states this.
+     - Unit test ``dma_wr_drop_first`` (flags within 12 cycles of intake
+       while buffer ARs wait, 13 first buffer bursts skipped with a host
+       burst of the reused entry waiting in the gate at or below the old
+       offset, none of them issued). With ``prog_seen_q`` taken out of the
+       release, csh_dma_wr_chk assertion ``a_aw_after_ar`` fails in that
+       test (run on a copy of the tree that was not kept). Unit tests
+       ``dma_wr_drop`` and ``dma_wr_drop_split``.
+   * - DR-49
+     - With PRP1 off a 512-byte boundary, the host and buffer bursts of a
+       Read chunk have different bounds, so a host burst holds bytes of a
+       buffer burst that was read and of one that was skipped. Interface
+       section 5.6 called a burst a buffer read followed by the host write
+       of that data and did not cover this. When buffer burst 2 of a Read
+       chunk gets SLVERR and the flag is then set, the tail host bursts are
+       dropped, but section 5.6 said they were still issued with their
+       strobes clear to the end of the chunk.
+     - Low, specification mismatch
+     - None needed in the RTL. Interface section 5.6 now gives the bounds of
+       the buffer and host bursts of a Read chunk, issues a host burst only
+       if the buffer burst of its first byte was started, with clear
+       strobes for its bytes in buffer bursts that were not, and issues
+       every host burst after a buffer error only while no error is
+       recorded for the command.
+     - Unit test ``dma_wr_drop_error`` (4 KiB chunks at dword offsets,
+       buffer errors and flags in the same chunks): 4 chunks with both drop
+       their tail host bursts, 77 with a buffer error alone issue all of
+       them, 27 issued host bursts hold bytes of a skipped buffer burst, and
+       no strobed byte lies in a buffer burst that was not read. Unit tests
+       ``dma_wr_errors`` and ``dma_wr_drop``. Top-level test
+       ``buf_read_error``.
+   * - DR-50
+     - The CQ attribute row lands in cycle L and the copy is written in
+       L + 1. The plan made the CQ known with that write, so an S1 read of
+       the copy in L + 1 could return the base or size of a deleted CQ. The
+       doorbell hold conditions also left out a CQ not yet known, so a head
+       doorbell of a CQ created again could be checked against the old size.
+     - Low, specification mismatch
+     - None needed in the RTL. The known flop of csh_cpl_attr is set by the
+       copy write and seen from L + 2, and Create CQ, Delete CQ and an
+       invalidate clear it. A post passes S1 only while it is set, and
+       ``regs_cq_db_ready`` is low while a valid CQ is not known. A CQ also
+       reads as fresh, with head and tail 0, until its first row write, so
+       the verdict on a doorbell before the first post does not depend on
+       the size. Architecture section 3.1.1 now states the timing and the
+       doorbell hold.
+     - Unit test ``cpl_attr_known`` (CQ 4 deleted and created again 40
+       times at new bases with 16 or 4 slots): 20 doorbells and 3 posts meet
+       cycle L + 1 and wait, doorbells are taken two or more cycles after
+       the landing with the expected verdicts, and every CQ entry is written
+       at the new base. With the known flop taken out of the post and
+       doorbell conditions, assertion ``a_cq_row`` of csh_cpl_props fails in
+       that test (run on a copy of the tree that was not kept).
+   * - DR-51
+     - The plan named neither csh_dma_ret nor csh_fetch_row in the unit
+       table, the RAM owners or the channel table, so a review could not
+       check whether the split added a register on the pick read, or
+       whether the error arbiter could lose a capture when both movers
+       report an error in one cycle.
+     - Low, gap in the plan
+     - None needed in the RTL. Architecture section 1 now lists both
+       modules, what they hold and which paths to their parents are
+       registered, the RAM table names the module of each RAM, and the
+       channel table names the modules that channels leave from. A pick
+       still addresses its pick row in the pick cycle. A mover error stays
+       offered until the error arbiter grants it, and the capture register
+       follows each grant by one cycle. New checker csh_dma_ret_chk
+       (steering without a register, one error taken in every cycle in which
+       one is offered, capture equal to the error taken).
+     - csh_dma_ret_chk in every top-level test. Its cover points
+       ``c_err_both`` and ``c_err_both_kept`` (both movers offer an error in
+       one cycle, and both are captured) are hit in ``random_errors`` seed 8.
+       csh_fetch_chk assertions on the row pipeline, unchanged.

@@ -84,6 +84,14 @@ is stated here only, and later sections refer to it by name.
    * - Firmware DMA requests
      - 16
      - Issued and not yet popped from the return FIFO
+   * - Stop delay
+     - 3 cycles
+     - From the BAR0 write that starts a disable or an abrupt shutdown to
+       cycle r of the stop
+   * - Returns held at a stop
+     - 4
+     - Chunk returns without ``be_chunk_err`` that can still reach
+       ``be_chunk`` after cycle r of a stop
    * - Abort slots
      - 4
      - Concurrent aborts by SQID and CID
@@ -1610,17 +1618,29 @@ Once a command has an error recorded (check, data transfer, buffer, slot or
 abort), its remaining chunks move no data and are returned with
 ``be_chunk_err`` set. The first error recorded is the one reported.
 
-A burst is one request of at most 512 bytes. For a Write chunk it is a host
-read followed by the buffer write of the landed data, and for a Read chunk a
-buffer read followed by the host write of that data. A PRP list read is a
-burst of its own. An error or abort is recorded for a command in cycle r, in
-which the command tracker writes it into the context. From cycle r + 8 on, no
-burst of that command starts, so the AR of a new burst (host AR of a Write
-chunk or of a list read, buffer AR of a Read chunk) is never first asserted
-at r + 8 or later. A burst whose AR was first asserted before r + 8 completes
-normally, including the AW and W of its second half. A chunk that finds the
-error recorded moves nothing further and is returned with ``be_chunk_err``
-set, so the command still completes once, after its last chunk is back.
+A burst is one request of at most 512 bytes. A Write chunk moves in bursts
+that each read from the host and write the landed data into the slot. A Read
+chunk is read from its slot in buffer bursts, which start at each segment
+start and at each 512-byte boundary of the slot, and is written to the host in
+host bursts, which start at each segment start and at each 512-byte boundary
+of host memory. The two sets of bounds agree only when PRP1 bits 8:0 are 0,
+and otherwise a host burst holds bytes of two buffer bursts. A PRP list read
+is a burst of its own.
+
+An error or abort is recorded for a command in cycle r, in which the command
+tracker writes it into the context. From cycle r + 8 on, no burst of that
+command starts, so the AR of a new burst (host AR of a Write burst or of a
+list read, buffer AR of a Read chunk) is never first asserted at r + 8 or
+later. A Write burst whose host AR was first asserted before r + 8 completes
+normally, including its buffer write. A buffer burst of a Read chunk counts
+as started when its AR is first asserted. A host burst of a Read chunk is
+issued, with its AW and W, if the buffer burst that holds its first byte was
+started, and it is not issued otherwise. Its bytes that lie in a buffer burst
+that was not started go out with their strobes clear. A chunk that
+finds the error recorded starts no further burst, so the host bursts of a
+Read chunk that are not issued are the last ones of the chunk. Such a chunk
+is returned with ``be_chunk_err`` set, so the command still completes once,
+after its last chunk is back.
 
 Cycle r lies before the first cycle in which ``be_chunk_valid`` is asserted
 with ``be_chunk_err`` for any chunk of the command, so no burst of a command
@@ -1630,8 +1650,12 @@ returned with ``be_chunk_err`` after its other bursts have ended.
 Within one chunk, an error already recorded for the command outranks an error
 of the chunk itself. For a Write chunk a host error response (0004h) outranks a
 buffer error response (0006h). For a Read chunk the buffer error outranks the
-host error. When a buffer read of a Read chunk fails, the host write bursts of
-the chunk are still issued, with their strobes clear up to the end of the chunk.
+host error. When a buffer read of a Read chunk fails, the strobes are clear in
+every host write beat of the chunk from the first one that holds data of the
+failed buffer beat. With no error recorded for the command, every host burst
+of the chunk is still issued. If an error is also recorded for the command,
+the host bursts are issued by the rule above, so those whose first byte lies
+in a buffer burst that was not started are not issued.
 
 5.7 Completion
 --------------
@@ -1933,17 +1957,40 @@ When CC.EN is cleared while the controller is not DISABLED, the disable
 sequence starts. Fetching stops, an abort of kind 2 goes to the back end,
 DISABLING is raised, and all commands in flight are marked aborted. The marking
 takes effect for every command in one cycle, the cycle after the sequence
-starts, and that cycle is the cycle r of section 5.6 for each of them. Every
-chunk returned after it carries ``be_chunk_err``, including the last chunk of a
-command. Each command runs to its completion point and is freed without a CQ
-entry or message. CQ entries and messages already queued are still written.
-Firmware must complete the commands it holds. When all contexts are free and no
-host or buffer transfer is outstanding, all queues become invalid, CSTS.RDY and
-CSTS.CFS are cleared, CSTS.SHST is cleared unless a shutdown was reported
-(section 10.4), and DISABLED is raised. After a read of CSTS returns RDY = 0,
-the block issues no host access until it is enabled again. This idle condition,
-and those of the shutdowns below, must hold for 4 consecutive cycles before
-they take effect.
+starts, and that cycle is the cycle r of section 5.6 for each of them. While
+the controller is READY, shutting down or failed, r is the stop delay
+(section 1) after the later of the AW and W handshakes of the BAR0 write that
+clears CC.EN.
+
+From r until the disable ends, every command is marked at each checkpoint it
+passes, also at the one where it reaches its completion point. An entry that
+the command checks take in that time is marked there. It is passed neither to
+the back end nor to the mailbox, and it is freed without a CQ entry. Every
+command that reaches the back end during the disable was taken by the command
+checks before r, so its sequence number lies below ``be_abort_seq`` of the
+abort of kind 2. A slot taken at r or later moves no data.
+
+Every chunk return formed from r on carries ``be_chunk_err``, including the
+last chunk of a command. A return formed before r keeps the
+``be_chunk_err`` it was formed with while it waits to be taken, so as many as
+the returns held at a stop (section 1) can reach ``be_chunk`` after r without
+it. Each of them has moved its chunk completely.
+
+Each command runs to its completion point and is freed without a CQ entry or
+message. CQ entries and messages already queued are still written. Firmware
+must complete the commands it holds. A DMA request of such a command that
+returns from r on reports Command Aborted due to SQ Deletion (0008h), unless an
+error was recorded earlier. The disable ends when no SQ read is queued or
+outstanding, the staging ring holds no fetched entry, all contexts are free
+and no host or buffer transfer is outstanding. A fetched entry takes its
+context in the cycle in which the command checks take it from the staging
+ring, so an entry is counted in every cycle between the landing of its SQ read
+and its completion. All queues then become invalid, CSTS.RDY and CSTS.CFS are
+cleared, CSTS.SHST is cleared unless a shutdown was reported (section 10.4),
+and DISABLED is raised. After a read of CSTS returns RDY = 0, the block issues
+no host access until it is enabled again. This idle condition, and those of
+the shutdowns below, must hold for 4 consecutive cycles before they take
+effect.
 
 A disable that has started always finishes. If CC.EN is set again before
 then, the enable sequence starts after the disable has ended.
@@ -1954,7 +2001,8 @@ then, the enable sequence starts after the disable has ended.
 A shutdown starts when the controller is READY and CC.SHN is not 00b. For SHN =
 01b CSTS.SHST becomes 01b, fetching stops, SHN_NORMAL is raised, and the
 commands in flight complete with CQ entries and messages. The host must keep
-consuming its CQs. When no context is held by the hardware path, no host or
+consuming its CQs. When no SQ read is queued or outstanding, the staging ring
+holds no fetched entry, no context is held by the hardware path, no host or
 buffer transfer is outstanding, and firmware has written SHN_ACK, CSTS.SHST
 becomes 10b. An acknowledge written earlier is remembered. CSTS.RDY stays 1.
 
@@ -1962,7 +2010,9 @@ becomes 10b. An acknowledge written earlier is remembered. CSTS.RDY stays 1.
 --------------------
 
 For SHN = 10b or 11b CSTS.SHST becomes 01b, SHN_ABRUPT is raised, and the
-commands in flight are aborted and drained as for a disable, without CQ entries.
+commands in flight are aborted and drained as for a disable, without CQ
+entries. Cycle r is the stop delay after the BAR0 write that sets CC.SHN,
+and the rules of section 10.2 from r on apply until the drain has ended.
 CSTS.RDY stays 1 while CC.EN is 1, and the queues stay valid. CSTS.SHST becomes
 10b once the drain has ended and firmware has written SHN_ACK.
 
@@ -2013,14 +2063,19 @@ Only a command fetched before the Abort command can match, so a later command
 that reuses the CID is never hit. The back end applies the same rule to
 ``be_abort``. For kinds 1 and 2, ``be_abort_seq`` is the next number to be
 assigned, so all commands already numbered are older and no later one is hit.
-For kind 1 it is taken in the cycle the SQ's deleting state is set.
+For kind 1 it is taken in the cycle the SQ's deleting state is set, and for
+kind 2 in cycle r of the stop or, while other controller events are being
+sent, a few cycles later.
 
 A matching command is marked aborted at any checkpoint it passes before its
 completion point (allocation, dispatch, slot arrival, chunk return and done).
-A disable or an abrupt shutdown marks every command at once (section 10.2).
-A marked command moves no more data and completes with Command Abort Requested
-(0007h), or with an error recorded earlier. A command whose checks failed
-completes with its own status.
+A disable or an abrupt shutdown marks every command at once, and at every
+checkpoint until it ends (section 10.2). A marked command moves no more data.
+A command marked by a slot completes with Command Abort Requested (0007h), or
+with an error recorded earlier. A command marked by a deletion or a stop, and
+by no slot, records Command Aborted due to SQ Deletion (0008h) unless an error
+was recorded earlier. It gets no CQ entry, and firmware sees that status in
+FWDMA_RET. A command whose checks failed completes with its own status.
 
 The slot state is set at the completion point of the matching command, from
 the status of its CQ entry. The slot moves to ABORTED when that status is

@@ -44,9 +44,16 @@ proc port_bus_groups { ports } {
   return $groups
 }
 
+# An input bus that also feeds outputs straight through can have more port
+# ends than the 200 worst, so the search then takes one more path than there
+# are outputs and a flop or macro end is always among them.
 proc worst_port_path { bus from to want_port_end } {
+  set path_count 200
+  if {$to eq {} && !$want_port_end} {
+    set path_count [expr {max($path_count, [llength [all_outputs]] + 1)}]
+  }
   set options [list -path_delay max -scenes WC -from $from \
-    -group_path_count 200 -endpoint_path_count 1]
+    -group_path_count $path_count -endpoint_path_count 1]
   if {$to ne {}} {
     lappend options -to $to
   }
@@ -60,8 +67,8 @@ proc worst_port_path { bus from to want_port_end } {
   }
 
   # Stop rather than drop a port whose worst paths all end on the other kind
-  if {[llength $path_ends] >= 200} {
-    error "port_paths: no path of the wanted kind among the 200 worst of $bus"
+  if {[llength $path_ends] >= $path_count} {
+    error "port_paths: no path of the wanted kind among the $path_count worst of $bus"
   }
   return {}
 }
@@ -100,5 +107,32 @@ proc report_port_parts { tag partner_delay_ps } {
 
   foreach side {in out} {
     puts [format "%s worst %s %.1f" $tag $side [dict get $worst $side]]
+  }
+}
+
+# ----------------------------------------------------------------------------
+# Paths through a unit
+# ----------------------------------------------------------------------------
+# The logic from each input bus to each output bus it reaches, so that a path
+# crossing two boundaries can be summed from the parts of every unit on it
+proc report_through_paths { tag partner_delay_ps } {
+  set period_ps [expr {[get_property [get_clocks core_clk] period]}]
+  set outputs   [all_outputs]
+  set count     [expr {[llength $outputs] + 1}]
+
+  dict for {bus ports} [port_bus_groups [all_inputs -no_clocks]] {
+    set worst [dict create]
+    set path_ends [find_timing_paths -path_delay max -scenes WC -from $ports -to $outputs \
+      -group_path_count $count -endpoint_path_count 1]
+    foreach path_end $path_ends {
+      regsub {\[[0-9]+\]$} [get_full_name [$path_end pin]] {} out_bus
+      set logic [expr {$period_ps - 2 * $partner_delay_ps - [$path_end slack] * 1e12}]
+      if {![dict exists $worst $out_bus] || $logic > [dict get $worst $out_bus]} {
+        dict set worst $out_bus $logic
+      }
+    }
+    dict for {out_bus logic} $worst {
+      puts [format "%s through %s %s %.1f" $tag $bus $out_bus $logic]
+    }
   }
 }

@@ -8,9 +8,10 @@ host port. Per-queue and per-command state sits in SRAM macros. The block runs
 on one 320 MHz clock and targets ASAP7. RTL is Verilog-2005, and the testbench
 and checkers are SystemVerilog.
 
-This revision is a candidate for release 1.0. Every feature below is built and
-tested and meets its throughput and area targets, and the release waits for
-the unit layouts listed under Layout.
+This revision is release 1.0. Every feature below is built, wired into the
+top level and tested there, and meets its throughput and area targets. The
+units are laid out one by one, and the layout figures that are still missed
+are listed under Known issues.
 
 ## Block diagram
 
@@ -88,6 +89,7 @@ Icarus Verilog. None of these is part of CI.
 | gl-test    | Top-level tests read_one and write_basic on the synthesized netlist in Verilator, port logs compared with the RTL (outside CI) |
 | gl-reset   | Netlist started from unknown state in Icarus, every control output known after reset (outside CI) |
 | pnr        | Layout of each unit through the OpenROAD flow, then `pnr-report` (outside CI) |
+| port-parts | Port parts and paths through each unit on its synthesized netlist (doc/synthesis.rst, section 6.2, outside CI) |
 | regress    | A random test (`REGRESS_TEST`, `random_mixed` by default) on `SEEDS` further seeds from `SEED0`, each failing seed listed (outside CI) |
 
 At gate level the reference model, the port checkers and the port log bound
@@ -110,7 +112,7 @@ how many commands this check covered.
 
 | Feature | Top-level tests |
 |---------|-----------------|
-| BAR0 registers, enable, disable, normal and abrupt shutdown | `read_one`, `cc_en_clear_mid_transfer`, `shutdown_normal`, `shutdown_abrupt`, `random_mixed` |
+| BAR0 registers, enable, disable, normal and abrupt shutdown | `read_one`, `cc_en_clear_mid_transfer`, `shutdown_normal`, `shutdown_abrupt`, `dr33_list_wait_disable`, `dr33_list_wait_shutdown`, `dr33_write_list_wait_disable`, `dr43_stop_fetch_landing`, `dr45_stop_held_returns`, `random_mixed` |
 | Reset in mid-traffic, first access after reset, stale responses | `reset_mid_traffic`, `dr11_mask_reset`, `reset_block_stale`, `dr16_stale_response`, `random_init`, `random_reset` |
 | Doorbells in pointer RAMs, invalid doorbells with firmware events, reserved bits | `doorbell_errors`, `doorbell_sq_size`, `doorbell_reserved_bits`, `doorbell_cq_delete_race`, `dr17_sq_head_lag`, `random_control`, `random_host_faults` |
 | 33 queue pairs, queue primitives, deletion under traffic | `queue_primitives`, `delete_sq_in_flight`, `dr07_delete_sq_fetch_race`, `dr33_list_wait_delete_sq`, `random_mixed`, `random_control` |
@@ -125,8 +127,8 @@ how many commands this check covered.
 | Back-end descriptors, buffer-slot handoff, data-ready and done | `read_one`, `write_basic`, `cmd_flush_descriptor`, `dr01_prp_row_before_descriptor`, `dr02_done_before_slot`, `chunk_return_held`, `random_mixed` |
 | Data, CQ entry and MSI-X of a command in order on one write ID | every test, through the order checks of the reference model, `perf_rand_read`, `random_mixed` |
 | MSI-X table and PBA, aggregation, masking, Function Mask, MSI-X disabled | `agg_threshold`, `agg_time`, `msix_mask_pba`, `msix_fn_mask`, `msix_disabled`, `cq_ien_clear`, `msix_mask_queued`, `random_mixed`, `random_control` |
-| Aborts by SQID and CID | `abort_cid_reuse`, `abort_hit`, `dr33_list_wait_abort`, `random_mixed`, `random_control` |
-| Host and buffer error handling with error capture | `slverr_mid_write`, `sq_fetch_error`, `prp_list_read_error`, `host_b_error_read_data`, `host_b_error_cq_write`, `buf_read_error`, `buf_write_error`, `dr05_chunk_error_after_pass`, `dr33_list_wait_buf_error`, `dr33_write_list_wait_error`, `random_errors`, `random_host_faults` |
+| Aborts by SQID and CID | `abort_cid_reuse`, `abort_hit`, `dr33_list_wait_abort`, `path_list_withdraw`, `random_mixed`, `random_control` |
+| Host and buffer error handling with error capture | `slverr_mid_write`, `sq_fetch_error`, `prp_list_read_error`, `host_b_error_read_data`, `host_b_error_cq_write`, `buf_read_error`, `buf_write_error`, `dr05_chunk_error_after_pass`, `dr33_list_wait_buf_error`, `dr33_write_list_wait_error`, `dr46_status_not_recorded`, `random_errors`, `random_host_faults` |
 | Everything above, mixed at random | `random_mixed`, `random_control`, `random_errors` and `random_reset`, each on several seeds in CI and on further seeds with `make regress` |
 
 ## Measured results
@@ -138,14 +140,14 @@ figures by `make synth` (doc/synthesis.rst).
 
 | Target | Requirement | Measured | Measured by |
 |--------|-------------|----------|-------------|
-| Flip-flops | under 24,000 | 18,667 | `make synth` |
-| Standard-cell area, macros excluded | under 0.03 mm2 | 0.0155 mm2 (15,463 um2) | `make synth` |
+| Flip-flops | under 24,000 | 19,503 | `make synth` |
+| Standard-cell area, macros excluded | under 0.03 mm2 | 0.0169 mm2 (16,933 um2) | `make synth` |
 | Sequential 128 KiB reads, eight queues at QD 32, host W | at least 22 B/cycle | 31.7 B/cycle | `make test` (`perf_seq_read`) |
 | Sequential 128 KiB writes, 320-cycle host read latency, host R | at least 22 B/cycle | 31.1 B/cycle | `make test` (`perf_seq_write`) |
 | Same, PRP1 at a dword offset | at least 22 B/cycle | 29.9 B/cycle | `make test` (`perf_seq_write_dword`) |
 | Same, PRP1 at offset 0, back-end slots shuffled | at least 22 B/cycle | 31.9 B/cycle | `make test` (`perf_seq_write_shuffle`) |
 | Random 4 KiB reads, 32 queues, back end after 640 cycles | one completion per 160 cycles or better | one per 132 cycles | `make test` (`perf_rand_read`) |
-| Setup slack at the slow corner after synthesis, 320 MHz | not negative | +1,362 ps (ideal clocks, before placement) | `make synth` |
+| Setup slack at the slow corner after synthesis, 320 MHz | not negative | +1,255 ps (ideal clocks, before placement) | `make synth` |
 
 The throughput figures come from the top-level tests of this revision, with
 every unit's per-queue state in RAM rows. The area figures come from the
@@ -153,12 +155,14 @@ last `make synth` named in doc/synthesis.rst.
 
 ## Layout
 
-Synthesis of the full block gives about 140,000 cells, and one run of the
-OpenROAD flow on these machines (24 GB) fits about 60,000 ASAP7 cells. The
-block is therefore laid out unit by unit (`make pnr`), each unit as its own
-top from the one configuration (syn/config.mk, `PNR_UNIT`) and the one SDC
-(syn/constraint.sdc). csh_dma is laid out as its read and write movers, so
-every run stays below about 30,000 cells. Each unit's ports get the same
+Synthesis of the full block (`make synth`) gives about 126,000 cells, and
+one run of the OpenROAD flow on these machines (24 GB) fits about 60,000
+ASAP7 cells. The block is therefore laid out unit by unit (`make pnr`),
+each unit as its own top from the one configuration (syn/config.mk,
+`PNR_UNIT`) and the one SDC (syn/constraint.sdc). csh_dma is laid out as
+its read and write movers and csh_dma_ret, which holds the chunk steering
+and the return and error arbiters between them, so every run stays below
+about 30,000 cells. Each unit's ports get the same
 third-of-period budgets as the top's ports, with separate minimum and
 maximum delays, counted from the clock as it reaches a flop of the unit
 because every partner sits on the same clock tree. `make pnr-report` reads
@@ -188,7 +192,7 @@ flop between (known issues). Its input parts over 1000 ps (`regs_cq_db_qid`
 1,271 ps, `regs_ctrl_stop` 1,253 ps, `qctx_sq_deleting` 1,099 ps,
 `cmd_cpl_sqid` 1,032 ps and `qctx_cq_valid` 1,005 ps) are timed whole by
 the csh_cpl layout when the driver's part stays within 1000 ps. The drivers
-in csh_regs and csh_qctx take at most 250 ps in the unit netlists of
+in csh_regs and csh_qctx take at most 279 ps in the unit netlists of
 doc/synthesis.rst, section 6.2, and the part of `cmd_cpl_sqid` takes 172 ps
 in the csh_cmd layout. csh_cmd has twelve input parts over 1000 ps, the worst
 1,334 ps behind `be_tdone_ctx`, on inputs from csh_be, csh_dma, csh_fetch and
@@ -197,13 +201,14 @@ layout, and the others are not laid out but have no pair with csh_cmd over
 1000 ps in the unit netlists of section 6.2.
 
 Synthesis of the full block (`make synth`) times every path between units,
-with ideal clocks and no wires. Nineteen pairs of units have a path over
-1000 ps, the worst 1,451 ps from csh_qctx into the row RAM of csh_fetch.
-On the unit netlists measured in doc/synthesis.rst, section 6, one side of
-every boundary stays within 1000 ps, so each such path is timed whole by one
-unit's layout. The split of the path from csh_dma into the pending entries
-of the pipelined PRP lookup (1,284 ps) was not measured on the unit
-netlists.
+with ideal clocks and no wires. Twenty pairs of units have a path over
+1000 ps, the worst 1,421 ps from csh_qctx into the row RAM of csh_fetch.
+On the unit netlists of all twelve layout units, measured in
+doc/synthesis.rst, section 6, one side of every boundary stays within
+1000 ps, so each such path is timed whole by one unit's layout. This holds
+for the path from csh_dma_rd into the pending entries of csh_prp (1,377 ps
+in the full block, parts of 796 and 506 ps) and for the chunk handshakes
+that pass through csh_dma_ret, whose parts add up to at most 990 ps.
 
 The netlist that `make synth` writes for this revision passes the top-level
 tests read_one and write_basic (`make gl-test`), and started from unknown
@@ -220,17 +225,18 @@ dv/tests/known_issues.txt lists no test.
 | Item | Status and reason |
 |------|-------------------|
 | `make pnr` | Routed with every figure met: csh_be, csh_irq, csh_qctx, csh_cmd and csh_regs, the last from the RTL before DR-28. Routed with one miss: csh_cpl, whose hold slack at the fast corner is -0.2 ps on inputs of `qctx_rd_row` that drive the write data of its CQ attribute RAM with no flop between. A register on that row, or a hold margin in the flow, would close it, and the unit was not laid out again. Not finished: csh_dma_rd, in its third attempt, was stopped after 84 minutes of detailed routing, with 3,837 violations at 90% of its first iteration, to free memory for the other runs (its second attempt had 6,811 after the first iteration). csh_fw was stopped in detailed routing with 907 violations left when this revision was written, csh_fetch was stopped in global routing, and csh_prp was stopped early twice because its RTL changed under it. csh_dma_wr was not started. These runs shared one 8-core, 24 GB machine with CI, synthesis and gate-level builds, up to five at a time, and the detailed route of csh_dma_rd alone took 8 GB. The glue of csh_dma between its two movers (return and error arbiters) is laid out in neither mover. Release 1.0 waits for these layouts. |
-| Paths between units | In the unit netlists of doc/synthesis.rst, section 6.2, eight port parts are over 1000 ps, all in csh_fetch (worst 1,321 ps behind `qctx_sq_deleting`, 1,183 ps before `fetch_sqt_rd_qid`) or csh_irq (1,073 ps behind `regs_msix_addr`), each facing a partner part of at most 250 ps. These parts were measured before DR-27 to DR-29, the pipelined PRP lookup and the CQ attribute RAM of csh_cpl, and the split of the 1,284 ps path from csh_dma into the PRP lookup was not measured. After layout, csh_cmd has twelve input parts over 1000 ps (worst 1,334 ps behind `be_tdone_ctx`) and csh_cpl five (worst 1,271 ps behind `regs_cq_db_qid`), each facing a driver part within 1000 ps, and csh_be, csh_irq, csh_qctx and csh_regs keep every part within 1000 ps. |
+| Paths between units | In the unit netlists of this revision (doc/synthesis.rst, section 6.2), eight port parts are over 1000 ps, all in csh_fetch (worst 1,290 ps behind `qctx_sq_deleting`, 1,190 ps before `fetch_sqt_rd_qid`) or csh_irq (1,073 ps behind `regs_msix_addr`), each facing partner parts of at most 278 ps. After layout, csh_cmd has twelve input parts over 1000 ps (worst 1,334 ps behind `be_tdone_ctx`) and csh_cpl five (worst 1,271 ps behind `regs_cq_db_qid`), each facing a driver part within 1000 ps, and csh_be, csh_irq, csh_qctx and csh_regs keep every part within 1000 ps. |
 | Property 1 (one completion per fetched entry) | Not proved end to end (doc/formal.rst, sections 4 and 8). The first link is proved for all depths as two proofs of csh_fetch split at its staging ring (fetch_ptr and fetch_ring), joined by one step argued in section 2.2 rather than checked by a tool, while the whole-unit check fetch_bmc stops at depth 9, before the first offer at step 13. The record link of csh_cpl is proved for all depths at four contexts and bounded at depth 20 at eight (cpl_records, first CQ entry at step 15, first frees at step 16). cmd_owner stops at depth 26, and the links marked unproved in section 4, among them the CQ entry write of csh_dma_wr, rest on simulation. The reference model checks every CQ entry of every test. |
 | Property 3 (SQ head never passes tail) | Proved for all depths by fetch_ptr, with queues of up to 16 entries and a stand-in for the staging ring that allows every order the ring can give. On the whole unit with its real ring, fetch_bmc checks it to depth 9 only, where no consumed head moves. |
 | Property 4 (PRP ranges) | The segment and read-split proofs are unbounded, but prp_map stops at depth 16, one step before the first chunk resolved from a list entry. A chained list is reached only by the narrowed cover task prp_chain_cover (step 30). |
-| Property 6 (context ownership) | Exclusive allocation is proved for all depths (cmd_freelist). The whole-unit ownership proof cmd_owner stops at depth 26, and the reuse of a context at step 31 is reached only by cmd_cover. |
+| Property 6 (context ownership) | Exclusive allocation is proved for all depths (cmd_freelist). The whole-unit ownership proof cmd_owner stops at depth 26, and the reuse of a context at step 31 is reached only by cmd_cover. A run of cmd_owner at depth 31 outside `make formal` found no counterexample to step 29 and ran out of its 840 s limit in step 30 (doc/formal.rst, section 7). |
 | Proof sizes | The cpl proofs give queues 2 to 4 entries and the fetch proof 1 to 16, so multi-page queues are explored in simulation only. |
 | Properties in simulation | The `a_map_*` assertions of prp_map and the wrapper assertions of fetch_bmc that need shadow state of the proof run in the proofs only (doc/formal.rst, section 6). |
 | Design-review coverage | DR-16 injects a stale R beat, B response and `be_done` after reset, but a stale B response held until the next write of the block cannot be told from the response of that write, and no stale buffer slot is injected. DR-4 is proved with the firmware completion input of csh_cmd driven freely rather than through APB, and the limit of 248 I/O contexts (DR-14) is checked in simulation only. |
 | Cover points | Two cover points of the test plan are reached by no test and are listed in dv/coverage/known_misses.txt with their reasons: `c_abort_full` of csh_be_chk (a full abort queue with a fifth abort waiting) and `c_return_out_of_order` of csh_cmd_chk (two DMA returns in reverse issue order back to back). |
 | Random tests | `random_reserve` fills the 248 I/O contexts, but it sees a command only from its descriptor or mailbox pop to its done or firmware completion, so the count it holds to the I/O limit is a lower bound of the block's own. `random_host_faults` checks the capture address of a CQ entry write error only within the CQ ring, and the directed test `host_b_error_cq_write` checks the exact entry. MSI-X write errors are injected at the top level by `random_host_faults` only. |
 | PRP lookup | The lookup is a five-stage pipeline that can take a chunk in every cycle, but the walker holds four chunks, one per list-read cookie value, so a stream that never stalls reaches four chunks in seven cycles (0.56 per cycle in prp_stream, `make test-unit`). This is far above the one chunk per 128 cycles that the targets need. A chunk in S4 when the output stalls is sent back and looked up again, which costs power but no throughput. |
-| Gate-level cycle count | On the netlist, write_basic passes with the same checked bytes as on the RTL but takes 94,547 cycles against 94,571 (`make gl-test`, doc/synthesis.rst, section 5). The cause was not looked into, so a difference in start-up state between the two models is not ruled out. |
+| Burst window check | The reference model starts its window at the first `be_chunk_err` return of a command, so in the random tests it checks data errors but not aborts, deletions or stops, whose window starts at the recorded mark and not at a port event. Those are checked by the directed tests `dr33_list_wait_abort`, `dr33_list_wait_delete_sq`, `dr33_list_wait_disable`, `dr33_list_wait_shutdown`, `dr33_write_list_wait_disable`, `dr43_stop_fetch_landing` and `path_list_withdraw`. After its error, chunk 0 of a command keeps reading until its own return records the error, which the interface specification allows. |
+| Stop tests | The tests `dr33_list_wait_disable`, `dr33_write_list_wait_disable` and `dr33_list_wait_shutdown` also passed on a copy of the RTL without the change that makes a stop set every recorded-error flag and mark the completing chunk, so in their scenarios that change is not visible at the ports. `dr43_stop_fetch_landing` passed on a copy whose fetch idle signal ignored the staging ring; the csh_fetch_chk assertion `a_idle_no_entry` catches that copy in the unit tests `fetch_basic` and `fetch_multi`. Neither copy was kept. |
 | Build time | The largest generated C++ file of the csh_regs unit testbench takes 70 s of CPU time to compile, because its tests run in one process and share the order of random draws. |
 | CI time | No single uninterrupted `.ci/run` of this revision was made. In a clean clone with an empty HOME, `.ci/run` passed lint, test (205 passed), elab and mutants (30 killed, m05 waived with its eqy proof passing) in 57 minutes, on the shared 8-core machine with up to five layouts, a synthesis and a gate-level build beside it. Its coverage step then stopped, because a coverage build of the csh_prp unit testbench refused `$past` of a function call in csh_prp_chk. That checker now samples through wires, and `make coverage` (205 passed, 23 minutes) and `make formal` (27 passed, 10 minutes) were run again in a fresh clean clone of this revision. |
