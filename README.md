@@ -68,8 +68,15 @@ The test command is
 make lint test elab mutants coverage formal
 ```
 
-which `.ci/run` calls. It needs Verilator 5, slang, Yosys with read_slang,
-SymbiYosys with Yices and Bitwuzla, eqy and Python 3 on PATH. `make model` runs the Murphi models
+which `.ci/run` calls. `.ci/run` runs these targets as steps, formal beside
+the others, and prints the wall and CPU time of each step and of the whole
+run. `make test` builds every testbench with coverage, so `make coverage`
+reads the data of that run instead of running the tests again, and
+`make mutants` takes the results of that run as the runs on the unchanged
+tree. ccache keeps the C++ that the mutant builds share with the test
+builds. No check was moved out of CI for time. It needs Verilator 5, slang,
+Yosys with read_slang, SymbiYosys with Yices and Bitwuzla, eqy and Python 3
+on PATH, and installs make, ccache and GNU time when they are missing. `make model` runs the Murphi models
 (Debian package rumur) and `make synth` runs ASAP7 synthesis through the
 OpenROAD flow scripts in `$FLOW_HOME`. The gate-level targets `make gl-test`
 and `make gl-reset` check the netlist of the last `make synth` and also need
