@@ -178,34 +178,37 @@ be read. It also prints the worst part of a port path inside each unit,
 which must stay within the 1000 ps that the partner unit was laid out with
 (doc/synthesis.rst, section 6). Its slack figures use parasitics estimated
 from global routing, not extracted from the detailed routes. The units
-routed so far are given in the following table.
+routed with every figure met are given in the following table.
 
 | Unit | Cells | Area (um2) | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | DRC | Unrouted | Port in / out (ps) | Measured by |
 |------|-------|------------|---------------|---------------|--------------|--------------|-----|----------|--------------------|-------------|
 | csh_be | 3,408 | 386.1 | +1,034.0 | +1,082.4 | +25.8 | +2.9 | 0 | 0 | 604 / 604 | `make pnr PNR_UNITS=csh_be` |
-| csh_regs | 4,034 | 496.3 | +1,564.5 | +1,845.1 | +16.2 | +6.7 | 0 | 0 | 561 / 383 | `make pnr PNR_UNITS=csh_regs` |
+| csh_regs | 4,048 | 498.3 | +1,605.6 | +1,864.2 | +20.2 | +8.0 | 0 | 0 | 519 / 400 | `make pnr PNR_UNITS=csh_regs` |
 | csh_irq | 4,973 | 539.0 | +955.2 | +1,041.8 | +12.7 | +8.5 | 0 | 0 | 703 / 554 | `make pnr PNR_UNITS=csh_irq` |
 | csh_qctx | 5,215 | 638.5 | +798.1 | +965.9 | +38.6 | +13.4 | 0 | 0 | 676 / 409 | `make pnr PNR_UNITS=csh_qctx` |
-| csh_cmd | 15,735 | 2,027.0 | +449.0 | +802.4 | +22.0 | +2.4 | 0 | 0 | 1,334 / 819 | `make pnr PNR_UNITS=csh_cmd` |
-| csh_cpl | 10,038 | 1,128.1 | +327.9 | +748.1 | +28.4 | -0.2 (missed) | 0 | 0 | 1,271 / 984 | `make pnr PNR_UNITS=csh_cpl` |
+| csh_cpl | 10,509 | 1,180.0 | +192.4 | +685.5 | +28.0 | +0.8 | 0 | 0 | 1,257 / 1,193 | `make pnr PNR_UNITS=csh_cpl` |
+| csh_fw | 11,491 | 1,270.3 | +1,071.4 | +1,610.4 | +15.2 | +1.3 | 0 | 0 | 1,054 / 315 | `make pnr PNR_UNITS=csh_fw` |
+| csh_dma_ret | 1,542 | 190.7 | +842.0 | +984.7 | +33.4 | +27.0 | 0 | 0 | 693 / 321 | `make pnr PNR_UNITS=csh_dma_ret` |
 
-csh_be, csh_irq, csh_qctx, csh_cmd and csh_cpl were laid out from the RTL of
-this revision.
-csh_regs was laid out from the RTL before its CQ doorbell verdict (DR-28),
-and its port parts were measured on that layout with the `syn/pnr_timing.tcl`
-of this revision. csh_cpl misses hold at the fast corner by 0.2 ps, on inputs
-of `qctx_rd_row` that drive the write data of its CQ attribute RAM with no
-flop between (known issues). Its input parts over 1000 ps (`regs_cq_db_qid`
-1,271 ps, `regs_ctrl_stop` 1,253 ps, `qctx_sq_deleting` 1,099 ps,
-`cmd_cpl_sqid` 1,032 ps and `qctx_cq_valid` 1,005 ps) are timed whole by
-the csh_cpl layout when the driver's part stays within 1000 ps. The drivers
-in csh_regs and csh_qctx take at most 279 ps in the unit netlists of
-doc/synthesis.rst, section 6.2, and the part of `cmd_cpl_sqid` takes 172 ps
-in the csh_cmd layout. csh_cmd has twelve input parts over 1000 ps, the worst
-1,334 ps behind `be_tdone_ctx`, on inputs from csh_be, csh_dma, csh_fetch and
-csh_fw. Their drivers stay within 1000 ps: csh_be takes at most 604 ps after
-layout, and the others are not laid out but have no pair with csh_cmd over
-1000 ps in the unit netlists of section 6.2.
+Every unit in the table was laid out from RTL that is the same as in this
+revision. csh_cpl was laid out again after its CQ attribute write got its
+register, and its hold slack at the fast corner, -0.2 ps before, is now
++0.8 ps. Five units have no clean layout of this revision's RTL: csh_cmd,
+csh_prp, csh_dma_wr, csh_fetch and csh_dma_rd, which hold about two thirds
+of the block's cells. Their runs were stopped in detailed routing, and their
+best figures are listed under Known issues. The earlier layout of csh_cmd,
+from its RTL before the recorded-error flags, met every figure (15,735
+cells, setup +449.0 ps at WC, hold +2.4 ps at BC).
+
+Some input parts of csh_cpl are over 1000 ps (`regs_cq_db_qid` 1,257 ps,
+`regs_ctrl_stop` 1,245 ps, `cmd_cpl_sqid` 1,208 ps, `qctx_sq_deleting`
+1,088 ps and `qctx_cq_valid` 1,077 ps), and so is its output part of
+`cmd_cpl_ready` (1,193 ps). The csh_cpl layout times each of them whole,
+because the part on the other side stays within 1000 ps: the drivers in
+csh_regs, csh_qctx and csh_cmd take at most 279 ps, and csh_cmd takes
+362 ps behind `cmd_cpl_ready`, in the unit netlists of doc/synthesis.rst,
+section 6.2. The input part of csh_fw over 1000 ps faces drivers within
+1000 ps in the same netlists.
 
 Synthesis of the full block (`make synth`) times every path between units,
 with ideal clocks and no wires. Twenty pairs of units have a path over
@@ -231,7 +234,7 @@ dv/tests/known_issues.txt lists no test.
 
 | Item | Status and reason |
 |------|-------------------|
-| `make pnr` | Routed with every figure met: csh_be, csh_irq, csh_qctx, csh_cmd and csh_regs, the last from the RTL before DR-28. Routed with one miss: csh_cpl, whose hold slack at the fast corner is -0.2 ps on inputs of `qctx_rd_row` that drive the write data of its CQ attribute RAM with no flop between. A register on that row, or a hold margin in the flow, would close it, and the unit was not laid out again. Not finished: csh_dma_rd, in its third attempt, was stopped after 84 minutes of detailed routing, with 3,837 violations at 90% of its first iteration, to free memory for the other runs (its second attempt had 6,811 after the first iteration). csh_fw was stopped in detailed routing with 907 violations left when this revision was written, csh_fetch was stopped in global routing, and csh_prp was stopped early twice because its RTL changed under it. csh_dma_wr was not started. These runs shared one 8-core, 24 GB machine with CI, synthesis and gate-level builds, up to five at a time, and the detailed route of csh_dma_rd alone took 8 GB. The glue of csh_dma between its two movers (return and error arbiters) is laid out in neither mover. Release 1.0 waits for these layouts. |
+| `make pnr` | Missed for five units, each stopped in detailed routing with router violations left, on one shared 8-core, 24 GB machine where each detailed route took more than an hour beside up to four other layouts and the test builds. csh_cmd (second attempt on this RTL, the first lost with its machine): 18,022 cells after global route, setup +476.9 ps and hold -0.4 ps in the flow's global-route figures, 3,381 violations after the first iteration and 1,081 at 80% of the second. csh_prp: 14,241 cells, setup +593.8 ps and hold +0.0 ps after global route, 1,266 violations at 60% of the first iteration. csh_dma_wr: 29,968 cells, setup +565.8 ps and hold +17.8 ps after global route, stopped as detailed routing began. csh_fetch (third attempt): 24,732 cells, setup +0.8 ps and hold +8.0 ps after global route, 1,779 violations at 50% of the first iteration. csh_dma_rd (fourth attempt, with core utilization 30% and placement density 0.45 given on the command line): best 3,837 violations at 90% of the first iteration in its third attempt, which took 8 GB. Each figure comes from the run of `make pnr PNR_UNITS=<unit>` named, read from its flow logs because `make pnr-report` needs a finished run. The other seven units are routed with every figure met (Layout). |
 | Paths between units | In the unit netlists of this revision (doc/synthesis.rst, section 6.2), eight port parts are over 1000 ps, all in csh_fetch (worst 1,290 ps behind `qctx_sq_deleting`, 1,190 ps before `fetch_sqt_rd_qid`) or csh_irq (1,073 ps behind `regs_msix_addr`), each facing partner parts of at most 278 ps. After layout, csh_cmd has twelve input parts over 1000 ps (worst 1,334 ps behind `be_tdone_ctx`) and csh_cpl five (worst 1,271 ps behind `regs_cq_db_qid`), each facing a driver part within 1000 ps, and csh_be, csh_irq, csh_qctx and csh_regs keep every part within 1000 ps. |
 | Property 1 (one completion per fetched entry) | Not proved end to end (doc/formal.rst, sections 4 and 8). The first link is proved for all depths as two proofs of csh_fetch split at its staging ring (fetch_ptr and fetch_ring), joined by one step argued in section 2.2 rather than checked by a tool, while the whole-unit check fetch_bmc stops at depth 9, before the first offer at step 13. The record link of csh_cpl is proved for all depths at four contexts and bounded at depth 20 at eight (cpl_records, first CQ entry at step 15, first frees at step 16). cmd_owner stops at depth 26, and the links marked unproved in section 4, among them the CQ entry write of csh_dma_wr, rest on simulation. The reference model checks every CQ entry of every test. |
 | Property 3 (SQ head never passes tail) | Proved for all depths by fetch_ptr, with queues of up to 16 entries and a stand-in for the staging ring that allows every order the ring can give. On the whole unit with its real ring, fetch_bmc checks it to depth 9 only, where no consumed head moves. |
