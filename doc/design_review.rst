@@ -891,3 +891,42 @@ and unit-level for DR-48 to DR-51 unless the row says otherwise.
        ``c_err_both`` and ``c_err_both_kept`` (both movers offer an error in
        one cycle, and both are captured) are hit in ``random_errors`` seed 8.
        csh_fetch_chk assertions on the row pipeline, unchanged.
+
+Rows DR-52 and DR-53 record two weaknesses found in a review of the block
+before release 1.0, after the rows above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 32 10 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-52
+     - write_basic took 94,547 cycles on the netlist and 94,571 on the RTL,
+       and the initial values of Verilator and the random draws of the
+       testbench came from one seed, so the suite could not show whether
+       the traffic at the ports depends on power-up state.
+     - Medium, gap in verification
+     - None needed in the RTL. The difference came from the testbench: the
+       RAM models drew the read data of a write cycle from the sequence of
+       the testbench models, and two models drew from ``$urandom`` in the
+       same time steps in an order that changed between builds. Each model
+       now has a stream of its own, and the RAM models a noise generator of
+       their own (doc/coverage.rst, section 6).
+     - ``make test-init``, part of ``make test``: read_one, write_basic,
+       perf_rand_read and random_mixed give the same port log hash and
+       cycle count with two initial-value seeds. ``make gl-test`` compares
+       the port logs of the netlist with the RTL, and they are equal.
+   * - DR-53
+     - The csh_cpl layout missed hold at the fast corner by 0.2 ps on the
+       inputs of ``qctx_rd_row`` that drove the write data of the CQ
+       attribute RAM with no flop between.
+     - Low, layout figure missed
+     - The attribute write is registered in csh_cpl_attr before the RAM,
+       and a CQ counts as known from the cycle after that write (DR-50).
+     - ``make pnr PNR_UNITS=csh_cpl``: hold +0.8 ps at BC, every other
+       figure met. Unit test ``cpl_attr_known`` and formal proofs
+       cpl_records, cpl_cq and cpl_cover.
