@@ -213,7 +213,7 @@ synth:
 # ----------------------------------------------------------------------------
 # Layout
 # ----------------------------------------------------------------------------
-# The full block is about 140,000 cells, more than one flow run fits in the
+# The full block is about 126,000 cells, more than one flow run fits in the
 # memory of the machines here, so each unit is laid out alone from the same
 # config and SDC. csh_dma is laid out as its read and write movers and the
 # return and error arbiters between them (csh_dma_ret).
