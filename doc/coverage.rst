@@ -102,19 +102,20 @@ besides the macro models and the constant functions.
 =========
 
 The figures below were measured by ``make coverage`` on this revision in a
-clean clone, on all 205 tests, every one of which passed and left data.
+clean clone, through ``.ci/run``, on the data of all 223 tests of
+``make test``, every one of which passed and left data.
 
 The overall figures are given in the following table.
 
 ============  ===========  ======  =====================================
 Metric        Measured     Target  Result
 ============  ===========  ======  =====================================
-Line          599/604      90%     PASS
+Line          634/639      90%     PASS
               (99.2%)
-Branch        1316/1324    90%     PASS
+Branch        1382/1390    90%     PASS
               (99.4%)
-Cover points  121/123      100%    MISSED, both unhit points listed as
-              (98.4%)              known misses
+Cover points  129/131      100%    MISSED, both unhit points listed as
+              (98.5%)              known misses
 ============  ===========  ======  =====================================
 
 The report lists the uncovered line and branch points by file and line
@@ -145,20 +146,20 @@ the kind of test that would reach them.
 ========  ======================================  ===========================================
 Unit      Location                                Missing case
 ========  ======================================  ===========================================
-regs      ``csh_regs_ctrl.v`` 232-234             CC.EN cleared while the controller waits
+regs      ``csh_regs_ctrl.v`` 230                 CC.EN cleared while the controller waits
                                                   for the admin queues to be created
-regs      ``csh_regs_ctrl.v`` 254-260, 271-277    Admin CQ or SQ creation failing, and CC.EN
+regs      ``csh_regs_ctrl.v`` 252-256, 269-273    Admin CQ or SQ creation failing, and CC.EN
                                                   cleared during either creation
-regs      ``csh_regs_bar.v`` 301, 356             MSI-X table write or read not granted in
+regs      ``csh_regs_bar.v`` 301, 357             MSI-X table write or read not granted in
                                                   the cycle it is requested
-dma       ``csh_dma_rd_chunk.v`` 193-194          Read chunk whose first segment is empty
-dma       ``csh_dma_wr_align.v`` 191              Aligner beat emitted without consuming
+dma       ``csh_dma_rd_chunk.v`` 197-198          Read chunk whose first segment is empty
+dma       ``csh_dma_wr_align.v`` 235              Aligner beat emitted without consuming
                                                   input
-fw        ``csh_fw_qop.v`` 194                    Flush step of a queue operation with an
+fw        ``csh_fw_qop.v`` 193                    Flush step of a queue operation with an
                                                   abort still pending
 regs      ``csh_regs_db.v`` 240                   CQ head doorbell answered by csh_cpl in the
                                                   cycle its request is taken
-cpl       ``csh_cpl.v`` 355                       One direction of the link test of the
+cpl       ``csh_cpl.v`` 357                       One direction of the link test of the
                                                   first-pick flag while a pick waits
 ========  ======================================  ===========================================
 
@@ -232,7 +233,7 @@ Test            Seed  Hash              Cycles   Result
 read_one        1     f08d0970b1786ad9  1,545    Same
 write_basic     47    3eac2e8d6f5aad37  95,237   Same
 perf_rand_read  43    e994e00e2fd87e34  439,432  Same
-random_mixed    1     a4ad1b7f060b68ab  34,991   Same
+random_mixed    1     635da012f3d74d42  45,819   Same
 ==============  ====  ================  =======  ==========
 
 Run alone with ``NPROC=2``, the target took 5.6 minutes, most of it in the

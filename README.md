@@ -249,4 +249,4 @@ dv/tests/known_issues.txt lists no test.
 | Burst window check | The reference model starts its window at the first `be_chunk_err` return of a command, so in the random tests it checks data errors but not aborts, deletions or stops, whose window starts at the recorded mark and not at a port event. Those are checked by the directed tests `dr33_list_wait_abort`, `dr33_list_wait_delete_sq`, `dr33_list_wait_disable`, `dr33_list_wait_shutdown`, `dr33_write_list_wait_disable`, `dr43_stop_fetch_landing` and `path_list_withdraw`. After its error, chunk 0 of a command keeps reading until its own return records the error, which the interface specification allows. |
 | Stop tests | The tests `dr33_list_wait_disable`, `dr33_write_list_wait_disable` and `dr33_list_wait_shutdown` also passed on a copy of the RTL without the change that makes a stop set every recorded-error flag and mark the completing chunk, so in their scenarios that change is not visible at the ports. `dr43_stop_fetch_landing` passed on a copy whose fetch idle signal ignored the staging ring; the csh_fetch_chk assertion `a_idle_no_entry` catches that copy in the unit tests `fetch_basic` and `fetch_multi`. Neither copy was kept. |
 | Build time | The largest generated C++ file of the csh_regs unit testbench takes 70 s of CPU time to compile, because its tests run in one process and share the order of random draws. |
-| CI time | No single uninterrupted `.ci/run` of this revision was made. In a clean clone with an empty HOME, `.ci/run` passed lint, test (205 passed), elab and mutants (30 killed, m05 waived with its eqy proof passing) in 57 minutes, on the shared 8-core machine with up to five layouts, a synthesis and a gate-level build beside it. Its coverage step then stopped, because a coverage build of the csh_prp unit testbench refused `$past` of a function call in csh_prp_chk. That checker now samples through wires, and `make coverage` (205 passed, 23 minutes) and `make formal` (27 passed, 10 minutes) were run again in a fresh clean clone of this revision. |
+| CI time | Met, with little margin on CPU time. One whole `.ci/run` of this revision in a clean clone with an empty HOME, on an 8-core machine, passed in 24.9 minutes of wall time (target at most 30) and used 149.1 CPU-minutes (target at most 150): lint 0.4 minutes, test 18.0 (223 passed, then test-init), elab 0.1, mutants 6.1 (30 killed, m05 waived with its eqy proof passing), coverage 0.3, and formal 22.8 beside them (27 passed). The machine was not idle for the first 16 minutes, when an eqy and mutant run of another work folder ran beside it. The test step takes 94 of the CPU-minutes, so on a 2-core machine the run is expected to take about 75 minutes, within the 120 minutes after which CI stops, but that was not measured. |
