@@ -155,10 +155,20 @@ figures by `make synth` (doc/synthesis.rst).
 | Same, PRP1 at offset 0, back-end slots shuffled | at least 22 B/cycle | 31.9 B/cycle | `make test` (`perf_seq_write_shuffle`) |
 | Random 4 KiB reads, 32 queues, back end after 640 cycles | one completion per 160 cycles or better | one per 132 cycles | `make test` (`perf_rand_read`) |
 | Setup slack at the slow corner after synthesis, 320 MHz | not negative | +1,255 ps (ideal clocks, before placement) | `make synth` |
+| Whole CI run in a clean clone, 8 cores | at most 30 minutes and 150 CPU-minutes | 24.9 minutes, 149.1 CPU-minutes | `bash .ci/run` (it prints each step's wall and CPU time) |
 
 The throughput figures come from the top-level tests of this revision, with
 every unit's per-queue state in RAM rows. The area figures come from the
 last `make synth` named in doc/synthesis.rst.
+
+In the CI run, test took 18.0 minutes (223 passed, then test-init), mutants
+6.1 (30 killed, m05 waived with its eqy proof passing), lint, elab and
+coverage under a minute together, and formal 22.8 beside them (27 passed).
+The machine was not idle for the first 16 minutes, when an eqy and mutant
+run of another work folder ran beside it. The test step takes 94 of the
+CPU-minutes, so on a 2-core machine the run is expected to take about 75
+minutes, within the 120 minutes after which CI stops, but that was not
+measured.
 
 ## Layout
 
@@ -249,4 +259,3 @@ dv/tests/known_issues.txt lists no test.
 | Burst window check | The reference model starts its window at the first `be_chunk_err` return of a command, so in the random tests it checks data errors but not aborts, deletions or stops, whose window starts at the recorded mark and not at a port event. Those are checked by the directed tests `dr33_list_wait_abort`, `dr33_list_wait_delete_sq`, `dr33_list_wait_disable`, `dr33_list_wait_shutdown`, `dr33_write_list_wait_disable`, `dr43_stop_fetch_landing` and `path_list_withdraw`. After its error, chunk 0 of a command keeps reading until its own return records the error, which the interface specification allows. |
 | Stop tests | The tests `dr33_list_wait_disable`, `dr33_write_list_wait_disable` and `dr33_list_wait_shutdown` also passed on a copy of the RTL without the change that makes a stop set every recorded-error flag and mark the completing chunk, so in their scenarios that change is not visible at the ports. `dr43_stop_fetch_landing` passed on a copy whose fetch idle signal ignored the staging ring; the csh_fetch_chk assertion `a_idle_no_entry` catches that copy in the unit tests `fetch_basic` and `fetch_multi`. Neither copy was kept. |
 | Build time | The largest generated C++ file of the csh_regs unit testbench takes 70 s of CPU time to compile, because its tests run in one process and share the order of random draws. |
-| CI time | Met, with little margin on CPU time. One whole `.ci/run` of this revision in a clean clone with an empty HOME, on an 8-core machine, passed in 24.9 minutes of wall time (target at most 30) and used 149.1 CPU-minutes (target at most 150): lint 0.4 minutes, test 18.0 (223 passed, then test-init), elab 0.1, mutants 6.1 (30 killed, m05 waived with its eqy proof passing), coverage 0.3, and formal 22.8 beside them (27 passed). The machine was not idle for the first 16 minutes, when an eqy and mutant run of another work folder ran beside it. The test step takes 94 of the CPU-minutes, so on a 2-core machine the run is expected to take about 75 minutes, within the 120 minutes after which CI stops, but that was not measured. |
