@@ -239,7 +239,7 @@ m15    prp     data     const_flip   prp_random              killed    Chunk rep
 m16    dma     control  land_lor     dma_rd_random           killed    Assertion ``m_free_open`` of ``csh_dma_rd_props``
 m17    dma     control  cond_negate  dma_wr_misc             killed    MSI-X message written to a wrong address
 m18    dma     control  eq_ne        dma_wr_misc             killed    Test not finished, 2 of 150 chunks sent
-m19    dma     data     index_off    slverr_mid_write        killed    Wrong error information in ERR_INFO
+m19    dma     data     index_off    slverr_mid_write        killed    Assertion ``a_err_data`` of ``csh_dma_ret_chk``
 m20    dma     data     const_flip   dma_wr_misc             killed    Shared-queue write with all strobes set
 m21    dma     data     const_flip   dma_wr_misc             killed    Assertion ``a_aw_len`` of ``csh_axi_chk``
 m27    fw      control  eq_ne        fw_events               killed    Event enable register reads wrong
@@ -258,11 +258,14 @@ m39    be      control  land_lor     be_random               killed    Assertion
 m40    prp     data     const_flip   prp_random              killed    No chunk out for 50000 cycles
 =====  ======  =======  ===========  ======================  ========  ======================================================
 
-The run took 71 minutes of wall time and 108 minutes of processor time on
-the shared 8-core machine, whose load average stayed between 15 and 27 from
-layout runs and other work. The eqy proof of m05 took 3.4 minutes of that
-wall time. The same run on the revision before the burst limit moved gave
-the same result for every row.
+The run took 24 minutes of wall time and 35 minutes of processor time on
+the shared 8-core machine, whose load average stayed between 1 and 4. The
+eqy proof of m05 took 1.8 minutes of that wall time. The same run was made
+on two earlier revisions, which lacked the checker ``csh_dma_ret_chk`` and
+the later stop tests, and one of which kept the burst limit in
+``csh_fetch_row.v``. It gave the same result for every row, except that m19
+was caught by the check of ERR_INFO in ``slverr_mid_write``. Each of those
+runs took 71 minutes of wall time at a load average of 15 to 27.
 
 5.3 Earlier survivors
 ---------------------
