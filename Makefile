@@ -220,8 +220,9 @@ synth:
 PNR_UNITS ?= csh_regs csh_qctx csh_fetch csh_cmd csh_prp csh_dma_rd csh_dma_wr \
              csh_dma_ret csh_be csh_cpl csh_irq csh_fw
 PNR_WORK  := $(abspath $(BUILD)/pnr)
+# $(call PNR_FLOW,unit,work root) calls the flow for one unit in its own folder
 PNR_FLOW   = TMPDIR=/tmp NUM_CORES=$(NPROC) $(MAKE) --no-print-directory \
-  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(PNR_WORK)/$(1) PNR_UNIT=$(1)
+  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(2)/$(1) PNR_UNIT=$(1)
 
 .PHONY: pnr pnr-report port-parts
 
@@ -234,9 +235,9 @@ port-parts:
 	@mkdir -p $(PARTS_WORK)
 	@for unit in $(PNR_UNITS); do \
 	  echo "port-parts: $$unit, flow log in $(PARTS_WORK)/$$unit.log"; \
-	  { $(call PNR_FLOW,$$unit) WORK_HOME=$(PARTS_WORK)/$$unit clean_synth && \
-	    $(call PNR_FLOW,$$unit) WORK_HOME=$(PARTS_WORK)/$$unit synth && \
-	    $(call PNR_FLOW,$$unit) WORK_HOME=$(PARTS_WORK)/$$unit run \
+	  { $(call PNR_FLOW,$$unit,$(PARTS_WORK)) clean_synth && \
+	    $(call PNR_FLOW,$$unit,$(PARTS_WORK)) synth && \
+	    $(call PNR_FLOW,$$unit,$(PARTS_WORK)) run \
 	      RUN_SCRIPT=$(abspath syn/unit_parts.tcl) RUN_LOG_NAME_STEM=unit_parts; \
 	  } > $(PARTS_WORK)/$$unit.log 2>&1 || { tail -20 $(PARTS_WORK)/$$unit.log; \
 	    echo "ERROR flow failed for $$unit, see $(PARTS_WORK)/$$unit.log"; exit 1; }; \
@@ -252,8 +253,8 @@ pnr:
 	@mkdir -p $(PNR_WORK)
 	@for unit in $(PNR_UNITS); do \
 	  echo "pnr: $$unit, flow log in $(PNR_WORK)/$$unit.log"; \
-	  { $(call PNR_FLOW,$$unit) clean_all && $(call PNR_FLOW,$$unit) finish && \
-	    $(call PNR_FLOW,$$unit) run RUN_SCRIPT=$(abspath syn/pnr_timing.tcl) RUN_LOG_NAME_STEM=pnr_timing; \
+	  { $(call PNR_FLOW,$$unit,$(PNR_WORK)) clean_all && $(call PNR_FLOW,$$unit,$(PNR_WORK)) finish && \
+	    $(call PNR_FLOW,$$unit,$(PNR_WORK)) run RUN_SCRIPT=$(abspath syn/pnr_timing.tcl) RUN_LOG_NAME_STEM=pnr_timing; \
 	  } > $(PNR_WORK)/$$unit.log 2>&1 || { tail -20 $(PNR_WORK)/$$unit.log; \
 	    echo "ERROR flow failed for $$unit, see $(PNR_WORK)/$$unit.log"; exit 1; }; \
 	done
