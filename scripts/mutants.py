@@ -380,8 +380,9 @@ def run(args):
     # of make test is taken when it comes from this tree and these build flags,
     # and a test without one first runs on an unchanged copy.
     unit_tests, _ = run_tests.read_unit_manifest(args.manifest, work)
+    top_tests = run_tests.read_top_list(args.top_tests)
     labels = {}
-    for test in unit_tests + run_tests.read_top_list(args.top_tests):
+    for test in unit_tests + top_tests:
         labels.setdefault(test.name, test.label)
     recorded = run_tests.read_results(args.results, args.extra_flags.split()) if args.results else None
     recorded = recorded or {}
@@ -391,7 +392,7 @@ def run(args):
           % (len(chosen), len(names) - len(unknown), args.results, len(unknown)), flush=True)
 
     # Rows on the top-level testbench start first, because their builds take longest
-    top_names = {test.name for test in run_tests.read_top_list(args.top_tests)}
+    top_names = {test.name for test in top_tests}
     chosen_order = sorted(chosen, key=lambda row: row["test"] not in top_names)
     with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         base = {name: pool.submit(trial, os.path.join(work, "base_" + name), name, None,
