@@ -361,7 +361,18 @@ def trial(directory, name, row, timeout, args):
         result = "timeout"
     else:
         result = "survived" if test.status == "PASS" else "killed"
+    prune(directory)
     return result, moved + test.note, test.seconds
+
+
+def prune(directory):
+    # Each copy and its objects take about 200 MB, so only the logs are kept
+    for root, _, files in os.walk(directory, topdown=False):
+        for name in files:
+            if not name.endswith(".log"):
+                os.remove(os.path.join(root, name))
+        if root != directory and not os.listdir(root):
+            os.rmdir(root)
 
 
 def run(args):
