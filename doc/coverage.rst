@@ -249,7 +249,59 @@ which of the two changes removed the difference was not separated. The RAM
 models and the netlist comparison are described in section 5 of
 doc/synthesis.rst.
 
-7 Not Measured
+7 Further Seeds
+===============
+
+``make regress`` runs one random test of the top-level testbench on seeds
+that CI does not run. The test is given by ``REGRESS_TEST`` (``random_mixed``
+by default) on the make command line, and it runs on the ``SEEDS`` seeds
+from ``SEED0`` on (20 from 1000 by default). The testbench is the build of
+``make test`` with the same coverage options. Each seed writes its log to
+``build/test/<test>.<seed>.log`` and its coverage data to
+``build/regress/coverage``, so these runs are not counted in the figures of
+section 4. The table of every seed is written to
+``build/regress/summary.txt``. The target prints the count line of that
+table, one line for each seed whose log has no ``TEST PASSED`` line with
+the first ERROR line of that log, and the number of failing seeds. It exits
+non-zero when a seed fails. Passing seeds are listed in the table only.
+
+The runs on this revision are given in the following table. They were made
+one after another in a clean clone with ``NPROC=1``, beside layout runs on
+the shared machine. Cycles and I/O commands are summed over the seeds, from
+the ``STATS`` line and the closing ``INFO`` line of each log.
+
+==============  =========  ======  ======  =========  ============  ==================================
+Test            Seeds      Passed  Failed  Cycles     I/O commands  Measured by
+==============  =========  ======  ======  =========  ============  ==================================
+random_mixed    1000-1019  20      0       937,025    1,291         ``make regress NPROC=1``
+random_errors   1000-1019  20      0       877,697    1,298         ``make regress NPROC=1
+                                                                    REGRESS_TEST=random_errors``
+random_control  1000-1019  20      0       1,052,985  1,272         ``make regress NPROC=1
+                                                                    REGRESS_TEST=random_control``
+==============  =========  ======  ======  =========  ============  ==================================
+
+No log of the 60 holds an ERROR, ``%Error`` or ``%Fatal`` line. In
+random_errors the seeds injected 194 host faults and reported 14 buffer
+error windows, in 8 of the 20 seeds, and firmware read 939 error captures,
+each matched to an injected fault. In random_control they checked 44 bad
+doorbells, 41 vector masks, 12 Function Masks, 8 MSI-X disables, 20 queue
+churns, 18 downloads and 12 missed aborts. The burst window check after a
+chunk error covered 126, 334 and 160 commands in the three tests, with no
+late burst.
+
+Note that the three tests draw the same traffic plan from a seed. The plan
+lines that each log prints at time 0 were the same in all three tests on
+every seed, so the 60 runs add faults or control actions to 20 traffic
+plans. ``random_reset``, ``random_host_faults`` and ``random_reserve`` were
+not run on further seeds.
+
+The random_mixed run took 32.2 minutes, of which about 23 minutes were the
+testbench build from an empty ccache and 6.7 minutes the seeds. The other
+two reused that build and took 6.6 and 25.4 minutes. The simulations of
+random_control used 5.1 CPU-minutes, and the rest of its time was spent
+waiting for cores taken by the layouts.
+
+8 Not Measured
 ==============
 
 Toggle, expression and FSM coverage are not measured. Covergroups are not

@@ -170,6 +170,13 @@ CPU-minutes, so on a 2-core machine the run is expected to take about 75
 minutes, within the 120 minutes after which CI stops, but that was not
 measured.
 
+Outside CI, `make regress NPROC=1` was run on this revision in a clean
+clone for `random_mixed`, `random_errors` and `random_control`, each on the
+20 seeds 1000 to 1019, and all 60 seeds passed (doc/coverage.rst, section
+7). The three Murphi runs of `make model` passed with no error, deadlock or
+liveness failure, and their state counts are given in
+doc/protocol_models.rst, section 4.
+
 ## Layout
 
 Synthesis of the full block (`make synth`) gives about 126,000 cells, and
