@@ -257,13 +257,15 @@ that CI does not run. The test is given by ``REGRESS_TEST`` (``random_mixed``
 by default) on the make command line, and it runs on the ``SEEDS`` seeds
 from ``SEED0`` on (20 from 1000 by default). The testbench is the build of
 ``make test`` with the same coverage options. Each seed writes its log to
-``build/test/<test>.<seed>.log`` and its coverage data to
-``build/regress/coverage``, so these runs are not counted in the figures of
-section 4. The table of every seed is written to
-``build/regress/summary.txt``. The target prints the count line of that
-table, one line for each seed whose log has no ``TEST PASSED`` line with
-the first ERROR line of that log, and the number of failing seeds. It exits
-non-zero when a seed fails. Passing seeds are listed in the table only.
+``build/regress/logs/<test>.<seed>.log`` and its coverage data to
+``build/regress/coverage``, so these runs neither overwrite a log of
+``make test`` nor count in the figures of section 4. The runner's table of
+every seed is written to ``build/regress/summary.txt`` and decides each seed
+by the same rules as ``make test``. The target prints each row of that
+table that is not a pass, then its count line, and exits non-zero when a
+seed fails. The runs below were made before the logs moved to their own
+folder, when the target still judged a seed by its ``TEST PASSED`` line
+alone.
 
 The runs on this revision are given in the following table. They were made
 one after another in a clean clone with ``NPROC=1``, beside layout runs on
