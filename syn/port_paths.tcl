@@ -73,6 +73,34 @@ proc worst_port_path { bus from to want_port_end } {
   return {}
 }
 
+# ----------------------------------------------------------------------------
+# Paths through a unit
+# ----------------------------------------------------------------------------
+# The logic from an input bus to each output bus that it reaches, so that a
+# path crossing two boundaries can be summed from the parts of every unit on
+# it. Every output can end a path from the bus, so the search takes one path
+# per output and misses none.
+proc through_parts { ports period_ps partner_delay_ps } {
+  set outputs [all_outputs]
+  set parts   [dict create]
+  set path_ends [find_timing_paths -path_delay max -scenes WC -from $ports -to $outputs \
+    -group_path_count [expr {[llength $outputs] + 1}] -endpoint_path_count 1]
+  foreach path_end $path_ends {
+    regsub {\[[0-9]+\]$} [get_full_name [$path_end pin]] {} out_bus
+    set logic [expr {$period_ps - 2 * $partner_delay_ps - [$path_end slack] * 1e12}]
+    if {![dict exists $parts $out_bus] || $logic > [dict get $parts $out_bus]} {
+      dict set parts $out_bus $logic
+    }
+  }
+  return $parts
+}
+
+# ----------------------------------------------------------------------------
+# Report
+# ----------------------------------------------------------------------------
+# Each input bus gives its own part and then its logic to every output bus it
+# reaches, so a path through the unit is read from the same lines after
+# synthesis and after layout.
 proc report_port_parts { tag partner_delay_ps } {
   set period_ps [expr {[get_property [get_clocks core_clk] period]}]
   set budget_ps [expr {$period_ps - $partner_delay_ps}]
@@ -87,11 +115,8 @@ proc report_port_parts { tag partner_delay_ps } {
       puts [format "%s in %s %.1f" $tag $bus $part]
       dict set worst in [expr {max([dict get $worst in], $part)}]
     }
-    set worst_path [worst_port_path $bus $ports [all_outputs] 1]
-    if {$worst_path ne {}} {
-      lassign $worst_path slack end_name
-      set part [expr {$period_ps - 2 * $partner_delay_ps - $slack * 1e12}]
-      puts [format "%s thru %s %.1f %s" $tag $bus $part $end_name]
+    dict for {out_bus logic} [through_parts $ports $period_ps $partner_delay_ps] {
+      puts [format "%s through %s %s %.1f" $tag $bus $out_bus $logic]
     }
   }
 
@@ -107,32 +132,5 @@ proc report_port_parts { tag partner_delay_ps } {
 
   foreach side {in out} {
     puts [format "%s worst %s %.1f" $tag $side [dict get $worst $side]]
-  }
-}
-
-# ----------------------------------------------------------------------------
-# Paths through a unit
-# ----------------------------------------------------------------------------
-# The logic from each input bus to each output bus it reaches, so that a path
-# crossing two boundaries can be summed from the parts of every unit on it
-proc report_through_paths { tag partner_delay_ps } {
-  set period_ps [expr {[get_property [get_clocks core_clk] period]}]
-  set outputs   [all_outputs]
-  set count     [expr {[llength $outputs] + 1}]
-
-  dict for {bus ports} [port_bus_groups [all_inputs -no_clocks]] {
-    set worst [dict create]
-    set path_ends [find_timing_paths -path_delay max -scenes WC -from $ports -to $outputs \
-      -group_path_count $count -endpoint_path_count 1]
-    foreach path_end $path_ends {
-      regsub {\[[0-9]+\]$} [get_full_name [$path_end pin]] {} out_bus
-      set logic [expr {$period_ps - 2 * $partner_delay_ps - [$path_end slack] * 1e12}]
-      if {![dict exists $worst $out_bus] || $logic > [dict get $worst $out_bus]} {
-        dict set worst $out_bus $logic
-      }
-    }
-    dict for {out_bus logic} $worst {
-      puts [format "%s through %s %s %.1f" $tag $bus $out_bus $logic]
-    }
   }
 }

@@ -8,4 +8,3 @@ load_design 1_synth.odb 1_synth.sdc
 
 source [file join [file dirname [info script]] port_paths.tcl]
 report_port_parts "unit_parts port" [sdc_port_delay_ps]
-report_through_paths "unit_parts" [sdc_port_delay_ps]
