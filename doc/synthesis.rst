@@ -335,25 +335,41 @@ unit's part of every port path. For an output it is the worst arrival from a
 flop, and for an input the worst logic and setup to a flop or macro. Both
 are taken as the clock period less the 1000 ps port delay less the worst
 slack of that port. A path from an input straight to an output is given as
-its own logic delay. ``make pnr`` runs the same measurement on each routed
-unit, and ``make pnr-report`` prints the worst input and output part of each
-unit and flags a part over 1000 ps. The timing scripts and the report take
-the 1000 ps from the ``set input_delay_max`` line of ``syn/constraint.sdc``
-and stop with an error when that line is missing or cannot be read.
+its own logic delay, for each pair of input and output bus that it joins.
+The timing scripts and the report take the 1000 ps from the
+``set input_delay_max`` line of ``syn/constraint.sdc`` and stop with an
+error when that line is missing or cannot be read.
 
-The parts of this revision were measured on the synthesized netlist of each
-of the twelve units in ``PNR_UNITS`` of the Makefile, which are the
-netlists that ``make pnr`` lays out. ``make port-parts`` runs the flow's
-``synth`` target for each unit with ``PNR_UNIT`` set and a work folder of
-its own under ``build/parts``, and then ``syn/unit_parts.tcl``, which loads
-``1_synth.odb`` and prints the parts of ``report_port_parts`` and, from
-``report_through_paths``, the logic from each input bus to each output bus
-it reaches. The lines go to ``build/parts/<unit>.parts``, and the target
-fails when a unit gives none. The figures of csh_dma_ret below come from
-``make port-parts PNR_UNITS=csh_dma_ret``. Those of the other eleven units
-come from the same flow steps and the same two measurements, run by hand
-before the target existed, and were not run again through it. The unit
-connections of the top level and of csh_dma pair the parts into paths.
+All of these figures come from one procedure, ``report_port_parts``.
+``syn/unit_parts.tcl`` calls it on the synthesized netlist of a unit and
+``syn/pnr_timing.tcl`` on the routed unit, with the tag ``unit_parts port``
+or ``pnr_timing port``. The lines that it prints, with every figure in ps,
+are given in the following table.
+
+====================================  ==============================================
+Line                                  Figure
+====================================  ==============================================
+``<tag> in <bus> <part>``             Part of an input bus
+``<tag> through <in> <out> <logic>``  Logic from an input bus to an output bus
+``<tag> out <bus> <part>``            Part of an output bus
+``<tag> worst in <part>``             Worst input part of the unit
+``<tag> worst out <part>``            Worst output part of the unit
+====================================  ==============================================
+
+``make pnr-report`` reads the two ``worst`` lines of each routed unit and
+flags a part over 1000 ps.
+
+The parts of this revision come from ``make port-parts`` on the twelve
+units in ``PNR_UNITS`` of the Makefile, which are the netlists that
+``make pnr`` lays out. For each unit the target runs the flow's ``synth``
+target with ``PNR_UNIT`` set and a work folder of its own under
+``build/parts``, and then ``syn/unit_parts.tcl``, which loads
+``1_synth.odb``. The lines go to ``build/parts/<unit>.parts``, and the
+target fails when a unit gives none. The run of all twelve units took
+37 minutes on one core. The parts were paired into paths along the port
+connections of ``csh_nvme`` and ``csh_dma``. No make target does this
+pairing, and the tables below were formed from the ``.parts`` files of that
+run by a script outside the project.
 
 A path that passes through a unit from an input to an output crosses two
 boundaries, and the rule of section 6 holds at each of them with the parts
@@ -408,6 +424,16 @@ csh_regs    csh_cpl     ``regs_ctrl_stop`` to ``cmd_cpl_ready``       csh_cmd   
 csh_qctx    csh_cpl     ``qctx_sq_deleting`` to ``cmd_cpl_ready``     csh_cmd     125.3, 554.7, 361.5     1,041.5
 ==========  ==========  ============================================  ==========  ======================  ========
 
+The parts grow in layout, and ``make pnr`` prints the same lines for each
+routed unit. The timing step of ``make pnr`` was run again with
+``syn/pnr_timing.tcl`` of this revision on a copy of the routed csh_cpl
+that the README lists, and ``make pnr-report`` on that copy printed the
+figures of its Layout row. After layout the worst logic through csh_cpl is
+932.6 ps, from ``regs_ctrl_stop`` to ``cmd_cpl_ready``. The drivers of its
+inputs on these paths take at most 278.6 ps and the receivers of its
+outputs at most 361.5 ps in the unit netlists, so one side of each boundary
+on them stays within 1000 ps.
+
 6.3 PRP and DMA units
 ---------------------
 
@@ -422,8 +448,9 @@ host-read handshake of csh_prp goes to csh_dma_rd only, where
 ``prp_hrd_ready`` is a grant that depends on the free read tags and on both
 requests (``prp_hrd_valid`` and ``fetch_hrd_valid``).
 
-The parts of these paths, measured as in section 6.2, are given in the
-following table, with the units in the order the path crosses them.
+The parts of these paths, from the ``make port-parts`` run of section 6.2,
+are given in the following table, with the units in the order the path
+crosses them.
 
 ==============================  ========================  ========================  ========  ================
 Path                            Units                     Parts (ps)                Sum (ps)  Result

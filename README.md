@@ -216,19 +216,25 @@ Some input parts of csh_cpl are over 1000 ps (`regs_cq_db_qid` 1,257 ps,
 `cmd_cpl_ready` (1,193 ps). The csh_cpl layout times each of them whole,
 because the part on the other side stays within 1000 ps: the drivers in
 csh_regs, csh_qctx and csh_cmd take at most 279 ps, and csh_cmd takes
-362 ps behind `cmd_cpl_ready`, in the unit netlists of doc/synthesis.rst,
-section 6.2. The input part of csh_fw over 1000 ps faces drivers within
-1000 ps in the same netlists.
+362 ps behind `cmd_cpl_ready`, in the unit netlists measured by
+`make port-parts` (doc/synthesis.rst, section 6.2). The input part of csh_fw
+over 1000 ps faces drivers of at most 625 ps in the same netlists. The
+timing step of each layout also prints the logic of every path through the
+unit, in the same lines as `make port-parts`. On the routed csh_cpl the
+worst is 933 ps, from `regs_ctrl_stop` to `cmd_cpl_ready`, and with the
+parts of its drivers and receivers in the unit netlists one side of each
+boundary stays within 1000 ps.
 
 Synthesis of the full block (`make synth`) times every path between units,
 with ideal clocks and no wires. Twenty pairs of units have a path over
 1000 ps, the worst 1,421 ps from csh_qctx into the row RAM of csh_fetch.
-On the unit netlists of all twelve layout units, measured in
-doc/synthesis.rst, section 6, one side of every boundary stays within
-1000 ps, so each such path is timed whole by one unit's layout. This holds
-for the path from csh_dma_rd into the pending entries of csh_prp (1,377 ps
-in the full block, parts of 796 and 506 ps) and for the chunk handshakes
-that pass through csh_dma_ret, whose parts add up to at most 990 ps.
+On the unit netlists of all twelve layout units, measured by
+`make port-parts` (doc/synthesis.rst, section 6.2), one side of every
+boundary stays within 1000 ps on each of the 448 paths between units, so
+each such path is timed whole by one unit's layout. This holds for the
+path from csh_dma_rd into the pending entries of csh_prp (1,377 ps in the
+full block, parts of 796 and 506 ps) and for the chunk handshakes that pass
+through csh_dma_ret, whose parts add up to at most 990 ps.
 
 The netlist that `make synth` writes for this revision passes the top-level
 tests read_one and write_basic (`make gl-test`), and started from unknown
@@ -245,7 +251,7 @@ dv/tests/known_issues.txt lists no test.
 | Item | Status and reason |
 |------|-------------------|
 | `make pnr` | Missed for five units, each stopped in detailed routing with router violations left, on one shared 8-core, 24 GB machine where each detailed route took more than an hour beside up to four other layouts and the test builds. csh_cmd (second attempt on this RTL, the first lost with its machine): 18,022 cells after global route, setup +476.9 ps and hold -0.4 ps in the flow's global-route figures, 3,381 violations after the first iteration and 1,081 at 80% of the second. csh_prp: 14,241 cells, setup +593.8 ps and hold +0.0 ps after global route, 1,266 violations at 60% of the first iteration. csh_dma_wr: 29,968 cells, setup +565.8 ps and hold +17.8 ps after global route, stopped as detailed routing began. csh_fetch (third attempt): 24,732 cells, setup +0.8 ps and hold +8.0 ps after global route, 1,779 violations at 50% of the first iteration. csh_dma_rd (fourth attempt, with core utilization 30% and placement density 0.45 given on the command line): best 3,837 violations at 90% of the first iteration in its third attempt, which took 8 GB. Each figure comes from the run of `make pnr PNR_UNITS=<unit>` named, read from its flow logs because `make pnr-report` needs a finished run. The other seven units are routed with every figure met (Layout). |
-| Paths between units | In the unit netlists of this revision (doc/synthesis.rst, section 6.2), eight port parts are over 1000 ps, all in csh_fetch (worst 1,290 ps behind `qctx_sq_deleting`, 1,190 ps before `fetch_sqt_rd_qid`) or csh_irq (1,073 ps behind `regs_msix_addr`), each facing partner parts of at most 278 ps. After layout, csh_cpl has five input parts and one output part over 1000 ps (worst 1,257 ps behind `regs_cq_db_qid`) and csh_fw one input part (1,054 ps), each facing a partner part within 1000 ps in the unit netlists, and csh_be, csh_irq, csh_qctx, csh_regs and csh_dma_ret keep every part within 1000 ps. Parts grow in layout (the earlier csh_cmd layout had 1,334 ps behind `be_tdone_ctx` against 782 ps in its unit netlist), and the units without a clean layout have only their unit-netlist parts. |
+| Paths between units | In the unit netlists of this revision, measured by `make port-parts` for all twelve layout units (doc/synthesis.rst, section 6.2), eight port parts are over 1000 ps, all in csh_fetch (worst 1,290 ps behind `qctx_sq_deleting`, 1,190 ps before `fetch_sqt_rd_qid`) or csh_irq (1,073 ps behind `regs_msix_addr`), each facing partner parts of at most 278 ps. After layout, csh_cpl has five input parts and one output part over 1000 ps (worst 1,257 ps behind `regs_cq_db_qid`) and csh_fw one input part (1,054 ps), each facing a partner part within 1000 ps in the unit netlists, and csh_be, csh_irq, csh_qctx, csh_regs and csh_dma_ret keep every part within 1000 ps. Parts grow in layout (the earlier csh_cmd layout had 1,334 ps behind `be_tdone_ctx` against 782 ps in its unit netlist), and the units without a clean layout have only their unit-netlist parts. |
 | Property 1 (one completion per fetched entry) | Not proved end to end (doc/formal.rst, sections 4 and 8). The first link is proved for all depths as two proofs of csh_fetch split at its staging ring (fetch_ptr and fetch_ring), joined by one step argued in section 2.2 rather than checked by a tool, while the whole-unit check fetch_bmc stops at depth 9, before the first offer at step 13. The record link of csh_cpl is proved for all depths at four contexts and bounded at depth 20 at eight (cpl_records, first CQ entry at step 15, first frees at step 16). cmd_owner stops at depth 26, and the links marked unproved in section 4, among them the CQ entry write of csh_dma_wr, rest on simulation. The reference model checks every CQ entry of every test. |
 | Property 3 (SQ head never passes tail) | Proved for all depths by fetch_ptr, with queues of up to 16 entries and a stand-in for the staging ring that allows every order the ring can give. On the whole unit with its real ring, fetch_bmc checks it to depth 9 only, where no consumed head moves. |
 | Property 4 (PRP ranges) | The segment and read-split proofs are unbounded, but prp_map stops at depth 16, one step before the first chunk resolved from a list entry. A chained list is reached only by the narrowed cover task prp_chain_cover (step 30). |
