@@ -234,8 +234,14 @@ cycle count, and gl-reset was run on the same netlist. The whole
 build of the netlist and 12 to the build of the RTL. ``make gl-reset`` took
 75 s, about 13 s of it for the Icarus build. Its simulation time is taken
 from the times of its build and log files. The netlist was synthesized once
-more after the last change to ``syn/port_paths.tcl``, which the gate-level
+more after an earlier change to ``syn/port_paths.tcl``, which the gate-level
 targets count as newer than the netlist, and came out identical.
+``syn/port_paths.tcl`` and ``syn/unit_parts.tcl`` changed again afterwards
+in the search for paths through a unit. Yosys reads neither file, and the
+timing step of ``make synth`` takes only the port delay from
+``syn/port_paths.tcl``, so the netlist and its figures stand. ``make synth``
+was not run after that change, and the gate-level targets refuse the older
+netlist until it is.
 
 An earlier revision reported write_basic at 94,547 cycles on the netlist
 against 94,571 on the RTL, with the same bytes checked. The RTL count did
