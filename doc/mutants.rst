@@ -58,7 +58,7 @@ which drew no row. Later draws use the rules above.
 3 Draw
 ======
 
-The draw is made by ``scripts/mutants.py draw``. The 30 rows are shared
+The draw is made by ``scripts/mutant_table.py draw``. The 30 rows are shared
 among the ten units and ``rtl/common`` in proportion to their lines of code,
 with at least one row each. Half of the rows are control lines and half are
 data lines. A line is control when it is an ``if`` condition or when it
@@ -67,24 +67,27 @@ pointer or similar. Any other vector is data.
 
 For each unit and class, the candidate lines are put in order by ``shuf``
 with a random source generated from a fixed seed, which the table records in
-a comment line per draw. The lines are taken in that order. The operator and
+a comment line per draw together with the limits of the draw. The lines are taken in that order. The operator and
 its position on the line are chosen by a generator seeded with the same seed
 and the line's place. A mutant that fails Verilator lint of its module is
 passed over for the next line in the order, so drawn rows build.
 
 The script refuses to draw over an existing table. Later rows are added with
-``scripts/mutants.py draw --add N``, which uses the next seed and skips lines
-already in the table. Option ``--units`` limits such a draw to the named
-units, and it is needed when N is smaller than the number of units. New rows
-are pending.
+``scripts/mutant_table.py draw --add N``, which uses the next seed and skips
+lines already in the table. Option ``--units`` limits such a draw to the named
+units, and it is needed when N is smaller than the number of units. Option
+``--files`` limits it further to the named files of those units, so that a
+file added after the last draw can be given a row of its own. New rows are
+pending.
 
 A unit with fewer candidate lines of one class than its share takes the rest
 from the other class. This happens for ``csh_be``, whose qualifying lines are
 all control lines, so its row m39 is a control row although a draw of one row
 asks for a data line.
 
-The catching test is set from the file the line is in. It is a unit test
-of that unit's testbench, or the top-level test ``read_many`` for
+The catching test is set from the file the line is in, by the first pattern
+of ``dv/mutants/tests.txt`` that matches its path. It is a unit test of that
+unit's testbench, or the top-level test ``read_many`` for
 ``csh_dma.v`` and ``csh_dma_ret.v``, which no unit testbench covers. Five rows were moved to
 another test after the draw, as given in the following table.
 
@@ -145,7 +148,7 @@ most two waivers are accepted, and one is in use (section 6).
 
 A row is active when the unit tests of its testbench pass under
 ``make test-unit``. Pending rows are not run. Rows are moved with
-``scripts/mutants.py mark active|pending <id>...``.
+``scripts/mutant_table.py mark active|pending <id>...``.
 
 A row that survives because no port can observe it is proved equivalent
 with eqy. Its config is ``dv/mutants/<id>.eqy``, and
@@ -158,11 +161,12 @@ partition. An unproved partition, an error or the time-out of 30 minutes
 fails the target.
 
 The old text is compared with alignment spaces collapsed, because Verible
-realigns lines when a file is edited. When the old text is no longer at the
-row's line but is found on exactly one other line of the file, the run
-mutates that line and notes the move in the result. The table is brought up
-to date by ``scripts/mutants.py relines``. A row whose old text is gone, or
-is found on more than one line, is reported and left in the table. It is
+realigns lines when a file is edited. Of the lines of the file that hold the
+old text, the one at the row's line is mutated, or else the one nearest to
+it, and the run notes such a move in the result. The table is brought up to
+date by ``scripts/mutant_table.py relines``. A row whose old text is gone, or
+whose two nearest copies of it are equally far from its line, is reported
+and left in the table. It is
 removed only by ``relines --drop-gone``. ``relines`` searches only the row's
 own file, so a line that moves to another file has the file and line fields
 of its row edited by hand. This was done for m19 when the error arbiter of
@@ -200,7 +204,7 @@ m21 (``csh_dma_wr_hwq.v``), m33 and m34 (``csh_cpl.v``) and m40
 lines. Row m19 moved with the error arbiter into ``csh_dma_ret.v``, and
 m31 with the row pipeline into ``csh_fetch_row.v``, so their file fields were
 edited by hand (section 4). When the burst limit of ``csh_fetch_row.v`` moved
-into the fetch include file, ``scripts/mutants.py relines`` followed m31 up
+into the fetch include file, ``relines`` followed m31 up
 one line, to line 214. It found the old text of every other row at its own
 line, so no row was redrawn or removed. The old text of
 m02 also stands on line 112 of ``csh_ram_1r1w.v``, and that of m17 on lines
