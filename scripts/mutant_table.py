@@ -13,7 +13,8 @@ import re
 import subprocess
 import sys
 
-from mutants import COLUMNS, TABLE, apply_change, copy_tree, locate, read_table, run_tests
+import run_tests
+from mutants import COLUMNS, TABLE, apply_change, copy_tree, locate, read_table
 
 TOTAL     = 30
 SEED_BASE = "cashel-mutants-draw-"
@@ -21,7 +22,7 @@ TEST_MAP  = "dv/mutants/tests.txt"
 UNITS     = ["common", "regs", "qctx", "fetch", "cmd", "prp", "dma", "be", "cpl", "irq", "fw"]
 
 # ----------------------------------------------------------------------------
-# Operators
+# Operators and line classes
 # ----------------------------------------------------------------------------
 # Binary operators must have a space on each side, as Verible writes them
 BINARY = r"(?<=[\w)\]}] )(%s)(?= )"
@@ -36,9 +37,6 @@ OPERATORS = [
 ]
 OPERATOR_ORDER = [name for name, _, _ in OPERATORS] + ["cond_negate"]
 
-# ----------------------------------------------------------------------------
-# Line classes
-# ----------------------------------------------------------------------------
 CONTROL_NAME = re.compile(
     r"valid|ready|state|_st_|_st$|fsm|count|cnt|busy|pend|idle|full|empty|done|stop|"
     r"enable|_en$|_en_|ptr|head|tail|credit|phase|issue|push|pop|take|fire|hit|match|"
@@ -49,12 +47,6 @@ ASSIGN   = re.compile(r"^\s*(?:assign\s+|(?:wire|reg)\b[^=]*?)?([a-z_]\w*)(\[[^\
 RESET_IF = re.compile(r"^\s*if\s*\(\s*!\s*\w*rst_n\w*\s*\)\s*begin")
 VECTOR   = re.compile(r"^\s*(?:(?:input|output)\s+)?(?:wire|reg)\b(?:\s+signed)?\s*\[[^\]]*\]\s*(\w+)")
 NAME     = re.compile(r"\b[a-z_]\w*")
-
-
-def write_table(rows, comments):
-    lines = comments + ["\t".join(COLUMNS)] + ["\t".join(str(row[column]) for column in COLUMNS) for row in rows]
-    with open(TABLE, "w", encoding="utf-8") as handle:
-        handle.write("\n".join(lines) + "\n")
 
 
 # ----------------------------------------------------------------------------
@@ -98,7 +90,7 @@ def candidates(path):
     # Reset branches, lines with a comment and lines with a tab are left out
     lines = open(path, encoding="utf-8").read().splitlines()
     vectors = {match.group(1) for match in map(VECTOR.match, lines) if match}
-    found = []
+    found = {}
     reset_depth = 0
     for number, raw in enumerate(lines, 1):
         if reset_depth:
@@ -112,7 +104,7 @@ def candidates(path):
             continue
         result = "//" not in raw and "\t" not in raw and line_mutations(raw.strip(), vectors)
         if result:
-            found.append(("%s:%d" % (path, number), result[0], result[1]))
+            found["%s:%d" % (path, number)] = result
     return found
 
 
@@ -151,10 +143,6 @@ def draw(args):
     rows, comments = read_table()
     if rows and not args.add:
         sys.exit("ERROR %s already holds %d rows, add more with --add N" % (TABLE, len(rows)))
-    units = args.units.split(",") if args.units else UNITS
-    files = args.files.split(",") if args.files else []
-    if any(not os.path.exists(path) for path in files):
-        sys.exit("ERROR --files names a file that does not exist")
     number = sum(1 for line in comments if line.startswith("# draw")) + 1
     seed = SEED_BASE + str(number)
     work = os.path.join(args.work, "draw")
@@ -168,18 +156,19 @@ def draw(args):
             block = hashlib.sha256(block).digest()
             handle.write(block)
 
+    units = args.units.split(",") if args.units else UNITS
+    files = args.files.split(",") if args.files else None
     tests = [line.split() for line in run_tests.read_lines(TEST_MAP)]
     taken = {"%s:%s" % (row["file"], row["line"]) for row in rows}
     share, control = quotas(args.add or TOTAL, units)
     next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
     drawn = []
     for unit in units:
-        paths = [path for path in sorted(glob.glob("rtl/%s/*.v" % unit)) if not files or path in files]
-        pool = {key: (line_class, found) for path in paths
-                for key, line_class, found in candidates(path) if key not in taken}
+        paths = [path for path in sorted(glob.glob("rtl/%s/*.v" % unit)) if files is None or path in files]
+        pool = {key: value for path in paths for key, value in candidates(path).items() if key not in taken}
 
         # A unit short of lines of one class takes the rest from the other
-        count = {line_class: sum(1 for key in pool if pool[key][0] == line_class) for line_class in ("control", "data")}
+        count = {name: sum(1 for line_class, _ in pool.values() if line_class == name) for name in ("control", "data")}
         want = max(min(control[unit], count["control"]), share[unit] - count["data"])
         for line_class, want in (("control", want), ("data", share[unit] - want)):
             keys = "".join(key + "\n" for key in pool if pool[key][0] == line_class)
@@ -193,9 +182,9 @@ def draw(args):
                 chooser = random.Random("%s|%s" % (seed, key))
                 found = pool[key][1]
                 operator = chooser.choice(sorted({name for name, _ in found}, key=OPERATOR_ORDER.index))
-                old = open(path, encoding="utf-8").read().splitlines()[int(line) - 1].strip()
                 row = {"id": "m%02d" % next_id, "unit": unit, "file": path, "line": line, "class": line_class,
-                       "operator": operator, "old": old,
+                       "operator": operator,
+                       "old": open(path, encoding="utf-8").read().splitlines()[int(line) - 1].strip(),
                        "new": chooser.choice([text for name, text in found if name == operator]),
                        "test": next(test for pattern, test in tests if re.search(pattern, path)),
                        "status": "pending"}
@@ -216,8 +205,14 @@ def draw(args):
 
 
 # ----------------------------------------------------------------------------
-# Follow and mark
+# Table upkeep
 # ----------------------------------------------------------------------------
+def write_table(rows, comments):
+    lines = comments + ["\t".join(COLUMNS)] + ["\t".join(str(row[column]) for column in COLUMNS) for row in rows]
+    with open(TABLE, "w", encoding="utf-8") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
 def relines(args):
     rows, comments = read_table()
     kept = []
