@@ -67,10 +67,11 @@ pointer or similar. Any other vector is data.
 
 For each unit and class, the candidate lines are put in order by ``shuf``
 with a random source generated from a fixed seed, which the table records in
-a comment line per draw together with the limits of the draw. The lines are taken in that order. The operator and
-its position on the line are chosen by a generator seeded with the same seed
-and the line's place. A mutant that fails Verilator lint of its module is
-passed over for the next line in the order, so drawn rows build.
+a comment line per draw together with the limits of the draw. The lines are
+taken in that order. The operator and its position on the line are chosen by
+a generator seeded with the same seed and the line's place. A mutant that
+fails Verilator lint of its module is passed over for the next line in the
+order, so drawn rows build.
 
 The script refuses to draw over an existing table. Later rows are added with
 ``scripts/mutant_table.py draw --add N``, which uses the next seed and skips
@@ -87,8 +88,8 @@ asks for a data line.
 
 The catching test is set from the file the line is in, by the first pattern
 of ``dv/mutants/tests.txt`` that matches its path. It is a unit test of that
-unit's testbench, or the top-level test ``read_many`` for
-``csh_dma.v`` and ``csh_dma_ret.v``, which no unit testbench covers. Five rows were moved to
+unit's testbench, or the top-level test ``read_many`` for ``csh_dma.v`` and
+``csh_dma_ret.v``, which no unit testbench covers. Five rows were moved to
 another test after the draw, as given in the following table.
 
 =====  ========================  ======================  ==================================================
@@ -111,16 +112,16 @@ m37    regs_doorbell             regs_msix               The doorbell test makes
 ``make mutants MUTANTS="m01 m05"`` runs the named rows only. Each mutant is
 applied to a copy of ``rtl/``, ``dv/`` and ``formal/`` in
 ``build/mutants/<id>/``, and only the testbench of the row's test is built
-there, with the options of ``make test``. A kill counts only for a test that
-passes on the unchanged tree. That result is read from
-``build/test/results.txt``, which ``make test`` writes with a digest of
-``rtl/``, ``dv/`` and ``formal/`` and its build options. A named test
-without a result of the same tree and options is first run on an unchanged
-copy, as happens when ``make mutants`` runs alone. A row whose test failed
-in either run is reported as an error. Up to ``NPROC`` mutants run at once,
-and each Verilator build uses one job. A mutant's time-out is three times
-its test's time on the unchanged tree plus 60 s, and at most
-``TOP_TIMEOUT``.
+there, with the options of ``make test``. Once the result of a copy is
+known, only its logs are kept. A kill counts only for a test that passes on
+the unchanged tree. That result is read from ``build/test/results.txt``,
+which ``make test`` writes with a digest of ``rtl/``, ``dv/`` and
+``formal/`` and its build options. A named test without a result of the
+same tree and options is first run on an unchanged copy, as happens when
+``make mutants`` runs alone. A row whose test failed in either run is
+reported as an error. Up to ``NPROC`` mutants run at once, and each
+Verilator build uses one job. A mutant's time-out is three times its test's
+time on the unchanged tree plus 60 s, and at most ``TOP_TIMEOUT``.
 
 The test builds go through ccache, and Verilator groups the generated C++
 into the same four files whatever the number of build jobs. A mutant copy
@@ -165,13 +166,13 @@ realigns lines when a file is edited. Of the lines of the file that hold the
 old text, the one at the row's line is mutated, or else the one nearest to
 it, and the run notes such a move in the result. The table is brought up to
 date by ``scripts/mutant_table.py relines``. A row whose old text is gone, or
-whose two nearest copies of it are equally far from its line, is reported
-and left in the table. It is
-removed only by ``relines --drop-gone``. ``relines`` searches only the row's
-own file, so a line that moves to another file has the file and line fields
-of its row edited by hand. This was done for m19 when the error arbiter of
-``csh_dma.v`` moved, with the same text, into ``csh_dma_ret.v``, and for m31
-when the row pipeline of ``csh_fetch.v`` moved into ``csh_fetch_row.v``.
+whose two nearest copies of it are equally far from its line, is reported and
+left in the table. It is removed only by ``relines --drop-gone``. ``relines``
+searches only the row's own file, so a line that moves to another file has
+the file and line fields of its row edited by hand. This was done for m19
+when the error arbiter of ``csh_dma.v`` moved, with the same text, into
+``csh_dma_ret.v``, and for m31 when the row pipeline of ``csh_fetch.v`` moved
+into ``csh_fetch_row.v``.
 
 5 Results
 =========
@@ -179,7 +180,7 @@ when the row pipeline of ``csh_fetch.v`` moved into ``csh_fetch_row.v``.
 5.1 Table
 ---------
 
-The table holds 31 rows, and every row is active, so the share of every unit
+The table holds 32 rows, and every row is active, so the share of every unit
 and of ``rtl/common`` runs in ``make mutants`` and in CI. Rows m01 to m30
 come from draw 1. The per-queue state rework removed the lines of m03, m08,
 m09, m22, m23, m24, m25 and m26, and those rows left the table. Rows m31 to
@@ -190,12 +191,14 @@ line, so the unit has two data rows where it had one of each class. Rows m06
 and m10 carry the lines onto which Verible joined their statements, with the
 same operator change. A landing line of ``csh_prp`` later gained an error bit
 ahead of its valid bit, and m40 carries that line with the same change to
-the valid bit.
+the valid bit. Row m41 was drawn in draw 5 for ``csh_dma_wr_gate.v``, which
+was added after draw 4, with the draw limited to that file. It gave line
+149, one of the two data lines of the file.
 
 The shares follow the line counts of draw 1. With the line counts of this
 revision, the draw script would give ``csh_fetch``, ``csh_fw`` and
-``csh_regs`` three rows each, where the table holds two, four and
-four. No rows were drawn or removed for this.
+``csh_regs`` three rows each and ``csh_dma`` six, where the table holds two,
+four, four and seven. No rows were drawn or removed for this.
 
 Since the last run of every row, ten rows moved with their text unchanged.
 Rows m11 (``csh_cmd_track.v``), m15 (``csh_prp_lookup.v``), m17, m20 and
@@ -212,19 +215,28 @@ m02 also stands on line 112 of ``csh_ram_1r1w.v``, and that of m17 on lines
 fields (117 and 269). For every row, the line and the three lines above and
 below it were compared with those of the revision of the last run of every
 row, and they are the same apart from alignment, so every row still mutates
-the statement that run mutated. The new file ``csh_dma_wr_gate.v``
-holds no row.
+the statement that run mutated.
 
-5.2 Run of this revision
-------------------------
+5.2 Runs
+--------
 
-Every active row was run with ``make mutants NPROC=2``. No
-``build/test/results.txt`` of the same tree existed, so the 20 tests named in
-the table were first run on unchanged copies, and all 20 passed. The eqy
-proof of m05 ran first and passed, with every partition proved. The run
-ended with ``30 passed, 0 failed``: 30 rows were killed, and m05 survived
-and is waived. No row gave a build error, a time-out or an error. The
-results are listed in the following table.
+The last run of every row was made with ``make mutants NPROC=2`` on the
+previous revision, before m41 was drawn. Its RTL, testbenches and properties
+are those of this revision. No ``build/test/results.txt`` of the same tree
+existed, so the 20 tests named in the table were first run on unchanged
+copies, and all 20 passed. The eqy proof of m05 ran first and passed, with
+every partition proved. The run ended with ``30 passed, 0 failed``: 30 rows
+were killed, and m05 survived and is waived. No row gave a build error, a
+time-out or an error.
+
+In this revision, which changed the mutant scripts and added m41, five rows
+were run with ``make mutants NPROC=1``: m41 alone, then m12, m16, m19 and
+m34 together. Their five tests were first run on unchanged copies, and all
+five passed. All five rows were killed, and m12, m16, m19 and m34 with the
+causes of the full run. The proof of m05 was run again with
+``make mutants-eqy MUTANTS=m05 NPROC=1`` and proved all 1821 partitions. The
+other 26 rows were not run in this revision, so their results in the
+following table are those of the full run.
 
 =====  ======  =======  ===========  ======================  ========  ======================================================
 Id     Unit    Class    Operator     Test                    Result    Cause
@@ -260,16 +272,22 @@ m37    regs    control  land_lor     regs_msix               killed    Assertion
 m38    regs    data     const_flip   regs_shutdown           killed    Assertion ``a_prim_base_page`` of ``csh_regs_chk``
 m39    be      control  land_lor     be_random               killed    Assertion ``a_no_accept_in_reset`` of ``csh_be_chk``
 m40    prp     data     const_flip   prp_random              killed    No chunk out for 50000 cycles
+m41    dma     data     const_flip   dma_wr_misc             killed    Test not finished, 2 of 150 chunks sent
 =====  ======  =======  ===========  ======================  ========  ======================================================
 
-The run took 24 minutes of wall time and 35 minutes of processor time on
-the shared 8-core machine, whose load average stayed between 1 and 4. The
+The full run took 24 minutes of wall time and 35 minutes of processor time
+on the shared 8-core machine, whose load average stayed between 1 and 4. The
 eqy proof of m05 took 1.8 minutes of that wall time. The same run was made
 on two earlier revisions, which lacked the checker ``csh_dma_ret_chk`` and
 the later stop tests, and one of which kept the burst limit in
 ``csh_fetch_row.v``. It gave the same result for every row, except that m19
 was caught by the check of ERR_INFO in ``slverr_mid_write``. Each of those
 runs took 71 minutes of wall time at a load average of 15 to 27.
+
+The runs of this revision were made at a load average of 15 to 21. The run
+of m41 took 2 minutes of wall time, that of m12, m16, m19 and m34 took 71
+minutes, most of it in the two builds of the top-level testbench with one
+job each, and the proof of m05 took 5.4 minutes with one eqy job.
 
 5.3 Earlier survivors
 ---------------------
