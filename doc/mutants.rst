@@ -58,7 +58,7 @@ which drew no row. Later draws use the rules above.
 3 Draw
 ======
 
-The draw is made by ``scripts/mutant_table.py draw``. The 30 rows are shared
+The draw is made by ``scripts/mutants.py draw``. The 30 rows are shared
 among the ten units and ``rtl/common`` in proportion to their lines of code,
 with at least one row each. Half of the rows are control lines and half are
 data lines. A line is control when it is an ``if`` condition or when it
@@ -74,7 +74,7 @@ fails Verilator lint of its module is passed over for the next line in the
 order, so drawn rows build.
 
 The script refuses to draw over an existing table. Later rows are added with
-``scripts/mutant_table.py draw --add N``, which uses the next seed and skips
+``scripts/mutants.py draw --add N``, which uses the next seed and skips
 lines already in the table. Option ``--units`` limits such a draw to the named
 units, and it is needed when N is smaller than the number of units. Option
 ``--files`` limits it further to the named files of those units, so that a
@@ -149,7 +149,7 @@ most two waivers are accepted, and one is in use (section 6).
 
 A row is active when the unit tests of its testbench pass under
 ``make test-unit``. Pending rows are not run. Rows are moved with
-``scripts/mutant_table.py mark active|pending <id>...``.
+``scripts/mutants.py mark active|pending <id>...``.
 
 A row that survives because no port can observe it is proved equivalent
 with eqy. Its config is ``dv/mutants/<id>.eqy``, and
@@ -165,7 +165,7 @@ The old text is compared with alignment spaces collapsed, because Verible
 realigns lines when a file is edited. Of the lines of the file that hold the
 old text, the one at the row's line is mutated, or else the one nearest to
 it, and the run notes such a move in the result. The table is brought up to
-date by ``scripts/mutant_table.py relines``. A row whose old text is gone, or
+date by ``scripts/mutants.py relines``. A row whose old text is gone, or
 whose two nearest copies of it are equally far from its line, is reported and
 left in the table. It is removed only by ``relines --drop-gone``. ``relines``
 searches only the row's own file, so a line that moves to another file has
