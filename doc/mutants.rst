@@ -74,8 +74,8 @@ fails Verilator lint of its module is passed over for the next line in the
 order, so drawn rows build.
 
 The script refuses to draw over an existing table. Later rows are added with
-``scripts/mutants.py draw --add N``, which uses the next seed and skips
-lines already in the table. Option ``--units`` limits such a draw to the named
+``scripts/mutants.py draw --add N``, which uses the next seed and skips lines
+already in the table. Option ``--units`` limits such a draw to the named
 units, and it is needed when N is smaller than the number of units. Option
 ``--files`` limits it further to the named files of those units, so that a
 file added after the last draw can be given a row of its own. New rows are
