@@ -285,9 +285,12 @@ was caught by the check of ERR_INFO in ``slverr_mid_write``. Each of those
 runs took 71 minutes of wall time at a load average of 15 to 27.
 
 The runs of this revision were made at a load average of 15 to 21. The run
-of m41 took 2 minutes of wall time, that of m12, m16, m19 and m34 took 71
-minutes, most of it in the two builds of the top-level testbench with one
-job each, and the proof of m05 took 5.4 minutes with one eqy job.
+of m12, m16, m19 and m34 took 71 minutes of wall time, most of it in the two
+builds of the top-level testbench with one job each. Row m41 and the proof
+of m05 were each run twice, before and after the last change to the
+argument parsing of the script, with the same results. The run of m41 took
+2 minutes and then, with its builds in ccache, 1 minute. The proof took 5.4
+and 8.2 minutes with one eqy job.
 
 5.3 Earlier survivors
 ---------------------
