@@ -67,25 +67,29 @@ pointer or similar. Any other vector is data.
 
 For each unit and class, the candidate lines are put in order by ``shuf``
 with a random source generated from a fixed seed, which the table records in
-a comment line per draw. The lines are taken in that order. The operator and
-its position on the line are chosen by a generator seeded with the same seed
-and the line's place. A mutant that fails Verilator lint of its module is
-passed over for the next line in the order, so drawn rows build.
+a comment line per draw together with the limits of the draw. The lines are
+taken in that order. The operator and its position on the line are chosen by
+a generator seeded with the same seed and the line's place. A mutant that
+fails Verilator lint of its module is passed over for the next line in the
+order, so drawn rows build.
 
 The script refuses to draw over an existing table. Later rows are added with
 ``scripts/mutants.py draw --add N``, which uses the next seed and skips lines
 already in the table. Option ``--units`` limits such a draw to the named
-units, and it is needed when N is smaller than the number of units. New rows
-are pending.
+units, and it is needed when N is smaller than the number of units. Option
+``--files`` limits it further to the named files of those units, so that a
+file added after the last draw can be given a row of its own. New rows are
+pending.
 
 A unit with fewer candidate lines of one class than its share takes the rest
 from the other class. This happens for ``csh_be``, whose qualifying lines are
 all control lines, so its row m39 is a control row although a draw of one row
 asks for a data line.
 
-The catching test is set from the file the line is in. It is a unit test
-of that unit's testbench, or the top-level test ``read_many`` for
-``csh_dma.v`` and ``csh_dma_ret.v``, which no unit testbench covers. Five rows were moved to
+The catching test is set from the file the line is in, by the first pattern
+of ``dv/mutants/tests.txt`` that matches its path. It is a unit test of that
+unit's testbench, or the top-level test ``read_many`` for ``csh_dma.v`` and
+``csh_dma_ret.v``, which no unit testbench covers. Five rows were moved to
 another test after the draw, as given in the following table.
 
 =====  ========================  ======================  ==================================================
@@ -108,16 +112,16 @@ m37    regs_doorbell             regs_msix               The doorbell test makes
 ``make mutants MUTANTS="m01 m05"`` runs the named rows only. Each mutant is
 applied to a copy of ``rtl/``, ``dv/`` and ``formal/`` in
 ``build/mutants/<id>/``, and only the testbench of the row's test is built
-there, with the options of ``make test``. A kill counts only for a test that
-passes on the unchanged tree. That result is read from
-``build/test/results.txt``, which ``make test`` writes with a digest of
-``rtl/``, ``dv/`` and ``formal/`` and its build options. A named test
-without a result of the same tree and options is first run on an unchanged
-copy, as happens when ``make mutants`` runs alone. A row whose test failed
-in either run is reported as an error. Up to ``NPROC`` mutants run at once,
-and each Verilator build uses one job. A mutant's time-out is three times
-its test's time on the unchanged tree plus 60 s, and at most
-``TOP_TIMEOUT``.
+there, with the options of ``make test``. Once the result of a copy is
+known, only its logs are kept. A kill counts only for a test that passes on
+the unchanged tree. That result is read from ``build/test/results.txt``,
+which ``make test`` writes with a digest of ``rtl/``, ``dv/`` and
+``formal/`` and its build options. A named test without a result of the
+same tree and options is first run on an unchanged copy, as happens when
+``make mutants`` runs alone. A row whose test failed in either run is
+reported as an error. Up to ``NPROC`` mutants run at once, and each
+Verilator build uses one job. A mutant's time-out is three times its test's
+time on the unchanged tree plus 60 s, and at most ``TOP_TIMEOUT``.
 
 The test builds go through ccache, and Verilator groups the generated C++
 into the same four files whatever the number of build jobs. A mutant copy
@@ -158,16 +162,17 @@ partition. An unproved partition, an error or the time-out of 30 minutes
 fails the target.
 
 The old text is compared with alignment spaces collapsed, because Verible
-realigns lines when a file is edited. When the old text is no longer at the
-row's line but is found on exactly one other line of the file, the run
-mutates that line and notes the move in the result. The table is brought up
-to date by ``scripts/mutants.py relines``. A row whose old text is gone, or
-is found on more than one line, is reported and left in the table. It is
-removed only by ``relines --drop-gone``. ``relines`` searches only the row's
-own file, so a line that moves to another file has the file and line fields
-of its row edited by hand. This was done for m19 when the error arbiter of
-``csh_dma.v`` moved, with the same text, into ``csh_dma_ret.v``, and for m31
-when the row pipeline of ``csh_fetch.v`` moved into ``csh_fetch_row.v``.
+realigns lines when a file is edited. Of the lines of the file that hold the
+old text, the one at the row's line is mutated, or else the one nearest to
+it, and the run notes such a move in the result. The table is brought up to
+date by ``scripts/mutants.py relines``. A row whose old text is gone, or
+whose two nearest copies of it are equally far from its line, is reported and
+left in the table. It is removed only by ``relines --drop-gone``. ``relines``
+searches only the row's own file, so a line that moves to another file has
+the file and line fields of its row edited by hand. This was done for m19
+when the error arbiter of ``csh_dma.v`` moved, with the same text, into
+``csh_dma_ret.v``, and for m31 when the row pipeline of ``csh_fetch.v`` moved
+into ``csh_fetch_row.v``.
 
 5 Results
 =========
@@ -175,7 +180,7 @@ when the row pipeline of ``csh_fetch.v`` moved into ``csh_fetch_row.v``.
 5.1 Table
 ---------
 
-The table holds 31 rows, and every row is active, so the share of every unit
+The table holds 32 rows, and every row is active, so the share of every unit
 and of ``rtl/common`` runs in ``make mutants`` and in CI. Rows m01 to m30
 come from draw 1. The per-queue state rework removed the lines of m03, m08,
 m09, m22, m23, m24, m25 and m26, and those rows left the table. Rows m31 to
@@ -186,12 +191,14 @@ line, so the unit has two data rows where it had one of each class. Rows m06
 and m10 carry the lines onto which Verible joined their statements, with the
 same operator change. A landing line of ``csh_prp`` later gained an error bit
 ahead of its valid bit, and m40 carries that line with the same change to
-the valid bit.
+the valid bit. Row m41 was drawn in draw 5 for ``csh_dma_wr_gate.v``, which
+was added after draw 4, with the draw limited to that file. It gave line
+149, one of the two data lines of the file.
 
 The shares follow the line counts of draw 1. With the line counts of this
 revision, the draw script would give ``csh_fetch``, ``csh_fw`` and
-``csh_regs`` three rows each, where the table holds two, four and
-four. No rows were drawn or removed for this.
+``csh_regs`` three rows each and ``csh_dma`` six, where the table holds two,
+four, four and seven. No rows were drawn or removed for this.
 
 Since the last run of every row, ten rows moved with their text unchanged.
 Rows m11 (``csh_cmd_track.v``), m15 (``csh_prp_lookup.v``), m17, m20 and
@@ -200,7 +207,7 @@ m21 (``csh_dma_wr_hwq.v``), m33 and m34 (``csh_cpl.v``) and m40
 lines. Row m19 moved with the error arbiter into ``csh_dma_ret.v``, and
 m31 with the row pipeline into ``csh_fetch_row.v``, so their file fields were
 edited by hand (section 4). When the burst limit of ``csh_fetch_row.v`` moved
-into the fetch include file, ``scripts/mutants.py relines`` followed m31 up
+into the fetch include file, ``relines`` followed m31 up
 one line, to line 214. It found the old text of every other row at its own
 line, so no row was redrawn or removed. The old text of
 m02 also stands on line 112 of ``csh_ram_1r1w.v``, and that of m17 on lines
@@ -208,19 +215,28 @@ m02 also stands on line 112 of ``csh_ram_1r1w.v``, and that of m17 on lines
 fields (117 and 269). For every row, the line and the three lines above and
 below it were compared with those of the revision of the last run of every
 row, and they are the same apart from alignment, so every row still mutates
-the statement that run mutated. The new file ``csh_dma_wr_gate.v``
-holds no row.
+the statement that run mutated.
 
-5.2 Run of this revision
-------------------------
+5.2 Runs
+--------
 
-Every active row was run with ``make mutants NPROC=2``. No
-``build/test/results.txt`` of the same tree existed, so the 20 tests named in
-the table were first run on unchanged copies, and all 20 passed. The eqy
-proof of m05 ran first and passed, with every partition proved. The run
-ended with ``30 passed, 0 failed``: 30 rows were killed, and m05 survived
-and is waived. No row gave a build error, a time-out or an error. The
-results are listed in the following table.
+The last run of every row was made with ``make mutants NPROC=2`` on the
+previous revision, before m41 was drawn. Its RTL, testbenches and properties
+are those of this revision. No ``build/test/results.txt`` of the same tree
+existed, so the 20 tests named in the table were first run on unchanged
+copies, and all 20 passed. The eqy proof of m05 ran first and passed, with
+every partition proved. The run ended with ``30 passed, 0 failed``: 30 rows
+were killed, and m05 survived and is waived. No row gave a build error, a
+time-out or an error.
+
+In this revision, which changed the mutant scripts and added m41, five rows
+were run with ``make mutants NPROC=1``: m41 alone, then m12, m16, m19 and
+m34 together. Their five tests were first run on unchanged copies, and all
+five passed. All five rows were killed, and m12, m16, m19 and m34 with the
+causes of the full run. The proof of m05 was run again with
+``make mutants-eqy MUTANTS=m05 NPROC=1`` and proved all 1821 partitions. The
+other 26 rows were not run in this revision, so their results in the
+following table are those of the full run.
 
 =====  ======  =======  ===========  ======================  ========  ======================================================
 Id     Unit    Class    Operator     Test                    Result    Cause
@@ -256,16 +272,25 @@ m37    regs    control  land_lor     regs_msix               killed    Assertion
 m38    regs    data     const_flip   regs_shutdown           killed    Assertion ``a_prim_base_page`` of ``csh_regs_chk``
 m39    be      control  land_lor     be_random               killed    Assertion ``a_no_accept_in_reset`` of ``csh_be_chk``
 m40    prp     data     const_flip   prp_random              killed    No chunk out for 50000 cycles
+m41    dma     data     const_flip   dma_wr_misc             killed    Test not finished, 2 of 150 chunks sent
 =====  ======  =======  ===========  ======================  ========  ======================================================
 
-The run took 24 minutes of wall time and 35 minutes of processor time on
-the shared 8-core machine, whose load average stayed between 1 and 4. The
+The full run took 24 minutes of wall time and 35 minutes of processor time
+on the shared 8-core machine, whose load average stayed between 1 and 4. The
 eqy proof of m05 took 1.8 minutes of that wall time. The same run was made
 on two earlier revisions, which lacked the checker ``csh_dma_ret_chk`` and
 the later stop tests, and one of which kept the burst limit in
 ``csh_fetch_row.v``. It gave the same result for every row, except that m19
 was caught by the check of ERR_INFO in ``slverr_mid_write``. Each of those
 runs took 71 minutes of wall time at a load average of 15 to 27.
+
+The runs of this revision were made at a load average of 15 to 21. The run
+of m12, m16, m19 and m34 took 71 minutes of wall time, most of it in the two
+builds of the top-level testbench with one job each. Row m41 and the proof
+of m05 were each run twice, before and after the last change to the
+argument parsing of the script, with the same results. The run of m41 took
+2 minutes and then, with its builds in ccache, 1 minute. The proof took 5.4
+and 8.2 minutes with one eqy job.
 
 5.3 Earlier survivors
 ---------------------
