@@ -180,7 +180,9 @@ class csh_ref_model;
     ctx_uid.delete();
     list_page.delete();
     chunk_err_cycle.delete();
-    slot_uid.delete();
+    mark_cycle.delete();
+    mark_kind.delete();
+    observe_block_reset();
     data_reads = 0;
     reads_out = 0;
     foreach (read_kind[i]) read_kind[i] = 0;
@@ -592,6 +594,7 @@ class csh_ref_model;
     commands[uid].be_seen = 1'b1;
     commands[uid].be_ctx = ctx;
     commands[uid].be_seq = seq;
+    if (seq - newest_seq < 16'd32768) newest_seq = seq;
     ctx_uid[ctx] = uid;
   endfunction
 
@@ -682,21 +685,78 @@ class csh_ref_model;
   endfunction
 
   // --------------------------------------------------------------------------
-  // Burst starts after a chunk error
+  // Burst window after a recorded error or mark
   // --------------------------------------------------------------------------
   // Host reads on data and list pages and buffer reads on slots are burst
   // starts of their command. None may start BURST_WINDOW or more cycles after
-  // the first be_chunk_valid with be_chunk_err of that command.
+  // cycle r of the command. The model knows r only as a bound: before the
+  // first be_chunk_valid with be_chunk_err, the stop delay after the BAR0
+  // write of a stop, or the mark delay after a checkpoint on be_slot or
+  // be_done that follows an armed slot or a DELETE_SQ by the arm delay.
   localparam int unsigned BURST_WINDOW = 8;
+  localparam int unsigned STOP_DELAY   = 3;
+  localparam int unsigned ARM_DELAY    = 8;
+  localparam int unsigned MARK_DELAY   = 8;
+  localparam int unsigned ABORT_SLOTS  = 4;
+  localparam int unsigned ABORT_EXPIRY = 16384;
+
+  typedef enum int {MARK_CHUNK_ERR, MARK_SLOT, MARK_DELETE, MARK_STOP} mark_kind_t;
+
+  typedef struct {
+    bit              armed;
+    int unsigned     sqid;
+    int unsigned     cid;
+    bit [15:0]       seq;
+    longint unsigned armed_cycle;
+  } abort_slot_t;
 
   longint unsigned chunk_err_cycle[int unsigned];
+  longint unsigned mark_cycle[int unsigned];
+  mark_kind_t      mark_kind[int unsigned];
+  longint unsigned delete_cycle[int unsigned];
+  abort_slot_t     abort_slots[ABORT_SLOTS];
+  bit [15:0]       newest_seq;
   int unsigned     slot_uid[longint unsigned];
   longint unsigned window_commands;
+  longint unsigned window_marked[4];
   longint unsigned window_bursts;
+  longint unsigned window_checked;
   longint unsigned window_late;
 
+  function string mark_name(mark_kind_t kind);
+    case (kind)
+      MARK_CHUNK_ERR: return "first chunk error";
+      MARK_SLOT:      return "abort slot mark";
+      MARK_DELETE:    return "deletion mark";
+      default:        return "stop";
+    endcase
+  endfunction
+
+  // Keeps the earliest bound of r for the command
+  function void set_mark(int unsigned uid, longint unsigned bound, mark_kind_t kind);
+    if (mark_cycle.exists(uid) && mark_cycle[uid] <= bound) return;
+    if (!mark_cycle.exists(uid)) begin
+      window_commands++;
+      window_marked[kind]++;
+    end
+    mark_cycle[uid] = bound;
+    mark_kind[uid] = kind;
+  endfunction
+
   function void observe_be_slot(int unsigned ctx, bit [31:0] addr);
-    if (ctx_uid.exists(ctx)) slot_uid[addr >> 12] = ctx_uid[ctx];
+    if (!ctx_uid.exists(ctx)) return;
+    slot_uid[addr >> 12] = ctx_uid[ctx];
+    observe_checkpoint(ctx_uid[ctx]);
+  endfunction
+
+  // A returned slot carries no further burst of its command
+  function void observe_chunk_taken(int unsigned ctx, bit [31:0] addr);
+    if (ctx_uid.exists(ctx) && slot_uid.exists(addr >> 12) && slot_uid[addr >> 12] == ctx_uid[ctx])
+      slot_uid.delete(addr >> 12);
+  endfunction
+
+  function void observe_done_taken(int unsigned ctx);
+    if (ctx_uid.exists(ctx)) observe_checkpoint(ctx_uid[ctx]);
   endfunction
 
   function void observe_chunk_err(int unsigned ctx);
@@ -705,7 +765,69 @@ class csh_ref_model;
     uid = ctx_uid[ctx];
     if (chunk_err_cycle.exists(uid)) return;
     chunk_err_cycle[uid] = cycle;
-    window_commands++;
+    set_mark(uid, cycle, MARK_CHUNK_ERR);
+  endfunction
+
+  // A handshake on be_slot or be_done of a back-end command is a checkpoint
+  function void observe_checkpoint(int unsigned uid);
+    if (!commands.exists(uid) || !commands[uid].be_seen) return;
+    if (delete_cycle.exists(uid) && cycle >= delete_cycle[uid] + ARM_DELAY)
+      set_mark(uid, cycle + MARK_DELAY, MARK_DELETE);
+    foreach (abort_slots[s]) begin
+      bit [15:0] age;
+      bit [15:0] spent;
+      if (!abort_slots[s].armed || cycle < abort_slots[s].armed_cycle + ARM_DELAY) continue;
+      if (abort_slots[s].sqid != commands[uid].sqid || abort_slots[s].cid != commands[uid].cid) continue;
+      age = abort_slots[s].seq - commands[uid].be_seq;
+      spent = newest_seq - abort_slots[s].seq;
+      // The next number runs ahead of the newest descriptor by the entries
+      // in flight, so a slot near its expiry is left unchecked
+      if (age == 0 || age >= 16'd32768 || (spent < 16'd32768 && spent > 16'(ABORT_EXPIRY - 2 * NUM_CTX))) continue;
+      set_mark(uid, cycle + MARK_DELAY, MARK_SLOT);
+    end
+  endfunction
+
+  // Writes to ABT_ID and ABT_SEQ of an armed slot are ignored
+  function void observe_abort_id(int unsigned slot, int unsigned sqid, int unsigned cid);
+    if (abort_slots[slot].armed) return;
+    abort_slots[slot].sqid = sqid;
+    abort_slots[slot].cid = cid;
+  endfunction
+
+  function void observe_abort_seq(int unsigned slot, bit [15:0] seq);
+    if (!abort_slots[slot].armed) abort_slots[slot].seq = seq;
+  endfunction
+
+  // A slot that left ARMED on its own stays armed here until DISARM, which
+  // only keeps checking a target that has no checkpoint left
+  function void observe_abort_ctrl(int unsigned slot, bit arm, bit disarm);
+    if (disarm) begin
+      abort_slots[slot].armed = 1'b0;
+      return;
+    end
+    if (!arm || abort_slots[slot].armed) return;
+    abort_slots[slot].armed = 1'b1;
+    abort_slots[slot].armed_cycle = cycle;
+  endfunction
+
+  function void observe_delete_sq(int unsigned sqid);
+    foreach (commands[uid]) begin
+      if (!commands[uid].completed && commands[uid].sqid == sqid && !delete_cycle.exists(uid))
+        delete_cycle[uid] = cycle;
+    end
+  endfunction
+
+  // A disable or an abrupt shutdown marks every command in flight at once
+  function void observe_stop();
+    foreach (commands[uid]) begin
+      if (!commands[uid].completed) set_mark(uid, cycle + STOP_DELAY, MARK_STOP);
+    end
+  endfunction
+
+  function void observe_block_reset();
+    foreach (abort_slots[s]) abort_slots[s].armed = 1'b0;
+    delete_cycle.delete();
+    slot_uid.delete();
   endfunction
 
   function void observe_burst_start(bit buffer_port, longint unsigned addr);
@@ -726,15 +848,17 @@ class csh_ref_model;
       return;
     end
     window_bursts++;
-    if (!chunk_err_cycle.exists(uid) || cycle < chunk_err_cycle[uid] + BURST_WINDOW) return;
+    if (!mark_cycle.exists(uid)) return;
+    window_checked++;
+    if (cycle < mark_cycle[uid] + BURST_WINDOW) return;
     window_late++;
     if (commands.exists(uid))
-      tb_error($sformatf("ref: %s at %h of SQ %0d CID %0d starts %0d cycles after its first chunk error at %0d",
-                         what, addr, commands[uid].sqid, commands[uid].cid, cycle - chunk_err_cycle[uid],
-                         chunk_err_cycle[uid]));
+      tb_error($sformatf("ref: %s at %h of SQ %0d CID %0d starts %0d cycles after the bound of r at %0d (%s)",
+                         what, addr, commands[uid].sqid, commands[uid].cid, cycle - mark_cycle[uid],
+                         mark_cycle[uid], mark_name(mark_kind[uid])));
     else
-      tb_error($sformatf("ref: %s at %h of command %0d starts %0d cycles after its first chunk error at %0d", what,
-                         addr, uid, cycle - chunk_err_cycle[uid], chunk_err_cycle[uid]));
+      tb_error($sformatf("ref: %s at %h of command %0d starts %0d cycles after the bound of r at %0d (%s)", what,
+                         addr, uid, cycle - mark_cycle[uid], mark_cycle[uid], mark_name(mark_kind[uid])));
   endfunction
 
   // --------------------------------------------------------------------------

@@ -153,8 +153,11 @@
     $display("INFO  [%0d] host data bytes checked %0d, flash bytes checked %0d, BAR0 accesses %0d, APB accesses %0d",
              cycle, csh_tb_top.u_ref.data_bytes_checked, csh_tb_top.u_ref.flash_bytes_checked,
              csh_tb_top.u_axil.port.accesses, csh_tb_top.u_apb.port.accesses);
-    $display("INFO  [%0d] burst window after a chunk error: %0d commands checked, %0d burst starts attributed, %0d late",
-             cycle, csh_tb_top.u_ref.window_commands, csh_tb_top.u_ref.window_bursts, csh_tb_top.u_ref.window_late);
+    $display("INFO  [%0d] burst window: %0d commands checked (%0d chunk error, %0d abort slot, %0d deletion, %0d stop), %0d burst starts attributed, %0d checked, %0d late",
+             cycle, csh_tb_top.u_ref.window_commands, csh_tb_top.u_ref.window_marked[0],
+             csh_tb_top.u_ref.window_marked[1], csh_tb_top.u_ref.window_marked[2],
+             csh_tb_top.u_ref.window_marked[3], csh_tb_top.u_ref.window_bursts,
+             csh_tb_top.u_ref.window_checked, csh_tb_top.u_ref.window_late);
     if (error_count == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", error_count);
     $finish;

@@ -478,7 +478,96 @@ module csh_tb_top;
   end
 
   // --------------------------------------------------------------------------
-  // Burst starts and chunk errors
+  // Stops, abort slots and deletions
+  // --------------------------------------------------------------------------
+  `include "csh_apb_map.vh"
+
+  localparam int unsigned ABT_SLOTS = 4;
+
+  bit        bar_aw_seen;
+  bit [13:0] bar_aw_addr;
+  bit        bar_w_seen;
+  bit [31:0] bar_w_data;
+  bit [3:0]  bar_w_strb;
+  bit [31:0] cc_value;
+  bit        cc_shutdown;
+  bit        qop_busy;
+
+  // The stop takes the later of the AW and W handshakes of the CC write
+  function automatic void observe_cc_write(bit [31:0] data, bit [3:0] strb);
+    bit [31:0] value;
+    bit        enable;
+    bit [1:0]  shn;
+    value = cc_value;
+    for (int b = 0; b < 4; b++) if (strb[b]) value[8*b+:8] = data[8*b+:8];
+    enable = value[0];
+    shn = value[15:14];
+    if (cc_value[0] && !enable) u_ref.observe_stop();
+    else if (cc_value[0] && !cc_shutdown && shn[1]) u_ref.observe_stop();
+    if (!enable) cc_shutdown = 1'b0;
+    else if (cc_value[0] && shn != 2'b00) cc_shutdown = 1'b1;
+    cc_value = value;
+  endfunction
+
+  function automatic void observe_apb_write(bit [11:0] addr, bit [31:0] data);
+    if (addr >= CSH_APB_ABT_BASE && addr < CSH_APB_ABT_BASE + 12'(ABT_SLOTS * CSH_APB_ABT_STRIDE)) begin
+      int unsigned slot;
+      int unsigned offset;
+      slot = (addr - CSH_APB_ABT_BASE) / CSH_APB_ABT_STRIDE;
+      offset = (addr - CSH_APB_ABT_BASE) % CSH_APB_ABT_STRIDE;
+      case (offset)
+        CSH_APB_ABT_ID:   u_ref.observe_abort_id(slot, data[CSH_APB_ABT_SQID_LSB+:CSH_APB_ABT_SQID_W],
+                                                 data[CSH_APB_ABT_CID_LSB+:CSH_APB_ABT_CID_W]);
+        CSH_APB_ABT_SEQ:  u_ref.observe_abort_seq(slot, data[CSH_APB_ABT_SEQ_LSB+:CSH_APB_ABT_SEQ_W]);
+        CSH_APB_ABT_CTRL: u_ref.observe_abort_ctrl(slot, data[CSH_APB_ABT_ARM_LSB], data[CSH_APB_ABT_DISARM_LSB]);
+        default: ;
+      endcase
+    end
+
+    // A GO written while BUSY is set is ignored
+    if (addr == CSH_APB_QOP_CTRL && data[CSH_APB_QOP_GO_LSB] && !qop_busy) begin
+      int unsigned qid;
+      qop_busy = 1'b1;
+      qid = data[CSH_APB_QOP_QID_LSB+:CSH_APB_QOP_QID_W];
+      if (data[CSH_APB_QOP_OP_LSB+:CSH_APB_QOP_OP_W] == CSH_APB_QOP_DELETE_SQ && qid >= 1 && qid < NUM_QUEUES)
+        u_ref.observe_delete_sq(qid);
+    end
+  endfunction
+
+  function automatic void reset_control_ports();
+    bar_aw_seen = 1'b0;
+    bar_w_seen = 1'b0;
+    cc_value = '0;
+    cc_shutdown = 1'b0;
+    qop_busy = 1'b0;
+    u_ref.observe_block_reset();
+  endfunction
+
+  function automatic void observe_control_ports();
+    if (s_axil_awvalid && s_axil_awready) begin
+      bar_aw_seen = 1'b1;
+      bar_aw_addr = s_axil_awaddr;
+    end
+    if (s_axil_wvalid && s_axil_wready) begin
+      bar_w_seen = 1'b1;
+      bar_w_data = s_axil_wdata;
+      bar_w_strb = s_axil_wstrb;
+    end
+    if (bar_aw_seen && bar_w_seen) begin
+      if ({bar_aw_addr[13:2], 2'b00} == BAR_CC) observe_cc_write(bar_w_data, bar_w_strb);
+      bar_aw_seen = 1'b0;
+      bar_w_seen = 1'b0;
+    end
+
+    if (apb_psel && apb_penable && apb_pready) begin
+      if (apb_pwrite) observe_apb_write({apb_paddr[11:2], 2'b00}, apb_pwdata);
+      else if ({apb_paddr[11:2], 2'b00} == CSH_APB_QOP_STATUS && !apb_prdata[CSH_APB_QOP_BUSY_LSB])
+        qop_busy = 1'b0;
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Burst starts, checkpoints and mark events
   // --------------------------------------------------------------------------
   // An AR held from the previous cycle is the same burst, so only the first
   // cycle of each request is a start.
@@ -489,9 +578,13 @@ module csh_tb_top;
     if (!rst_n) begin
       host_ar_held <= 1'b0;
       buf_ar_held <= 1'b0;
+      reset_control_ports();
     end else begin
+      observe_control_ports();
       if (be_slot_valid && be_slot_ready) u_ref.observe_be_slot(be_slot_ctx, be_slot_addr);
+      if (be_done_valid && be_done_ready) u_ref.observe_done_taken(be_done_ctx);
       if (be_chunk_valid && be_chunk_err) u_ref.observe_chunk_err(be_chunk_ctx);
+      if (be_chunk_valid && be_chunk_ready) u_ref.observe_chunk_taken(be_chunk_ctx, be_chunk_addr);
       if (m_axi_host_arvalid && !host_ar_held) u_ref.observe_burst_start(1'b0, m_axi_host_araddr);
       if (m_axi_buf_arvalid && !buf_ar_held) u_ref.observe_burst_start(1'b1, 64'(m_axi_buf_araddr));
       host_ar_held <= m_axi_host_arvalid && !m_axi_host_arready;
