@@ -88,6 +88,14 @@ is stated here only, and later sections refer to it by name.
      - 3 cycles
      - From the BAR0 write that starts a disable or an abrupt shutdown to
        cycle r of the stop
+   * - Arm delay
+     - 8 cycles
+     - From the APB write that arms an abort slot or starts DELETE_SQ to
+       the first checkpoint handshake that must see it
+   * - Mark delay
+     - 8 cycles
+     - From a checkpoint handshake on ``be_slot`` or ``be_done`` to cycle r
+       of a mark by an abort slot or a deletion
    * - Returns held at a stop
      - 4
      - Chunk returns without ``be_chunk_err`` that can still reach
@@ -1646,6 +1654,23 @@ Cycle r lies before the first cycle in which ``be_chunk_valid`` is asserted
 with ``be_chunk_err`` for any chunk of the command, so no burst of a command
 starts 8 or more cycles after that cycle. A chunk whose own burst fails is
 returned with ``be_chunk_err`` after its other bursts have ended.
+
+An abort slot or a deletion marks a command only at a checkpoint (section
+10.7), so its cycle r is bounded by the checkpoints that the command passes
+at the ports. These are the handshakes of its ``be_slot`` and ``be_done``
+transfers. A checkpoint handshake in cycle t at least the arm delay (section
+1) after the APB write that armed a matching slot, or after the write of GO
+that started DELETE_SQ of the command's SQ, must mark the command, and r
+then lies at most the mark delay after t. An earlier handshake may mark the
+command or not. The arm delay covers the APB register in ``csh_fw`` and,
+for a deletion, the primitive that ``csh_qctx`` takes before it sets the
+deleting bit that the tracker reads. The mark delay covers the register of
+the back-end port in ``csh_be`` and the tracker stages that read the context
+row and write it in S2, with room for the tracker to finish the operations
+ahead of the checkpoint. A command that passes no checkpoint after the write is not
+marked, and chunks that passed the tracker before it move normally. For a
+disable or an abrupt shutdown, r is the stop delay after the BAR0 write
+(sections 10.2 and 10.4), whatever checkpoints follow.
 
 Within one chunk, an error already recorded for the command outranks an error
 of the chunk itself. For a Write chunk a host error response (0004h) outranks a
