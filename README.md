@@ -260,6 +260,6 @@ dv/tests/known_issues.txt lists no test.
 | Cover points | Two cover points of the test plan are reached by no test and are listed in dv/coverage/known_misses.txt with their reasons: `c_abort_full` of csh_be_chk (a full abort queue with a fifth abort waiting) and `c_return_out_of_order` of csh_cmd_chk (two DMA returns in reverse issue order back to back). |
 | Random tests | `random_reserve` fills the 248 I/O contexts, but it sees a command only from its descriptor or mailbox pop to its done or firmware completion, so the count it holds to the I/O limit is a lower bound of the block's own. `random_host_faults` checks the capture address of a CQ entry write error only within the CQ ring, and the directed test `host_b_error_cq_write` checks the exact entry. MSI-X write errors are injected at the top level by `random_host_faults` only. |
 | PRP lookup | The lookup is a five-stage pipeline that can take a chunk in every cycle, but the walker holds four chunks, one per list-read cookie value, so a stream that never stalls reaches four chunks in seven cycles (0.56 per cycle in prp_stream, `make test-unit`). This is far above the one chunk per 128 cycles that the targets need. A chunk in S4 when the output stalls is sent back and looked up again, which costs power but no throughput. |
-| Burst window check | In every test the reference model bounds cycle r of each command and checks that no host or buffer read burst of it starts 8 or more cycles after the bound (doc/interface.rst, section 5.6). The bound is the first `be_chunk_err` return, the stop delay after the BAR0 write of a disable or an abrupt shutdown, or the mark delay after a `be_slot` or `be_done` handshake that comes at least the arm delay after the APB write arming a matching abort slot or starting DELETE_SQ of the command's SQ. The back-end model answers an abort with `be_done` within a few cycles, before the arm delay of 8 cycles has passed, so no test counts a command marked by an abort slot, and its window is checked only from its first `be_chunk_err`. The directed tests `dr33_list_wait_abort` and `path_list_withdraw` check that case in their own scenarios, where a marked command moves no more data. Commands held by firmware pass no checkpoint at the ports, so only a stop bounds their r. After its error, chunk 0 of a command keeps reading until its own return records the error, which the interface specification allows. |
+| Burst window check | In every test the reference model bounds cycle r of each command and checks that no host or buffer read burst of it starts 8 or more cycles after the bound (doc/interface.rst, section 5.6). The bound is the first `be_chunk_err` return, the stop delay after the BAR0 write of a disable or an abrupt shutdown, or the mark delay after a `be_slot` or `be_done` handshake that comes at least the arm delay after the APB write arming a matching abort slot or starting DELETE_SQ of the command's SQ. The back-end model answers an abort with `be_done` within a few cycles (3 cycles after the ARM write in `dr33_list_wait_abort`, 6 after the GO write in `dr33_list_wait_delete_sq`), before the arm delay of 8 cycles has passed, so the model does not count those handshakes. No test counts a command marked by an abort slot, so the slot decoding of the model has not been seen to work, and the window of such a command is checked only from its first `be_chunk_err`. Deletions are counted where a slot or done of the SQ comes later. The directed tests `dr33_list_wait_abort` and `path_list_withdraw` check that case in their own scenarios, where a marked command moves no more data. Commands held by firmware pass no checkpoint at the ports, so only a stop bounds their r. After its error, chunk 0 of a command keeps reading until its own return records the error, which the interface specification allows. |
 | Stop tests | The tests `dr33_list_wait_disable`, `dr33_write_list_wait_disable` and `dr33_list_wait_shutdown` also passed on a copy of the RTL without the change that makes a stop set every recorded-error flag and mark the completing chunk, so in their scenarios that change is not visible at the ports. `dr43_stop_fetch_landing` passed on a copy whose fetch idle signal ignored the staging ring; the csh_fetch_chk assertion `a_idle_no_entry` catches that copy in the unit tests `fetch_basic` and `fetch_multi`. Neither copy was kept. |
 | Build time | The largest generated C++ file of the csh_regs unit testbench takes 70 s of CPU time to compile, because its tests run in one process and share the order of random draws. |
