@@ -62,8 +62,8 @@ endef
 # The second run of each test keeps its seed and changes only the seed of the
 # initial values. The first run is the log of make test when that is newer
 # than the testbench and than every file under rtl and dv, otherwise it is run
-# here. Logs are judged before the second runs, because every runner call
-# relinks the testbench.
+# here. Logs are judged before the second runs, because a runner call
+# rebuilds the testbench whenever a source is newer.
 test-init:
 	$(call initval_list,$(INITVAL_TESTS),$(INITVAL_LIST))
 	@! grep -qE "^[^[:space:]]+[[:space:]]+$(INITVAL_SEED)([[:space:]]|$$)" $(INITVAL_LIST) || { \

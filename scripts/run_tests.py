@@ -11,26 +11,35 @@ import os
 import signal
 import subprocess
 import sys
+import threading
 import time
 
-# The files are grouped the same way whatever the build jobs, so ccache finds
-# the groups that a one-line RTL change leaves alone
+# The runner groups the generated files itself, in name order, so ccache
+# finds the groups that a one-line RTL change leaves alone
 OUTPUT_GROUPS = 4
 
+# --binary without --build, because the runner calls make on its own groups
 VERILATOR_FLAGS = [
-    "--binary",
-    "--timing",
+    "--cc", "--exe", "--main", "--timing",
     "--assert",
     "--x-assign", "unique",
     "--x-initial", "unique",
     "--output-split", "3000",
     "--output-split-cfuncs", "300",
-    "--output-groups", str(OUTPUT_GROUPS),
-    # -O1 builds faster than the default -Os, and code run once needs none
-    "-MAKEFLAGS", "OPT_FAST=-O1",
-    "-MAKEFLAGS", "OPT_SLOW=-O0",
-    "-MAKEFLAGS", "OPT_GLOBAL=-O1",
 ]
+
+# -O1 builds faster than the default -Os, and code run once needs none
+MAKE_FLAGS = [
+    "OPT_FAST=-O1",
+    "OPT_SLOW=-O0",
+    "OPT_GLOBAL=-O1",
+]
+
+# A fast-path file that is mostly coroutines holds test sequences (initial
+# blocks and tasks with timing), which wait far more than they compute. It is
+# compiled with the slow-path files at -O0, because the largest of these
+# coroutines take most of the compile time at -O1.
+COLD_SHARE = 0.5
 
 FAIL_PREFIXES = ("ERROR", "%Error", "%Fatal")
 TREES         = ("rtl", "dv", "formal")
@@ -47,6 +56,7 @@ class Test:
         self.status = "NOT RUN"
         self.note = ""
         self.seconds = 0.0
+        self.cpu = 0.0
         self.known = False
         self.build_failed = False
 
@@ -61,6 +71,8 @@ class Build:
         self.ok = False
         self.log = ""
         self.note = ""
+        self.seconds = 0.0
+        self.cpu = 0.0
         self.top_in_flist = False
 
     @property
@@ -184,6 +196,116 @@ def read_results(path, flags=None):
 # ----------------------------------------------------------------------------
 # Build and run
 # ----------------------------------------------------------------------------
+# Runs cmd to its end or until timeout and returns the exit code, whether it
+# timed out and the CPU seconds of the process and every child it reaped.
+# os.wait4 gives the CPU of this one child, which the resource totals of the
+# runner cannot while other threads run builds and tests.
+def run_timed(cmd, output, timeout=None):
+    process = subprocess.Popen(cmd, stdout=output, stderr=subprocess.STDOUT,
+                               start_new_session=timeout is not None)
+    expired = threading.Event()
+
+    def kill():
+        expired.set()
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+    timer = threading.Timer(timeout, kill) if timeout else None
+    if timer:
+        timer.start()
+    _, status, usage = os.wait4(process.pid, 0)
+    if timer:
+        timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, expired.is_set(), usage.ru_utime + usage.ru_stime
+
+
+def read_make_list(path, name):
+    # The words of "name += \\" and its continuation lines
+    words = []
+    inside = False
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            text = line.strip()
+            if text.startswith(name + " +="):
+                inside = True
+                text = text[len(name) + 3:]
+            elif not inside:
+                continue
+            words += [word for word in text.split() if word != "\\"]
+            if not text.endswith("\\"):
+                inside = False
+    return words
+
+
+def coroutine_share(path):
+    # Fraction of the file's bytes inside top-level VlCoroutine functions
+    total = inside = 0
+    in_coroutine = False
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        for line in handle:
+            total += len(line)
+            if line.startswith("VlCoroutine ") and line.rstrip().endswith("{"):
+                in_coroutine = True
+            if in_coroutine:
+                inside += len(line)
+                if line.startswith("}"):
+                    in_coroutine = False
+    return inside / total if total else 0.0
+
+
+def write_if_changed(path, text):
+    # An unchanged group keeps its date, so make and ccache see it unchanged
+    if os.path.exists(path):
+        with open(path, encoding="utf-8") as handle:
+            if handle.read() == text:
+                return
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write(text)
+
+
+def group_files(out_dir, prefix, names):
+    # Files in name order fill groups of a quarter of the total size, and a
+    # file of more than a quarter is compiled alone
+    sizes = {name: os.path.getsize(os.path.join(out_dir, name + ".cpp")) for name in names}
+    budget = sum(sizes.values()) / OUTPUT_GROUPS
+    alone = sorted(name for name in names if sizes[name] > budget)
+    groups = [[]]
+    filled = 0
+    for name in sorted(name for name in names if sizes[name] <= budget):
+        if filled >= budget:
+            groups.append([])
+            filled = 0
+        groups[-1].append(name)
+        filled += sizes[name]
+    result = list(alone)
+    for index, members in enumerate(group for group in groups if group):
+        group = "%s_%d" % (prefix, index)
+        lines = ["// Generated by run_tests.py, groups of Verilator output"]
+        lines += ['#include "%s.cpp"' % name for name in members]
+        write_if_changed(os.path.join(out_dir, group + ".cpp"), "\n".join(lines) + "\n")
+        result.append(group)
+    return result
+
+
+def make_command(build, jobs):
+    classes = os.path.join(build.out_dir, "V%s_classes.mk" % build.top)
+    fast = read_make_list(classes, "VM_CLASSES_FAST")
+    slow = read_make_list(classes, "VM_CLASSES_SLOW")
+    cold = [name for name in fast
+            if coroutine_share(os.path.join(build.out_dir, name + ".cpp")) > COLD_SHARE]
+    hot = [name for name in fast if name not in cold]
+    prefix = "V%s_csh" % build.top
+    fast_groups = group_files(build.out_dir, prefix + "_fast", hot)
+    slow_groups = group_files(build.out_dir, prefix + "_slow", slow + cold)
+    return (["make", "-C", build.out_dir, "-f", "V%s.mk" % build.top, "-j", str(jobs)]
+            + MAKE_FLAGS
+            + ["VM_CLASSES_FAST=%s" % " ".join(fast_groups),
+               "VM_CLASSES_SLOW=%s" % " ".join(slow_groups)])
+
+
 def run_build(build, jobs, extra_flags=()):
     os.makedirs(build.out_dir, exist_ok=True)
     for flist in build.flists:
@@ -191,26 +313,38 @@ def run_build(build, jobs, extra_flags=()):
             build.note = "file list %s missing" % flist
             build.log = build.note + "\n"
             return build
-    cmd = ["verilator"] + VERILATOR_FLAGS + ["-j", str(jobs), "-Mdir", build.out_dir]
+    cmd = ["verilator"] + VERILATOR_FLAGS + ["-Mdir", build.out_dir]
     if not build.top_in_flist:
         cmd += ["--top-module", build.top]
     for flist in build.flists:
         cmd += ["-f", flist]
     cmd += build.flags
     cmd += list(extra_flags)
+    log_path = os.path.join(build.out_dir, "build.log")
+    start = time.time()
     try:
-        result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                text=True, check=False)
+        with open(log_path, "w", encoding="utf-8") as handle:
+            handle.write(" ".join(cmd) + "\n")
+            handle.flush()
+            returncode, _, build.cpu = run_timed(cmd, handle)
+            if returncode == 0:
+                make = make_command(build, jobs)
+                handle.write(" ".join(make) + "\n")
+                handle.flush()
+                returncode, _, cpu = run_timed(make, handle)
+                build.cpu += cpu
     except OSError as error:
-        build.note = "cannot start verilator: %s" % error
+        build.note = "cannot start the build: %s" % error
         build.log = build.note + "\n"
         return build
-    build.log = " ".join(cmd) + "\n" + result.stdout
-    with open(os.path.join(build.out_dir, "build.log"), "w", encoding="utf-8") as handle:
-        handle.write(build.log)
-    build.ok = result.returncode == 0 and os.path.exists(build.binary)
+    build.seconds = time.time() - start
+    with open(log_path, "a", encoding="utf-8") as handle:
+        handle.write("build wall %.1f s, cpu %.1f s\n" % (build.seconds, build.cpu))
+    with open(log_path, encoding="utf-8", errors="replace") as handle:
+        build.log = handle.read()
+    build.ok = returncode == 0 and os.path.exists(build.binary)
     if not build.ok:
-        build.note = "build failed (rc %d)" % result.returncode
+        build.note = "build failed (rc %d)" % returncode
     return build
 
 
@@ -259,16 +393,7 @@ def run_test(test, build, log_dir, timeout, coverage_dir=None, init_seed=None):
     with open(log_path, "w", encoding="utf-8") as handle:
         handle.write(" ".join(cmd) + "\n")
         handle.flush()
-        process = subprocess.Popen(cmd, stdout=handle, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
-        try:
-            returncode = process.wait(timeout=timeout)
-            timed_out = False
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            returncode = -1
-            timed_out = True
+        returncode, timed_out, test.cpu = run_timed(cmd, handle, timeout)
     test.seconds = time.time() - start
     if timed_out:
         test.status = "FAIL"
@@ -318,11 +443,17 @@ def schedule(builds, tests, jobs, start_build, start_test):
 # ----------------------------------------------------------------------------
 # Report
 # ----------------------------------------------------------------------------
-def report(tests):
-    width = max([len(test.label) for test in tests] + [4])
+def report(tests, builds):
+    width = max([len(test.label) for test in tests] + [len(build.out_dir) for build in builds] + [9])
     print()
-    print("%-*s  %-4s  %-13s  %7s  %s" % (width, "Test", "Kind", "Result", "Seconds", "Note"))
-    print("%s  %s  %s  %s  %s" % ("-" * width, "-" * 4, "-" * 13, "-" * 7, "-" * 30))
+    print("%-*s  %7s  %7s" % (width, "Testbench", "Seconds", "CPU"))
+    print("%s  %s  %s" % ("-" * width, "-" * 7, "-" * 7))
+    for build in builds:
+        print("%-*s  %7.1f  %7.1f" % (width, build.out_dir, build.seconds, build.cpu))
+    print()
+    print("%-*s  %-4s  %-13s  %7s  %7s  %s" % (width, "Test", "Kind", "Result", "Seconds", "CPU",
+                                               "Note"))
+    print("%s  %s  %s  %s  %s  %s" % ("-" * width, "-" * 4, "-" * 13, "-" * 7, "-" * 7, "-" * 30))
     passed = failed = known = 0
     for test in tests:
         result = test.status
@@ -335,9 +466,11 @@ def report(tests):
                 result = "PASS (listed)"
         else:
             failed += 1
-        print("%-*s  %-4s  %-13s  %7.1f  %s" % (width, test.label, test.kind, result,
-                                               test.seconds, test.note))
+        print("%-*s  %-4s  %-13s  %7.1f  %7.1f  %s" % (width, test.label, test.kind, result,
+                                                      test.seconds, test.cpu, test.note))
     print()
+    print("cpu: %.0f s in %d builds, %.0f s in %d tests" % (
+        sum(build.cpu for build in builds), len(builds), sum(test.cpu for test in tests), len(tests)))
     if known:
         print("%d known issues (failing, listed in the known-issues file)" % known)
     print("%d passed, %d failed" % (passed, failed))
@@ -438,7 +571,7 @@ def main():
             print("  %s: %s (see %s)" % (build.top, build.note,
                                          os.path.join(build.out_dir, "build.log")))
 
-    failed = report(tests)
+    failed = report(tests, needed)
     if args.results:
         write_results(args.results, tests, extra_flags)
     return 1 if failed else 0
