@@ -300,10 +300,20 @@ def make_command(build, jobs):
     prefix = "V%s_csh" % build.top
     fast_groups = group_files(build.out_dir, prefix + "_fast", hot)
     slow_groups = group_files(build.out_dir, prefix + "_slow", slow + cold)
-    return (["make", "-C", build.out_dir, "-f", "V%s.mk" % build.top, "-j", str(jobs)]
-            + MAKE_FLAGS
-            + ["VM_CLASSES_FAST=%s" % " ".join(fast_groups),
-               "VM_CLASSES_SLOW=%s" % " ".join(slow_groups)])
+    cmd = (["make", "-C", build.out_dir, "-f", "V%s.mk" % build.top, "-j", str(jobs)]
+           + MAKE_FLAGS
+           + ["VM_CLASSES_FAST=%s" % " ".join(fast_groups),
+              "VM_CLASSES_SLOW=%s" % " ".join(slow_groups)])
+
+    # The fast objects go on the link line ahead of the archive. The linker
+    # keeps the first copy of each inline template it meets, and copies from
+    # -O0 objects made the top-level test read_many a fifth slower. A small
+    # design is compiled as one file and has no separate objects.
+    with open(classes, encoding="utf-8") as handle:
+        parallel = "VM_PARALLEL_BUILDS = 1" in handle.read().splitlines()
+    if parallel:
+        cmd.append("USER_LDFLAGS=%s" % " ".join(name + ".o" for name in fast_groups))
+    return cmd
 
 
 def run_build(build, jobs, extra_flags=()):

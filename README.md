@@ -73,8 +73,15 @@ the others, and prints the wall and CPU time of each step and of the whole
 run. `make test` builds every testbench with coverage, so `make coverage`
 reads the data of that run instead of running the tests again, and
 `make mutants` takes the results of that run as the runs on the unchanged
-tree. ccache keeps the C++ that the mutant builds share with the test
-builds. No check was moved out of CI for time. It needs Verilator 5, slang,
+tree. The test runner (scripts/run_tests.py) calls Verilator without its
+build step and then make on its own groups of the generated C++. A
+fast-path file that is mostly coroutines holds test sequences, so it is
+compiled at -O0 with the slow-path files, and the rest of the fast path at
+-O1, linked ahead of the -O0 objects. A runner call leaves an up-to-date
+testbench alone, so test-init runs on the build of make test. ccache keeps
+the C++ that the mutant builds share with the test builds. The runner
+prints the wall and CPU time of each build and test. No check was moved
+out of CI for time. It needs Verilator 5, slang,
 Yosys with read_slang, SymbiYosys with Yices and Bitwuzla, eqy and Python 3
 on PATH, and installs make, ccache and GNU time when they are missing. `make model` runs the Murphi models
 (Debian package rumur) and `make synth` runs ASAP7 synthesis through the
@@ -258,4 +265,4 @@ dv/tests/known_issues.txt lists no test.
 | PRP lookup | The lookup is a five-stage pipeline that can take a chunk in every cycle, but the walker holds four chunks, one per list-read cookie value, so a stream that never stalls reaches four chunks in seven cycles (0.56 per cycle in prp_stream, `make test-unit`). This is far above the one chunk per 128 cycles that the targets need. A chunk in S4 when the output stalls is sent back and looked up again, which costs power but no throughput. |
 | Burst window check | The reference model starts its window at the first `be_chunk_err` return of a command, so in the random tests it checks data errors but not aborts, deletions or stops, whose window starts at the recorded mark and not at a port event. Those are checked by the directed tests `dr33_list_wait_abort`, `dr33_list_wait_delete_sq`, `dr33_list_wait_disable`, `dr33_list_wait_shutdown`, `dr33_write_list_wait_disable`, `dr43_stop_fetch_landing` and `path_list_withdraw`. After its error, chunk 0 of a command keeps reading until its own return records the error, which the interface specification allows. |
 | Stop tests | The tests `dr33_list_wait_disable`, `dr33_write_list_wait_disable` and `dr33_list_wait_shutdown` also passed on a copy of the RTL without the change that makes a stop set every recorded-error flag and mark the completing chunk, so in their scenarios that change is not visible at the ports. `dr43_stop_fetch_landing` passed on a copy whose fetch idle signal ignored the staging ring; the csh_fetch_chk assertion `a_idle_no_entry` catches that copy in the unit tests `fetch_basic` and `fetch_multi`. Neither copy was kept. |
-| Build time | The largest generated C++ file of the csh_regs unit testbench takes 70 s of CPU time to compile, because its tests run in one process and share the order of random draws. |
+| Build time | The largest generated C++ file of the csh_regs unit testbench is one coroutine, because its tests run in one process and share the order of random draws. At -O0 it took 22 s of CPU time to compile on a loaded machine, against 103 s at -O1. |
