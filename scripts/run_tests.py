@@ -305,14 +305,17 @@ def make_command(build, jobs):
            + ["VM_CLASSES_FAST=%s" % " ".join(fast_groups),
               "VM_CLASSES_SLOW=%s" % " ".join(slow_groups)])
 
-    # The fast objects go on the link line ahead of the archive. The linker
-    # keeps the first copy of each inline template it meets, and copies from
-    # -O0 objects made the top-level test read_many a fifth slower. A small
-    # design is compiled as one file and has no separate objects.
+    # Every object goes on the link line ahead of the runtime, fast ones
+    # first. The linker keeps the first copy of each inline template it
+    # meets, and from the archive it took copies from -O0 objects that made
+    # the top-level test read_many a fifth slower. A small design is
+    # compiled as one file and has no separate objects.
     with open(classes, encoding="utf-8") as handle:
         parallel = "VM_PARALLEL_BUILDS = 1" in handle.read().splitlines()
     if parallel:
-        cmd.append("USER_LDFLAGS=%s" % " ".join(name + ".o" for name in fast_groups))
+        objects = (fast_groups + read_make_list(classes, "VM_SUPPORT_FAST")
+                   + slow_groups + read_make_list(classes, "VM_SUPPORT_SLOW"))
+        cmd.append("USER_LDFLAGS=%s" % " ".join(name + ".o" for name in objects))
     return cmd
 
 
