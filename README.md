@@ -217,16 +217,19 @@ routed with every figure met are given in the following table.
 | csh_cpl | 10,509 | 1,180.0 | +192.4 | +685.5 | +28.0 | +0.8 | 0 | 0 | 1,257 / 1,193 | `make pnr PNR_UNITS=csh_cpl` |
 | csh_fw | 11,491 | 1,270.3 | +1,071.4 | +1,610.4 | +15.2 | +1.3 | 0 | 0 | 1,054 / 315 | `make pnr PNR_UNITS=csh_fw` |
 | csh_dma_ret | 1,542 | 190.7 | +842.0 | +984.7 | +33.4 | +27.0 | 0 | 0 | 693 / 321 | `make pnr PNR_UNITS=csh_dma_ret` |
+| csh_prp | 14,241 | 1,638.5 | +593.8 | +865.3 | +0.0 | +0.0 | 0 | 0 | 1,105 / 356 | `make pnr PNR_UNITS=csh_prp` |
 
 Every unit in the table was laid out from RTL that is the same as in this
 revision. csh_cpl was laid out again after its CQ attribute write got its
 register, and its hold slack at the fast corner, -0.2 ps before, is now
-+0.8 ps. Five units have no clean layout of this revision's RTL: csh_cmd,
-csh_prp, csh_dma_wr, csh_fetch and csh_dma_rd, which hold about two thirds
-of the block's cells. Their runs were stopped in detailed routing, and their
-best figures are listed under Known issues. The earlier layout of csh_cmd,
-from its RTL before the recorded-error flags, met every figure (15,735
-cells, setup +449.0 ps at WC, hold +2.4 ps at BC).
++0.8 ps. The hold slack of csh_prp is +0.01 ps at both corners, on the
+descriptor fields that pass through it from csh_cmd to csh_be with no flop
+(`cmd_disp_chunks` to `prp_bedesc_chunks`), because the flow's hold repair
+stops as soon as the port delays are met. Four units have no clean layout
+of this revision's RTL: csh_cmd, csh_dma_wr, csh_fetch and csh_dma_rd.
+csh_cmd is routed with no violation and meets setup at both corners, but
+misses hold at the fast corner by 0.4 ps. The others were stopped in or
+before detailed routing. Their figures are listed under Known issues.
 
 Some input parts of csh_cpl are over 1000 ps (`regs_cq_db_qid` 1,257 ps,
 `regs_ctrl_stop` 1,245 ps, `cmd_cpl_sqid` 1,208 ps, `qctx_sq_deleting`
@@ -242,6 +245,13 @@ unit, in the same lines as `make port-parts`. On the routed csh_cpl the
 worst is 933 ps, from `regs_ctrl_stop` to `cmd_cpl_ready`, and with the
 parts of its drivers and receivers in the unit netlists one side of each
 boundary stays within 1000 ps.
+
+Three input parts of csh_prp are over 1000 ps after layout
+(`prp_hrd_ready` 1,105 ps, `cmd_disp_valid` 1,046 ps and `prp_chunk_ready`
+1,041 ps). Their drivers take at most 796 ps in csh_dma_rd, 152 ps in
+csh_cmd, and 391 ps in a mover followed by 53 ps in csh_dma_ret, in the
+unit netlists measured by `make port-parts`, so the csh_prp layout times
+each of these paths whole.
 
 Synthesis of the full block (`make synth`) times every path between units,
 with ideal clocks and no wires. Twenty pairs of units have a path over
@@ -268,8 +278,8 @@ dv/tests/known_issues.txt lists no test.
 
 | Item | Status and reason |
 |------|-------------------|
-| `make pnr` | Missed for five units, each stopped in detailed routing with router violations left, on one shared 8-core, 24 GB machine where each detailed route took more than an hour beside up to four other layouts and the test builds. csh_cmd (second attempt on this RTL, the first lost with its machine): 18,022 cells after global route, setup +476.9 ps and hold -0.4 ps in the flow's global-route figures, 3,381 violations after the first iteration and 1,081 at 80% of the second. csh_prp: 14,241 cells, setup +593.8 ps and hold +0.0 ps after global route, 1,266 violations at 60% of the first iteration. csh_dma_wr: 29,968 cells, setup +565.8 ps and hold +17.8 ps after global route, stopped as detailed routing began. csh_fetch (third attempt): 24,732 cells, setup +0.8 ps and hold +8.0 ps after global route, 1,779 violations at 50% of the first iteration. csh_dma_rd (fourth attempt, with core utilization 30% and placement density 0.45 given on the command line): best 3,837 violations at 90% of the first iteration in its third attempt, which took 8 GB. Each figure comes from the run of `make pnr PNR_UNITS=<unit>` named, read from its flow logs because `make pnr-report` needs a finished run. The other seven units are routed with every figure met (Layout). |
-| Paths between units | In the unit netlists of this revision, measured by `make port-parts` for all twelve layout units (doc/synthesis.rst, section 6.2), eight port parts are over 1000 ps, all in csh_fetch (worst 1,290 ps behind `qctx_sq_deleting`, 1,190 ps before `fetch_sqt_rd_qid`) or csh_irq (1,073 ps behind `regs_msix_addr`), each facing partner parts of at most 278 ps. After layout, csh_cpl has five input parts and one output part over 1000 ps (worst 1,257 ps behind `regs_cq_db_qid`) and csh_fw one input part (1,054 ps), each facing a partner part within 1000 ps in the unit netlists, and csh_be, csh_irq, csh_qctx, csh_regs and csh_dma_ret keep every part within 1000 ps. Parts grow in layout (the earlier csh_cmd layout had 1,334 ps behind `be_tdone_ctx` against 782 ps in its unit netlist), and the units without a clean layout have only their unit-netlist parts. |
+| `make pnr` | Missed for four units. csh_cmd (third attempt on this RTL): routed with no router violation and no unrouted net, 18,022 cells, 2,282.6 um2, setup +476.9 ps at WC and +814.3 ps at BC, hold +11.1 ps at WC and -0.4 ps at BC (`make pnr PNR_UNITS=csh_cmd`). The failing hold path runs from the input `fetch_cmd_sqid` into the write address of the SQ head RAM of the stamp table with no flop between, the same kind of path as the CQ attribute write that csh_cpl now registers; the fix is to register that write in the RTL and lay the unit out again, which has not been done. The earlier layout of csh_cmd, from its RTL before the recorded-error flags, met every figure (15,735 cells, setup +449.0 ps at WC, hold +2.4 ps at BC). csh_fetch (fourth attempt): 23,272 cells, setup +0.8 ps and hold +8.0 ps after global route; the best detailed route so far is 1,779 violations at 50% of the first iteration (third attempt), and the fourth reached 5,187 at 90% of the first iteration before it was stopped to leave memory to csh_cmd and csh_prp. csh_dma_wr (third attempt): 28,712 cells, setup +565.8 ps and hold +17.8 ps after global route in both of its last attempts, stopped before detailed routing, because a detailed route of its size takes about 8 GB and over two hours beside the other runs. csh_dma_rd (fourth attempt, with core utilization 30% and placement density 0.45 given on the command line): best 3,837 violations at 90% of the first iteration in its third attempt, which took 8 GB; not run again. Each detailed route took about 1.5 hours beside two others on one shared 8-core, 24 GB machine. The figures of the stopped units are read from the flow logs of `make pnr PNR_UNITS=<unit>`, because `make pnr-report` needs a finished run. The other eight units are routed with every figure met (Layout). |
+| Paths between units | In the unit netlists of this revision, measured by `make port-parts` for all twelve layout units (doc/synthesis.rst, section 6.2), eight port parts are over 1000 ps, all in csh_fetch (worst 1,290 ps behind `qctx_sq_deleting`, 1,190 ps before `fetch_sqt_rd_qid`) or csh_irq (1,073 ps behind `regs_msix_addr`), each facing partner parts of at most 278 ps. After layout, csh_cpl has five input parts and one output part over 1000 ps (worst 1,257 ps behind `regs_cq_db_qid`) csh_fw one input part (1,054 ps) and csh_prp three input parts (worst 1,105 ps behind `prp_hrd_ready`), each facing a partner part within 1000 ps in the unit netlists, and csh_be, csh_irq, csh_qctx, csh_regs and csh_dma_ret keep every part within 1000 ps. Parts grow in layout (the earlier csh_cmd layout had 1,334 ps behind `be_tdone_ctx` against 782 ps in its unit netlist), and the units without a clean layout have only their unit-netlist parts. |
 | Property 1 (one completion per fetched entry) | Not proved end to end (doc/formal.rst, sections 4 and 8). The first link is proved for all depths as two proofs of csh_fetch split at its staging ring (fetch_ptr and fetch_ring), joined by one step argued in section 2.2 rather than checked by a tool, while the whole-unit check fetch_bmc stops at depth 9, before the first offer at step 13. The record link of csh_cpl is proved for all depths at four contexts and bounded at depth 20 at eight (cpl_records, first CQ entry at step 15, first frees at step 16). cmd_owner stops at depth 26, and the links marked unproved in section 4, among them the CQ entry write of csh_dma_wr, rest on simulation. The reference model checks every CQ entry of every test. |
 | Property 3 (SQ head never passes tail) | Proved for all depths by fetch_ptr, with queues of up to 16 entries and a stand-in for the staging ring that allows every order the ring can give. On the whole unit with its real ring, fetch_bmc checks it to depth 9 only, where no consumed head moves. |
 | Property 4 (PRP ranges) | The segment and read-split proofs are unbounded, but prp_map stops at depth 16, one step before the first chunk resolved from a list entry. A chained list is reached only by the narrowed cover task prp_chain_cover (step 30). |
