@@ -48,6 +48,17 @@ module csh_stop_tests;
   record_t         buf_reads[$];
   record_t         buf_writes[$];
 
+  // AR first asserted, by channel
+  typedef struct {
+    longint unsigned at;
+    longint unsigned addr;
+  } start_t;
+
+  start_t          buf_ar_starts[$];
+  start_t          host_ar_starts[$];
+  bit              buf_ar_held;
+  bit              host_ar_held;
+
   function automatic void watch_start();
     cc_aw_at = 0;
     last_w_at = 0;
@@ -64,6 +75,8 @@ module csh_stop_tests;
     dones.delete();
     buf_reads.delete();
     buf_writes.delete();
+    buf_ar_starts.delete();
+    host_ar_starts.delete();
     watch = 1'b1;
   endfunction
 
@@ -75,6 +88,13 @@ module csh_stop_tests;
     entry.addr = addr;
     entry.seq = seq;
     entry.err = err;
+    return entry;
+  endfunction
+
+  function automatic start_t began(longint unsigned addr);
+    start_t entry;
+    entry.at = cycle;
+    entry.addr = addr;
     return entry;
   endfunction
 
@@ -104,6 +124,14 @@ module csh_stop_tests;
         buf_reads.push_back(note(0, 0, csh_tb_top.m_axi_buf_araddr, 16'h0, 1'b0));
       if (csh_tb_top.m_axi_buf_awvalid && csh_tb_top.m_axi_buf_awready && buf_writes.size() < MAX_RECORDS)
         buf_writes.push_back(note(0, 0, csh_tb_top.m_axi_buf_awaddr, 16'h0, 1'b0));
+
+      // An AR held from the cycle before is the same request
+      if (csh_tb_top.m_axi_buf_arvalid && !buf_ar_held && buf_ar_starts.size() < MAX_RECORDS)
+        buf_ar_starts.push_back(began(64'(csh_tb_top.m_axi_buf_araddr)));
+      if (csh_tb_top.m_axi_host_arvalid && !host_ar_held && host_ar_starts.size() < MAX_RECORDS)
+        host_ar_starts.push_back(began(csh_tb_top.m_axi_host_araddr));
+      buf_ar_held = csh_tb_top.m_axi_buf_arvalid && !csh_tb_top.m_axi_buf_arready;
+      host_ar_held = csh_tb_top.m_axi_host_arvalid && !csh_tb_top.m_axi_host_arready;
 
       // The SQ read under test
       if (csh_tb_top.m_axi_host_arvalid && csh_tb_top.m_axi_host_arready && sq_ar_at == 0 &&
@@ -569,6 +597,300 @@ module csh_stop_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // stop_chunks_moving
+  // --------------------------------------------------------------------------
+  // Sixteen single-chunk Reads or Writes are moving their data when CC.EN is
+  // cleared, or CC.SHN set to 10b. The back end sends be_done with each slot,
+  // so the chunk return is the last checkpoint of every command and the one at
+  // which it reaches its completion point. Slow buffer reads stretch a Read
+  // chunk, and a 300-cycle host read latency with 28 data read tags stretches
+  // the Write chunks. No burst may start from r + 8 on, and at most four of the
+  // chunks that come back after r may do so without be_chunk_err.
+  localparam int unsigned MOVING_CMDS      = 16;
+  localparam int unsigned MOVING_BACK      = 2;
+  localparam int unsigned MOVING_READ_GAP  = 85;
+  localparam int unsigned MOVING_WRITE_LAT = 300;
+  localparam int unsigned MOVING_MIN_LATE  = 5;
+
+  task automatic moving_round(input bit [7:0] opcode, input bit shutdown, input longint unsigned slba);
+    int unsigned uids[$];
+    longint unsigned pages[longint unsigned];
+    longint unsigned cc_at;
+    longint unsigned r;
+    longint unsigned drained_at;
+    longint unsigned start;
+    longint unsigned read_latency;
+    int unsigned late_slots;
+    int unsigned clean_after;
+    int unsigned back_after;
+    int unsigned moved_before;
+    int unsigned late_starts;
+    bit [31:0] cc;
+    string what;
+
+    what = $sformatf("stop_chunks_moving %s, %s", (opcode == OPC_READ) ? "Reads" : "Writes",
+                     shutdown ? "abrupt shutdown" : "disable");
+    csh_tb_top.u_drv.make_pair(1, 64, 0);
+    read_latency = csh_tb_top.u_host_mem.read_latency;
+    if (opcode == OPC_READ) csh_tb_top.u_buf_mem.ready_gap_pct = MOVING_READ_GAP;
+    else csh_tb_top.u_host_mem.read_latency = MOVING_WRITE_LAT;
+    sq_lo = 0;
+    sq_hi = 0;
+    watch_start();
+
+    for (int n = 0; n < MOVING_CMDS; n++) begin
+      int unsigned uid;
+      csh_tb_top.u_drv.submit_io(1, opcode, 2, slba + 64'(n), 0, 0, 0, uid);
+      uids.push_back(uid);
+      for (int i = 0; i < csh_tb_top.u_drv.cmd_pages[uid].size(); i++) pages[csh_tb_top.u_drv.cmd_pages[uid][i]] = uid;
+    end
+    csh_tb_top.u_drv.ring(1);
+
+    // Stop once a few chunks are back and the rest are under way
+    start = cycle;
+    while (returns.size() < MOVING_BACK && cycle - start < 40000) @(posedge csh_tb_top.clk);
+    if (returns.size() < MOVING_BACK) begin
+      tb_error($sformatf("%s: %0d chunks back within 40000 cycles", what, returns.size()));
+      return;
+    end
+    csh_tb_top.u_ref.allow_implicit_all();
+    csh_tb_top.u_axil.read(BAR_CC, cc);
+    if (shutdown) write_cc(cc | (32'h2 << 14), cc_at);
+    else write_cc(cc & ~32'h1, cc_at);
+    r = cc_at + STOP_DELAY;
+
+    if (shutdown) poll_csts(32'hC, 32'h8, 200000, what, drained_at);
+    else poll_csts(32'h1, 32'h0, 200000, what, drained_at);
+    quiet_from = drained_at;
+    wait_cycles(2000);
+    quiet_from = 0;
+    check_stop_ports(r, what, late_slots, clean_after);
+
+    // No burst starts from r + 8 on
+    late_starts = 0;
+    foreach (buf_ar_starts[i]) begin
+      if (buf_ar_starts[i].at < r + BURST_WINDOW) continue;
+      late_starts++;
+      if (late_starts <= 4)
+        tb_error($sformatf("%s: buffer AR at %h first asserted at %0d, %0d cycles after r", what,
+                           buf_ar_starts[i].addr, buf_ar_starts[i].at, buf_ar_starts[i].at - r));
+    end
+    foreach (host_ar_starts[i]) begin
+      if (host_ar_starts[i].at < r + BURST_WINDOW || !pages.exists({host_ar_starts[i].addr[63:12], 12'h0}))
+        continue;
+      late_starts++;
+      if (late_starts <= 4)
+        tb_error($sformatf("%s: host AR at %h for command %0d first asserted at %0d, %0d cycles after r", what,
+                           host_ar_starts[i].addr, pages[{host_ar_starts[i].addr[63:12], 12'h0}],
+                           host_ar_starts[i].at, host_ar_starts[i].at - r));
+    end
+
+    // The case needs chunks that were moving at r and came back after it
+    back_after = 0;
+    moved_before = 0;
+    foreach (returns[i]) begin
+      if (returns[i].at < r) continue;
+      back_after++;
+      foreach (slots[j]) begin
+        if (slots[j].addr != returns[i].addr || slots[j].at >= r || slots[j].at > returns[i].at) continue;
+        if (opcode == OPC_READ) begin
+          foreach (buf_ar_starts[k])
+            if (buf_ar_starts[k].addr[31:12] == slots[j].addr[31:12] && buf_ar_starts[k].at > slots[j].at &&
+                buf_ar_starts[k].at < r) begin
+              moved_before++;
+              break;
+            end
+        end else begin
+          foreach (buf_writes[k])
+            if (buf_writes[k].addr[31:12] == slots[j].addr[31:12] && buf_writes[k].at > slots[j].at &&
+                buf_writes[k].at < r) begin
+              moved_before++;
+              break;
+            end
+        end
+      end
+    end
+    if (back_after < MOVING_MIN_LATE || moved_before == 0)
+      tb_error($sformatf("%s: %0d chunks back after r, %0d of them moving before r, the case is not reached", what,
+                         back_after, moved_before));
+    tb_info($sformatf("%s: CC write at %0d, r %0d, %0d chunks back after r (%0d clean, %0d moving before r), %0d late burst starts, %0d slots after r, drain read at %0d",
+                      what, cc_at, r, back_after, clean_after, moved_before, late_starts, late_slots, drained_at));
+    watch = 1'b0;
+
+    // Back to DISABLED, then enabled again
+    if (shutdown) begin
+      csh_tb_top.u_axil.read(BAR_CC, cc);
+      csh_tb_top.u_axil.write(BAR_CC, cc & ~32'h1);
+      poll_csts(32'h1, 32'h0, 200000, what, drained_at);
+    end
+    csh_tb_top.u_buf_mem.ready_gap_pct = 0;
+    csh_tb_top.u_host_mem.read_latency = read_latency;
+    if (opcode == OPC_WRITE) foreach (uids[i]) csh_tb_top.u_ref.mark_flash_unknown(uids[i]);
+    wait_cycles(500);
+    csh_tb_top.u_corner_tests.forget_queues();
+    csh_tb_top.u_drv.enable(16, 3'b000);
+  endtask
+
+  task automatic test_stop_chunks_moving();
+    bring_up(16);
+    csh_tb_top.u_be.latency = 10;
+    csh_tb_top.u_be.shuffle = 1'b0;
+    csh_tb_top.u_be.early_done_pct = 100;
+
+    moving_round(OPC_READ, 1'b0, 64'h2000);
+    moving_round(OPC_WRITE, 1'b0, 64'h2100);
+    moving_round(OPC_READ, 1'b1, 64'h2200);
+    moving_round(OPC_WRITE, 1'b1, 64'h2300);
+    csh_tb_top.u_be.early_done_pct = 0;
+
+    // The controller still works
+    csh_tb_top.u_drv.make_pair(1, 64, 0);
+    for (int n = 0; n < 8; n++) begin
+      int unsigned uid;
+      csh_tb_top.u_drv.submit_io(1, (n % 2) ? OPC_READ : OPC_WRITE, 2, 64'h2400 + 64'(n) * 4, 3, 0, 0, uid);
+    end
+    csh_tb_top.u_drv.ring(1);
+    end_test(1'b1);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // stop_fetch_drop_reenable
+  // --------------------------------------------------------------------------
+  // Four SQ reads of eight Reads each are outstanding when CC.EN is cleared,
+  // and CC.EN is set again at once, so the enable starts as soon as the disable
+  // ends. Every read gets SLVERR. The read of SQ 1, issued first, lands 100
+  // cycles after the others, so the entries of SQ 2 to 4 wait in the staging
+  // ring behind it and are dropped only after the last read has ended. The
+  // disable must wait for them, so the controller comes up again with CSTS.CFS
+  // clear.
+  localparam int unsigned DROP_QUEUES     = 4;
+  localparam int unsigned DROP_ENTRIES    = 8;
+  localparam int unsigned DROP_SQ_SIZE    = 16;
+  localparam int unsigned DROP_HEAD_DELAY = 700;
+  localparam int unsigned DROP_TAIL_DELAY = 600;
+
+  task automatic test_stop_fetch_drop_reenable();
+    longint unsigned bases[DROP_QUEUES];
+    longint unsigned issued_at[DROP_QUEUES];
+    longint unsigned landed_at[DROP_QUEUES];
+    int              read_ids[DROP_QUEUES];
+    longint unsigned cc_at;
+    longint unsigned r;
+    longint unsigned start;
+    longint unsigned enabled_before;
+    int unsigned issued;
+    int unsigned landed;
+    bit [31:0] cc;
+    bit [31:0] csts;
+    bit ok;
+    string what;
+
+    what = "stop_fetch_drop_reenable";
+    bring_up(16);
+    csh_tb_top.u_be.latency = 20;
+    for (int q = 0; q < DROP_QUEUES; q++) begin
+      csh_tb_top.u_drv.make_pair(q + 1, DROP_SQ_SIZE, 0);
+      bases[q] = csh_tb_top.u_ref.sqs[q + 1].base;
+      issued_at[q] = 0;
+      landed_at[q] = 0;
+      read_ids[q] = -1;
+      csh_tb_top.u_host_mem.add_error(bases[q], bases[q] + DROP_SQ_SIZE * 64 - 1, 2'b10, 1'b1, 1'b0);
+      csh_tb_top.u_host_mem.add_delay(bases[q], bases[q] + DROP_SQ_SIZE * 64 - 1,
+                                      (q == 0) ? DROP_HEAD_DELAY : DROP_TAIL_DELAY);
+    end
+    sq_lo = 0;
+    sq_hi = 0;
+    issued = 0;
+    landed = 0;
+    watch_start();
+
+    // SQ reads and their last beats
+    fork
+      begin
+        while (watch && (issued < DROP_QUEUES || landed < DROP_QUEUES)) begin
+          @(posedge csh_tb_top.clk);
+          for (int q = 0; q < DROP_QUEUES; q++) begin
+            if (csh_tb_top.m_axi_host_arvalid && csh_tb_top.m_axi_host_arready && read_ids[q] < 0 &&
+                csh_tb_top.m_axi_host_araddr >= bases[q] && csh_tb_top.m_axi_host_araddr < bases[q] + DROP_SQ_SIZE * 64) begin
+              issued_at[q] = cycle;
+              read_ids[q] = int'(csh_tb_top.m_axi_host_arid);
+              issued++;
+            end
+            if (csh_tb_top.m_axi_host_rvalid && csh_tb_top.m_axi_host_rready && csh_tb_top.m_axi_host_rlast &&
+                read_ids[q] >= 0 && landed_at[q] == 0 && int'(csh_tb_top.m_axi_host_rid) == read_ids[q]) begin
+              landed_at[q] = cycle;
+              landed++;
+            end
+          end
+        end
+      end
+    join_none
+
+    for (int q = 0; q < DROP_QUEUES; q++) begin
+      for (int n = 0; n < DROP_ENTRIES; n++) begin
+        int unsigned uid;
+        csh_tb_top.u_drv.submit_io(q + 1, OPC_READ, 2, 64'h4000 + 64'(q * DROP_ENTRIES + n), 0, 0, 0, uid);
+      end
+    end
+    for (int q = 0; q < DROP_QUEUES; q++) csh_tb_top.u_drv.ring(q + 1);
+    start = cycle;
+    while (issued < DROP_QUEUES && cycle - start < 20000) @(posedge csh_tb_top.clk);
+    if (issued < DROP_QUEUES) begin
+      tb_error($sformatf("%s: %0d of %0d SQ reads issued within 20000 cycles", what, issued, DROP_QUEUES));
+      watch = 1'b0;
+      return;
+    end
+
+    // Disable, then enable again before the disable has ended
+    csh_tb_top.u_ref.allow_implicit_all();
+    enabled_before = csh_tb_top.u_fw.events_seen[CSH_APB_EVT_ENABLED];
+    csh_tb_top.u_axil.read(BAR_CC, cc);
+    write_cc(cc & ~32'h1, cc_at);
+    r = cc_at + STOP_DELAY;
+    csh_tb_top.u_axil.write(BAR_CC, cc);
+
+    start = cycle;
+    while (csh_tb_top.u_fw.events_seen[CSH_APB_EVT_ENABLED] == enabled_before && cycle - start < 200000)
+      @(posedge csh_tb_top.clk);
+    if (csh_tb_top.u_fw.events_seen[CSH_APB_EVT_ENABLED] == enabled_before)
+      tb_error($sformatf("%s: no ENABLED event within 200000 cycles of the CC writes", what));
+    csh_tb_top.u_axil.read(BAR_CSTS, csts);
+    if (csts[1:0] != 2'b01)
+      tb_error($sformatf("%s: CSTS %h once enabled again, expected RDY 1 and CFS 0", what, csts));
+    wait_cycles(1000);
+    csh_tb_top.u_axil.read(BAR_CSTS, csts);
+    if (csts[1:0] != 2'b01)
+      tb_error($sformatf("%s: CSTS %h 1000 cycles after the enable, expected RDY 1 and CFS 0", what, csts));
+
+    // The case needs every read out at r and the one of SQ 1 landing last
+    for (int q = 0; q < DROP_QUEUES; q++) begin
+      if (issued_at[q] == 0 || issued_at[q] >= r || landed_at[q] <= r || issued_at[q] < issued_at[0] ||
+          (q != 0 && landed_at[q] >= landed_at[0]))
+        tb_error($sformatf("%s: SQ %0d read issued at %0d and landed at %0d, SQ 1 at %0d and %0d, r %0d, the case is not reached",
+                           what, q + 1, issued_at[q], landed_at[q], issued_at[0], landed_at[0], r));
+    end
+    tb_info($sformatf("%s: CC writes at %0d, r %0d, SQ reads issued at %0d %0d %0d %0d and landed at %0d %0d %0d %0d, CSTS %h",
+                      what, cc_at, r, issued_at[0], issued_at[1], issued_at[2], issued_at[3], landed_at[0],
+                      landed_at[1], landed_at[2], landed_at[3], csts));
+    watch = 1'b0;
+
+    // A clean enable for the last commands
+    csh_tb_top.u_host_mem.clear_errors();
+    csh_tb_top.u_host_mem.clear_delays();
+    csh_tb_top.u_drv.disable_controller(ok);
+    wait_cycles(500);
+    csh_tb_top.u_corner_tests.forget_queues();
+    csh_tb_top.u_drv.enable(16, 3'b000);
+    csh_tb_top.u_drv.make_pair(1, 64, 0);
+    for (int n = 0; n < 8; n++) begin
+      int unsigned uid;
+      csh_tb_top.u_drv.submit_io(1, (n % 2) ? OPC_READ : OPC_WRITE, 2, 64'h4100 + 64'(n) * 4, 3, 0, 0, uid);
+    end
+    csh_tb_top.u_drv.ring(1);
+    end_test(1'b1);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Test selection
   // --------------------------------------------------------------------------
   function automatic bit owns(input string name);
@@ -576,6 +898,8 @@ module csh_stop_tests;
       "dr43_stop_fetch_landing":  return 1'b1;
       "dr45_stop_held_returns":   return 1'b1;
       "dr46_status_not_recorded": return 1'b1;
+      "stop_chunks_moving":       return 1'b1;
+      "stop_fetch_drop_reenable": return 1'b1;
       default:                    return 1'b0;
     endcase
   endfunction
@@ -585,6 +909,8 @@ module csh_stop_tests;
       "dr43_stop_fetch_landing":  test_stop_fetch_landing();
       "dr45_stop_held_returns":   test_stop_held_returns();
       "dr46_status_not_recorded": test_status_not_recorded();
+      "stop_chunks_moving":       test_stop_chunks_moving();
+      "stop_fetch_drop_reenable": test_stop_fetch_drop_reenable();
       default:                    tb_error($sformatf("stop test %s has no body", name));
     endcase
   endtask
