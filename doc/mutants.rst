@@ -141,7 +141,7 @@ The run ends with a line ``N passed, N failed``, where passed counts killed
 mutants and failed counts the other results of rows that are not waived. The
 table is printed and also written to ``build/mutants/report.txt``. A waiver
 is a line in ``dv/mutants/waivers.txt`` with the row id and its reason. At
-most two waivers are accepted, and one is in use (section 6).
+most two waivers are accepted, and one is in use (section 7).
 
 A row is active when the unit tests of its testbench pass under
 ``make test-unit``. Pending rows are not run. Rows are moved with
@@ -228,7 +228,7 @@ Id     Unit    Class    Operator     Test                    Result    Cause
 m01    common  control  cond_negate  common_skid             killed    Output data out of order
 m02    common  data     const_flip   common_ram_1r1w_12x46   killed    Read data differs from the written data
 m04    regs    data     const_flip   regs_enable             killed    CC reads ``ffffc000`` after reset
-m05    regs    data     const_flip   regs_doorbell           survived  Waived, proved equivalent by eqy (section 6)
+m05    regs    data     const_flip   regs_doorbell           survived  Waived, proved equivalent by eqy (section 7)
 m06    qctx    control  eq_ne        qctx_prims              killed    Assertion ``a_sq_has_cq`` of ``csh_qctx_chk``
 m07    qctx    data     and_or       qctx_prims              killed    Interrupt client reads an SQ row of wrong attributes
 m10    cmd     control  land_lor     cmd_traffic             killed    Assertion ``a_alloc_slot`` of ``csh_cmd_chk``
@@ -288,7 +288,45 @@ was left as it is.
   ``csh_regs_chk`` now asserts (``a_prim_base_page``) that this base starts
   on a page, because bits 11:0 of ASQ and ACQ are reserved.
 
-6 Survivors
+6 Deliberate test bugs
+======================
+
+The two changes below are deliberate test bugs. Each is applied to a copy of
+the tree for a check of test sensitivity, and neither is ever part of the
+product or a row of ``dv/mutants/mutants.tsv``. P1 takes the stop out of
+two places in ``csh_cmd``: a stop no longer sets every recorded-error flag,
+and the operation that reaches the completion point during a stop is no
+longer marked. P2 leaves the staging ring out of ``fetch_idle`` in
+``csh_fetch``.
+
+The tests ``stop_chunks_moving`` and ``stop_fetch_drop_reenable`` were
+written for these changes from the stop, shutdown and DR-33 text of the
+interface specification (sections 5.6, 10.2 and 10.4). In
+``stop_chunks_moving`` the chunk return is the last checkpoint of 16
+single-chunk Reads or Writes, because the back end sends ``be_done`` with each
+slot. In ``stop_fetch_drop_reenable`` CC.EN is set again before a disable
+has ended, while the entries of three failed SQ reads wait in the staging
+ring behind a fourth. Both passed on the unchanged tree with ``make test-top
+NPROC=2``. The runs on the copies are given in the following table.
+
+=====  ==========================================  ==================================  =====================================================
+Bug    Change                                      Test                                Result on the copy
+=====  ==========================================  ==================================  =====================================================
+P1     No stop term in the flag register or in     ``dr33_list_wait_disable``          Failed, assertion ``a_err_flag_set_by_stop`` of
+       the completing mark of ``csh_cmd``                                              ``csh_cmd_chk`` at the first stop
+P1     Same                                        ``dr33_write_list_wait_disable``    Failed, same assertion
+P1     Same                                        ``dr33_list_wait_shutdown``         Not run
+P1     Same                                        ``stop_chunks_moving``              Not run
+P2     No ``fetch_ring_empty`` in ``fetch_idle``   ``stop_fetch_drop_reenable``        Not run
+P2     Same                                        ``dr43_stop_fetch_landing``         Not run
+=====  ==========================================  ==================================  =====================================================
+
+The assertion ``a_err_flag_set_by_stop`` checks the flag register inside
+``csh_cmd``, not a port. Whether the three DR-33 stop tests see P1 at the
+ports as well was not measured, because their run on a copy of P1 without
+that assertion was stopped before it finished.
+
+7 Survivors
 ===========
 
 Row m05 sets the write strobe of an MSI-X read request to all ones. The

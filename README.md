@@ -119,7 +119,7 @@ how many commands this check covered.
 
 | Feature | Top-level tests |
 |---------|-----------------|
-| BAR0 registers, enable, disable, normal and abrupt shutdown | `read_one`, `cc_en_clear_mid_transfer`, `shutdown_normal`, `shutdown_abrupt`, `dr33_list_wait_disable`, `dr33_list_wait_shutdown`, `dr33_write_list_wait_disable`, `dr43_stop_fetch_landing`, `dr45_stop_held_returns`, `random_mixed` |
+| BAR0 registers, enable, disable, normal and abrupt shutdown | `read_one`, `cc_en_clear_mid_transfer`, `shutdown_normal`, `shutdown_abrupt`, `dr33_list_wait_disable`, `dr33_list_wait_shutdown`, `dr33_write_list_wait_disable`, `dr43_stop_fetch_landing`, `dr45_stop_held_returns`, `stop_chunks_moving`, `stop_fetch_drop_reenable`, `random_mixed` |
 | Reset in mid-traffic, first access after reset, stale responses | `reset_mid_traffic`, `dr11_mask_reset`, `reset_block_stale`, `dr16_stale_response`, `random_init`, `random_reset` |
 | Doorbells in pointer RAMs, invalid doorbells with firmware events, reserved bits | `doorbell_errors`, `doorbell_sq_size`, `doorbell_reserved_bits`, `doorbell_cq_delete_race`, `dr17_sq_head_lag`, `random_control`, `random_host_faults` |
 | 33 queue pairs, queue primitives, deletion under traffic | `queue_primitives`, `delete_sq_in_flight`, `dr07_delete_sq_fetch_race`, `dr33_list_wait_delete_sq`, `random_mixed`, `random_control` |
@@ -256,6 +256,6 @@ dv/tests/known_issues.txt lists no test.
 | Cover points | Two cover points of the test plan are reached by no test and are listed in dv/coverage/known_misses.txt with their reasons: `c_abort_full` of csh_be_chk (a full abort queue with a fifth abort waiting) and `c_return_out_of_order` of csh_cmd_chk (two DMA returns in reverse issue order back to back). |
 | Random tests | `random_reserve` fills the 248 I/O contexts, but it sees a command only from its descriptor or mailbox pop to its done or firmware completion, so the count it holds to the I/O limit is a lower bound of the block's own. `random_host_faults` checks the capture address of a CQ entry write error only within the CQ ring, and the directed test `host_b_error_cq_write` checks the exact entry. MSI-X write errors are injected at the top level by `random_host_faults` only. |
 | PRP lookup | The lookup is a five-stage pipeline that can take a chunk in every cycle, but the walker holds four chunks, one per list-read cookie value, so a stream that never stalls reaches four chunks in seven cycles (0.56 per cycle in prp_stream, `make test-unit`). This is far above the one chunk per 128 cycles that the targets need. A chunk in S4 when the output stalls is sent back and looked up again, which costs power but no throughput. |
-| Burst window check | The reference model starts its window at the first `be_chunk_err` return of a command, so in the random tests it checks data errors but not aborts, deletions or stops, whose window starts at the recorded mark and not at a port event. Those are checked by the directed tests `dr33_list_wait_abort`, `dr33_list_wait_delete_sq`, `dr33_list_wait_disable`, `dr33_list_wait_shutdown`, `dr33_write_list_wait_disable`, `dr43_stop_fetch_landing` and `path_list_withdraw`. After its error, chunk 0 of a command keeps reading until its own return records the error, which the interface specification allows. |
-| Stop tests | The tests `dr33_list_wait_disable`, `dr33_write_list_wait_disable` and `dr33_list_wait_shutdown` also passed on a copy of the RTL without the change that makes a stop set every recorded-error flag and mark the completing chunk, so in their scenarios that change is not visible at the ports. `dr43_stop_fetch_landing` passed on a copy whose fetch idle signal ignored the staging ring; the csh_fetch_chk assertion `a_idle_no_entry` catches that copy in the unit tests `fetch_basic` and `fetch_multi`. Neither copy was kept. |
+| Burst window check | The reference model starts its window at the first `be_chunk_err` return of a command, so in the random tests it checks data errors but not aborts, deletions or stops, whose window starts at the recorded mark and not at a port event. Those are checked by the directed tests `dr33_list_wait_abort`, `dr33_list_wait_delete_sq`, `dr33_list_wait_disable`, `dr33_list_wait_shutdown`, `dr33_write_list_wait_disable`, `dr43_stop_fetch_landing`, `stop_chunks_moving` and `path_list_withdraw`. After its error, chunk 0 of a command keeps reading until its own return records the error, which the interface specification allows. |
+| Stop tests | Two deliberate test bugs were applied to copies of the RTL (doc/mutants.rst, section 6). On the copy in which a stop no longer sets every recorded-error flag or marks the completing chunk, `dr33_list_wait_disable` and `dr33_write_list_wait_disable` fail at their first stop by the csh_cmd_chk assertion `a_err_flag_set_by_stop`, which checks the flags inside csh_cmd and not at a port. `stop_chunks_moving` was written to see that change at the back-end and buffer ports, and `stop_fetch_drop_reenable` to see a fetch idle signal that ignores the staging ring through CSTS.CFS after an enable that follows a disable. Both pass on this revision, but neither has been run on its copy, and `dr33_list_wait_shutdown` was not run on the first copy. Earlier, `dr43_stop_fetch_landing` passed on a copy of the second kind, which the csh_fetch_chk assertion `a_idle_no_entry` catches in the unit tests `fetch_basic` and `fetch_multi`. No copy is kept. |
 | Build time | The largest generated C++ file of the csh_regs unit testbench takes 70 s of CPU time to compile, because its tests run in one process and share the order of random draws. |
