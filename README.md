@@ -130,7 +130,7 @@ starts this check covered.
 
 | Feature | Top-level tests |
 |---------|-----------------|
-| BAR0 registers, enable, disable, normal and abrupt shutdown | `read_one`, `cc_en_clear_mid_transfer`, `shutdown_normal`, `shutdown_abrupt`, `dr33_list_wait_disable`, `dr33_list_wait_shutdown`, `dr33_write_list_wait_disable`, `dr43_stop_fetch_landing`, `dr45_stop_held_returns`, `random_mixed` |
+| BAR0 registers, enable, disable, normal and abrupt shutdown | `read_one`, `cc_en_clear_mid_transfer`, `shutdown_normal`, `shutdown_abrupt`, `dr33_list_wait_disable`, `dr33_list_wait_shutdown`, `dr33_write_list_wait_disable`, `dr43_stop_fetch_landing`, `dr45_stop_held_returns`, `stop_chunks_moving`, `stop_fetch_drop_reenable`, `random_mixed` |
 | Reset in mid-traffic, first access after reset, stale responses | `reset_mid_traffic`, `dr11_mask_reset`, `reset_block_stale`, `dr16_stale_response`, `random_init`, `random_reset` |
 | Doorbells in pointer RAMs, invalid doorbells with firmware events, reserved bits | `doorbell_errors`, `doorbell_sq_size`, `doorbell_reserved_bits`, `doorbell_cq_delete_race`, `dr17_sq_head_lag`, `random_control`, `random_host_faults` |
 | 33 queue pairs, queue primitives, deletion under traffic | `queue_primitives`, `delete_sq_in_flight`, `dr07_delete_sq_fetch_race`, `dr33_list_wait_delete_sq`, `random_mixed`, `random_control` |
@@ -291,5 +291,5 @@ dv/tests/known_issues.txt lists no test.
 | Random tests | `random_reserve` fills the 248 I/O contexts, but it sees a command only from its descriptor or mailbox pop to its done or firmware completion, so the count it holds to the I/O limit is a lower bound of the block's own. `random_host_faults` checks the capture address of a CQ entry write error only within the CQ ring, and the directed test `host_b_error_cq_write` checks the exact entry. MSI-X write errors are injected at the top level by `random_host_faults` only. |
 | PRP lookup | The lookup is a five-stage pipeline that can take a chunk in every cycle, but the walker holds four chunks, one per list-read cookie value, so a stream that never stalls reaches four chunks in seven cycles (0.56 per cycle in prp_stream, `make test-unit`). This is far above the one chunk per 128 cycles that the targets need. A chunk in S4 when the output stalls is sent back and looked up again, which costs power but no throughput. |
 | Burst window check | In every test the reference model bounds cycle r of each command and checks that no host or buffer read burst of it starts 8 or more cycles after the bound (doc/interface.rst, section 5.6). The bound is the first `be_chunk_err` return, the stop delay after the BAR0 write of a disable or an abrupt shutdown, or the mark delay after a `be_slot` or `be_done` handshake that comes at least the arm delay after the APB write arming a matching abort slot or starting DELETE_SQ of the command's SQ. The back-end model answers an abort with `be_done` within a few cycles (3 cycles after the ARM write in `dr33_list_wait_abort`, 6 after the GO write in `dr33_list_wait_delete_sq`), before the arm delay of 8 cycles has passed, so the model does not count those handshakes. No test counts a command marked by an abort slot, so the slot decoding of the model has not been seen to work, and the window of such a command is checked only from its first `be_chunk_err`. Deletions are counted where a slot or done of the SQ comes later. The directed tests `dr33_list_wait_abort` and `path_list_withdraw` check that case in their own scenarios, where a marked command moves no more data. Commands held by firmware pass no checkpoint at the ports, so only a stop bounds their r. After its error, chunk 0 of a command keeps reading until its own return records the error, which the interface specification allows. |
-| Stop tests | The tests `dr33_list_wait_disable`, `dr33_write_list_wait_disable` and `dr33_list_wait_shutdown` also passed on a copy of the RTL without the change that makes a stop set every recorded-error flag and mark the completing chunk, so in their scenarios that change is not visible at the ports. `dr43_stop_fetch_landing` passed on a copy whose fetch idle signal ignored the staging ring; the csh_fetch_chk assertion `a_idle_no_entry` catches that copy in the unit tests `fetch_basic` and `fetch_multi`. Neither copy was kept. |
+| Stop tests | Two deliberate test bugs were applied to copies of the RTL (doc/mutants.rst, section 6). On the copy in which a stop no longer sets every recorded-error flag or marks the completing chunk, `dr33_list_wait_disable` and `dr33_write_list_wait_disable` fail at their first stop by the csh_cmd_chk assertion `a_err_flag_set_by_stop`, which checks the flags inside csh_cmd and not at a port. `stop_chunks_moving` was written to see that change at the back-end and buffer ports, and `stop_fetch_drop_reenable` to see a fetch idle signal that ignores the staging ring through CSTS.CFS after an enable that follows a disable. Both pass on this revision, but neither has been run on its copy, and `dr33_list_wait_shutdown` was not run on the first copy. Earlier, `dr43_stop_fetch_landing` passed on a copy of the second kind, which the csh_fetch_chk assertion `a_idle_no_entry` catches in the unit tests `fetch_basic` and `fetch_multi`. No copy is kept. |
 | Build time | The largest generated C++ file of the csh_regs unit testbench is one coroutine, because its tests run in one process and share the order of random draws. At -O0 it took 22 s of CPU time to compile on a loaded machine, against 103 s at -O1. |
