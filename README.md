@@ -53,12 +53,12 @@ sw/csh_nvme_regs.h.
 |----------|------------------------------------------------------------------|
 | rtl/     | RTL, one folder per unit, `.f` file lists, include files         |
 | rtl/macros/ | Simulation models of the ASAP7 fakeram and fakeregfile macros |
-| dv/      | Checkers (dv/chk), unit testbenches (dv/unit), top-level testbench (dv/tb), gate-level cell models and reset testbench (dv/gl), test lists |
+| dv/      | Checkers (dv/chk), unit testbenches (dv/unit), top-level testbench (dv/tb), gate-level cell models and reset testbench (dv/gl), test lists (dv/tests), mutant table (dv/mutants) |
 | model/   | Murphi models of the queue protocol and the completion pipeline  |
-| doc/     | Specification, architecture, design review, protocol models      |
-| syn/     | ASAP7 synthesis configuration                                    |
+| doc/     | Specification, architecture, design review, coverage, formal, mutants, synthesis, protocol models |
+| syn/     | ASAP7 synthesis and layout configuration, SDC, timing scripts    |
 | sw/      | C register header                                                |
-| scripts/ | Test runner and elaboration script                               |
+| scripts/ | Test runner, mutant runner, elaboration script, coverage, synthesis and layout report readers |
 
 ## Build and test
 
