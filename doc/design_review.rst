@@ -893,7 +893,7 @@ and unit-level for DR-48 to DR-51 unless the row says otherwise.
        csh_fetch_chk assertions on the row pipeline, unchanged.
 
 Rows DR-52 and DR-53 record two weaknesses found in a review of the block
-before release 1.0, after the rows above.
+before release 1.0, after the rows above, and DR-54 one found by its layout.
 
 .. list-table::
    :header-rows: 1
@@ -930,3 +930,13 @@ before release 1.0, after the rows above.
      - ``make pnr PNR_UNITS=csh_cpl``: hold +0.8 ps at BC, every other
        figure met. Unit test ``cpl_attr_known`` and formal proofs
        cpl_records, cpl_cq and cpl_cover.
+   * - DR-54
+     - The csh_cmd layout misses hold at the fast corner by 0.4 ps on the
+       input ``fetch_cmd_sqid``, which drives the write address of the SQ
+       head RAM of the stamp table with no flop between. Routing is clean
+       and setup is met at both corners.
+     - Low, layout figure missed
+     - Open. The write to the SQ head RAM is to be registered before the
+       RAM, as DR-53 did for csh_cpl, and the unit laid out again.
+     - ``make pnr PNR_UNITS=csh_cmd``: hold -0.4 ps at BC, listed in the
+       README known issues.
