@@ -891,6 +891,215 @@ module csh_stop_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // shutdown_mailbox_full
+  // --------------------------------------------------------------------------
+  // Firmware leaves sixteen admin entries in the mailbox, so a seventeenth,
+  // fetched and parsed, waits for room when CC.SHN is set to 01b. SHN_ACK is
+  // written as soon as SHN_NORMAL is seen. CSTS.SHST must stay 01b while that
+  // entry has neither reached the mailbox nor completed. Firmware then pops
+  // and completes every entry, and SHST must become 10b once all of them have
+  // their CQ entries.
+  localparam int unsigned MBOX_FULL_CMDS   = CSH_APB_MBOX_DEPTH + 1;
+  localparam int unsigned MBOX_FULL_SETTLE = 3000;
+  localparam int unsigned MBOX_FULL_HOLD   = 20000;
+
+  task automatic mailbox_serve_head(output int unsigned cid);
+    bit [31:0] info;
+    bit [31:0] sqe_words[16];
+    int unsigned ctx;
+    int unsigned sqid;
+
+    csh_tb_top.u_apb.read(CSH_APB_MBOX_INFO, info);
+    ctx = info[CSH_APB_MBOX_CTX_LSB+:CSH_APB_MBOX_CTX_W];
+    sqid = info[CSH_APB_MBOX_SQID_LSB+:CSH_APB_MBOX_SQID_W];
+    for (int i = 0; i < 16; i++) csh_tb_top.u_apb.read(CSH_APB_MBOX_SQE + 12'(4 * i), sqe_words[i]);
+    csh_tb_top.u_apb.write(CSH_APB_MBOX_POP, 32'h1 << CSH_APB_MBOX_POP_LSB);
+    csh_tb_top.u_ref.observe_mailbox(sqid, sqe_words);
+    cid = sqe_words[0][31:16];
+
+    // DW0 carries the CID, so every CQ entry is told apart
+    csh_tb_top.u_ref.observe_fw_completion(sqid, cid, ST_SUCCESS, 32'(cid));
+    csh_tb_top.u_apb.write(CSH_APB_FWCPL_CTX, ctx);
+    csh_tb_top.u_apb.write(CSH_APB_FWCPL_STATUS, {17'h0, ST_SUCCESS});
+    csh_tb_top.u_apb.write(CSH_APB_FWCPL_DW0, 32'(cid));
+    csh_tb_top.u_apb.write(CSH_APB_FWCPL_DW1, 32'h0);
+    csh_tb_top.u_apb.write(CSH_APB_FWCPL_NDMA, 0);
+    csh_tb_top.u_apb.write(CSH_APB_FWCPL_CTRL, 32'h1 << CSH_APB_FWCPL_GO_LSB);
+  endtask
+
+  function automatic int unsigned mailbox_count(input bit [31:0] value);
+    return value[CSH_APB_MBOX_COUNT_LSB+:CSH_APB_MBOX_COUNT_W];
+  endfunction
+
+  task automatic test_shutdown_mailbox_full();
+    int unsigned uids[$];
+    int unsigned cids[$];
+    longint unsigned cc_at;
+    longint unsigned acked_at;
+    longint unsigned hold_end;
+    longint unsigned early_shst_at;
+    longint unsigned pop_at;
+    longint unsigned delivered_at;
+    longint unsigned last_cqe_at;
+    longint unsigned shst_at;
+    longint unsigned start;
+    int unsigned waiting_uid;
+    int unsigned cid;
+    int unsigned drained;
+    bit [31:0] cc;
+    bit [31:0] csts;
+    bit [31:0] value;
+    string what;
+
+    what = "shutdown_mailbox_full";
+    bring_up(64);
+    csh_tb_top.u_fw.stop();
+
+    // Sixteen entries fill the mailbox and the last one waits
+    for (int n = 0; n < MBOX_FULL_CMDS; n++) begin
+      sqe_t sqe;
+      int unsigned uid;
+      cid = csh_tb_top.u_drv.take_cid(0);
+      sqe = csh_tb_top.u_drv.admin_sqe(ADM_GET_FEATURES, 16'(cid));
+      sqe[10] = FID_NUM_QUEUES;
+      csh_tb_top.u_drv.submit_sqe(0, sqe, uid);
+      uids.push_back(uid);
+      cids.push_back(cid);
+    end
+    waiting_uid = uids[MBOX_FULL_CMDS - 1];
+    csh_tb_top.u_drv.ring(0);
+
+    start = cycle;
+    while (csh_tb_top.u_ref.sqs[0].fetch != csh_tb_top.u_ref.sqs[0].tail && cycle - start < 20000)
+      @(posedge csh_tb_top.clk);
+    if (csh_tb_top.u_ref.sqs[0].fetch != csh_tb_top.u_ref.sqs[0].tail)
+      tb_error($sformatf("%s: admin entries not fetched within 20000 cycles", what));
+    wait_cycles(MBOX_FULL_SETTLE);
+    csh_tb_top.u_apb.read(CSH_APB_MBOX_COUNT, value);
+    if (mailbox_count(value) != CSH_APB_MBOX_DEPTH)
+      tb_error($sformatf("%s: mailbox holds %0d entries with %0d submitted, the case is not reached", what,
+                         mailbox_count(value), MBOX_FULL_CMDS));
+    foreach (uids[i])
+      if (csh_tb_top.u_drv.results[uids[i]].done)
+        tb_error($sformatf("%s: CID %0d completed before firmware popped anything", what, cids[i]));
+
+    // Normal shutdown, acknowledged as soon as it has started
+    csh_tb_top.u_axil.read(BAR_CC, cc);
+    csh_tb_top.u_axil.write(BAR_CC, cc | (32'h1 << 14));
+    cc_at = cycle;
+    start = cycle;
+    do csh_tb_top.u_apb.read(CSH_APB_EVT_STATUS, value);
+    while (!value[CSH_APB_EVT_SHN_NORMAL] && cycle - start < 2000);
+    if (!value[CSH_APB_EVT_SHN_NORMAL])
+      tb_error($sformatf("%s: no SHN_NORMAL event within 2000 cycles of the CC write at %0d", what, cc_at));
+    csh_tb_top.u_axil.read(BAR_CSTS, csts);
+    if (csts[0] !== 1'b1 || csts[3:2] != 2'b01)
+      tb_error($sformatf("%s: CSTS %h once the shutdown started, expected RDY 1 and SHST 01b", what, csts));
+
+    // The event is cleared with the acknowledge, so a later firmware loop
+    // does not acknowledge again
+    csh_tb_top.u_apb.write(CSH_APB_SHN_ACK, 32'h1 << CSH_APB_SHN_ACK_LSB);
+    acked_at = cycle;
+    csh_tb_top.u_apb.write(CSH_APB_EVT_STATUS, 32'h1 << CSH_APB_EVT_SHN_NORMAL);
+
+    // Nothing is popped, so the waiting entry cannot reach the mailbox
+    early_shst_at = 0;
+    start = cycle;
+    while (cycle - start < MBOX_FULL_HOLD) begin
+      csh_tb_top.u_axil.read(BAR_CSTS, csts);
+      if (csts[0] !== 1'b1) begin
+        tb_error($sformatf("%s: CSTS.RDY reads 0 during the shutdown (CSTS %h)", what, csts));
+        break;
+      end
+      if (csts[3:2] == 2'b10) begin
+        early_shst_at = cycle;
+        break;
+      end
+    end
+    hold_end = cycle;
+    csh_tb_top.u_apb.read(CSH_APB_MBOX_COUNT, value);
+    if (early_shst_at != 0)
+      tb_error($sformatf("%s: CSTS.SHST reads 10b at %0d with CID %0d fetched, neither in the mailbox (%0d entries) nor completed (shutdown at %0d, SHN_ACK at %0d)",
+                         what, early_shst_at, cids[MBOX_FULL_CMDS - 1], mailbox_count(value), cc_at, acked_at));
+    if (mailbox_count(value) != CSH_APB_MBOX_DEPTH || csh_tb_top.u_drv.results[waiting_uid].done)
+      tb_error($sformatf("%s: mailbox holds %0d entries and CID %0d done %0d at %0d, the case is not reached", what,
+                         mailbox_count(value), cids[MBOX_FULL_CMDS - 1],
+                         csh_tb_top.u_drv.results[waiting_uid].done, cycle));
+
+    // One pop makes room. CSTS is read ahead of MBOX_COUNT, so 10b followed
+    // by a count that still lacks the entry was seen before its delivery.
+    mailbox_serve_head(cid);
+    pop_at = cycle;
+    if (cid != cids[0]) tb_error($sformatf("%s: mailbox head CID %0d, expected %0d", what, cid, cids[0]));
+    delivered_at = 0;
+    start = cycle;
+    while (delivered_at == 0 && cycle - start < 20000) begin
+      csh_tb_top.u_axil.read(BAR_CSTS, csts);
+      csh_tb_top.u_apb.read(CSH_APB_MBOX_COUNT, value);
+      if (mailbox_count(value) == CSH_APB_MBOX_DEPTH) delivered_at = cycle;
+      else if (csts[3:2] == 2'b10 && early_shst_at == 0) begin
+        early_shst_at = cycle;
+        tb_error($sformatf("%s: CSTS.SHST reads 10b before %0d with CID %0d not yet in the mailbox (%0d entries)",
+                           what, cycle, cids[MBOX_FULL_CMDS - 1], mailbox_count(value)));
+      end
+    end
+    if (delivered_at == 0)
+      tb_error($sformatf("%s: CID %0d not in the mailbox 20000 cycles after the pop at %0d", what,
+                         cids[MBOX_FULL_CMDS - 1], pop_at));
+
+    // Firmware serves the rest in dispatch order
+    drained = 1;
+    for (int n = 1; n < MBOX_FULL_CMDS; n++) begin
+      csh_tb_top.u_apb.read(CSH_APB_MBOX_COUNT, value);
+      if (mailbox_count(value) == 0) break;
+      mailbox_serve_head(cid);
+      drained++;
+      if (cid != cids[n]) tb_error($sformatf("%s: mailbox entry %0d has CID %0d, expected %0d", what, n, cid, cids[n]));
+    end
+    if (drained != MBOX_FULL_CMDS)
+      tb_error($sformatf("%s: firmware popped %0d of %0d entries", what, drained, MBOX_FULL_CMDS));
+
+    last_cqe_at = 0;
+    foreach (uids[i]) begin
+      wait_status(uids[i], 100000, ST_SUCCESS, what);
+      if (csh_tb_top.u_drv.results[uids[i]].done_cycle > last_cqe_at)
+        last_cqe_at = csh_tb_top.u_drv.results[uids[i]].done_cycle;
+    end
+
+    // The earlier acknowledge is enough for 10b
+    shst_at = 0;
+    start = cycle;
+    do begin
+      csh_tb_top.u_axil.read(BAR_CSTS, csts);
+      if (csts[3:2] == 2'b10) shst_at = cycle;
+    end while (shst_at == 0 && csts[0] === 1'b1 && cycle - start < 20000);
+    if (shst_at == 0)
+      tb_error($sformatf("%s: CSTS %h 20000 cycles after the last completion, expected SHST 10b", what, csts));
+    if (csts[0] !== 1'b1) tb_error($sformatf("%s: CSTS.RDY reads 0 after the drain (CSTS %h)", what, csts));
+    tb_info($sformatf("%s: CC write at %0d, SHN_ACK at %0d, SHST held 01b to %0d, first pop at %0d, waiting entry in the mailbox by %0d, last CQ entry reaped at %0d, SHST 10b read at %0d",
+                      what, cc_at, acked_at, hold_end, pop_at, delivered_at, last_cqe_at, shst_at));
+
+    // Back to DISABLED, then enabled again
+    csh_tb_top.u_fw.halted = 1'b0;
+    fork
+      csh_tb_top.u_fw.run();
+    join_none
+    csh_tb_top.u_axil.read(BAR_CC, cc);
+    csh_tb_top.u_axil.write(BAR_CC, cc & ~32'h1);
+    poll_csts(32'h1, 32'h0, 200000, what, start);
+    wait_cycles(500);
+    csh_tb_top.u_corner_tests.forget_queues();
+    csh_tb_top.u_drv.enable(16, 3'b000);
+    csh_tb_top.u_drv.make_pair(1, 64, 0);
+    for (int n = 0; n < 8; n++) begin
+      int unsigned uid;
+      csh_tb_top.u_drv.submit_io(1, (n % 2) ? OPC_READ : OPC_WRITE, 2, 64'h4200 + 64'(n) * 4, 3, 0, 0, uid);
+    end
+    csh_tb_top.u_drv.ring(1);
+    end_test(1'b1);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Test selection
   // --------------------------------------------------------------------------
   function automatic bit owns(input string name);
@@ -900,6 +1109,7 @@ module csh_stop_tests;
       "dr46_status_not_recorded": return 1'b1;
       "stop_chunks_moving":       return 1'b1;
       "stop_fetch_drop_reenable": return 1'b1;
+      "shutdown_mailbox_full":    return 1'b1;
       default:                    return 1'b0;
     endcase
   endfunction
@@ -911,6 +1121,7 @@ module csh_stop_tests;
       "dr46_status_not_recorded": test_status_not_recorded();
       "stop_chunks_moving":       test_stop_chunks_moving();
       "stop_fetch_drop_reenable": test_stop_fetch_drop_reenable();
+      "shutdown_mailbox_full":    test_shutdown_mailbox_full();
       default:                    tb_error($sformatf("stop test %s has no body", name));
     endcase
   endtask
