@@ -11,7 +11,8 @@ and checkers are SystemVerilog.
 This revision is release 1.0. Every feature below is built, wired into the
 top level and tested there, and meets its throughput and area targets. The
 units are laid out one by one, and the layout figures that are still missed
-are listed under Known issues.
+are listed under Known issues, as is one open fault of the normal shutdown
+with a full firmware mailbox, found by the test `shutdown_mailbox_full`.
 
 ## Block diagram
 
@@ -272,16 +273,17 @@ values in Icarus it leaves reset with every control output known
 ## Known issues
 
 Each entry is a missed target, a check not yet run, or a weakness found while
-building the block, with its reason. None is data corruption or a hang. One
-top-level test, `shutdown_mailbox_full`, fails and is listed in
+building the block, with its reason. None is a hang or corrupts data inside
+the block, but the first can let a host power off while one fetched command
+still waits for firmware, and so lose that command. One top-level test, `shutdown_mailbox_full`, fails and is listed in
 dv/tests/known_issues.txt, so it does not fail CI. No other test of
 dv/tests/top_tests.txt or of the unit makefiles is known to fail.
 
 | Item | Status and reason |
 |------|-------------------|
-| Normal shutdown with a full mailbox | `shutdown_mailbox_full` (seed 401) fails on this revision. Firmware pops nothing while sixteen Get Features fill the mailbox, and a seventeenth is fetched and waits for room. CC.SHN is set to 01b at cycle 3424 and SHN_ACK is written at 3436, once SHN_NORMAL is seen. CSTS.SHST reads 10b at 3444, while the waiting entry is neither in the mailbox nor completed, although doc/interface.rst, section 10.3, holds SHST at 01b while a context is held by the hardware path. After one pop at 3578 the entry is in the mailbox by 3586, and all seventeen commands then get exactly one CQ entry each. The RTL has not been changed. |
+| Normal shutdown with a full mailbox | `shutdown_mailbox_full` (seed 401) fails on this revision. Firmware pops nothing while sixteen Get Features fill the mailbox, and a seventeenth is fetched and waits for room. CC.SHN is set to 01b at cycle 3424 and SHN_ACK is written at 3436, once SHN_NORMAL is seen. CSTS.SHST reads 10b at 3444, while the waiting entry is neither in the mailbox nor completed, although doc/interface.rst, section 10.3, holds SHST at 01b while a context is held by the hardware path. After one pop at 3578 the entry is in the mailbox by 3586, and all seventeen commands then get exactly one CQ entry each. The hardware count of csh_cmd leaves a firmware-bound context out from the moment it is fetched, so nothing counts it until firmware takes it from the mailbox. The intended fix is to count it as held by the hardware path until its mailbox handshake (`prp_mbox_valid` with `prp_mbox_ready`), which has not been made, because the change and its layout of csh_cmd came too late for this revision. A disable or an abrupt shutdown with the mailbox full was not tested. |
 | `make pnr` | Missed for four units. csh_cmd (third attempt on this RTL): routed with no router violation and no unrouted net, 18,022 cells, 2,282.6 um2, setup +476.9 ps at WC and +814.3 ps at BC, hold +11.1 ps at WC and -0.4 ps at BC (`make pnr PNR_UNITS=csh_cmd`). The failing hold path runs from the input `fetch_cmd_sqid` into the write address of the SQ head RAM of the stamp table with no flop between, the same kind of path as the CQ attribute write that csh_cpl now registers; the fix is to register that write in the RTL and lay the unit out again, which has not been done. The earlier layout of csh_cmd, from its RTL before the recorded-error flags, met every figure (15,735 cells, setup +449.0 ps at WC, hold +2.4 ps at BC). csh_fetch (fourth attempt): 23,272 cells, setup +0.8 ps and hold +8.0 ps after global route; the best detailed route so far is 1,779 violations at 50% of the first iteration (third attempt), and the fourth reached 5,187 at 90% of the first iteration before it was stopped to leave memory to csh_cmd and csh_prp. csh_dma_wr (third attempt): 28,712 cells, setup +565.8 ps and hold +17.8 ps after global route in both of its last attempts, stopped before detailed routing, because a detailed route of its size takes about 8 GB and over two hours beside the other runs. csh_dma_rd (fourth attempt, with core utilization 30% and placement density 0.45 given on the command line): best 3,837 violations at 90% of the first iteration in its third attempt, which took 8 GB; not run again. Each detailed route took about 1.5 hours beside two others on one shared 8-core, 24 GB machine. The figures of the stopped units are read from the flow logs of `make pnr PNR_UNITS=<unit>`, because `make pnr-report` needs a finished run. The other eight units are routed with every figure met (Layout). |
-| Paths between units | In the unit netlists of this revision, measured by `make port-parts` for all twelve layout units (doc/synthesis.rst, section 6.2), eight port parts are over 1000 ps, all in csh_fetch (worst 1,290 ps behind `qctx_sq_deleting`, 1,190 ps before `fetch_sqt_rd_qid`) or csh_irq (1,073 ps behind `regs_msix_addr`), each facing partner parts of at most 278 ps. After layout, csh_cpl has five input parts and one output part over 1000 ps (worst 1,257 ps behind `regs_cq_db_qid`) csh_fw one input part (1,054 ps) and csh_prp three input parts (worst 1,105 ps behind `prp_hrd_ready`), each facing a partner part within 1000 ps in the unit netlists, and csh_be, csh_irq, csh_qctx, csh_regs and csh_dma_ret keep every part within 1000 ps. Parts grow in layout (the earlier csh_cmd layout had 1,334 ps behind `be_tdone_ctx` against 782 ps in its unit netlist), and the units without a clean layout have only their unit-netlist parts. |
+| Paths between units | In the unit netlists of this revision, measured by `make port-parts` for all twelve layout units (doc/synthesis.rst, section 6.2), eight port parts are over 1000 ps, all in csh_fetch (worst 1,290 ps behind `qctx_sq_deleting`, 1,190 ps before `fetch_sqt_rd_qid`) or csh_irq (1,073 ps behind `regs_msix_addr`), each facing partner parts of at most 278 ps. After layout, csh_cpl has five input parts and one output part over 1000 ps (worst 1,257 ps behind `regs_cq_db_qid`), csh_fw one input part (1,054 ps) and csh_prp three input parts (worst 1,105 ps behind `prp_hrd_ready`), each facing a partner part within 1000 ps in the unit netlists, and csh_be, csh_irq, csh_qctx, csh_regs and csh_dma_ret keep every part within 1000 ps. Parts grow in layout (the earlier csh_cmd layout had 1,334 ps behind `be_tdone_ctx` against 782 ps in its unit netlist), and the units without a clean layout have only their unit-netlist parts. |
 | Property 1 (one completion per fetched entry) | Not proved end to end (doc/formal.rst, sections 4 and 8). The first link is proved for all depths as two proofs of csh_fetch split at its staging ring (fetch_ptr and fetch_ring), joined by one step argued in section 2.2 rather than checked by a tool, while the whole-unit check fetch_bmc stops at depth 9, before the first offer at step 13. The record link of csh_cpl is proved for all depths at four contexts and bounded at depth 20 at eight (cpl_records, first CQ entry at step 15, first frees at step 16). cmd_owner stops at depth 26, and the links marked unproved in section 4, among them the CQ entry write of csh_dma_wr, rest on simulation. The reference model checks every CQ entry of every test. |
 | Property 3 (SQ head never passes tail) | Proved for all depths by fetch_ptr, with queues of up to 16 entries and a stand-in for the staging ring that allows every order the ring can give. On the whole unit with its real ring, fetch_bmc checks it to depth 9 only, where no consumed head moves. |
 | Property 4 (PRP ranges) | The segment and read-split proofs are unbounded, but prp_map stops at depth 16, one step before the first chunk resolved from a list entry. A chained list is reached only by the narrowed cover task prp_chain_cover (step 30). |
