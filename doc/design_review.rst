@@ -893,7 +893,8 @@ and unit-level for DR-48 to DR-51 unless the row says otherwise.
        csh_fetch_chk assertions on the row pipeline, unchanged.
 
 Rows DR-52 and DR-53 record two weaknesses found in a review of the block
-before release 1.0, after the rows above, and DR-54 one found by its layout.
+before release 1.0, after the rows above, DR-54 one found by the layout of
+csh_cmd and DR-55 one found by a directed shutdown test.
 
 .. list-table::
    :header-rows: 1
@@ -940,3 +941,13 @@ before release 1.0, after the rows above, and DR-54 one found by its layout.
        RAM, as DR-53 did for csh_cpl, and the unit laid out again.
      - ``make pnr PNR_UNITS=csh_cmd``: hold -0.4 ps at BC, listed in the
        README known issues.
+   * - DR-55
+     - A normal shutdown completes while a fetched firmware-bound entry waits
+       for room in a full mailbox: CSTS.SHST reads 10b with SHN_ACK written,
+       although the entry has neither reached firmware nor completed
+       (section 10.3 of doc/interface.rst).
+     - High, a host that powers off on SHST can lose the command
+     - Open. csh_cmd is to count a firmware-bound context as held by the
+       hardware path until its mailbox handshake, not from its fetch.
+     - Top-level test ``shutdown_mailbox_full`` (seed 401), failing and
+       listed in dv/tests/known_issues.txt.
