@@ -167,20 +167,19 @@ figures by `make synth` (doc/synthesis.rst).
 | Same, PRP1 at offset 0, back-end slots shuffled | at least 22 B/cycle | 31.9 B/cycle | `make test` (`perf_seq_write_shuffle`) |
 | Random 4 KiB reads, 32 queues, back end after 640 cycles | one completion per 160 cycles or better | one per 132 cycles | `make test` (`perf_rand_read`) |
 | Setup slack at the slow corner after synthesis, 320 MHz | not negative | +1,255 ps (ideal clocks, before placement) | `make synth` |
-| Whole CI run in a clean clone, 8 cores | at most 30 minutes and 150 CPU-minutes | 24.9 minutes, 149.1 CPU-minutes | `bash .ci/run` (it prints each step's wall and CPU time) |
+| Whole CI run in a clean clone, 8 cores | at most 30 minutes and 150 CPU-minutes | 19.5 minutes, 128.3 CPU-minutes | `bash .ci/run` (it prints each step's wall and CPU time) |
 
 The throughput figures come from the top-level tests of this revision, with
 every unit's per-queue state in RAM rows. The area figures come from the
 last `make synth` named in doc/synthesis.rst.
 
-In the CI run, test took 18.0 minutes (223 passed, then test-init), mutants
-6.1 (30 killed, m05 waived with its eqy proof passing), lint, elab and
-coverage under a minute together, and formal 22.8 beside them (27 passed).
-The machine was not idle for the first 16 minutes, when an eqy and mutant
-run of another work folder ran beside it. The test step takes 94 of the
-CPU-minutes, so on a 2-core machine the run is expected to take about 75
-minutes, within the 120 minutes after which CI stops, but that was not
-measured.
+In the CI run, test took 15.7 minutes and 82.8 CPU-minutes (225 passed
+and the one listed known issue, then test-init), mutants 3.2 (31 killed,
+m05 waived with its eqy proof passing), lint, elab and coverage under a
+minute together, and formal 18.4 beside them (27 passed). The run kept
+5.6 GB of builds. On a 2-core machine the run is expected to take about 65
+minutes from its CPU time, within the 120 minutes after which CI stops, but
+that was not measured.
 
 Outside CI, `make regress NPROC=1` was run on this revision in a clean
 clone for `random_mixed`, `random_errors` and `random_control`, each on the
