@@ -171,6 +171,14 @@ module csh_stop_tests;
     at = (cc_aw_at > last_w_at) ? cc_aw_at : last_w_at;
   endtask
 
+  // Clears CC.EN, or sets CC.SHN to 10b, in the CC value read before
+  task automatic start_stop(input bit [31:0] cc, input bit shutdown, output longint unsigned cc_at,
+                            output longint unsigned r);
+    if (shutdown) write_cc(cc | (32'h2 << 14), cc_at);
+    else write_cc(cc & ~32'h1, cc_at);
+    r = cc_at + STOP_DELAY;
+  endtask
+
   task automatic poll_csts(input bit [31:0] mask, input bit [31:0] value, input longint unsigned limit,
                            input string what, output longint unsigned at);
     bit [31:0] csts;
@@ -182,6 +190,32 @@ module csh_stop_tests;
       if ((csts & mask) == value) at = cycle;
     end while (at == 0 && cycle - start < limit);
     if (at == 0) tb_error($sformatf("%s: CSTS %h, not %h under mask %h after %0d cycles", what, csts, value, mask, limit));
+  endtask
+
+  task automatic poll_stopped(input bit shutdown, input string what, output longint unsigned at);
+    if (shutdown) poll_csts(32'hC, 32'h8, 200000, what, at);
+    else poll_csts(32'h1, 32'h0, 200000, what, at);
+  endtask
+
+  // A shutdown is left through DISABLED
+  task automatic leave_shutdown(input bit shutdown, input string what);
+    bit [31:0] cc;
+    longint unsigned at;
+    if (!shutdown) return;
+    csh_tb_top.u_axil.read(BAR_CC, cc);
+    csh_tb_top.u_axil.write(BAR_CC, cc & ~32'h1);
+    poll_csts(32'h1, 32'h0, 200000, what, at);
+  endtask
+
+  // The controller still works after the stop
+  task automatic run_after_stop(input longint unsigned slba);
+    csh_tb_top.u_drv.make_pair(1, 64, 0);
+    for (int n = 0; n < 8; n++) begin
+      int unsigned uid;
+      csh_tb_top.u_drv.submit_io(1, (n % 2) ? OPC_READ : OPC_WRITE, 2, slba + 64'(n) * 4, 3, 0, 0, uid);
+    end
+    csh_tb_top.u_drv.ring(1);
+    end_test(1'b1);
   endtask
 
   // Each rule of a stop at the back-end and buffer ports, from cycle r
@@ -296,12 +330,9 @@ module csh_stop_tests;
     target = longint'(sq_ar_at) + longint'(rlast_after_ar) - longint'(STOP_DELAY) - 1 - longint'(distance);
     post_at = (target > longint'(sq_ar_at)) ? longint'(target) : sq_ar_at + 1;
     while (cycle < post_at) @(posedge csh_tb_top.clk);
-    if (shutdown) write_cc(cc | (32'h2 << 14), cc_at);
-    else write_cc(cc & ~32'h1, cc_at);
-    r = cc_at + STOP_DELAY;
+    start_stop(cc, shutdown, cc_at, r);
 
-    if (shutdown) poll_csts(32'hC, 32'h8, 200000, what, drained_at);
-    else poll_csts(32'h1, 32'h0, 200000, what, drained_at);
+    poll_stopped(shutdown, what, drained_at);
     quiet_from = drained_at;
     while (sq_rlast_at == 0 && cycle - drained_at < 4000) @(posedge csh_tb_top.clk);
     measured = sq_rlast_at - sq_ar_at;
@@ -323,11 +354,7 @@ module csh_stop_tests;
     watch = 1'b0;
 
     // Back to DISABLED, then enabled again
-    if (shutdown) begin
-      csh_tb_top.u_axil.read(BAR_CC, cc);
-      csh_tb_top.u_axil.write(BAR_CC, cc & ~32'h1);
-      poll_csts(32'h1, 32'h0, 200000, what, drained_at);
-    end
+    leave_shutdown(shutdown, what);
     wait_cycles(500);
     csh_tb_top.u_host_mem.clear_delays();
     csh_tb_top.u_corner_tests.forget_queues();
@@ -354,13 +381,7 @@ module csh_stop_tests;
     csh_tb_top.u_be.slots_after_abort = 1'b0;
 
     // The controller still works
-    csh_tb_top.u_drv.make_pair(1, 64, 0);
-    for (int n = 0; n < 8; n++) begin
-      int unsigned uid;
-      csh_tb_top.u_drv.submit_io(1, (n % 2) ? OPC_READ : OPC_WRITE, 2, 64'h2_0000 + 64'(n) * 4, 3, 0, 0, uid);
-    end
-    csh_tb_top.u_drv.ring(1);
-    end_test(1'b1);
+    run_after_stop(64'h2_0000);
   endtask
 
   // --------------------------------------------------------------------------
@@ -402,8 +423,7 @@ module csh_stop_tests;
 
     csh_tb_top.u_ref.allow_implicit_all();
     csh_tb_top.u_axil.read(BAR_CC, cc);
-    write_cc(cc & ~32'h1, cc_at);
-    r = cc_at + STOP_DELAY;
+    start_stop(cc, 1'b0, cc_at, r);
     while (cycle < r + 40) @(posedge csh_tb_top.clk);
     csh_tb_top.u_be.chunk_gap_pct = 0;
     poll_csts(32'h1, 32'h0, 200000, what, drained_at);
@@ -655,12 +675,9 @@ module csh_stop_tests;
     end
     csh_tb_top.u_ref.allow_implicit_all();
     csh_tb_top.u_axil.read(BAR_CC, cc);
-    if (shutdown) write_cc(cc | (32'h2 << 14), cc_at);
-    else write_cc(cc & ~32'h1, cc_at);
-    r = cc_at + STOP_DELAY;
+    start_stop(cc, shutdown, cc_at, r);
 
-    if (shutdown) poll_csts(32'hC, 32'h8, 200000, what, drained_at);
-    else poll_csts(32'h1, 32'h0, 200000, what, drained_at);
+    poll_stopped(shutdown, what, drained_at);
     quiet_from = drained_at;
     wait_cycles(2000);
     quiet_from = 0;
@@ -718,11 +735,7 @@ module csh_stop_tests;
     watch = 1'b0;
 
     // Back to DISABLED, then enabled again
-    if (shutdown) begin
-      csh_tb_top.u_axil.read(BAR_CC, cc);
-      csh_tb_top.u_axil.write(BAR_CC, cc & ~32'h1);
-      poll_csts(32'h1, 32'h0, 200000, what, drained_at);
-    end
+    leave_shutdown(shutdown, what);
     csh_tb_top.u_buf_mem.ready_gap_pct = 0;
     csh_tb_top.u_host_mem.read_latency = read_latency;
     if (opcode == OPC_WRITE) foreach (uids[i]) csh_tb_top.u_ref.mark_flash_unknown(uids[i]);
@@ -744,13 +757,7 @@ module csh_stop_tests;
     csh_tb_top.u_be.early_done_pct = 0;
 
     // The controller still works
-    csh_tb_top.u_drv.make_pair(1, 64, 0);
-    for (int n = 0; n < 8; n++) begin
-      int unsigned uid;
-      csh_tb_top.u_drv.submit_io(1, (n % 2) ? OPC_READ : OPC_WRITE, 2, 64'h2400 + 64'(n) * 4, 3, 0, 0, uid);
-    end
-    csh_tb_top.u_drv.ring(1);
-    end_test(1'b1);
+    run_after_stop(64'h2400);
   endtask
 
   // --------------------------------------------------------------------------
@@ -845,8 +852,7 @@ module csh_stop_tests;
     csh_tb_top.u_ref.allow_implicit_all();
     enabled_before = csh_tb_top.u_fw.events_seen[CSH_APB_EVT_ENABLED];
     csh_tb_top.u_axil.read(BAR_CC, cc);
-    write_cc(cc & ~32'h1, cc_at);
-    r = cc_at + STOP_DELAY;
+    start_stop(cc, 1'b0, cc_at, r);
     csh_tb_top.u_axil.write(BAR_CC, cc);
 
     start = cycle;
@@ -881,13 +887,7 @@ module csh_stop_tests;
     wait_cycles(500);
     csh_tb_top.u_corner_tests.forget_queues();
     csh_tb_top.u_drv.enable(16, 3'b000);
-    csh_tb_top.u_drv.make_pair(1, 64, 0);
-    for (int n = 0; n < 8; n++) begin
-      int unsigned uid;
-      csh_tb_top.u_drv.submit_io(1, (n % 2) ? OPC_READ : OPC_WRITE, 2, 64'h4100 + 64'(n) * 4, 3, 0, 0, uid);
-    end
-    csh_tb_top.u_drv.ring(1);
-    end_test(1'b1);
+    run_after_stop(64'h4100);
   endtask
 
   // --------------------------------------------------------------------------
@@ -1090,13 +1090,7 @@ module csh_stop_tests;
     wait_cycles(500);
     csh_tb_top.u_corner_tests.forget_queues();
     csh_tb_top.u_drv.enable(16, 3'b000);
-    csh_tb_top.u_drv.make_pair(1, 64, 0);
-    for (int n = 0; n < 8; n++) begin
-      int unsigned uid;
-      csh_tb_top.u_drv.submit_io(1, (n % 2) ? OPC_READ : OPC_WRITE, 2, 64'h4200 + 64'(n) * 4, 3, 0, 0, uid);
-    end
-    csh_tb_top.u_drv.ring(1);
-    end_test(1'b1);
+    run_after_stop(64'h4200);
   endtask
 
   // --------------------------------------------------------------------------
