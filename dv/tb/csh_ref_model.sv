@@ -179,7 +179,6 @@ class csh_ref_model;
     chunk_bytes.delete();
     ctx_uid.delete();
     list_page.delete();
-    chunk_err_cycle.delete();
     mark_cycle.delete();
     mark_kind.delete();
     observe_block_reset();
@@ -710,7 +709,6 @@ class csh_ref_model;
     longint unsigned armed_cycle;
   } abort_slot_t;
 
-  longint unsigned chunk_err_cycle[int unsigned];
   longint unsigned mark_cycle[int unsigned];
   mark_kind_t      mark_kind[int unsigned];
   longint unsigned delete_cycle[int unsigned];
@@ -763,8 +761,6 @@ class csh_ref_model;
     int unsigned uid;
     if (!ctx_uid.exists(ctx)) return;
     uid = ctx_uid[ctx];
-    if (chunk_err_cycle.exists(uid)) return;
-    chunk_err_cycle[uid] = cycle;
     set_mark(uid, cycle, MARK_CHUNK_ERR);
   endfunction
 
