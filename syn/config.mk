@@ -74,6 +74,12 @@ export FLOW_VARIANT = base
 # ----------------------------------------------------------------------------
 # The macros take a large part of each unit's area, so the core is sized
 # loosely and cells are spread to leave room for hold and timing repair.
+# csh_dma_rd left thousands of violations in its first detailed-route
+# iteration at the defaults, so it gets a looser core and lower density
+ifeq ($(PNR_UNIT),csh_dma_rd)
+export CORE_UTILIZATION  ?= 30
+export PLACE_DENSITY     ?= 0.45
+endif
 export CORE_UTILIZATION  ?= 40
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN       ?= 2
