@@ -63,6 +63,13 @@ bind csh_fw csh_fw_chk #(
     .fw_beabort_sqid(fw_beabort_sqid),
     .fw_beabort_cid(fw_beabort_cid),
     .fw_beabort_seq(fw_beabort_seq),
+    .bus_wr(fw_bus_wr),
+    .bus_addr(fw_bus_addr),
+    .bus_wdata(fw_bus_wdata),
+    .hwstat(u_evt.fw_evt_state_q),
+    .mbox_held(fw_mbox_held),
+    .mbox_nonempty(fw_mbox_nonempty),
+    .shn_normal_evt(u_evt.fw_evt_sticky_q[CSH_APB_EVT_SHN_NORMAL]),
     .fw_shutdown_ack(fw_shutdown_ack),
     .fw_msixrd_valid(fw_msixrd_valid),
     .fw_irq(fw_irq)

@@ -60,6 +60,15 @@ module csh_fw_chk #(
     input logic [           15:0] fw_beabort_cid,
     input logic [      SEQ_W-1:0] fw_beabort_seq,
 
+    // Shutdown acknowledge
+    input logic        bus_wr,
+    input logic [11:2] bus_addr,
+    input logic [31:0] bus_wdata,
+    input logic [ 2:0] hwstat,
+    input logic        mbox_held,
+    input logic        mbox_nonempty,
+    input logic        shn_normal_evt,
+
     // Misc outputs
     input logic fw_shutdown_ack,
     input logic fw_msixrd_valid,
@@ -274,6 +283,51 @@ module csh_fw_chk #(
       ) && abort_state[s*3+:3] == 3'd4);
     end
   endgenerate
+
+  // ----------------------------------------------------------------------------
+  // Shutdown acknowledge against the mailbox
+  // ----------------------------------------------------------------------------
+  localparam logic [11:2] SHN_ACK_WORD = 10'h006;
+  localparam logic [2:0] STATE_SHN_NORMAL = 3'd3;
+
+  wire ack_write = bus_wr && (bus_addr == SHN_ACK_WORD) && bus_wdata[0];
+  wire ack_refused = ack_write && mbox_held && (hwstat == STATE_SHN_NORMAL);
+
+  a_mbox_held_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n) mbox_nonempty |-> mbox_held)
+  else $error("csh_fw_chk: mailbox holds an entry but is not marked held");
+
+  a_mbox_held_taking :
+  assert property (@(posedge clk) disable iff (!rst_n) prp_mbox_valid && prp_mbox_ready |-> mbox_held)
+  else $error("csh_fw_chk: mailbox takes an entry but is not marked held");
+
+  a_ack_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_refused |=> !fw_shutdown_ack)
+  else $error("csh_fw_chk: acknowledge passed on with the mailbox held in SHN_NORMAL");
+
+  a_ack_refused_event :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_refused |=> shn_normal_evt)
+  else $error("csh_fw_chk: refused acknowledge did not raise SHN_NORMAL");
+
+  a_ack_passed :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_write && !ack_refused |=> fw_shutdown_ack)
+  else $error("csh_fw_chk: acknowledge write not passed on");
+
+  a_ack_from_write :
+  assert property (@(posedge clk) disable iff (!rst_n) fw_shutdown_ack |-> $past(
+      ack_write && !ack_refused
+  ))
+  else $error("csh_fw_chk: shutdown acknowledge without an accepted SHN_ACK write");
+
+  c_ack_refused_entry :
+  cover property (@(posedge clk) disable iff (!rst_n) ack_refused && mbox_nonempty);
+
+  c_ack_refused_writing :
+  cover property (@(posedge clk) disable iff (!rst_n) ack_refused && !mbox_nonempty);
+
+  c_ack_held_outside_normal :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  ack_write && mbox_held && (hwstat != STATE_SHN_NORMAL));
 
   // ----------------------------------------------------------------------------
   // Pulses and tie-offs

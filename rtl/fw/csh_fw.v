@@ -292,6 +292,7 @@ module csh_fw #(
   // Events
   // ----------------------------------------------------------------------------
   wire fw_mbox_nonempty;
+  wire fw_mbox_held;
   wire fw_xfer_ret_nonempty;
   wire fw_qop_done;
   wire fw_abt_event;
@@ -306,6 +307,7 @@ module csh_fw #(
     .fw_bus_wr           (fw_bus_wr),
     .fw_evt_rdata        (fw_evt_rdata),
     .fw_evt_mbox         (fw_mbox_nonempty),
+    .fw_evt_mbox_held    (fw_mbox_held),
     .fw_evt_dmaret       (fw_xfer_ret_nonempty),
     .fw_evt_qop_done     (fw_qop_done),
     .fw_evt_abort        (fw_abt_event),
@@ -373,6 +375,7 @@ module csh_fw #(
     .fw_mbox_hold    (fw_mbox_hold),
     .fw_mbox_rdata   (fw_mbox_rdata),
     .fw_mbox_nonempty(fw_mbox_nonempty),
+    .fw_mbox_held    (fw_mbox_held),
     .prp_mbox_valid  (prp_mbox_valid),
     .prp_mbox_ready  (prp_mbox_ready),
     .prp_mbox_ctx    (prp_mbox_ctx),

@@ -11,6 +11,7 @@ module csh_fw_evt (
   fw_bus_wr,
   fw_evt_rdata,
   fw_evt_mbox,
+  fw_evt_mbox_held,
   fw_evt_dmaret,
   fw_evt_qop_done,
   fw_evt_abort,
@@ -46,6 +47,7 @@ module csh_fw_evt (
   output wire [CSH_REG_W-1:0] fw_evt_rdata;
 
   input wire fw_evt_mbox;
+  input wire fw_evt_mbox_held;
   input wire fw_evt_dmaret;
   input wire fw_evt_qop_done;
   input wire fw_evt_abort;
@@ -118,6 +120,16 @@ module csh_fw_evt (
   end
 
   // ----------------------------------------------------------------------------
+  // Shutdown acknowledge
+  // ----------------------------------------------------------------------------
+  // During a normal shutdown an acknowledge is refused while the mailbox holds
+  // or is taking an entry, because firmware cannot have served that entry.
+  // SHN_NORMAL is raised again so that firmware acknowledges once more.
+  wire fw_evt_ack_write   = fw_bus_wr && fw_evt_hit_shn_ack && fw_bus_wdata[CSH_APB_SHN_ACK_LSB];
+  wire fw_evt_ack_refused = fw_evt_ack_write && fw_evt_mbox_held &&
+                            (fw_evt_state_q == CSH_APB_STATE_SHN_NORMAL);
+
+  // ----------------------------------------------------------------------------
   // Event status and enable
   // ----------------------------------------------------------------------------
   reg [CSH_FW_EVT_W-1:0] fw_evt_set_c;
@@ -130,7 +142,7 @@ module csh_fw_evt (
     fw_evt_set_c[CSH_APB_EVT_FWCPL_DROP] = cmd_fw_stray_valid;
     fw_evt_set_c[CSH_APB_EVT_ENABLED]    = fw_evt_cev_enable;
     fw_evt_set_c[CSH_APB_EVT_DISABLING]  = fw_evt_cev_disable;
-    fw_evt_set_c[CSH_APB_EVT_SHN_NORMAL] = fw_evt_cev_shn_norm;
+    fw_evt_set_c[CSH_APB_EVT_SHN_NORMAL] = fw_evt_cev_shn_norm || fw_evt_ack_refused;
     fw_evt_set_c[CSH_APB_EVT_SHN_ABRUPT] = fw_evt_cev_shn_abr;
     fw_evt_set_c[CSH_APB_EVT_BAD_CONFIG] = fw_evt_cev_badcfg;
     fw_evt_set_c[CSH_APB_EVT_FATAL]      = fw_evt_cev_fatal;
@@ -166,7 +178,7 @@ module csh_fw_evt (
       end
 
       fw_evt_irq_q     <= |(fw_evt_status & fw_evt_enable_q);
-      fw_evt_shn_ack_q <= fw_bus_wr && fw_evt_hit_shn_ack && fw_bus_wdata[CSH_APB_SHN_ACK_LSB];
+      fw_evt_shn_ack_q <= fw_evt_ack_write && !fw_evt_ack_refused;
     end
   end
 

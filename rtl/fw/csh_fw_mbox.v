@@ -14,6 +14,7 @@ module csh_fw_mbox (
   fw_mbox_hold,
   fw_mbox_rdata,
   fw_mbox_nonempty,
+  fw_mbox_held,
   prp_mbox_valid,
   prp_mbox_ready,
   prp_mbox_ctx,
@@ -38,6 +39,7 @@ module csh_fw_mbox (
   output wire fw_mbox_hold;
   output wire [CSH_REG_W-1:0] fw_mbox_rdata;
   output wire fw_mbox_nonempty;
+  output wire fw_mbox_held;
 
   input wire prp_mbox_valid;
   output wire prp_mbox_ready;
@@ -102,6 +104,7 @@ module csh_fw_mbox (
   end
 
   assign fw_mbox_nonempty = !fw_mbox_empty;
+  assign fw_mbox_held     = !fw_mbox_empty || (fw_mbox_wr_state_q != CSH_FW_MBWR_IDLE);
 
   // ----------------------------------------------------------------------------
   // Port arbitration

@@ -57,6 +57,7 @@ module csh_fw_tb;
   localparam int EV_DB_ERR     = 3;
   localparam int EV_XFER_ERR   = 4;
   localparam int EV_FWCPL_DROP = 5;
+  localparam int EV_SHN_NORMAL = 8;
   localparam int EV_ABORT      = 13;
 
   localparam bit [2:0] OP_CREATE_SQ  = 3'd0;
@@ -1180,6 +1181,225 @@ module csh_fw_tb;
   endtask
 
   // ----------------------------------------------------------------------------
+  // Test: shutdown acknowledge against the mailbox
+  // ----------------------------------------------------------------------------
+  int unsigned ack_pulses = 0;
+  longint      ack_access_cycle;
+  bit          ack_access_offered;
+  longint      take_cycle;
+
+  // First access cycle of each SHN_ACK write, and the cycle of each entry
+  // handshake, both as seen at the ports
+  always @(posedge clk) begin
+    if (rst_n && fw_shutdown_ack) ack_pulses++;
+    if (rst_n && apb_psel && apb_penable && !apb_pready && apb_pwrite && (apb_paddr == R_SHN_ACK)) begin
+      ack_access_cycle   = cycle;
+      ack_access_offered = prp_mbox_valid;
+    end
+    if (rst_n && prp_mbox_valid && prp_mbox_ready) take_cycle = cycle;
+  end
+
+  task automatic expect_hwstat(input bit [2:0] state, input string what);
+    expect_rd(R_HWSTAT, {29'h0, state}, what);
+  endtask
+
+  task automatic check_ack(input int unsigned pulses_before, input bit accepted, input bit raised,
+                           input string what);
+    bit [31:0] status;
+    idle(3);
+    if (ack_pulses - pulses_before != int'(accepted)) begin
+      fail($sformatf("%s: %0d acknowledge pulses, expected %0d", what, ack_pulses - pulses_before,
+                     accepted));
+    end
+    rd(R_EVT_STATUS, status);
+    if (status[EV_SHN_NORMAL] != raised) begin
+      fail($sformatf("%s: SHN_NORMAL event bit %0d, expected %0d", what, status[EV_SHN_NORMAL],
+                     raised));
+    end
+  endtask
+
+  // SHN_NORMAL is cleared first, so the bit read afterwards comes from the write
+  task automatic ack_write(input bit [31:0] data, input bit accepted, input bit raised,
+                           input string what);
+    int unsigned pulses_before;
+    wr(R_EVT_STATUS, 32'h1 << EV_SHN_NORMAL);
+    pulses_before = ack_pulses;
+    wr(R_SHN_ACK, data);
+    check_ack(pulses_before, accepted, raised, what);
+  endtask
+
+  task automatic load_entries(input int count);
+    int target;
+    target = mbox_sent.size() + count;
+    for (int i = 0; i < count; i++) mbox_to_send.push_back(random_entry());
+    for (int k = 0; k < 2000 && mbox_sent.size() < target && mbox_sent.size() < 16; k++) begin
+      @(posedge clk);
+    end
+    idle(4);
+  endtask
+
+  task automatic pop_entries(input int total);
+    bit [31:0] count;
+    int        popped = 0;
+    for (int k = 0; k < 2000 && popped < total; k++) begin
+      rd(R_MBOX_COUNT, count);
+      if (count == 0) begin
+        idle(3);
+        continue;
+      end
+      check_head(mbox_sent[0]);
+      void'(mbox_sent.pop_front());
+      wr(R_MBOX_POP, 1);
+      popped++;
+    end
+    if (popped != total) fail($sformatf("popped %0d of %0d entries", popped, total));
+    idle(4);
+  endtask
+
+  // An SHN_ACK write whose access cycle comes lead cycles after an entry is
+  // offered to the empty mailbox. With lead 1 the write meets the second row
+  // of the entry and with lead 2 its handshake. The offer is driven here, so
+  // the source queue must be empty.
+  task automatic ack_while_taking(input int lead, input bit accepted, input bit raised,
+                                  input string what);
+    mbox_t       m;
+    int unsigned pulses_before;
+    m = random_entry();
+    expect_rd(R_MBOX_COUNT, 0, {what, ": mailbox empty before"});
+    wr(R_EVT_STATUS, 32'h1 << EV_SHN_NORMAL);
+    pulses_before = ack_pulses;
+    @(posedge clk);
+    prp_mbox_valid <= 1'b1;
+    prp_mbox_ctx   <= m.ctx;
+    prp_mbox_sqid  <= m.sqid;
+    prp_mbox_seq   <= m.seq;
+    prp_mbox_sqe   <= m.sqe;
+    repeat (lead - 1) @(posedge clk);
+    apb_psel    <= 1'b1;
+    apb_penable <= 1'b0;
+    apb_pwrite  <= 1'b1;
+    apb_paddr   <= R_SHN_ACK;
+    apb_pwdata  <= 32'h1;
+    @(posedge clk);
+    apb_penable <= 1'b1;
+    fork
+      begin
+        do @(posedge clk); while (!prp_mbox_ready);
+        prp_mbox_valid <= 1'b0;
+      end
+      begin
+        do @(posedge clk); while (!apb_pready);
+        apb_psel    <= 1'b0;
+        apb_penable <= 1'b0;
+      end
+    join
+    mbox_sent.push_back(m);
+    check_ack(pulses_before, accepted, raised, what);
+    if (!ack_access_offered || (take_cycle - ack_access_cycle != longint'(2) - longint'(lead))) begin
+      fail($sformatf("%s: write in cycle %0d, entry taken in cycle %0d", what, ack_access_cycle,
+                     take_cycle));
+    end
+    expect_rd(R_MBOX_COUNT, 1, {what, ": entry in the mailbox"});
+    pop_entries(1);
+    expect_rd(R_MBOX_COUNT, 0, {what, ": mailbox empty after the pop"});
+  endtask
+
+  // Refusals during a normal shutdown, acceptance once the mailbox is empty
+  task automatic test_shn_ack_normal();
+    ctrl_event(CEV_ENABLE);
+    ctrl_event(CEV_SHN_NORMAL);
+    idle(1);
+    expect_hwstat(3'd3, "HWSTAT in a normal shutdown");
+
+    ack_write(32'h1, 1'b1, 1'b0, "empty mailbox");
+
+    load_entries(1);
+    expect_rd(R_MBOX_COUNT, 1, "one entry");
+    ack_write(32'h1, 1'b0, 1'b1, "one entry held");
+    ack_write(32'h0, 1'b0, 1'b0, "write of 0 with an entry held");
+    ack_write(32'hFFFF_FFFE, 1'b0, 1'b0, "write without bit 0");
+
+    // Full mailbox with one more entry waiting for room
+    load_entries(16);
+    for (int k = 0; k < 200 && !prp_mbox_valid; k++) @(posedge clk);
+    expect_rd(R_MBOX_COUNT, 16, "full mailbox");
+    if (!prp_mbox_valid) fail("no entry waiting for room");
+    ack_write(32'h1, 1'b0, 1'b1, "full mailbox, entry waiting");
+
+    // Each refusal raises the event again and interrupts firmware
+    wr(R_EVT_STATUS, 32'h1 << EV_SHN_NORMAL);
+    wr(R_EVT_ENABLE, 32'h1 << EV_SHN_NORMAL);
+    idle(2);
+    if (fw_irq) fail("fw_irq before the refusal");
+    wr(R_SHN_ACK, 32'h1);
+    idle(2);
+    if (!fw_irq) fail("fw_irq low after a refused acknowledge");
+    wr(R_EVT_STATUS, 32'h1 << EV_SHN_NORMAL);
+    wr(R_EVT_ENABLE, 32'h0);
+
+    // Refused while any entry is left, the waiting one included
+    for (int left = 17; left > 0; left--) begin
+      if (left <= 2 || (left % 5) == 0) begin
+        ack_write(32'h1, 1'b0, 1'b1, $sformatf("%0d entries left", left));
+      end
+      pop_entries(1);
+    end
+    if (mbox_to_send.size() != 0 || prp_mbox_valid) fail("entries still waiting after the pops");
+    expect_rd(R_MBOX_COUNT, 0, "mailbox empty after the pops");
+
+    // An entry in the middle of its rows
+    ack_while_taking(1, 1'b0, 1'b1, "second row of an entry");
+    ack_while_taking(2, 1'b0, 1'b1, "last row of an entry");
+
+    ack_write(32'h1, 1'b1, 1'b0, "empty mailbox after the pops");
+    expect_hwstat(3'd3, "HWSTAT after the acknowledges");
+  endtask
+
+  // Outside a normal shutdown every write of 1 is passed on
+  task automatic test_shn_ack_other();
+    load_entries(3);
+    expect_rd(R_MBOX_COUNT, 3, "three entries");
+    expect_hwstat(3'd0, "HWSTAT at reset");
+    ack_write(32'h1, 1'b1, 1'b0, "DISABLED, entries held");
+
+    ctrl_event(CEV_ENABLE);
+    idle(1);
+    expect_hwstat(3'd1, "HWSTAT ready");
+    ack_write(32'h1, 1'b1, 1'b0, "READY, entries held");
+
+    ctrl_event(CEV_SHN_ABRUPT);
+    idle(1);
+    expect_hwstat(3'd4, "HWSTAT in an abrupt shutdown");
+    ack_write(32'h1, 1'b1, 1'b0, "SHN_ABRUPT, entries held");
+    pop_entries(3);
+    expect_rd(R_MBOX_COUNT, 0, "SHN_ABRUPT, mailbox empty");
+    ack_while_taking(1, 1'b1, 1'b0, "SHN_ABRUPT, second row of an entry");
+    ack_while_taking(2, 1'b1, 1'b0, "SHN_ABRUPT, last row of an entry");
+
+    // A disable during a normal shutdown ends the refusals
+    ctrl_event(CEV_ENABLE);
+    ctrl_event(CEV_SHN_NORMAL);
+    load_entries(2);
+    ack_write(32'h1, 1'b0, 1'b1, "SHN_NORMAL before the disable");
+    ctrl_event(CEV_DISABLE);
+    idle(1);
+    expect_hwstat(3'd2, "HWSTAT disabling");
+    ack_write(32'h1, 1'b1, 1'b0, "DISABLING, entries held");
+    pop_entries(2);
+    expect_rd(R_MBOX_COUNT, 0, "DISABLING, mailbox empty");
+    ack_while_taking(2, 1'b1, 1'b0, "DISABLING, last row of an entry");
+
+    ctrl_event(CEV_BAD_CONFIG);
+    idle(1);
+    expect_hwstat(3'd5, "HWSTAT failed");
+    load_entries(1);
+    ack_write(32'h1, 1'b1, 1'b0, "FAILED, entry held");
+    pop_entries(1);
+    expect_rd(R_MBOX_COUNT, 0, "FAILED, mailbox empty");
+    while (aborts_seen.size() != 0) void'(aborts_seen.pop_front());
+  endtask
+
+  // ----------------------------------------------------------------------------
   // Test: reset in mid traffic, access in the first cycle after it
   // ----------------------------------------------------------------------------
   task automatic test_reset();
@@ -1265,10 +1485,13 @@ module csh_fw_tb;
       "fw_abort":  test_abort();
       "fw_events": test_events();
       "fw_reset":  test_reset();
+      "fw_shn_ack_normal": test_shn_ack_normal();
+      "fw_shn_ack_other":  test_shn_ack_other();
       default:     fail($sformatf("unknown test %s", test_name));
     endcase
 
     idle(10);
+    $display("INFO  %0d cycles", cycle);
     if (errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %0d errors", test_name, errors);
     $finish;
