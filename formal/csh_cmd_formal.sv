@@ -127,10 +127,21 @@ module csh_cmd_formal (
   wire rst_n = started_q;
 
   // ----------------------------------------------------------------------------
+  // Mailbox
+  // ----------------------------------------------------------------------------
+  // csh_prp offers a firmware-bound dispatch to the mailbox and passes the
+  // mailbox ready straight back as cmd_disp_ready, so the mailbox handshake
+  // is the handshake of a firmware-bound dispatch, and cmd_disp_ready stays
+  // free.
+  wire prp_mbox_valid;
+  wire prp_mbox_ready;
+
+  // ----------------------------------------------------------------------------
   // Unit under proof
   // ----------------------------------------------------------------------------
   wire                                 cmd_idle;
   wire                                 cmd_hw_idle;
+  wire                                 cmd_mbox_taken;
   wire                                 cmd_init_done;
   wire                                 fetch_cmd_ready;
   wire                                 cmd_disp_valid;
@@ -189,6 +200,7 @@ module csh_cmd_formal (
       .rst_n(rst_n),
       .cmd_idle            (cmd_idle),
       .cmd_hw_idle         (cmd_hw_idle),
+      .cmd_mbox_taken      (cmd_mbox_taken),
       .cmd_init_done       (cmd_init_done),
       .fetch_cmd_ready     (fetch_cmd_ready),
       .cmd_disp_valid      (cmd_disp_valid),
@@ -278,6 +290,8 @@ module csh_cmd_formal (
       .fw_cpl_dw0          (fw_cpl_dw0),
       .fw_cpl_dw1          (fw_cpl_dw1),
       .fw_cpl_nreq         (fw_cpl_nreq),
+      .prp_mbox_valid      (prp_mbox_valid),
+      .prp_mbox_ready      (prp_mbox_ready),
       .cmd_chunk_ready     (cmd_chunk_ready),
       .dma_ret_valid       (dma_ret_valid),
       .dma_ret_ctx         (dma_ret_ctx),
@@ -292,6 +306,70 @@ module csh_cmd_formal (
       .cmd_cpl_ready       (cmd_cpl_ready)
   );
 
+  assign prp_mbox_valid = cmd_disp_valid && cmd_disp_fw;
+  assign prp_mbox_ready = cmd_disp_ready;
+
+  // ----------------------------------------------------------------------------
+  // Contexts held by the hardware path
+  // ----------------------------------------------------------------------------
+  // From the reference owners of csh_cmd_props (doc/interface.rst, section
+  // 10.3): a hardware context from its pop until its free, a firmware
+  // context until its mailbox handshake and again from its firmware
+  // completion (the tracker's release) until its free. The unit registers
+  // the handshake before it counts it, so a context whose handshake was in
+  // the previous cycle is still in its count.
+  localparam logic [1:0] OWN_HW = 2'd1;
+  localparam logic [1:0] OWN_FW = 2'd2;
+
+  wire [2*NCTX-1:0] own    = u_cmd.u_csh_cmd_props.own_q;
+  wire [NCTX-1:0]   disped = u_cmd.u_csh_cmd_props.disp_q;
+  wire              fw_release = u_cmd.u_track.cmd_op_valid_s2 &&
+                                 (u_cmd.u_track.cmd_op_s2 == CSH_CMD_OP_FWCPL) &&
+                                 u_cmd.u_track.u_update.cmd_op_ok_s2;
+  wire [CSH_CTX_W-1:0] release_ctx = u_cmd.u_track.cmd_ctx_s2;
+  wire              pop     = u_cmd.cmd_pop_s0;
+  wire [CSH_CTX_W-1:0] pop_ctx = u_cmd.cmd_head_ctx_s0;
+  wire              mbox_take = prp_mbox_valid && prp_mbox_ready;
+
+  logic [NCTX-1:0] released_q;
+  logic            mbox_take_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      released_q  <= '0;
+      mbox_take_q <= 1'b0;
+    end else begin
+      mbox_take_q <= mbox_take;
+      for (int c = 0; c < NCTX; c++) begin
+        if (pop && (32'(pop_ctx) == c)) begin
+          released_q[c] <= 1'b0;
+        end else if (fw_release && (32'(release_ctx) == c)) begin
+          released_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  logic [4:0] hw_held_ref;
+
+  always_comb begin
+    hw_held_ref = {4'd0, mbox_take_q};
+    for (int c = 0; c < NCTX; c++) begin
+      if ((own[c*2+:2] == OWN_HW) || ((own[c*2+:2] == OWN_FW) && (!disped[c] || released_q[c]))) begin
+        hw_held_ref = hw_held_ref + 5'd1;
+      end
+    end
+  end
+
+  a_hw_count :
+  assert property (@(posedge clk) !rst_n || (32'(u_cmd.cmd_hw_count_q) == 32'(hw_held_ref)));
+
+  a_hw_idle :
+  assert property (@(posedge clk) !rst_n || (cmd_hw_idle == (hw_held_ref == 5'd0)));
+
+  a_mbox_taken :
+  assert property (@(posedge clk) !rst_n || (cmd_mbox_taken == mbox_take_q));
+
   // ----------------------------------------------------------------------------
   // Reachability
   // ----------------------------------------------------------------------------
@@ -301,5 +379,11 @@ module csh_cmd_formal (
 
   c_stray :
   cover property (@(posedge clk) rst_n && cmd_fw_stray_valid);
+
+  // A firmware-bound entry waits for the mailbox as the only context held by
+  // the hardware path, after a firmware completion brought a context back
+  c_mbox_wait_alone :
+  cover property (@(posedge clk) rst_n && prp_mbox_valid && !prp_mbox_ready && (hw_held_ref == 5'd1) &&
+      !cmd_hw_idle && (|released_q));
 
 endmodule

@@ -350,6 +350,7 @@ module csh_nvme #(
   wire                                 fetch_idle;
   wire                                 cmd_idle;
   wire                                 cmd_hw_idle;
+  wire                                 cmd_mbox_taken;
   wire                                 dma_idle;
   wire                                 cpl_idle;
   wire                                 cmd_init_done;
@@ -622,6 +623,7 @@ module csh_nvme #(
     .fetch_idle           (fetch_idle),
     .cmd_idle             (cmd_idle),
     .cmd_hw_idle          (cmd_hw_idle),
+    .cmd_mbox_taken       (cmd_mbox_taken),
     .dma_idle             (dma_idle),
     .cpl_idle             (cpl_idle),
     .cmd_init_done        (cmd_init_done),
@@ -761,6 +763,7 @@ module csh_nvme #(
     .rst_n              (rst_n),
     .cmd_idle           (cmd_idle),
     .cmd_hw_idle        (cmd_hw_idle),
+    .cmd_mbox_taken     (cmd_mbox_taken),
     .cmd_init_done      (cmd_init_done),
     .fetch_cmd_ready    (fetch_cmd_ready),
     .cmd_disp_valid     (cmd_disp_valid),
@@ -850,6 +853,8 @@ module csh_nvme #(
     .fw_cpl_dw0         (fw_cpl_dw0),
     .fw_cpl_dw1         (fw_cpl_dw1),
     .fw_cpl_nreq        (fw_cpl_nreq),
+    .prp_mbox_valid     (prp_mbox_valid),
+    .prp_mbox_ready     (prp_mbox_ready),
     .cmd_chunk_ready    (cmd_chunk_ready),
     .dma_ret_valid      (dma_ret_valid),
     .dma_ret_ctx        (dma_ret_ctx),

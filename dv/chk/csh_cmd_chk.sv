@@ -98,7 +98,11 @@ module csh_cmd_chk (
     cmd_fw_abort_result,
     cpl_free_valid,
     cpl_free_ctx,
+    prp_mbox_valid,
+    prp_mbox_ready,
     cmd_pop_s0,
+    cmd_pop_fw_s0,
+    cmd_fw_release_s2,
     cmd_head_valid_s0,
     cmd_head_ctx_s0,
     cmd_peek_valid_s1,
@@ -126,6 +130,8 @@ module csh_cmd_chk (
     cmd_rec_ctx,
     cmd_stamp_load,
     cmd_stamp_load_hit,
+    cmd_stamp_alloc_hit,
+    cmd_stamp_wr_hit,
     cmd_ctx_err,
     cmd_row_err_s2,
     cmd_ctx_s2,
@@ -239,7 +245,11 @@ module csh_cmd_chk (
   input logic                          cmd_fw_abort_result;
   input logic                          cpl_free_valid;
   input logic [CSH_CTX_W-1:0]          cpl_free_ctx;
+  input logic                          prp_mbox_valid;
+  input logic                          prp_mbox_ready;
   input logic                          cmd_pop_s0;
+  input logic                          cmd_pop_fw_s0;
+  input logic                          cmd_fw_release_s2;
   input logic                          cmd_head_valid_s0;
   input logic [CSH_CTX_W-1:0]          cmd_head_ctx_s0;
   input logic                          cmd_peek_valid_s1;
@@ -267,6 +277,8 @@ module csh_cmd_chk (
   input logic [CSH_CTX_W-1:0]          cmd_rec_ctx;
   input logic                          cmd_stamp_load;
   input logic                          cmd_stamp_load_hit;
+  input logic                          cmd_stamp_alloc_hit;
+  input logic                          cmd_stamp_wr_hit;
   input logic [NUM_CTX-1:0]            cmd_ctx_err;
   input logic                          cmd_row_err_s2;
   input logic [CSH_CTX_W-1:0]          cmd_ctx_s2;
@@ -521,6 +533,68 @@ module csh_cmd_chk (
   assert property (@(posedge clk) disable iff (!rst_n) cmd_idle |-> cmd_hw_idle)
   else $error("csh_cmd_chk: cmd_hw_idle low with no context allocated");
 
+  // A context popped for firmware is held by the hardware path until its
+  // entry is taken into the mailbox (doc/interface.rst, section 10.3), so a
+  // normal shutdown cannot end while it waits for room. mbox_wait_count
+  // counts the contexts popped with a firmware-bound entry whose mailbox
+  // handshake has not yet come. It is registered like cmd_hw_idle, so the
+  // assertion allows the pop cycle itself and holds from the cycle after the
+  // pop through the cycle of the handshake.
+  //
+  // hw_held_count counts every context held by the hardware path: from its
+  // pop, a firmware-bound one until its mailbox handshake and again from the
+  // tracker's firmware release, until its free. cmd_hw_idle may be low one
+  // cycle longer than that, because the unit registers the handshake before
+  // counting it.
+  int unsigned mbox_wait_count;
+  int unsigned hw_held_count;
+  logic        mbox_take_q;
+
+  wire mbox_take = prp_mbox_valid && prp_mbox_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbox_wait_count <= 0;
+      hw_held_count   <= 0;
+      mbox_take_q     <= 1'b0;
+    end else begin
+      if (mbox_take) begin
+        a_mbox_take_popped :
+        assert (mbox_wait_count > 0)
+        else $error("csh_cmd_chk: mailbox handshake with no firmware-bound context waiting");
+      end
+      if (cpl_free_valid) begin
+        a_free_held :
+        assert (hw_held_count > 0)
+        else $error("csh_cmd_chk: free of a context not held by the hardware path");
+      end
+      mbox_wait_count <= mbox_wait_count + 32'(cmd_pop_s0 && cmd_pop_fw_s0) - 32'(mbox_take);
+      hw_held_count   <= hw_held_count + 32'(cmd_pop_s0) + 32'(cmd_fw_release_s2) - 32'(mbox_take) -
+                         32'(cpl_free_valid);
+      mbox_take_q     <= mbox_take;
+    end
+  end
+
+  a_hw_busy_mbox_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) mbox_wait_count != 0 |-> !cmd_hw_idle)
+  else $error("csh_cmd_chk: cmd_hw_idle high while %0d firmware-bound contexts wait for the mailbox",
+              mbox_wait_count);
+
+  a_hw_busy_held :
+  assert property (@(posedge clk) disable iff (!rst_n) hw_held_count != 0 |-> !cmd_hw_idle)
+  else $error("csh_cmd_chk: cmd_hw_idle high with %0d contexts held by the hardware path", hw_held_count);
+
+  a_hw_idle_late :
+  assert property (@(posedge clk) disable iff (!rst_n) hw_held_count == 0 && !mbox_take_q |-> cmd_hw_idle)
+  else $error("csh_cmd_chk: cmd_hw_idle low with no context held by the hardware path");
+
+  // Firmware-bound entries wait for the mailbox while every other context
+  // held by the hardware path has left
+  c_mbox_wait_alone :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  mbox_wait_count != 0 && hw_held_count == mbox_wait_count &&
+                  prp_mbox_valid && !prp_mbox_ready);
+
   a_free_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(cmd_free_count) <= NUM_CTX)
   else $error("csh_cmd_chk: free count %0d above %0d", cmd_free_count, NUM_CTX);
@@ -723,6 +797,17 @@ module csh_cmd_chk (
   c_stamp_load_forward :
   cover property (@(posedge clk) disable iff (!rst_n) cmd_stamp_load && cmd_stamp_load_hit);
 
+  // The slot of an acceptance reaches the stamp row one cycle later through
+  // a write register, so a record loading in the cycle of the acceptance, or
+  // in the next cycle while the registered write lands, takes the slot from
+  // outside the RAM, the acceptance first
+  c_stamp_load_accept :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_stamp_load && cmd_stamp_alloc_hit);
+
+  c_stamp_load_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  cmd_stamp_load && cmd_stamp_wr_hit && !cmd_stamp_alloc_hit);
+
 
   c_stamp_failure_forward :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -761,11 +846,31 @@ module csh_cmd_chk (
   cover property (@(posedge clk) disable iff (!rst_n)
                   be_tdone_valid && be_tdone_ready && slots_seen_q[be_tdone_ctx] < be_tdone_slots);
 
+  // Last hardware chunk returned per context, forgotten at the free
+  logic [CSH_CHUNK_W-1:0] ret_last_chunk_q[NUM_CTX];
+  logic [NUM_CTX-1:0]     ret_last_valid_q;
+
+  wire ret_take_hw = dma_ret_valid && dma_ret_ready && !dma_ret_fw;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ret_last_valid_q <= '0;
+    end else begin
+      if (cpl_free_valid) ret_last_valid_q[cpl_free_ctx] <= 1'b0;
+      if (ret_take_hw) ret_last_valid_q[dma_ret_ctx] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ret_take_hw) ret_last_chunk_q[dma_ret_ctx] <= dma_ret_chunk;
+  end
+
+  // The tracker takes returns of one context at most once in three cycles,
+  // so the reverse order is seen between consecutive returns of the context
   c_return_out_of_order :
   cover property (@(posedge clk) disable iff (!rst_n)
-                  dma_ret_valid && dma_ret_ready && !dma_ret_fw &&
-                  $past(dma_ret_valid && dma_ret_ready && !dma_ret_fw) &&
-                  dma_ret_ctx == $past(dma_ret_ctx) && dma_ret_chunk < $past(dma_ret_chunk));
+                  ret_take_hw && ret_last_valid_q[dma_ret_ctx] &&
+                  dma_ret_chunk < ret_last_chunk_q[dma_ret_ctx]);
 
   // ----------------------------------------------------------------------------
   // Recorded-error flags

@@ -24,7 +24,7 @@ bind csh_cmd csh_cmd_props #(
     .accept_slot  (fetch_cmd_slot),
     .pop          (cmd_pop_s0),
     .head_valid   (cmd_head_valid_s0),
-    .pop_fw       (cmd_pop_fw_s0),
+    .pop_fw       (cmd_chk_pop_fw_s0),
     .pop_ctx      (cmd_head_ctx_s0),
     .disp_valid   (cmd_disp_valid),
     .disp_ready   (cmd_disp_ready),

@@ -61,6 +61,12 @@ module csh_regs_chk #(
     input logic [                 1:0] csts_shst,
     input logic                        cmd_init_done,
     input logic                        fw_shutdown_ack,
+    input logic                        cmd_mbox_taken,
+    input logic                        cc_en,
+    input logic                        shn_normal,
+    input logic                        shn_drained,
+    input logic                        shn_ack_held,
+    input logic                        idle_done,
     input logic [      NUM_QUEUES-1:0] sq_valid,
     input logic [      NUM_QUEUES-1:0] cq_valid,
     input logic                        evt_valid,
@@ -279,11 +285,17 @@ module csh_regs_chk #(
   ) |-> (sq_valid == '0) && (cq_valid == '0))
   else $error("csh_regs_chk: RDY fell while queues are valid");
 
+  // An entry taken by the mailbox during a normal shutdown voids every
+  // acknowledge before it, including one that arrives in the same cycle
+  wire  ack_drop = shn_normal && cc_en && !shn_drained && cmd_mbox_taken;
+
   logic ack_seen;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ack_seen <= 1'b0;
     end else if (csts_shst == 2'b00) begin
+      ack_seen <= 1'b0;
+    end else if (ack_drop) begin
       ack_seen <= 1'b0;
     end else if (fw_shutdown_ack) begin
       ack_seen <= 1'b1;
@@ -295,6 +307,42 @@ module csh_regs_chk #(
       csts_shst == 2'b01
   ) |-> ack_seen)
   else $error("csh_regs_chk: shutdown complete without the firmware acknowledge");
+
+  // ----------------------------------------------------------------------------
+  // Acknowledge dropped by a mailbox entry
+  // ----------------------------------------------------------------------------
+  a_mbox_drops_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_drop |=> !shn_ack_held)
+  else $error("csh_regs_chk: acknowledge kept after a mailbox entry in a normal shutdown");
+
+  // The drain must not end in the cycle of a mailbox entry, because the end
+  // of the drain takes priority over the drop. The entry holds the hardware
+  // path until its handshake, so the idle run has restarted by then.
+  a_mbox_not_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_drop |-> !idle_done)
+  else $error("csh_regs_chk: normal shutdown drained in the cycle of a mailbox entry");
+
+  // A dropped acknowledge raises SHN_NORMAL again. The count starts in the
+  // cycle after the drop, and an event two or more cycles later is its own.
+  localparam int RENOTIFY_LIMIT = 12;
+
+  int renotify_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      renotify_wait <= 0;
+    end else if (ack_drop && (shn_ack_held || fw_shutdown_ack)) begin
+      renotify_wait <= 1;
+    end else if ((renotify_wait >= 2) && evt_valid && (evt_code == CSH_CEVT_SHN_NORMAL)) begin
+      renotify_wait <= 0;
+    end else if (renotify_wait != 0) begin
+      renotify_wait <= renotify_wait + 1;
+    end
+  end
+
+  a_drop_renotified :
+  assert property (@(posedge clk) disable iff (!rst_n) renotify_wait <= RENOTIFY_LIMIT)
+  else $error("csh_regs_chk: no SHN_NORMAL event after a dropped acknowledge");
 
   a_evt_code :
   assert property (@(posedge clk) disable iff (!rst_n) evt_valid |-> !$isunknown(
@@ -486,6 +534,12 @@ module csh_regs_chk #(
   c_sqt_read_meets_write :
   cover property (@(posedge clk) disable iff (!rst_n)
       sqt_rd_valid && tail_wen && (sqt_rd_qid == tail_waddr));
+
+  c_ack_drop_held :
+  cover property (@(posedge clk) disable iff (!rst_n) ack_drop && shn_ack_held && !fw_shutdown_ack);
+
+  c_ack_drop_same_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n) ack_drop && fw_shutdown_ack && !shn_ack_held);
 
   c_shutdown_done :
   cover property (@(posedge clk) disable iff (!rst_n) csts_shst == 2'b10);

@@ -11,6 +11,7 @@ module csh_cmd #(
   rst_n,
   cmd_idle,
   cmd_hw_idle,
+  cmd_mbox_taken,
   cmd_init_done,
   fetch_cmd_ready,
   cmd_disp_valid,
@@ -100,6 +101,8 @@ module csh_cmd #(
   fw_cpl_dw0,
   fw_cpl_dw1,
   fw_cpl_nreq,
+  prp_mbox_valid,
+  prp_mbox_ready,
   cmd_chunk_ready,
   dma_ret_valid,
   dma_ret_ctx,
@@ -125,6 +128,7 @@ module csh_cmd #(
 
   output wire cmd_idle;
   output wire cmd_hw_idle;
+  output wire cmd_mbox_taken;
   output wire cmd_init_done;
   output wire fetch_cmd_ready;
   output wire cmd_disp_valid;
@@ -215,6 +219,8 @@ module csh_cmd #(
   input wire [CSH_DW_W-1:0] fw_cpl_dw0;
   input wire [CSH_DW_W-1:0] fw_cpl_dw1;
   input wire [CSH_SLOTCNT_W-1:0] fw_cpl_nreq;
+  input wire prp_mbox_valid;
+  input wire prp_mbox_ready;
   input wire cmd_chunk_ready;
   input wire dma_ret_valid;
   input wire [CSH_CTX_W-1:0] dma_ret_ctx;
@@ -236,7 +242,7 @@ module csh_cmd #(
   // Free list
   // ----------------------------------------------------------------------------
   wire                 cmd_pop_s0;
-  wire                 cmd_pop_fw_s0;
+  wire                 cmd_chk_pop_fw_s0;
   wire                 cmd_head_valid_s0;
   wire [CSH_CTX_W-1:0] cmd_head_ctx_s0;
   wire                 cmd_init_busy_s0;
@@ -303,7 +309,7 @@ module csh_cmd #(
     .cmd_head_valid_s0         (cmd_head_valid_s0),
     .cmd_head_ctx_s0           (cmd_head_ctx_s0),
     .cmd_pop_s0                (cmd_pop_s0),
-    .cmd_pop_fw_s0             (cmd_pop_fw_s0),
+    .cmd_chk_pop_fw_s0         (cmd_chk_pop_fw_s0),
     .cmd_disp_valid            (cmd_disp_valid),
     .cmd_disp_ready            (cmd_disp_ready),
     .cmd_disp_ctx              (cmd_disp_ctx),
@@ -506,12 +512,16 @@ module csh_cmd #(
   // ----------------------------------------------------------------------------
   // Context counts
   // ----------------------------------------------------------------------------
-  // Firmware-held contexts are left out of the hardware count until firmware
-  // completes them, so shutdown can wait for the hardware path alone.
+  // A firmware-bound context counts as held by the hardware path until its
+  // mailbox handshake, so a normal shutdown cannot end while it waits for
+  // room. It rejoins the count when firmware completes it. The handshake is
+  // registered first because it arrives from csh_prp and csh_fw, and the
+  // registered pulse also tells csh_regs that an acknowledge is out of date.
   reg [COUNT_W-1:0] cmd_alloc_count_q;
   reg [COUNT_W-1:0] cmd_hw_count_q;
   reg cmd_idle_q;
   reg cmd_hw_idle_q;
+  reg cmd_mbox_take_q;
 
   wire [COUNT_W-1:0] cmd_one = {{(COUNT_W - 1) {1'b0}}, 1'b1};
   wire [COUNT_W-1:0] cmd_zero = {COUNT_W{1'b0}};
@@ -521,8 +531,9 @@ module csh_cmd #(
                                             (cpl_free_valid ? cmd_one : cmd_zero);
 
   wire [COUNT_W-1:0] cmd_hw_count_next = cmd_hw_count_q +
-                                         ((cmd_pop_s0 && !cmd_pop_fw_s0) ? cmd_one : cmd_zero) +
+                                         (cmd_pop_s0 ? cmd_one : cmd_zero) +
                                          (cmd_fw_release_s2 ? cmd_one : cmd_zero) -
+                                         (cmd_mbox_take_q ? cmd_one : cmd_zero) -
                                          (cpl_free_valid ? cmd_one : cmd_zero);
 
   always @(posedge clk or negedge rst_n) begin
@@ -531,7 +542,9 @@ module csh_cmd #(
       cmd_hw_count_q    <= {COUNT_W{1'b0}};
       cmd_idle_q        <= 1'b1;
       cmd_hw_idle_q     <= 1'b1;
+      cmd_mbox_take_q   <= 1'b0;
     end else begin
+      cmd_mbox_take_q   <= prp_mbox_valid && prp_mbox_ready;
       cmd_alloc_count_q <= cmd_alloc_count_next;
       cmd_hw_count_q    <= cmd_hw_count_next;
       cmd_idle_q        <= (cmd_alloc_count_next == cmd_zero);
@@ -541,5 +554,6 @@ module csh_cmd #(
 
   assign cmd_idle    = cmd_idle_q;
   assign cmd_hw_idle = cmd_hw_idle_q;
+  assign cmd_mbox_taken = cmd_mbox_take_q;
 
 endmodule

@@ -25,7 +25,7 @@ module csh_cmd_parse (
   cmd_head_valid_s0,
   cmd_head_ctx_s0,
   cmd_pop_s0,
-  cmd_pop_fw_s0,
+  cmd_chk_pop_fw_s0,
   cmd_disp_valid,
   cmd_disp_ready,
   cmd_disp_ctx,
@@ -94,7 +94,7 @@ module csh_cmd_parse (
   input wire cmd_head_valid_s0;
   input wire [CSH_CTX_W-1:0] cmd_head_ctx_s0;
   output wire cmd_pop_s0;
-  output wire cmd_pop_fw_s0;
+  output wire cmd_chk_pop_fw_s0;
   output wire cmd_disp_valid;
   input wire cmd_disp_ready;
   output wire [CSH_CTX_W-1:0] cmd_disp_ctx;
@@ -402,7 +402,7 @@ module csh_cmd_parse (
   // ----------------------------------------------------------------------------
   assign fetch_cmd_ready            = cmd_take_ok_s1;
   assign cmd_pop_s0                 = cmd_accept_s1;
-  assign cmd_pop_fw_s0              = cmd_fw_s1 && cmd_ok_s1;
+  assign cmd_chk_pop_fw_s0          = cmd_fw_s1 && cmd_ok_s1;
 
   assign cmd_disp_valid             = cmd_entry_valid_s2 && cmd_entry_ok_s2 && !cmd_alloc_valid_q;
   assign cmd_disp_ctx               = cmd_entry_ctx_s2;

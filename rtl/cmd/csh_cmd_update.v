@@ -164,7 +164,12 @@ module csh_cmd_update (
   wire [CSH_SLOTCNT_W-1:0] cmd_ret_next_s2 = cmd_ret_s2 + {{(CSH_SLOTCNT_W - 1) {1'b0}}, cmd_count_out_s2};
   wire cmd_done_next_s2 = cmd_done_s2 || cmd_done_set_s2;
   wire [CSH_SLOTCNT_W-1:0] cmd_dslots_next_s2 = cmd_done_set_s2 ? cmd_count_s2 : cmd_dslots_s2;
-  wire [CSH_STATUS_W-1:0] cmd_dstat_next_s2 = cmd_done_set_s2 ? cmd_status_s2 : cmd_dstat_s2;
+  // A back end that ends a command with success must have sent a slot for
+  // every chunk. A short one is completed as an internal error, to avoid
+  // reporting success for data that never moved.
+  wire cmd_done_short_s2 = cmd_is_done_s2 && (cmd_status_s2 == CSH_STS_SUCCESS) && (cmd_count_s2 != cmd_chunks_s2);
+  wire [CSH_STATUS_W-1:0] cmd_done_status_s2 = cmd_done_short_s2 ? CSH_STS_INTERNAL_ERROR : cmd_status_s2;
+  wire [CSH_STATUS_W-1:0] cmd_dstat_next_s2 = cmd_done_set_s2 ? cmd_done_status_s2 : cmd_dstat_s2;
   wire [CSH_DW_W-1:0] cmd_dw0_next_s2 = (cmd_done_set_s2 && cmd_is_fwcpl_s2) ? cmd_dw0_s2 : cmd_row_dw0_s2;
   wire [CSH_DW_W-1:0] cmd_dw1_next_s2 = (cmd_done_set_s2 && cmd_is_fwcpl_s2) ? cmd_dw1_s2 : cmd_row_dw1_s2;
 
@@ -327,8 +332,12 @@ module csh_cmd_update (
   wire cmd_cpl_abort_sts_s2 = (cmd_cpl_status_s2[CSH_STS_SCT_LSB+CSH_STS_SCT_W-1:0] ==
                                CSH_STS_ABORT_REQUESTED[CSH_STS_SCT_LSB+CSH_STS_SCT_W-1:0]);
 
-  assign cmd_abort_result_s2 = cmd_is_alloc_s2                          ? cmd_report_result_s2 :
-                               (cmd_mark_s2 || (cmd_complete_s2 && cmd_cpl_abort_sts_s2)) ?
+  // A mark reports ABORTED only when its status becomes the first error.
+  // With an error recorded before, that error is the CQ entry status.
+  wire cmd_mark_first_s2 = cmd_mark_s2 && !cmd_err_old_s2 && (cmd_op_err_s2 == CSH_STS_SUCCESS);
+
+  assign cmd_abort_result_s2 = cmd_is_alloc_s2                                ? cmd_report_result_s2 :
+                               (cmd_mark_first_s2 || (cmd_complete_s2 && cmd_cpl_abort_sts_s2)) ?
                                CSH_ABRES_ABORTED : CSH_ABRES_NORMAL;
   assign cmd_fw_release_s2 = cmd_is_fwcpl_s2 && cmd_op_ok_s2;
 

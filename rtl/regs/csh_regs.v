@@ -87,6 +87,7 @@ module csh_regs #(
   fetch_idle,
   cmd_idle,
   cmd_hw_idle,
+  cmd_mbox_taken,
   dma_idle,
   cpl_idle,
   cmd_init_done,
@@ -183,6 +184,7 @@ module csh_regs #(
   input wire fetch_idle;
   input wire cmd_idle;
   input wire cmd_hw_idle;
+  input wire cmd_mbox_taken;
   input wire dma_idle;
   input wire cpl_idle;
   input wire cmd_init_done;
@@ -336,6 +338,7 @@ module csh_regs #(
     .fetch_idle           (fetch_idle),
     .cmd_idle             (cmd_idle),
     .cmd_hw_idle          (cmd_hw_idle),
+    .cmd_mbox_taken       (cmd_mbox_taken),
     .dma_idle             (dma_idle),
     .cpl_idle             (cpl_idle),
     .cmd_init_done        (cmd_init_done),

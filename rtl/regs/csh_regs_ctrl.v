@@ -42,6 +42,7 @@ module csh_regs_ctrl (
   fetch_idle,
   cmd_idle,
   cmd_hw_idle,
+  cmd_mbox_taken,
   dma_idle,
   cpl_idle,
   cmd_init_done,
@@ -96,6 +97,7 @@ module csh_regs_ctrl (
   input wire fetch_idle;
   input wire cmd_idle;
   input wire cmd_hw_idle;
+  input wire cmd_mbox_taken;
   input wire dma_idle;
   input wire cpl_idle;
   input wire cmd_init_done;
@@ -316,6 +318,11 @@ module csh_regs_ctrl (
           end else if (regs_idle_done_q) begin
             regs_shn_drained_q <= 1'b1;
             regs_state_q       <= CSH_REGS_ST_SHN_DONE;
+          end else if (regs_in_normal && cmd_mbox_taken && (regs_shn_ack_q || fw_shutdown_ack)) begin
+            // An entry that reaches the mailbox after SHN_ACK has not been
+            // seen by firmware, so the acknowledge is dropped and asked for again
+            regs_shn_ack_q <= 1'b0;
+            regs_evt_new_q <= EVT_ONE << CSH_CEVT_SHN_NORMAL;
           end
         end
 

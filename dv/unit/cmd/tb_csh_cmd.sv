@@ -27,6 +27,7 @@ module tb_csh_cmd;
 
   logic                                 cmd_idle;
   logic                                 cmd_hw_idle;
+  logic                                 cmd_mbox_taken;
   logic                                 cmd_init_done;
   logic                                 fetch_cmd_ready;
   logic                                 cmd_disp_valid;
@@ -95,6 +96,9 @@ module tb_csh_cmd;
   logic [CSH_ABORT_SLOTS*16-1:0]        fw_abort_cid_flat;
   logic [CSH_ABORT_SLOTS*CSH_SEQ_W-1:0] fw_abort_seq_flat;
   logic                                 cmd_disp_ready;
+  logic                                 prp_mbox_valid;
+  logic                                 prp_mbox_ready;
+  logic                                 desc_ready;
   logic                                 be_tslot_valid = 1'b0;
   logic [CSH_CTX_W-1:0]                 be_tslot_ctx;
   logic [CSH_CHUNK_W-1:0]               be_tslot_chunk;
@@ -137,6 +141,7 @@ module tb_csh_cmd;
       .rst_n              (rst_n),
       .cmd_idle           (cmd_idle),
       .cmd_hw_idle        (cmd_hw_idle),
+      .cmd_mbox_taken     (cmd_mbox_taken),
       .cmd_init_done      (cmd_init_done),
       .fetch_cmd_ready    (fetch_cmd_ready),
       .cmd_disp_valid     (cmd_disp_valid),
@@ -226,6 +231,8 @@ module tb_csh_cmd;
       .fw_cpl_dw0         (fw_cpl_dw0),
       .fw_cpl_dw1         (fw_cpl_dw1),
       .fw_cpl_nreq        (fw_cpl_nreq),
+      .prp_mbox_valid     (prp_mbox_valid),
+      .prp_mbox_ready     (prp_mbox_ready),
       .cmd_chunk_ready    (cmd_chunk_ready),
       .dma_ret_valid      (dma_ret_valid),
       .dma_ret_ctx        (dma_ret_ctx),
@@ -260,9 +267,21 @@ module tb_csh_cmd;
   int          rate_chunks;
   int          pct_go;
   int          num_sqs;
+  int          credit_limit;
+  int          mbox_depth;
+  int          mbox_delay_max;
+  int          pct_mbox_ready;
+  int          pct_mbox_pop;
+  int          pm_fw_sleep;
+  int          fw_sleep_min;
+  int          fw_sleep_max;
 
   function automatic bit chance(int pct);
     return ($urandom_range(99) < pct);
+  endfunction
+
+  function automatic bit chance_pm(int pm);
+    return ($urandom_range(999) < pm);
   endfunction
 
   // ----------------------------------------------------------------------------
@@ -421,6 +440,65 @@ module tb_csh_cmd;
   int       count_stamp_fail_later;
   int       count_stamp_fw_later;
   int       count_stamp_fail_beside;
+  int       count_stamp_load_accept;
+  int       count_stamp_load_write;
+
+  // ----------------------------------------------------------------------------
+  // Mailbox, standing in for csh_prp and csh_fw
+  // ----------------------------------------------------------------------------
+  // A firmware-bound dispatch is offered to the mailbox some cycles after it
+  // appears (prp_mbox_valid), and csh_prp passes the mailbox ready straight
+  // back as cmd_disp_ready, so the dispatch and the mailbox handshake are one.
+  // Firmware pops the mailbox at random and sleeps for long stretches, so the
+  // mailbox fills and firmware-bound entries wait for room. A hardware
+  // dispatch sees the back-end descriptor ready.
+  int       mbox_q[$];
+  int       fw_sleep;
+  bit       prp_armed;
+  int       prp_delay;
+  bit       mbox_waited;
+
+  assign cmd_disp_ready = cmd_disp_fw ? (prp_mbox_valid && prp_mbox_ready) : desc_ready;
+
+  // ----------------------------------------------------------------------------
+  // Contexts held by the hardware path (doc/interface.rst, section 10.3)
+  // ----------------------------------------------------------------------------
+  // Kept from the rule, not from the RTL. A context is held from the cycle
+  // the command checks take its entry. A firmware-bound one (firmware opcode,
+  // checks passed, not aborted or stopped) stays held through the cycle of
+  // its mailbox handshake, and is held again from the cycle of its firmware
+  // completion (one that the tracker takes as the command's, not a stray).
+  // Every held context leaves after the cycle of its free. hold_cnt counts
+  // the contexts held at the start of the current cycle, before its
+  // acceptance and firmware completion; hold_prev is the number held in the
+  // previous cycle.
+  //
+  // cmd_hw_idle is registered, so it may be late both ways, within these
+  // bounds, which are checked in every cycle:
+  //  - never idle early: cmd_hw_idle is 0 in every cycle in which a context
+  //    is held, except the cycle of its acceptance and the cycle of its
+  //    firmware completion and the two after it (the tracker takes a firmware
+  //    completion into its count two cycles after the handshake). So it falls
+  //    at most 1 cycle after an acceptance and at most 3 after a firmware
+  //    completion, within the 4 cycles the idle condition of a shutdown must
+  //    hold (doc/interface.rst, section 10.2).
+  //  - late to idle by at most 1 cycle: cmd_hw_idle is 1 in every cycle that
+  //    follows a cycle with no context held.
+  // fw_wait_cnt counts the firmware-bound contexts still before their
+  // mailbox handshake, and cmd_hw_idle must be 0 while it is not 0.
+  int       hold_cnt;
+  int       hold_prev;
+  int       rej1;
+  int       rej2;
+  int       fw_wait_cnt;
+  int       count_hw_idle_checks;
+  int       count_mbox_take;
+  int       count_mbox_waited;
+  int       count_mbox_full;
+  int       count_wait_alone;
+  int       count_wait_alone_runs;
+  bit       wait_alone_prev;
+  bit       take_prev;
 
   // Newest slot accepted on each SQ. Nonblocking, so the record checks of a
   // cycle see the value from before that cycle, as the stamp does.
@@ -671,15 +749,20 @@ module tb_csh_cmd;
 
   // Marking at a checkpoint, then completion, as the tracker orders them. A
   // stop marks the completing operation too, because it stops every chunk.
+  // A mark reports ABORTED only when its status becomes the command's first
+  // error, and COMPLETED (normal) when an error was recorded before, the one
+  // of the marking operation included (DR-62).
   function automatic void checkpoint_and_complete(int ctx);
     int  slot;
     bit  complete;
+    bit  first;
     slot = abort_match(trk[ctx].sqid, trk[ctx].cid, trk[ctx].seq);
     complete = trk[ctx].done && (trk[ctx].rcvd == trk[ctx].ret) && (trk[ctx].ret == trk[ctx].dslots);
     if ((!complete || stop) && !trk[ctx].aborted && (slot >= 0 || del_sq[trk[ctx].sqid] || stop)) begin
       trk[ctx].aborted = 1'b1;
-      if (trk[ctx].err == 0) trk[ctx].err = (slot >= 0) ? 'h0007 : STS_SQ_DEL;
-      if (slot >= 0) add_report(slot, CSH_ABRES_ABORTED);
+      first = (trk[ctx].err == 0);
+      if (first) trk[ctx].err = (slot >= 0) ? 'h0007 : STS_SQ_DEL;
+      if (slot >= 0) add_report(slot, first ? CSH_ABRES_ABORTED : CSH_ABRES_NORMAL);
     end
     if (complete) begin
       trk[ctx].complete   = 1'b1;
@@ -851,7 +934,7 @@ module tb_csh_cmd;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
         model_reset();
-        credits  = NUM_CTX;
+        credits  = credit_limit;
         cid_next = 1;
         seq_next = $urandom_range(65535);
         for (int s = 0; s < CSH_ABORT_SLOTS; s++) begin
@@ -899,14 +982,38 @@ module tb_csh_cmd;
         cpl_free_valid    <= 1'b0;
         cpl_free_ctx      <= '0;
         cpl_free_sqid     <= '0;
-        cmd_disp_ready    <= 1'b0;
+        desc_ready        <= 1'b0;
+        prp_mbox_valid    <= 1'b0;
+        prp_mbox_ready    <= 1'b0;
+        mbox_q.delete();
+        fw_sleep          = 0;
+        prp_armed         = 1'b0;
+        prp_delay         = 0;
+        mbox_waited       = 1'b0;
+        hold_cnt          = 0;
+        hold_prev         = 0;
+        rej1              = 0;
+        rej2              = 0;
+        fw_wait_cnt       = 0;
+        wait_alone_prev   = 1'b0;
+        take_prev         = 1'b0;
         cmd_chunk_ready   <= 1'b0;
         cmd_bechunk_ready <= 1'b0;
         cmd_dmaret_ready  <= 1'b0;
         cmd_cpl_ready     <= 1'b0;
         drive_config();
     end else begin
+      bit acc_now;
+      bit acc_fw_now;
+      bit rej_now;
+      bit take_now;
+      int held_now;
+
       cycle++;
+      acc_now    = 1'b0;
+      acc_fw_now = 1'b0;
+      rej_now    = 1'b0;
+      take_now   = prp_mbox_valid && prp_mbox_ready;
 
       // Entries from fetch
       if (fetch_cmd_valid && fetch_cmd_ready) begin
@@ -931,6 +1038,8 @@ module tb_csh_cmd;
         end
         if (e.status == 0) disp_order.push_back(e.cid);
         else e.len = 0;
+        acc_now    = 1'b1;
+        acc_fw_now = e.fw && (e.status == 0);
         entries[e.cid] = e;
         fetch_cmd_valid <= 1'b0;
         last_progress = cycle;
@@ -967,23 +1076,10 @@ module tb_csh_cmd;
           trk[ctx].chunks = e.chunks;
           count_disp++;
           if (e.fw) begin
-            int nreq;
             count_fw++;
-            nreq = $urandom_range(3);
-            fw_job[ctx]  = 1'b1;
-            fw_left[ctx] = nreq;
-            fw_nreq[ctx] = nreq;
-            for (int r = 0; r < nreq; r++) begin
-              fwreq_t q;
-              q.ctx    = ctx;
-              q.chunk  = $urandom_range(63);
-              q.total  = 4096 * (q.chunk + 1);
-              q.nbytes = $urandom_range(4096, 1);
-              q.addr   = 32'($urandom) & 32'hFFFF_F000;
-              q.dir    = 1'($urandom);
-              fw_pool.push_back(q);
-              fw_pooled[ctx]++;
-            end
+            if (!take_now) fail($sformatf("firmware dispatch of context %0d without a mailbox handshake", ctx));
+            if (mbox_q.size() >= mbox_depth) fail("mailbox handshake with the mailbox full");
+            mbox_q.push_back(ctx);
           end else begin
             int order[$];
             be_job[ctx]      = 1'b1;
@@ -1006,6 +1102,8 @@ module tb_csh_cmd;
         end
         last_progress = cycle;
       end
+      if (take_now && !(cmd_disp_valid && cmd_disp_ready && cmd_disp_fw))
+        fail("mailbox handshake without a firmware dispatch");
 
       // Tracker inputs, in the order the DUT takes them
       if (be_tslot_valid && be_tslot_ready) begin
@@ -1042,6 +1140,8 @@ module tb_csh_cmd;
         fw_dma_valid <= 1'b0;
       end
       if (fw_cpl_valid && fw_cpl_ready) begin
+        rej_now = trk[fw_cpl_ctx].held && trk[fw_cpl_ctx].fw && !trk[fw_cpl_ctx].done &&
+                  !trk[fw_cpl_ctx].complete;
         if (stray_hold[fw_cpl_ctx]) stray_hold[fw_cpl_ctx] = 1'b0;
         model_fwcpl(int'(fw_cpl_ctx), int'(fw_cpl_status), int'(fw_cpl_dw0), int'(fw_cpl_dw1),
                     int'(fw_cpl_nreq));
@@ -1172,6 +1272,52 @@ module tb_csh_cmd;
         else count_normal++;
       end
 
+      // Contexts held by the hardware path against cmd_hw_idle
+      held_now = hold_cnt + int'(acc_now) + int'(rej_now);
+      count_hw_idle_checks++;
+      if (cmd_hw_idle && (hold_cnt - rej1 - rej2) > 0)
+        fail($sformatf("cmd_hw_idle high with %0d contexts held by the hardware path (%0d before their mailbox handshake)",
+                       hold_cnt, fw_wait_cnt));
+      if (cmd_hw_idle && fw_wait_cnt > 0)
+        fail($sformatf("cmd_hw_idle high while %0d firmware-bound entries wait for their mailbox handshake",
+                       fw_wait_cnt));
+      if (!cmd_hw_idle && hold_prev == 0)
+        fail("cmd_hw_idle low after a cycle with no context held by the hardware path");
+      if (prp_mbox_valid && !prp_mbox_ready) begin
+        mbox_waited = 1'b1;
+        if (mbox_q.size() >= mbox_depth) count_mbox_full++;
+      end
+      if (fw_wait_cnt > 0 && hold_cnt == fw_wait_cnt && prp_mbox_valid && !prp_mbox_ready) begin
+        count_wait_alone++;
+        if (!wait_alone_prev) count_wait_alone_runs++;
+        wait_alone_prev = 1'b1;
+      end else begin
+        wait_alone_prev = 1'b0;
+      end
+      if (take_now) begin
+        count_mbox_take++;
+        if (mbox_waited) count_mbox_waited++;
+        mbox_waited = 1'b0;
+        prp_armed   = 1'b0;
+        if (fw_wait_cnt == 0) fail("mailbox handshake with no firmware-bound entry waiting");
+      end
+      // cmd_mbox_taken tells csh_regs of each mailbox handshake, one cycle late
+      if (cmd_mbox_taken !== take_prev)
+        fail($sformatf("cmd_mbox_taken %0b, mailbox handshake in the previous cycle %0b", cmd_mbox_taken,
+                       take_prev));
+      take_prev   = take_now;
+      hold_prev   = held_now;
+      hold_cnt    = held_now - int'(take_now) - int'(cpl_free_valid);
+      fw_wait_cnt = fw_wait_cnt + int'(acc_fw_now) - int'(take_now);
+      rej2        = rej1;
+      rej1        = int'(rej_now);
+      if (hold_cnt < 0) fail("more contexts left the hardware path than entered it");
+
+      // Stamp cases of the registered row write
+      if (u_dut.u_stamp.cmd_load && u_dut.u_stamp.cmd_alloc_hit) count_stamp_load_accept++;
+      if (u_dut.u_stamp.cmd_load && u_dut.u_stamp.cmd_wr_hit && !u_dut.u_stamp.cmd_alloc_hit)
+        count_stamp_load_write++;
+
       // Frees, one per cycle
       cpl_free_valid <= 1'b0;
       if (free_pool.size() > 0 && free_pool[0].due <= cycle) begin
@@ -1210,7 +1356,8 @@ module tb_csh_cmd;
         drive_dma();
         drive_fw();
       end
-      cmd_disp_ready    <= chance(pct_ready);
+      drive_prp();
+      desc_ready        <= chance(pct_ready);
       cmd_chunk_ready   <= chance(pct_ready);
       cmd_bechunk_ready <= chance(pct_ready);
       cmd_dmaret_ready  <= chance(pct_ready);
@@ -1299,6 +1446,15 @@ module tb_csh_cmd;
   endtask
 
   task automatic drive_fw();
+    // Mailbox pops, with stretches in which firmware pops nothing
+    if (fw_sleep > 0) begin
+      fw_sleep--;
+    end else if (mbox_q.size() > 0 && chance_pm(pm_fw_sleep)) begin
+      fw_sleep = $urandom_range(fw_sleep_max, fw_sleep_min);
+    end else if (mbox_q.size() > 0 && chance(pct_mbox_pop)) begin
+      start_fw_job(mbox_q.pop_front());
+    end
+
     // Requests
     if ((!fw_dma_valid || fw_dma_ready) && chance(40)) begin
       if (fw_pool.size() > 0) begin
@@ -1366,6 +1522,43 @@ module tb_csh_cmd;
         end
       end
     end
+  endtask
+
+  // Firmware takes a context from the mailbox and plans its DMA requests
+  function automatic void start_fw_job(int ctx);
+    int nreq;
+    nreq = $urandom_range(3);
+    fw_job[ctx]  = 1'b1;
+    fw_left[ctx] = nreq;
+    fw_nreq[ctx] = nreq;
+    for (int r = 0; r < nreq; r++) begin
+      fwreq_t q;
+      q.ctx    = ctx;
+      q.chunk  = $urandom_range(63);
+      q.total  = 4096 * (q.chunk + 1);
+      q.nbytes = $urandom_range(4096, 1);
+      q.addr   = 32'($urandom) & 32'hFFFF_F000;
+      q.dir    = 1'($urandom);
+      fw_pool.push_back(q);
+      fw_pooled[ctx]++;
+    end
+  endfunction
+
+  // csh_prp offers a firmware-bound dispatch to the mailbox some cycles after
+  // it appears and holds it until the mailbox takes it. The mailbox ready
+  // follows its room after this cycle's pop, with random backpressure.
+  task automatic drive_prp();
+    if (prp_mbox_valid && prp_mbox_ready) begin
+      prp_mbox_valid <= 1'b0;
+    end else if (cmd_disp_valid && cmd_disp_fw && !prp_mbox_valid) begin
+      if (!prp_armed) begin
+        prp_armed = 1'b1;
+        prp_delay = $urandom_range(mbox_delay_max);
+      end
+      if (prp_delay == 0) prp_mbox_valid <= 1'b1;
+      else prp_delay--;
+    end
+    prp_mbox_ready <= (mbox_q.size() < mbox_depth) && chance(pct_mbox_ready);
   endtask
 
   // A hardware command whose done is held back until the stray request is taken
@@ -1436,6 +1629,14 @@ module tb_csh_cmd;
     pct_go       = 60;
     early_offer  = 1'b0;
     num_sqs      = 0;
+    credit_limit   = NUM_CTX;
+    mbox_depth     = 16;
+    mbox_delay_max = 3;
+    pct_mbox_ready = 80;
+    pct_mbox_pop   = 50;
+    pm_fw_sleep    = 2;
+    fw_sleep_min   = 100;
+    fw_sleep_max   = 1500;
     case (test_name)
       "cmd_parse": begin
         num_entries = 6000;
@@ -1492,6 +1693,27 @@ module tb_csh_cmd;
       "cmd_traffic": begin
         pct_big   = 50;
         pct_ready = 60;
+      end
+      // Firmware-bound entries wait for a full two-entry mailbox while
+      // firmware sleeps and hardware commands complete around them, so for
+      // long stretches the waiting entries are the only contexts held by the
+      // hardware path, and cmd_hw_idle must stay low until each is taken
+      "cmd_mbox_hold": begin
+        num_entries    = 4000;
+        credit_limit   = 24;
+        pct_fw         = 35;
+        pct_bad        = 5;
+        pct_big        = 10;
+        pct_fetch      = 70;
+        pct_ready      = 80;
+        pct_go         = 80;
+        mbox_depth     = 2;
+        mbox_delay_max = 6;
+        pct_mbox_ready = 60;
+        pct_mbox_pop   = 30;
+        pm_fw_sleep    = 12;
+        fw_sleep_min   = 150;
+        fw_sleep_max   = 1200;
       end
       default: begin
         $display("FAIL %s: unknown test name", test_name);
@@ -1550,7 +1772,7 @@ module tb_csh_cmd;
     if (exp_stray.size() != 0) fail($sformatf("%0d stray reports never came", exp_stray.size()));
     foreach (exp_report[key]) if (exp_report[key] != 0) fail($sformatf("abort report %0d missing", key));
     if (cmd_idle !== 1'b1 || cmd_hw_idle !== 1'b1) fail("not idle at the end");
-    if (credits != NUM_CTX) fail($sformatf("%0d credits back of %0d", credits, NUM_CTX));
+    if (credits != credit_limit) fail($sformatf("%0d credits back of %0d", credits, credit_limit));
 
     $display("%s: %0d entries, %0d dispatched (%0d firmware), %0d failed at parse, %0d slots, %0d returns",
              test_name, issued, count_disp, count_fw, count_fail, count_slot, count_ret);
@@ -1566,6 +1788,17 @@ module tb_csh_cmd;
              count_abort, count_normal, count_stray, cycle);
     $display("%s: %0d dones before their last slot, %0d returns out of chunk order", test_name,
              count_early_done, count_reorder);
+    $display("%s: %0d stamps loaded beside an acceptance of their SQ, %0d beside its registered row write",
+             test_name, count_stamp_load_accept, count_stamp_load_write);
+    $display("%s: cmd_hw_idle checked in %0d cycles, %0d mailbox handshakes, %0d after waiting, %0d cycles waiting at a full mailbox",
+             test_name, count_hw_idle_checks, count_mbox_take, count_mbox_waited, count_mbox_full);
+    $display("%s: %0d cycles in %0d stretches with only waiting firmware-bound entries held by the hardware path",
+             test_name, count_wait_alone, count_wait_alone_runs);
+    if (test_name == "cmd_stamp" && (count_stamp_load_accept == 0 || count_stamp_load_write == 0))
+      fail("stamp loads beside an acceptance or a registered row write not reached");
+    if (test_name == "cmd_mbox_hold" &&
+        (count_mbox_full < 5000 || count_wait_alone < 5000 || count_wait_alone_runs < 20))
+      fail("too few cycles with entries waiting alone at a full mailbox");
     if (rate_chunks > 0) begin
       real per_cmd;
       real port_per_cmd;

@@ -65,3 +65,12 @@ UNIT_TESTS += cmd_stamp
 cmd_stamp_TOP   := tb_csh_cmd
 cmd_stamp_FLIST := $(CMD_TB_F)
 cmd_stamp_SEED  := 209
+
+# ----------------------------------------------------------------------------
+# Firmware-bound entries waiting for a full mailbox while hardware commands
+# complete, with cmd_hw_idle held low until each mailbox handshake
+# ----------------------------------------------------------------------------
+UNIT_TESTS += cmd_mbox_hold
+cmd_mbox_hold_TOP   := tb_csh_cmd
+cmd_mbox_hold_FLIST := $(CMD_TB_F)
+cmd_mbox_hold_SEED  := 210

@@ -180,6 +180,7 @@ module csh_regs_tb;
   logic                fetch_idle;
   logic                cmd_idle;
   logic                cmd_hw_idle;
+  logic                mbox_taken;
   logic                dma_idle;
   logic                cpl_idle;
   logic                init_done;
@@ -274,6 +275,7 @@ module csh_regs_tb;
       .fetch_idle           (fetch_idle),
       .cmd_idle             (cmd_idle),
       .cmd_hw_idle          (cmd_hw_idle),
+      .cmd_mbox_taken       (mbox_taken),
       .dma_idle             (dma_idle),
       .cpl_idle             (cpl_idle),
       .cmd_init_done        (init_done),
@@ -1504,6 +1506,209 @@ module csh_regs_tb;
     queues_clear();
   endtask
 
+  // ----------------------------------------------------------------------------
+  // Shutdown acknowledge against mailbox entries
+  // ----------------------------------------------------------------------------
+  task automatic ack_pulse();
+    shutdown_ack <= 1'b1;
+    @(posedge clk);
+    shutdown_ack <= 1'b0;
+  endtask
+
+  task automatic mbox_pulse(bit with_ack);
+    mbox_taken   <= 1'b1;
+    shutdown_ack <= with_ack;
+    @(posedge clk);
+    mbox_taken   <= 1'b0;
+    shutdown_ack <= 1'b0;
+  endtask
+
+  // The last entry bound for the mailbox is taken, so the hardware path is
+  // idle from the next cycle on
+  task automatic last_entry_taken(bit with_ack);
+    mbox_pulse(with_ack);
+    cmd_hw_idle <= 1'b1;
+  endtask
+
+  task automatic hold_csts(bit [31:0] want, int reads, string what);
+    for (int n = 0; n < reads; n++) begin
+      read_expect(A_CSTS, want, what);
+      repeat ($urandom_range(2, 10)) @(posedge clk);
+    end
+  endtask
+
+  // Firmware holds commands and one entry still waits for the mailbox
+  task automatic start_normal_held(string what);
+    enable_controller(8, 8, 1'b0);
+    events.delete();
+    set_idle(1'b1);
+    cmd_idle    <= 1'b0;
+    cmd_hw_idle <= 1'b0;
+    reg_write(A_CC, model_cc | 32'h0000_4000);
+    wait_csts(csts_word(1'b1, 1'b0, 2'b01), 10, what);
+    expect_events('{EVT_SHN_NORMAL}, what);
+  endtask
+
+  task automatic start_abrupt(string what);
+    enable_controller(8, 8, 1'b0);
+    events.delete();
+    set_idle(1'b0);
+    reg_write(A_CC, model_cc | 32'h0000_8000);
+    wait_csts(csts_word(1'b1, 1'b0, 2'b01), 10, what);
+    expect_events('{EVT_SHN_ABRUPT}, what);
+  endtask
+
+  task automatic end_round(bit [1:0] shst, string what);
+    set_idle(1'b1);
+    disable_controller(what);
+    wait_csts(csts_word(1'b0, 1'b0, shst), 40, what);
+    expect_events('{EVT_DISABLE, EVT_DISABLED}, what);
+    queues_clear();
+    reg_write(A_CC, 32'h0);
+  endtask
+
+  // Drained without a valid acknowledge, then completed by a new one
+  task automatic finish_after_drop(string what);
+    repeat (20) @(posedge clk);
+    hold_csts(csts_word(1'b1, 1'b0, 2'b01), 4, {what, ", drained"});
+    ack_pulse();
+    wait_csts(csts_word(1'b1, 1'b0, 2'b10), 10, {what, ", second acknowledge"});
+    expect_no_events({what, ", second acknowledge"});
+    end_round(2'b10, what);
+  endtask
+
+  task automatic test_shn_ack_dropped();
+    int gaps[4];
+    gaps = '{0, 1, 3, $urandom_range(4, 40)};
+    foreach (gaps[i]) begin
+      string what;
+      what = $sformatf("entry %0d cycles after the acknowledge", gaps[i]);
+      start_normal_held(what);
+      ack_pulse();
+      repeat (gaps[i]) @(posedge clk);
+      last_entry_taken(1'b0);
+      expect_events('{EVT_SHN_NORMAL}, what);
+      if (fetch_enable || ctrl_stop) fail({what, ": fetch or stop changed"});
+      finish_after_drop(what);
+    end
+
+    // Two entries in turn, each after an acknowledge
+    start_normal_held("two entries");
+    ack_pulse();
+    repeat ($urandom_range(1, 8)) @(posedge clk);
+    mbox_pulse(1'b0);
+    expect_events('{EVT_SHN_NORMAL}, "first entry");
+    ack_pulse();
+    repeat ($urandom_range(1, 8)) @(posedge clk);
+    last_entry_taken(1'b0);
+    expect_events('{EVT_SHN_NORMAL}, "second entry");
+    finish_after_drop("two entries");
+  endtask
+
+  task automatic test_shn_ack_same_cycle();
+    for (int earlier = 0; earlier < 2; earlier++) begin
+      string what;
+      what = (earlier != 0) ? "same cycle, earlier acknowledge" : "same cycle";
+      start_normal_held(what);
+      if (earlier != 0) begin
+        ack_pulse();
+        repeat ($urandom_range(1, 10)) @(posedge clk);
+      end
+      last_entry_taken(1'b1);
+      expect_events('{EVT_SHN_NORMAL}, what);
+      finish_after_drop(what);
+    end
+  endtask
+
+  task automatic test_shn_mbox_no_ack();
+    // While ready
+    enable_controller(8, 8, 1'b0);
+    events.delete();
+    mbox_pulse(1'b0);
+    expect_no_events("entry while ready");
+    read_expect(A_CSTS, csts_word(1'b1, 1'b0, 2'b00), "entry while ready");
+    if (!fetch_enable || ctrl_stop) fail("entry while ready changed fetch or stop");
+    end_round(2'b00, "disable after ready");
+
+    // No acknowledge given before the entry
+    start_normal_held("entry without acknowledge");
+    last_entry_taken(1'b0);
+    expect_no_events("entry without acknowledge");
+    repeat (20) @(posedge clk);
+    hold_csts(csts_word(1'b1, 1'b0, 2'b01), 4, "drained, no acknowledge");
+    ack_pulse();
+    wait_csts(csts_word(1'b1, 1'b0, 2'b10), 10, "acknowledge after the drain");
+    expect_no_events("acknowledge after the drain");
+    end_round(2'b10, "entry without acknowledge");
+
+    // Firmware serves the entry and acknowledges while a transfer is still out
+    start_normal_held("acknowledge after the entry");
+    dma_idle <= 1'b0;
+    last_entry_taken(1'b0);
+    repeat ($urandom_range(1, 10)) @(posedge clk);
+    ack_pulse();
+    repeat (20) @(posedge clk);
+    read_expect(A_CSTS, csts_word(1'b1, 1'b0, 2'b01), "transfer still out");
+    dma_idle <= 1'b1;
+    wait_csts(csts_word(1'b1, 1'b0, 2'b10), 10, "acknowledge after the entry");
+    expect_no_events("acknowledge after the entry");
+    end_round(2'b10, "acknowledge after the entry");
+  endtask
+
+  task automatic test_shn_ack_kept();
+    // Acknowledge before the drain
+    start_normal_held("acknowledge before the drain");
+    ack_pulse();
+    repeat (30) @(posedge clk);
+    read_expect(A_CSTS, csts_word(1'b1, 1'b0, 2'b01), "acknowledge before the drain");
+    cmd_hw_idle <= 1'b1;
+    wait_csts(csts_word(1'b1, 1'b0, 2'b10), 10, "drained after the acknowledge");
+    expect_no_events("drained after the acknowledge");
+    end_round(2'b10, "acknowledge before the drain");
+
+    // Acknowledge after the drain
+    start_normal_held("acknowledge after the drain");
+    cmd_hw_idle <= 1'b1;
+    repeat (20) @(posedge clk);
+    hold_csts(csts_word(1'b1, 1'b0, 2'b01), 2, "drained, no acknowledge");
+    ack_pulse();
+    wait_csts(csts_word(1'b1, 1'b0, 2'b10), 10, "acknowledge after the drain");
+    expect_no_events("acknowledge after the drain");
+    end_round(2'b10, "acknowledge after the drain");
+  endtask
+
+  task automatic test_shn_abrupt_mbox();
+    for (int kind = 0; kind < 4; kind++) begin
+      string what;
+      what = $sformatf("abrupt shutdown, case %0d", kind);
+      start_abrupt(what);
+      case (kind)
+        0: begin
+          ack_pulse();
+          mbox_pulse(1'b0);
+        end
+        1: begin
+          ack_pulse();
+          repeat ($urandom_range(1, 20)) @(posedge clk);
+          mbox_pulse(1'b0);
+        end
+        2: mbox_pulse(1'b1);
+        default: mbox_pulse(1'b0);
+      endcase
+      expect_no_events(what);
+      if (!ctrl_stop) fail({what, ": stop dropped"});
+      set_idle(1'b1);
+      if (kind == 3) begin
+        repeat (20) @(posedge clk);
+        hold_csts(csts_word(1'b1, 1'b0, 2'b01), 2, {what, ", drained"});
+        ack_pulse();
+      end
+      wait_csts(csts_word(1'b1, 1'b0, 2'b10), 10, {what, ", complete"});
+      expect_no_events({what, ", complete"});
+      end_round(2'b10, what);
+    end
+  endtask
+
   task automatic test_msix();
     bit [31:0] got;
     enable_controller(8, 8, 1'b0);
@@ -1793,6 +1998,7 @@ module csh_regs_tb;
     fetch_idle     = 1'b1;
     cmd_idle       = 1'b1;
     cmd_hw_idle    = 1'b1;
+    mbox_taken     = 1'b0;
     dma_idle       = 1'b1;
     cpl_idle       = 1'b1;
     init_done      = 1'b1;
@@ -1818,10 +2024,16 @@ module csh_regs_tb;
       "regs_tail_port":  test_tail_port();
       "regs_tail_clear": test_tail_clear();
       "regs_cq_verdict": test_cq_verdict();
+      "regs_shn_ack_dropped":    test_shn_ack_dropped();
+      "regs_shn_ack_same_cycle": test_shn_ack_same_cycle();
+      "regs_shn_mbox_no_ack":    test_shn_mbox_no_ack();
+      "regs_shn_ack_kept":       test_shn_ack_kept();
+      "regs_shn_abrupt_mbox":    test_shn_abrupt_mbox();
       default:           fail($sformatf("unknown test %s", test_name));
     endcase
 
     repeat (20) @(posedge clk);
+    $display("INFO  %0d cycles", cycle);
     if (errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %0d errors", test_name, errors);
     $finish;

@@ -4,7 +4,9 @@
 # ============================================================================
 
 REGS_TESTS := regs_enable regs_doorbell regs_throughput regs_disable regs_shutdown \
-              regs_msix regs_fatal regs_reset regs_tail_port regs_tail_clear regs_cq_verdict
+              regs_msix regs_fatal regs_reset regs_tail_port regs_tail_clear regs_cq_verdict \
+              regs_shn_ack_dropped regs_shn_ack_same_cycle regs_shn_mbox_no_ack \
+              regs_shn_ack_kept regs_shn_abrupt_mbox
 
 UNIT_TESTS += $(REGS_TESTS)
 
