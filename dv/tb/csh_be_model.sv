@@ -72,9 +72,16 @@ module csh_be_model
   bit          hold_done      = 0;
   // Keeps sending the slots of an aborted command, as rule B8 allows
   bit          slots_after_abort = 0;
+  // Cycles from an abort hit to the done of the command. Its slots go on
+  // meanwhile, so they and the done can reach the block after the arm delay.
+  int unsigned abort_answer_delay = 0;
+  // Withholds every slot while set
+  bit          hold_slots     = 0;
 
   bit [14:0]   inject_status[int unsigned];
   int          inject_slot_err[int unsigned];
+  // Sends only the first k slots and then done with status 0, against rule B10
+  int unsigned inject_short_done[int unsigned];
 
   function automatic int unsigned command_key(int unsigned sqid, int unsigned cid);
     return (sqid << 16) | cid;
@@ -135,6 +142,7 @@ module csh_be_model
     int unsigned     slots_sent;
     int unsigned     slots_on_bus;
     bit              aborted;
+    longint unsigned answer_at;
     bit              done_queued;
     bit [14:0]       status;
     int              err_chunk;
@@ -164,6 +172,7 @@ module csh_be_model
   done_t       done_queue[$];
   int unsigned slots_busy;
   int unsigned abort_count;
+  int unsigned late_answers;
   int unsigned early_done_hits;
   int unsigned quick_slots;
   int unsigned chunk_err_count;
@@ -189,12 +198,35 @@ module csh_be_model
   abort_t          recent_aborts[$];
   longint unsigned descriptors_seen;
 
+  // Descriptors behind an abort (interface specification, section 1)
+  localparam int unsigned DESC_BEHIND_ABORT = 10;
+
   function automatic bit abort_hits(abort_t abort, int unsigned sqid, int unsigned cid, bit [15:0] seq);
     bit hit;
     hit = seq_older(abort.seq, seq);
     if (abort.kind == 2'd0) hit = hit && abort.sqid == sqid && abort.cid == cid;
     if (abort.kind == 2'd1) hit = hit && abort.sqid == sqid;
     return hit;
+  endfunction
+
+  // An abort stops applying at the first descriptor numbered at or after it.
+  // One that would still hit a descriptor beyond the descriptors behind an
+  // abort breaks the bound that the block states, and is not applied.
+  function automatic void retire_aborts(int unsigned sqid, int unsigned cid, bit [15:0] seq);
+    abort_t kept[$];
+    foreach (recent_aborts[i]) begin
+      if (!seq_older(recent_aborts[i].seq, seq)) continue;
+      if (descriptors_seen - recent_aborts[i].arrival > DESC_BEHIND_ABORT &&
+          abort_hits(recent_aborts[i], sqid, cid, seq))
+        tb_error($sformatf("back end: descriptor seq %0d arrived %0d descriptors after an abort with seq %0d that hits it",
+                           seq, descriptors_seen - recent_aborts[i].arrival, recent_aborts[i].seq));
+      kept.push_back(recent_aborts[i]);
+    end
+    recent_aborts = kept;
+  endfunction
+
+  function automatic bit abort_applies(abort_t abort, int unsigned sqid, int unsigned cid, bit [15:0] seq);
+    return descriptors_seen - abort.arrival <= DESC_BEHIND_ABORT && abort_hits(abort, sqid, cid, seq);
   endfunction
 
   function automatic void apply_abort(bit [1:0] kind, int unsigned sqid, int unsigned cid,
@@ -206,10 +238,9 @@ module csh_be_model
     abort.cid = cid;
     abort.seq = seq;
     abort.arrival = descriptors_seen;
-    // Descriptors may arrive after their abort, so it is kept for a while
+    // Descriptors may arrive after their abort, so it is kept until the
+    // descriptor stream has passed it
     recent_aborts.push_back(abort);
-    while (recent_aborts.size() != 0 && descriptors_seen - recent_aborts[0].arrival > 4096)
-      void'(recent_aborts.pop_front());
     if (kind == 2'd3) begin
       tb_error($sformatf("back end: abort of reserved kind 3"));
       return;
@@ -221,7 +252,9 @@ module csh_be_model
       if (kind == 2'd1) hit = hit && commands[ctx].sqid == sqid;
       if (hit && !commands[ctx].done_queued && !commands[ctx].aborted) begin
         commands[ctx].aborted = 1'b1;
-        if (!slots_after_abort) commands[ctx].pending.delete();
+        commands[ctx].answer_at = cycle + abort_answer_delay;
+        if (abort_answer_delay != 0) late_answers++;
+        else if (!slots_after_abort) commands[ctx].pending.delete();
         commands[ctx].status = ST_ABORT_REQUESTED;
       end
     end
@@ -258,6 +291,7 @@ module csh_be_model
     int unsigned slot;
 
     slot_valid <= 1'b0;
+    if (hold_slots) return;
     if (free_slots.size() == 0 || slots_busy >= slot_limit) return;
     if (slot_gap_pct != 0 && (rng.next() % 100) < slot_gap_pct) return;
 
@@ -305,8 +339,12 @@ module csh_be_model
     bus_slot_last = (commands[ctx].pending.size() == 0);
 
     // Done may overtake the last slot while that slot waits at the port
-    if (bus_slot_last && early_done_pct != 0 && !hold_done && (rng.next() % 100) < early_done_pct)
+    if (bus_slot_last && early_done_pct != 0 && !hold_done && answered(ctx) && (rng.next() % 100) < early_done_pct)
       queue_done(ctx);
+  endfunction
+
+  function automatic bit answered(int unsigned ctx);
+    return !commands[ctx].aborted || commands[ctx].answer_at <= cycle;
   endfunction
 
   function automatic void queue_done(int unsigned ctx);
@@ -396,6 +434,7 @@ module csh_be_model
     cmd.slots_sent = 0;
     cmd.slots_on_bus = 0;
     cmd.aborted = 1'b0;
+    cmd.answer_at = 0;
     cmd.done_queued = 1'b0;
     cmd.status = ST_SUCCESS;
     cmd.err_chunk = -1;
@@ -410,11 +449,18 @@ module csh_be_model
       cmd.err_chunk = inject_slot_err[key];
       inject_slot_err.delete(key);
     end
+    if (inject_short_done.exists(key)) begin
+      while (cmd.pending.size() > inject_short_done[key]) void'(cmd.pending.pop_back());
+      inject_short_done.delete(key);
+    end
     descriptors_seen++;
+    retire_aborts(cmd.sqid, cmd.cid, cmd.seq);
     foreach (recent_aborts[i]) begin
-      if (abort_hits(recent_aborts[i], cmd.sqid, cmd.cid, cmd.seq)) begin
+      if (abort_applies(recent_aborts[i], cmd.sqid, cmd.cid, cmd.seq)) begin
+        if (!cmd.aborted && abort_answer_delay != 0) late_answers++;
         cmd.aborted = 1'b1;
-        if (!slots_after_abort) cmd.pending.delete();
+        cmd.answer_at = cycle + abort_answer_delay;
+        if (abort_answer_delay == 0 && !slots_after_abort) cmd.pending.delete();
         cmd.status = ST_ABORT_REQUESTED;
       end
     end
@@ -484,9 +530,15 @@ module csh_be_model
       end
       if (!slot_valid || slot_ready) present_slot();
 
-      // Done once every slot is taken, or at once for an aborted command
+      // A late answer drops the slots not yet sent, unless they go on
+      if (abort_answer_delay != 0 && !slots_after_abort) begin
+        foreach (commands[ctx])
+          if (commands[ctx].aborted && commands[ctx].answer_at <= cycle) commands[ctx].pending.delete();
+      end
+
+      // Done once every slot is taken, or at the answer to an abort
       foreach (commands[ctx]) begin
-        if (!commands[ctx].done_queued && commands[ctx].pending.size() == 0 &&
+        if (!commands[ctx].done_queued && commands[ctx].pending.size() == 0 && answered(ctx) &&
             (commands[ctx].due <= cycle || commands[ctx].aborted) &&
             (!hold_done || commands[ctx].aborted) &&
             (commands[ctx].slots_on_bus == 0 || commands[ctx].aborted))

@@ -82,6 +82,10 @@ module csh_corner_tests;
   bit              host_quiet_reported;
   longint unsigned cq_quiet_from;
   int unsigned     stale_responses;
+  longint unsigned sq_entries_fetched;
+  longint unsigned qop_go_fetched;
+  longint unsigned slot_page[int unsigned];
+  longint unsigned buf_last_aw[longint unsigned];
 
   function automatic int unsigned host_reads_total();
     int unsigned total;
@@ -122,6 +126,7 @@ module csh_corner_tests;
       buf_writes_open = 0;
       be_cmds_open = 0;
       be_slots_open = 0;
+      sq_entries_fetched = 0;
     end else begin
 
       // Responses before requests, so a request of the same cycle is not matched
@@ -158,12 +163,17 @@ module csh_corner_tests;
         chunk_events.push_back(event_record);
         if (be_slots_open != 0) be_slots_open--;
       end
-      if (csh_tb_top.be_slot_valid && csh_tb_top.be_slot_ready) be_slots_open++;
+      if (csh_tb_top.be_slot_valid && csh_tb_top.be_slot_ready) begin
+        be_slots_open++;
+        slot_page[{csh_tb_top.be_slot_ctx, 2'b00, csh_tb_top.be_slot_chunk}] = csh_tb_top.be_slot_addr >> 12;
+      end
 
       // Requests
       if (csh_tb_top.m_axi_host_arvalid && csh_tb_top.m_axi_host_arready) begin
         host_reads_open[csh_tb_top.m_axi_host_arid]++;
         page_last_access[csh_tb_top.m_axi_host_araddr >> 12] = cycle;
+        if (csh_tb_top.u_ref.find_sq(csh_tb_top.m_axi_host_araddr) >= 0)
+          sq_entries_fetched += (64'(csh_tb_top.m_axi_host_arlen) + 1) / 2;
       end
       if (csh_tb_top.m_axi_host_awvalid && csh_tb_top.m_axi_host_awready) begin
         longint unsigned addr;
@@ -188,7 +198,10 @@ module csh_corner_tests;
                                                            csh_tb_top.m_axi_host_araddr));
       end
       if (csh_tb_top.m_axi_buf_arvalid && csh_tb_top.m_axi_buf_arready) buf_reads_open++;
-      if (csh_tb_top.m_axi_buf_awvalid && csh_tb_top.m_axi_buf_awready) buf_writes_open++;
+      if (csh_tb_top.m_axi_buf_awvalid && csh_tb_top.m_axi_buf_awready) begin
+        buf_writes_open++;
+        buf_last_aw[csh_tb_top.m_axi_buf_awaddr >> 12] = cycle;
+      end
       if (csh_tb_top.be_cmd_valid && csh_tb_top.be_cmd_ready) begin
         be_cmds_open++;
         ctx_sqid[csh_tb_top.be_cmd_ctx] = csh_tb_top.be_cmd_sqid;
@@ -212,6 +225,7 @@ module csh_corner_tests;
           qop_go_op = csh_tb_top.apb_pwdata[2:0];
           qop_idle_cycle = 0;
           qop_go_host_reads = host_reads_total();
+          qop_go_fetched = sq_entries_fetched;
         end
         if (!csh_tb_top.apb_pwrite && csh_tb_top.apb_paddr == FW_QOP_STATUS && !csh_tb_top.apb_prdata[0] &&
             qop_go_cycle != 0 && qop_idle_cycle == 0)
@@ -1734,6 +1748,284 @@ module csh_corner_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // be_abort_queue_full
+  // --------------------------------------------------------------------------
+  localparam int unsigned ABORT_SLOT_COUNT   = 4;
+  localparam int unsigned ABORT_HOLD_CYCLES  = 300;
+  localparam int unsigned ABORT_GUARD_CYCLES = 6000;
+
+  bit        abort_hold_on;
+  bit        abort_delete_done;
+  bit [14:0] abort_delete_status;
+
+  task automatic arm_abort_slot(input int unsigned slot, input int unsigned sqid, input int unsigned cid,
+                                input bit [15:0] seq);
+    bit [11:0] base;
+    base = CSH_APB_ABT_BASE + 12'(CSH_APB_ABT_STRIDE * slot);
+    csh_tb_top.u_apb.write(base + CSH_APB_ABT_ID, (32'(sqid) << CSH_APB_ABT_SQID_LSB) |
+                                                  (32'(cid) << CSH_APB_ABT_CID_LSB));
+    csh_tb_top.u_apb.write(base + CSH_APB_ABT_SEQ, 32'(seq) << CSH_APB_ABT_SEQ_LSB);
+    csh_tb_top.u_apb.write(base + CSH_APB_ABT_CTRL, 32'h1 << CSH_APB_ABT_ARM_LSB);
+  endtask
+
+  task automatic expect_slot_state(input int unsigned slot, input bit [2:0] state, input string what);
+    bit [31:0] value;
+    csh_tb_top.u_apb.read(CSH_APB_ABT_BASE + 12'(CSH_APB_ABT_STRIDE * slot + CSH_APB_ABT_STATE), value);
+    if (value[CSH_APB_ABT_STATE_LSB+:CSH_APB_ABT_STATE_W] != state)
+      tb_error($sformatf("%s: abort slot %0d in state %0d, expected %0d", what, slot,
+                         value[CSH_APB_ABT_STATE_LSB+:CSH_APB_ABT_STATE_W], state));
+  endtask
+
+  function automatic string abort_text(abort_event_t record);
+    return $sformatf("kind %0d SQ %0d CID %0d seq %0d", record.kind, record.sqid, record.cid, record.seq);
+  endfunction
+
+  task automatic test_be_abort_queue_full();
+    int unsigned held[$];
+    int unsigned doomed[$];
+    abort_event_t expected[$];
+    abort_event_t wanted;
+    int unsigned first_event;
+    int unsigned taken;
+    longint unsigned sq2_entries;
+    longint unsigned abort_events_seen;
+    longint unsigned hold_from;
+    longint unsigned arms_done;
+    longint unsigned start;
+    string what;
+
+    what = "be_abort_queue_full";
+    setup_request(REQ_BRING_UP, 16);
+    make_pair(1, 16, 0);
+    make_pair(2, 16, 0);
+    csh_tb_top.u_be.latency = 200000;
+    stats_begin();
+
+    // Reads held in the back end, four on SQ 1 and two on SQ 2
+    for (int n = 0; n < ABORT_SLOT_COUNT; n++) begin
+      int unsigned uid;
+      submit(1, OPC_READ, 2, 64'h100 + 64'(n) * 8, 0, 0, 0, uid);
+      csh_tb_top.u_ref.expect_status(uid, ST_ABORT_REQUESTED);
+      held.push_back(uid);
+    end
+    for (int n = 0; n < 2; n++) begin
+      int unsigned uid;
+      submit(2, OPC_READ, 2, 64'h200 + 64'(n) * 8, 1, 0, 0, uid);
+      doomed.push_back(uid);
+    end
+    ring_pair(1, 2);
+    foreach (held[i]) wait_be_seen(held[i], 20000, what);
+    foreach (doomed[i]) wait_be_seen(doomed[i], 20000, what);
+    sq2_entries = csh_tb_top.u_ref.cqs[2].entries;
+    abort_events_seen = csh_tb_top.u_fw.events_seen[CSH_APB_EVT_ABORT];
+
+    // The back end stops taking aborts
+    csh_tb_top.u_be.abort_gap_pct = 100;
+    wait_cycles(2);
+    first_event = abort_events.size();
+    hold_from = cycle;
+    abort_hold_on = 1'b1;
+
+    // A stalled APB write must not hang the test, so the hold has a limit
+    fork
+      begin
+        repeat (ABORT_GUARD_CYCLES) @(posedge csh_tb_top.clk);
+        if (abort_hold_on) begin
+          tb_error($sformatf("%s: still holding be_abort_ready low after %0d cycles, released", what,
+                             ABORT_GUARD_CYCLES));
+          csh_tb_top.u_be.abort_gap_pct = 0;
+          abort_hold_on = 1'b0;
+        end
+      end
+    join_none
+
+    // Four slots, one per held Read, each numbered just after its target
+    for (int s = 0; s < ABORT_SLOT_COUNT; s++) begin
+      abort_event_t record;
+      record.kind = 2'd0;
+      record.sqid = 1;
+      record.cid = csh_tb_top.u_ref.commands[held[s]].cid;
+      record.seq = csh_tb_top.u_ref.commands[held[s]].be_seq + 16'd1;
+      record.at = 0;
+      expected.push_back(record);
+      arm_abort_slot(s, record.sqid, record.cid, record.seq);
+    end
+    arms_done = cycle;
+    for (int s = 0; s < ABORT_SLOT_COUNT; s++) expect_slot_state(s, CSH_APB_ABT_ARMED, what);
+
+    // Delete I/O SQ 2 sends a fifth abort while the queue is full
+    abort_delete_done = 1'b0;
+    fork
+      begin
+        delete_sq(2, abort_delete_status);
+        abort_delete_done = 1'b1;
+      end
+    join_none
+    start = cycle;
+    while (!(qop_go_cycle > arms_done && qop_go_op == QOP_DELETE_SQ) && cycle - start < 20000)
+      @(posedge csh_tb_top.clk);
+    if (!(qop_go_cycle > arms_done && qop_go_op == QOP_DELETE_SQ))
+      tb_error($sformatf("%s: DELETE_SQ of SQ 2 not started on APB", what));
+    wanted.kind = 2'd1;
+    wanted.sqid = 2;
+    wanted.cid = 0;
+    wanted.seq = 16'(qop_go_fetched);
+    wanted.at = 0;
+    expected.push_back(wanted);
+
+    // Nothing moves while be_abort_ready is low
+    wait_cycles(ABORT_HOLD_CYCLES);
+    if (abort_events.size() != first_event)
+      tb_error($sformatf("%s: %0d aborts taken while be_abort_ready was low", what,
+                         abort_events.size() - first_event));
+    if (!csh_tb_top.be_abort_valid)
+      tb_error($sformatf("%s: be_abort_valid low with five aborts sent", what));
+    else if (csh_tb_top.be_abort_kind != expected[0].kind || csh_tb_top.be_abort_sqid != expected[0].sqid ||
+             csh_tb_top.be_abort_cid != expected[0].cid || csh_tb_top.be_abort_seq != expected[0].seq)
+      tb_error($sformatf("%s: be_abort presents kind %0d SQ %0d CID %0d seq %0d, expected %s", what,
+                         csh_tb_top.be_abort_kind, csh_tb_top.be_abort_sqid, csh_tb_top.be_abort_cid,
+                         csh_tb_top.be_abort_seq, abort_text(expected[0])));
+    if (abort_delete_done)
+      tb_error($sformatf("%s: Delete I/O SQ 2 completed while its Reads were still at the back end", what));
+    foreach (held[i])
+      if (csh_tb_top.u_ref.is_complete(held[i]))
+        tb_error($sformatf("%s: Read %0d of SQ 1 completed before the back end took its abort", what, i));
+    tb_info($sformatf("%s: slots armed by %0d, DELETE_SQ at %0d, be_abort_ready low from %0d to %0d",
+                      what, arms_done, qop_go_cycle, hold_from, cycle));
+
+    // The back end takes the aborts again
+    csh_tb_top.u_be.abort_gap_pct = 0;
+    abort_hold_on = 1'b0;
+    start = cycle;
+    while (!abort_delete_done && cycle - start < 60000) @(posedge csh_tb_top.clk);
+    if (!abort_delete_done) tb_error($sformatf("%s: Delete I/O SQ 2 not completed", what));
+    else if (abort_delete_status != ST_SUCCESS)
+      tb_error($sformatf("%s: Delete I/O SQ 2 completed with %s", what, status_name(abort_delete_status)));
+    foreach (held[i]) wait_status(held[i], 20000, ST_ABORT_REQUESTED, "aborted read of SQ 1");
+    wait_cycles(200);
+
+    // Each abort once, in the order firmware sent them
+    taken = abort_events.size() - first_event;
+    if (taken != expected.size())
+      tb_error($sformatf("%s: %0d aborts reached be_abort, expected %0d", what, taken, expected.size()));
+    for (int i = 0; i < taken && i < expected.size(); i++) begin
+      abort_event_t seen;
+      seen = abort_events[first_event + i];
+      if (seen.kind != expected[i].kind || seen.sqid != expected[i].sqid || seen.cid != expected[i].cid ||
+          seen.seq != expected[i].seq)
+        tb_error($sformatf("%s: abort %0d on be_abort is %s, expected %s", what, i, abort_text(seen),
+                           abort_text(expected[i])));
+      else
+        tb_info($sformatf("%s: abort %0d taken at %0d, %s", what, i, seen.at, abort_text(seen)));
+    end
+
+    // Slots follow the 0007h entries, and SQ 2 posts nothing
+    for (int s = 0; s < ABORT_SLOT_COUNT; s++) expect_slot_state(s, CSH_APB_ABT_ABORTED, what);
+    if (csh_tb_top.u_fw.events_seen[CSH_APB_EVT_ABORT] == abort_events_seen)
+      tb_error($sformatf("%s: no ABORT event after the slots resolved", what));
+    foreach (doomed[i])
+      if (csh_tb_top.u_ref.is_complete(doomed[i]))
+        tb_error($sformatf("%s: Read %0d of deleted SQ 2 got a CQ entry", what, i));
+    if (csh_tb_top.u_ref.cqs[2].entries != sq2_entries)
+      tb_error($sformatf("%s: CQ 2 received %0d entries after SQ 2 was deleted", what,
+                         csh_tb_top.u_ref.cqs[2].entries - sq2_entries));
+    forget_open(2);
+
+    // Disarmed slots are idle, and SQ 1 carries on
+    for (int s = 0; s < ABORT_SLOT_COUNT; s++) begin
+      csh_tb_top.u_apb.write(CSH_APB_ABT_BASE + 12'(CSH_APB_ABT_STRIDE * s + CSH_APB_ABT_CTRL),
+                             32'h1 << CSH_APB_ABT_DISARM_LSB);
+      expect_slot_state(s, CSH_APB_ABT_IDLE, what);
+    end
+    csh_tb_top.u_be.latency = 50;
+    corner_traffic(1, 20, 8, 50, 7);
+    end_test(1'b1);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // chunk_return_reverse
+  // --------------------------------------------------------------------------
+  localparam int unsigned REVERSE_CHUNKS = 8;
+  localparam int unsigned REVERSE_DELAY  = 3000;
+  localparam int unsigned REVERSE_SETTLE = 6000;
+
+  // One Write whose chunk 0 lands last while the back end takes no returns
+  task automatic reverse_write(input longint unsigned slba, input int unsigned prp1_offset, input string what);
+    int unsigned uid;
+    int unsigned ctx;
+    int unsigned late;
+    longint unsigned first_page;
+    longint unsigned start;
+    longint unsigned chunk0_aw;
+    string order;
+
+    csh_tb_top.u_be.chunk_gap_pct = 100;
+    submit(1, OPC_WRITE, 2, slba, REVERSE_CHUNKS - 1, prp1_offset, 0, uid);
+    first_page = {csh_tb_top.u_ref.commands[uid].sqe[7], csh_tb_top.u_ref.commands[uid].sqe[6]} & ~64'hFFF;
+    csh_tb_top.u_host_mem.add_delay(first_page, first_page + PAGE_BYTES - 1, REVERSE_DELAY);
+    csh_tb_top.u_drv.ring(1);
+    wait_be_seen(uid, 20000, what);
+    ctx = csh_tb_top.u_ref.commands[uid].be_ctx;
+
+    // Every chunk moved and its buffer writes answered, none returned
+    start = cycle;
+    do begin
+      @(posedge csh_tb_top.clk);
+      chunk0_aw = 0;
+      if (slot_page.exists({8'(ctx), 8'h00}) && buf_last_aw.exists(slot_page[{8'(ctx), 8'h00}]))
+        chunk0_aw = buf_last_aw[slot_page[{8'(ctx), 8'h00}]];
+    end while (!(chunk0_aw > start && host_reads_total() == 0 && buf_writes_open == 0) &&
+               cycle - start < REVERSE_DELAY + REVERSE_SETTLE);
+    wait_cycles(50);
+
+    // Chunk 0 was the last to write its slot
+    late = 0;
+    for (int k = 1; k < REVERSE_CHUNKS; k++) begin
+      int unsigned key;
+      key = {8'(ctx), 8'(k)};
+      if (!slot_page.exists(key) || !buf_last_aw.exists(slot_page[key]) || chunk0_aw == 0 ||
+          buf_last_aw[slot_page[key]] >= chunk0_aw)
+        late++;
+    end
+    if (late != 0 || chunk0_aw == 0)
+      tb_error($sformatf("%s: chunk 0 did not write its slot after the other %0d chunks (%0d later or missing)",
+                         what, REVERSE_CHUNKS - 1, late));
+    if (be_slots_open != REVERSE_CHUNKS)
+      tb_error($sformatf("%s: %0d slots held before the returns were let through, expected %0d", what,
+                         be_slots_open, REVERSE_CHUNKS));
+    tb_info($sformatf("%s: ctx %0d, chunk 0 last slot write at %0d, returns let through at %0d", what, ctx,
+                      chunk0_aw, cycle));
+
+    // The returns drain back to back
+    start = chunk_events.size();
+    csh_tb_top.u_be.chunk_gap_pct = 0;
+    wait_status(uid, 40000, ST_SUCCESS, what);
+    csh_tb_top.u_host_mem.clear_delays();
+    order = "";
+    for (int i = start; i < chunk_events.size(); i++)
+      if (chunk_events[i].ctx == ctx) order = {order, $sformatf(" %0d@%0d", chunk_events[i].chunk, chunk_events[i].at)};
+    tb_info($sformatf("%s: be_chunk order%s", what, order));
+  endtask
+
+  task automatic test_chunk_return_reverse();
+    setup_request(REQ_BRING_UP, 16);
+    make_pair(1, 16, 0);
+    csh_tb_top.u_be.latency = 0;
+    csh_tb_top.u_be.shuffle = 1'b0;
+    stats_begin();
+
+    reverse_write(WRITE_REGION, 0, "chunk_return_reverse at a page");
+    reverse_write(WRITE_REGION + 64'h40, 12'h204, "chunk_return_reverse at dword offset 204h");
+
+    // Both images read back through the Read path
+    csh_tb_top.u_be.shuffle = 1'b1;
+    csh_tb_top.u_be.latency = 50;
+    io_and_wait(1, OPC_READ, 2, WRITE_REGION, REVERSE_CHUNKS - 1, 0, 0, "read back at a page");
+    io_and_wait(1, OPC_READ, 2, WRITE_REGION + 64'h40, REVERSE_CHUNKS - 1, 0, 0, "read back at dword offset");
+    end_test(1'b1);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Test selection
   // --------------------------------------------------------------------------
   function automatic bit owns(input string name);
@@ -1753,7 +2045,9 @@ module csh_corner_tests;
       "msix_mask_queued",
       "reset_block_stale",
       "identify_fw_dma",
-      "fw_stray_completion": return 1'b1;
+      "fw_stray_completion",
+      "be_abort_queue_full",
+      "chunk_return_reverse": return 1'b1;
       default:               return 1'b0;
     endcase
   endfunction
@@ -1776,6 +2070,8 @@ module csh_corner_tests;
       "reset_block_stale":        fork test_reset_block_stale(); join
       "identify_fw_dma":          fork test_identify_fw_dma(); join
       "fw_stray_completion":      fork test_fw_stray_completion(); join
+      "be_abort_queue_full":      fork test_be_abort_queue_full(); join
+      "chunk_return_reverse":     fork test_chunk_return_reverse(); join
       default:                    tb_error($sformatf("corner test %s has no body", name));
     endcase
   endtask

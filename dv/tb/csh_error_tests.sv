@@ -1778,6 +1778,357 @@ module csh_error_tests;
     end_test(1'b1);
   endtask
 
+  // ==========================================================================
+  // be_done_short_success
+  // ==========================================================================
+  // The back end reports success after only the first slots of the command
+  task automatic short_io(input int unsigned qid, input bit [7:0] opcode, input int unsigned nsid,
+                          input longint unsigned slba, input int unsigned nlb, input int prp1_offset,
+                          input int unsigned slots, input string name, output int unsigned uid);
+    submit(qid, opcode, nsid, slba, nlb, prp1_offset, 0, uid);
+    csh_tb_top.u_be.inject_short_done[(qid << 16) | csh_tb_top.u_ref.commands[uid].cid] = slots;
+    track(uid, ST_INTERNAL_ERROR, name);
+  endtask
+
+  // The done of a short command reported exactly the slots it was given
+  task automatic expect_short_done(input int unsigned uids[$], input int unsigned slots[$], input string what);
+    foreach (uids[i]) begin
+      int unsigned taken;
+      taken = 0;
+      foreach (slots_taken[s])
+        if (slots_taken[s].ctx == ctx_of(uids[i]) && slots_taken[s].at >= csh_tb_top.u_ref.commands[uids[i]].submit_cycle &&
+            slots_taken[s].at <= csh_tb_top.u_ref.commands[uids[i]].complete_cycle)
+          taken++;
+      if (!csh_tb_top.u_ref.commands[uids[i]].done_seen || csh_tb_top.u_ref.commands[uids[i]].done_slots != slots[i] ||
+          taken != slots[i])
+        tb_error($sformatf("%s: short command %0d had done %0d with %0d slots and %0d slots taken, expected %0d",
+                           what, i, csh_tb_top.u_ref.commands[uids[i]].done_seen,
+                           csh_tb_top.u_ref.commands[uids[i]].done_slots, taken, slots[i]));
+    end
+    tb_info($sformatf("%s: %0d short commands ended after their own slots", what, uids.size()));
+  endtask
+
+  // Short Reads and Writes of both formats among clean commands on SQs 1 and 2
+  task automatic short_round(input int unsigned round, output int unsigned uids[$], output int unsigned slots[$]);
+    longint unsigned base;
+    int unsigned offset;
+    int unsigned uid;
+
+    base = 64'h3_C000 + 64'(round) * 64'h100;
+    offset = round ? 12'h204 : 0;
+    uids.delete();
+    slots.delete();
+
+    tracked_io(1, OPC_WRITE, 2, base, 7, offset, 0, ST_SUCCESS, $sformatf("round %0d clean write of 32 KiB", round));
+    short_io(1, OPC_READ, 2, 64'h4000 + 64'(round) * 64'h40, 3, 0, 1, $sformatf("round %0d read cut to 1 of 4", round),
+             uid);
+    uids.push_back(uid);
+    slots.push_back(1);
+    short_io(2, OPC_WRITE, 2, base + 64'h10, 3, offset, 1, $sformatf("round %0d write cut to 1 of 4", round), uid);
+    uids.push_back(uid);
+    slots.push_back(1);
+    tracked_io(2, OPC_READ, 2, 64'h4400 + 64'(round) * 64'h40, 15, offset, 0, ST_SUCCESS,
+               $sformatf("round %0d clean read of 64 KiB", round));
+    ring_pair(1, 2);
+
+    short_io(1, OPC_READ, 1, 64'h2_0000 + 64'(round) * 64'h100, 31, 12'h10, 0,
+             $sformatf("round %0d read of 512 B LBAs cut to 0 of 4", round), uid);
+    uids.push_back(uid);
+    slots.push_back(0);
+    short_io(2, OPC_WRITE, 1, 64'h2_1000 + 64'(round) * 64'h100, 31, offset, 0,
+             $sformatf("round %0d write of 512 B LBAs cut to 0 of 4", round), uid);
+    uids.push_back(uid);
+    slots.push_back(0);
+    tracked_flush(1, 2, ST_SUCCESS, $sformatf("round %0d flush", round), uid);
+    short_io(2, OPC_READ, 2, 64'h4800 + 64'(round) * 64'h40, 7, 0, 7, $sformatf("round %0d read cut to 7 of 8", round),
+             uid);
+    uids.push_back(uid);
+    slots.push_back(7);
+    tracked_io(1, OPC_WRITE, 2, base + 64'h20, 0, 0, 0, ST_SUCCESS, $sformatf("round %0d clean write of 4 KiB", round));
+    tracked_io(2, OPC_READ, 1, 64'h2_0000 + 64'(round) * 64'h100, 31, 0, 0, ST_SUCCESS,
+               $sformatf("round %0d clean read of 512 B LBAs", round));
+    ring_pair(1, 2);
+    wait_tracked();
+  endtask
+
+  // A short done that follows an error recorded from chunk 0 keeps that error
+  task automatic short_after_error(input bit [7:0] opcode, input longint unsigned slba, input bit [14:0] status,
+                                   input string what);
+    entry_request_t  request;
+    entry_reply_t    reply;
+    longint unsigned page;
+    longint unsigned start;
+    int unsigned     key;
+    bit              back;
+
+    csh_tb_top.u_be.hold_done = 1'b1;
+    request = io_request(1, opcode, 2, slba, 3, 0, 0);
+    post_failing(request, status, reply);
+    key = (1 << 16) | csh_tb_top.u_ref.commands[reply.uid].cid;
+    csh_tb_top.u_be.inject_short_done[key] = 1;
+    page = reply.prp1 & ~64'hFFF;
+    if (opcode == OPC_WRITE) csh_tb_top.u_host_mem.add_error(page, page + 4095, RESP_SLVERR, 1'b1, 1'b0);
+    else csh_tb_top.u_be.inject_slot_err[key] = 0;
+    csh_tb_top.u_drv.ring(1);
+
+    // The done is let go once chunk 0 is back with its error
+    start = cycle;
+    back = 1'b0;
+    while (!back && cycle - start < 40000) begin
+      @(posedge csh_tb_top.clk);
+      if (csh_tb_top.u_ref.commands[reply.uid].be_seen)
+        foreach (chunks_back[i])
+          if (chunks_back[i].ctx == ctx_of(reply.uid) && chunks_back[i].chunk == 0 && chunks_back[i].err &&
+              chunks_back[i].at >= csh_tb_top.u_ref.commands[reply.uid].submit_cycle)
+            back = 1'b1;
+    end
+    if (!back) tb_error($sformatf("%s: chunk 0 not back with be_chunk_err, the case is not reached", what));
+    csh_tb_top.u_be.hold_done = 1'b0;
+    wait_status(reply.uid, 40000, status, what);
+    if (!csh_tb_top.u_ref.commands[reply.uid].done_seen || csh_tb_top.u_ref.commands[reply.uid].done_slots != 1)
+      tb_error($sformatf("%s: done with %0d slots, expected 1", what, csh_tb_top.u_ref.commands[reply.uid].done_slots));
+    clear_injected();
+  endtask
+
+  // With be_done held, the I/O commands in flight reach exactly the I/O limit
+  task automatic fill_io_contexts(input string what);
+    int unsigned     uids[$];
+    int unsigned     uid;
+    int unsigned     reached;
+    int unsigned     last;
+    longint unsigned start;
+    longint unsigned still_since;
+
+    csh_tb_top.u_be.hold_done = 1'b1;
+    for (int n = 0; n < 4 * 63; n++) begin
+      submit(1 + n % 4, OPC_READ, 2, 64'(n) * 8, 0, 0, 0, uid);
+      uids.push_back(uid);
+    end
+    for (int unsigned qid = 1; qid <= 4; qid++) csh_tb_top.u_drv.ring(qid);
+
+    start = cycle;
+    still_since = cycle;
+    last = 0;
+    while (cycle - still_since < 3000 && cycle - start < 100000) begin
+      wait_cycles(100);
+      reached = 0;
+      foreach (uids[i]) if (csh_tb_top.u_ref.commands[uids[i]].be_seen) reached++;
+      if (reached != last) begin
+        last = reached;
+        still_since = cycle;
+      end
+    end
+    if (reached != NUM_CTX - ADMIN_RESERVE)
+      tb_error($sformatf("%s: %0d of %0d Reads reached the back end with every done held, expected %0d", what, reached,
+                         uids.size(), NUM_CTX - ADMIN_RESERVE));
+    else tb_info($sformatf("%s: %0d Reads held at the back end", what, reached));
+    csh_tb_top.u_be.hold_done = 1'b0;
+    wait_all(uids, 200000, ST_SUCCESS, what);
+  endtask
+
+  task automatic test_be_done_short_success();
+    int unsigned uids[$];
+    int unsigned slots[$];
+
+    start_pairs(4, 20);
+    csh_tb_top.u_host_mem.read_latency = 80;
+    csh_tb_top.u_host_mem.read_jitter = 40;
+    csh_tb_top.u_be.latency = 60;
+    csh_tb_top.u_be.latency_jitter = 60;
+    stats_begin();
+
+    for (int unsigned round = 0; round < 2; round++) begin
+      short_round(round, uids, slots);
+      expect_short_done(uids, slots, $sformatf("be_done_short_success round %0d", round));
+    end
+
+    // An error recorded earlier is kept
+    short_after_error(OPC_WRITE, 64'h3_C800, ST_DATA_XFER_ERROR, "short write after SLVERR on chunk 0");
+    short_after_error(OPC_READ, 64'h4C00, ST_UNRECOVERED, "short read after be_slot_err on chunk 0");
+
+    // The clean Writes read back, and no context is lost
+    for (int unsigned round = 0; round < 2; round++) begin
+      io_and_wait(1, OPC_READ, 2, 64'h3_C000 + 64'(round) * 64'h100, 7, 0, 0, "read back a clean write");
+      io_and_wait(2, OPC_READ, 2, 64'h3_C020 + 64'(round) * 64'h100, 0, 0, 0, "read back a clean write of 4 KiB");
+    end
+    fill_io_contexts("be_done_short_success context fill");
+    end_test(1'b1);
+  endtask
+
+  // ==========================================================================
+  // abort_slot_after_error
+  // ==========================================================================
+  localparam int unsigned ABORT_TEST_SLOT = 3;
+  localparam int unsigned ABORT_ARM_DELAY = 8;
+  localparam int unsigned ABORT_MARK_WAIT = 24;
+
+  task automatic wait_slot_taken(input int unsigned ctx, input int unsigned chunk, input longint unsigned since,
+                                 input string what, output longint unsigned at);
+    longint unsigned start;
+    start = cycle;
+    at = 0;
+    while (at == 0 && cycle - start < 40000) begin
+      @(posedge csh_tb_top.clk);
+      foreach (slots_taken[i])
+        if (slots_taken[i].ctx == ctx && slots_taken[i].chunk == chunk && slots_taken[i].at >= since)
+          at = slots_taken[i].at;
+    end
+    if (at == 0) tb_error($sformatf("%s: the slot of chunk %0d was never taken", what, chunk));
+  endtask
+
+  task automatic wait_chunk_back(input int unsigned ctx, input int unsigned chunk, input longint unsigned since,
+                                 input string what, output longint unsigned at, output bit err);
+    longint unsigned start;
+    start = cycle;
+    at = 0;
+    err = 1'b0;
+    while (at == 0 && cycle - start < 40000) begin
+      @(posedge csh_tb_top.clk);
+      foreach (chunks_back[i])
+        if (chunks_back[i].ctx == ctx && chunks_back[i].chunk == chunk && chunks_back[i].at >= since) begin
+          at = chunks_back[i].at;
+          err = chunks_back[i].err;
+        end
+    end
+    if (at == 0) tb_error($sformatf("%s: chunk %0d was never returned", what, chunk));
+  endtask
+
+  function automatic bit [2:0] slot_state(bit [31:0] value);
+    return value[CSH_APB_ABT_STATE_LSB+:CSH_APB_ABT_STATE_W];
+  endfunction
+
+  // Chunk 0 is moved alone and, with with_error, fails on the host. The slot
+  // is armed after that chunk is back, and the slot of chunk 1 is held past
+  // the arm delay, so that slot is the checkpoint that marks the command.
+  task automatic abort_after_error(input bit [7:0] opcode, input bit with_error, input longint unsigned slba,
+                                   input string what);
+    entry_request_t  request;
+    entry_reply_t    reply;
+    longint unsigned page;
+    longint unsigned start;
+    longint unsigned slot0_at;
+    longint unsigned back0_at;
+    longint unsigned arm_at;
+    longint unsigned slot1_at;
+    bit [14:0]       status;
+    bit [2:0]        final_state;
+    bit [11:0]       base;
+    bit [31:0]       value;
+    int unsigned     ctx;
+    int unsigned     early;
+    int unsigned     wrong;
+    bit              err0;
+
+    status = with_error ? ST_DATA_XFER_ERROR : ST_ABORT_REQUESTED;
+    final_state = with_error ? CSH_APB_ABT_COMPLETED : CSH_APB_ABT_ABORTED;
+    base = CSH_APB_ABT_BASE + 12'(CSH_APB_ABT_STRIDE * ABORT_TEST_SLOT);
+
+    csh_tb_top.u_be.slot_limit = 1;
+    request = io_request(1, opcode, 2, slba, 3, 0, 0);
+    post_failing(request, status, reply);
+    page = reply.prp1 & ~64'hFFF;
+    if (with_error)
+      csh_tb_top.u_host_mem.add_error(page, page + 4095, RESP_SLVERR, opcode == OPC_WRITE, opcode == OPC_READ);
+    csh_tb_top.u_drv.ring(1);
+
+    // Chunk 0 alone, then no slot until the test lets one go
+    start = cycle;
+    while (!csh_tb_top.u_ref.commands[reply.uid].be_seen && cycle - start < 20000) @(posedge csh_tb_top.clk);
+    if (!csh_tb_top.u_ref.commands[reply.uid].be_seen) begin
+      tb_error($sformatf("%s: no descriptor", what));
+      return;
+    end
+    ctx = ctx_of(reply.uid);
+    wait_slot_taken(ctx, 0, csh_tb_top.u_ref.commands[reply.uid].submit_cycle, what, slot0_at);
+    csh_tb_top.u_be.slot_limit = 0;
+    wait_chunk_back(ctx, 0, slot0_at, what, back0_at, err0);
+    if (err0 != with_error)
+      tb_error($sformatf("%s: chunk 0 back at %0d with be_chunk_err %0d, expected %0d", what, back0_at, err0,
+                         with_error));
+
+    // Armed with a number one after the command's own
+    csh_tb_top.u_apb.write(base + CSH_APB_ABT_ID, (32'd1 << CSH_APB_ABT_SQID_LSB) |
+                                                  (32'(csh_tb_top.u_ref.commands[reply.uid].cid) << CSH_APB_ABT_CID_LSB));
+    csh_tb_top.u_apb.write(base + CSH_APB_ABT_SEQ, 32'(csh_tb_top.u_ref.commands[reply.uid].be_seq + 16'd1));
+    csh_tb_top.u_apb.write(base + CSH_APB_ABT_CTRL, 32'h1 << CSH_APB_ABT_ARM_LSB);
+    arm_at = cycle;
+    csh_tb_top.u_apb.read(base + CSH_APB_ABT_STATE, value);
+    if (slot_state(value) != CSH_APB_ABT_ARMED)
+      tb_error($sformatf("%s: slot state %0d after ARM with no checkpoint passed, expected ARMED", what,
+                         slot_state(value)));
+
+    // The slot of chunk 1 comes past the arm delay
+    wait_cycles(2 * ABORT_ARM_DELAY);
+    csh_tb_top.u_be.slot_limit = 1;
+    wait_slot_taken(ctx, 1, arm_at, what, slot1_at);
+    csh_tb_top.u_be.slot_limit = 0;
+    while (cycle < slot1_at + ABORT_MARK_WAIT) @(posedge csh_tb_top.clk);
+    csh_tb_top.u_apb.read(base + CSH_APB_ABT_STATE, value);
+    early = 0;
+    foreach (slots_taken[i]) if (slots_taken[i].ctx == ctx && slots_taken[i].at > slot1_at) early++;
+    if (early != 0 || csh_tb_top.u_ref.commands[reply.uid].done_seen || slot1_at < arm_at + ABORT_ARM_DELAY)
+      tb_error($sformatf("%s: ARM at %0d, chunk 1 slot at %0d, %0d later slots, done %0d, the case is not reached",
+                         what, arm_at, slot1_at, early, csh_tb_top.u_ref.commands[reply.uid].done_seen));
+    if (slot_state(value) != final_state)
+      tb_error($sformatf("%s: slot state %0d %0d cycles after the chunk 1 slot that marks the command, expected %0d",
+                         what, slot_state(value), cycle - slot1_at, final_state));
+    tb_info($sformatf("%s: chunk 0 back at %0d (be_chunk_err %0d), ARM at %0d, chunk 1 slot at %0d, slot state %0d",
+                      what, back0_at, err0, arm_at, slot1_at, slot_state(value)));
+
+    // The rest of the command, with the slot state watched until its CQ entry
+    csh_tb_top.u_be.slot_limit = BUF_SLOTS;
+    start = cycle;
+    wrong = 0;
+    while (!csh_tb_top.u_ref.is_complete(reply.uid) && cycle - start < 40000) begin
+      csh_tb_top.u_apb.read(base + CSH_APB_ABT_STATE, value);
+      if (slot_state(value) != final_state) begin
+        if (wrong == 0)
+          tb_error($sformatf("%s: slot state %0d at %0d before the CQ entry, expected %0d", what, slot_state(value),
+                             cycle, final_state));
+        wrong++;
+      end
+      wait_cycles(10);
+    end
+    wait_status(reply.uid, 40000, status, what);
+    csh_tb_top.u_apb.read(base + CSH_APB_ABT_STATE, value);
+    if (slot_state(value) != final_state)
+      tb_error($sformatf("%s: slot state %0d after the CQ entry, expected %0d", what, slot_state(value), final_state));
+    csh_tb_top.u_apb.write(base + CSH_APB_ABT_CTRL, 32'h1 << CSH_APB_ABT_DISARM_LSB);
+    csh_tb_top.u_apb.read(base + CSH_APB_ABT_STATE, value);
+    if (slot_state(value) != CSH_APB_ABT_IDLE)
+      tb_error($sformatf("%s: slot state %0d after DISARM", what, slot_state(value)));
+
+    // Chunks behind the error or the mark move nothing
+    expect_chunk_err(reply.uid, with_error ? 1 : 2, 3, what);
+    if (opcode == OPC_WRITE)
+      expect_flash_untouched(2, slba + (with_error ? 0 : 2), with_error ? 4 : 2, what);
+    clear_injected();
+  endtask
+
+  task automatic test_abort_slot_after_error();
+    start_pairs(1, 20);
+    csh_tb_top.u_host_mem.read_latency = 80;
+    csh_tb_top.u_be.latency = 40;
+    csh_tb_top.u_be.shuffle = 1'b0;
+    csh_tb_top.u_be.slots_after_abort = 1'b1;
+    stats_begin();
+    io_and_wait(1, OPC_WRITE, 2, 64'h3_D000, 3, 0, 0, "write before the aborts");
+
+    abort_after_error(OPC_WRITE, 1'b1, 64'h3_D100, "write with SLVERR on chunk 0, then aborted");
+    abort_after_error(OPC_WRITE, 1'b0, 64'h3_D200, "write aborted with no error");
+    abort_after_error(OPC_READ, 1'b1, 64'h500, "read with SLVERR on chunk 0, then aborted");
+    abort_after_error(OPC_READ, 1'b0, 64'h600, "read aborted with no error");
+
+    // The block carries on, also for the CIDs and LBAs of the aborted commands
+    csh_tb_top.u_be.slot_limit = BUF_SLOTS;
+    csh_tb_top.u_be.shuffle = 1'b1;
+    csh_tb_top.u_be.slots_after_abort = 1'b0;
+    io_and_wait(1, OPC_WRITE, 2, 64'h3_D100, 3, 0, 0, "write again after the aborts");
+    io_and_wait(1, OPC_READ, 2, 64'h3_D100, 3, 0, 0, "read back after the aborts");
+    io_and_wait(1, OPC_READ, 2, 64'h3_D000, 3, 0, 0, "read back the first write");
+    end_test(1'b1);
+  endtask
+
   // --------------------------------------------------------------------------
   // Test selection
   // --------------------------------------------------------------------------
@@ -1798,7 +2149,9 @@ module csh_error_tests;
       "fw_dma_to_buffer",
       "dr05_chunk_error_after_pass",
       "dr07_delete_sq_fetch_race",
-      "dr16_stale_response": return 1'b1;
+      "dr16_stale_response",
+      "be_done_short_success",
+      "abort_slot_after_error": return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -1823,6 +2176,8 @@ module csh_error_tests;
       "dr05_chunk_error_after_pass": fork test_dr05(); join
       "dr07_delete_sq_fetch_race":   fork test_dr07(); join
       "dr16_stale_response":         fork test_dr16(); join
+      "be_done_short_success":       fork test_be_done_short_success(); join
+      "abort_slot_after_error":      fork test_abort_slot_after_error(); join
       default: tb_error($sformatf("error test %s has no body", name));
     endcase
   endtask

@@ -74,6 +74,7 @@ module csh_random_tests;
   int unsigned     prp_error_pct;
   int unsigned     fua_pct;
   int unsigned     unchecked_pct;
+  int unsigned     abort_answer;
   int unsigned     host_error_pct;
   int unsigned     list_error_pct;
   int unsigned     buffer_windows;
@@ -316,6 +317,12 @@ module csh_random_tests;
       tb_info($sformatf("%s: control every %0d cycles, churn QID %0d, download %0d%%, missed abort %0d%%, PRP offset error %0d%%, FUA %0d%%, unchecked fields %0d%%",
                         test_name, control_gap, churn_qid, download_pct, miss_abort_pct, prp_error_pct, fua_pct,
                         unchecked_pct));
+
+      // Late abort answers, taken from a plusarg so that no seed draws differently
+      if ($value$plusargs("ABORT_ANSWER=%d", abort_answer)) begin
+        csh_tb_top.u_be.abort_answer_delay = abort_answer;
+        tb_info($sformatf("%s: the back end answers aborts %0d cycles after they hit", test_name, abort_answer));
+      end
     end
     if (with_errors) begin
       host_error_pct = pick(2, 25);
@@ -1881,6 +1888,14 @@ module csh_random_tests;
       tb_info($sformatf("%s: %0d bad doorbells checked, %0d vector masks, %0d Function Masks, %0d MSI-X off, %0d queue churns, %0d downloads checked, %0d missed aborts, DB_ERR events %0d",
                         test_name, doorbell_errors_checked, mask_windows, fn_mask_windows, msix_off_windows, churns,
                         downloads_checked, missed_aborts, csh_tb_top.u_fw.events_seen[CSH_APB_EVT_DB_ERR]));
+    if (with_control && abort_answer != 0) begin
+      tb_info($sformatf("%s: %0d commands answered late, %0d marked by an abort slot in the reference model",
+                        test_name, csh_tb_top.u_be.late_answers,
+                        csh_tb_top.u_ref.window_marked[csh_ref_model::MARK_SLOT]));
+      if (csh_tb_top.u_ref.window_marked[csh_ref_model::MARK_SLOT] == 0)
+        tb_error($sformatf("%s: late abort answers on, but no command was marked by an abort slot, the case is not reached",
+                           test_name));
+    end
     if (with_errors) begin
       check_error_log();
       tb_info($sformatf("%s: %0d host faults, %0d buffer windows, XFER_ERR events %0d", test_name,

@@ -599,8 +599,17 @@ class csh_ref_model;
 
   function void observe_be_done(int unsigned ctx, bit [14:0] status, int unsigned slots);
     int unsigned uid;
+    int unsigned chunks;
     if (!ctx_uid.exists(ctx)) return;
     uid = ctx_uid[ctx];
+
+    // Success with a slot missing breaks rule B10 and gives Internal Error,
+    // unless the test expects an error recorded earlier
+    chunks = (commands[uid].opcode == OPC_FLUSH) ? 0 : (commands[uid].length + CHUNK_BYTES - 1) / CHUNK_BYTES;
+    if (status == ST_SUCCESS && slots != chunks && commands[uid].status_known &&
+        commands[uid].status == ST_SUCCESS)
+      commands[uid].status = ST_INTERNAL_ERROR;
+
     commands[uid].done_seen = 1'b1;
     commands[uid].done_slots = slots;
     commands[uid].done_cycle = cycle;

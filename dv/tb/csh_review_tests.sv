@@ -1192,6 +1192,475 @@ module csh_review_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // Abort slot cases with a late back-end answer
+  // --------------------------------------------------------------------------
+  // The back end answers an abort ASW_ANSWER cycles after it hits a command,
+  // so the slots and done of that command reach the block after the arm
+  // delay. Each target is watched from its descriptor to the DISARM write
+  // that firmware issues once it has read the final slot state.
+  localparam int unsigned ASW_SLOTS       = 4;
+  localparam int unsigned ASW_ANSWER      = 120;
+  localparam int unsigned ASW_ARM_DELAY   = 8;
+  localparam int unsigned ASW_MARK_DELAY  = 8;
+  localparam int unsigned ASW_WINDOW      = 8;
+  localparam int unsigned ASW_SLOT_LAG    = 4;
+  localparam int unsigned ASW_EARLY_SLOTS = 4;
+  localparam int unsigned ASW_BUF_GAP     = 75;
+  localparam int unsigned ASW_ABORT_LEAD  = 270;
+  localparam int unsigned ASW_CHUNKS      = 16;
+  localparam int unsigned ASW_HOST_DELAY  = 1500;
+  localparam int unsigned ASW_READS_OUT   = 8;
+  localparam int unsigned ASW_LIMIT       = 60000;
+  localparam int unsigned ASW_WAIT_LIMIT  = 40000;
+  localparam int unsigned ASW_ARMED_LIMIT = 8000;
+
+  bit              asw_watch;
+  int unsigned     asw_uid;
+  int unsigned     asw_sqid;
+  int unsigned     asw_cid;
+  int              asw_ctx;
+  longint unsigned asw_arm_at;
+  int              asw_slot;
+  longint unsigned asw_checkpoint_at;
+  bit              asw_checkpoint_done;
+  int unsigned     asw_slots_early;
+  int unsigned     asw_slots_late;
+  longint unsigned asw_done_at;
+  longint unsigned asw_err_at;
+  int unsigned     asw_bursts_before;
+  longint unsigned asw_first_burst_at;
+  longint unsigned asw_first_return_at;
+  bit              asw_own_id[32];
+  int unsigned     asw_bursts_streaming;
+  int unsigned     asw_bursts_near;
+  int unsigned     asw_bursts_after;
+  bit [2:0]        asw_state_last;
+  bit [2:0]        asw_state_final;
+  int unsigned     asw_state_reads;
+  int unsigned     asw_state_settled;
+  bit              asw_disarmed;
+  bit              asw_host_ar_held;
+  bit              asw_buf_ar_held;
+
+  function automatic bit asw_own_page(bit buffer_port, longint unsigned addr);
+    longint unsigned page;
+    page = addr >> 12;
+    if (buffer_port) return csh_tb_top.u_ref.slot_uid.exists(page) && csh_tb_top.u_ref.slot_uid[page] == asw_uid;
+    if (csh_tb_top.u_ref.page_map.exists(page) && csh_tb_top.u_ref.page_map[page].uid == asw_uid) return 1'b1;
+    return csh_tb_top.u_ref.list_page.exists(page) && csh_tb_top.u_ref.list_page[page] == asw_uid;
+  endfunction
+
+  function automatic bit asw_data_page(longint unsigned addr);
+    return csh_tb_top.u_ref.page_map.exists(addr >> 12) && csh_tb_top.u_ref.page_map[addr >> 12].uid == asw_uid;
+  endfunction
+
+  function automatic void asw_note_burst();
+    if (asw_first_return_at != 0 && asw_checkpoint_at == 0) asw_bursts_streaming++;
+    if (asw_checkpoint_at == 0) asw_bursts_before++;
+    else if (cycle < asw_checkpoint_at + ASW_MARK_DELAY + ASW_WINDOW) asw_bursts_near++;
+    else asw_bursts_after++;
+  endfunction
+
+  function automatic void asw_note_checkpoint(bit done);
+    if (asw_arm_at == 0 || cycle < asw_arm_at + ASW_ARM_DELAY || asw_checkpoint_at != 0) return;
+    asw_checkpoint_at = cycle;
+    asw_checkpoint_done = done;
+  endfunction
+
+  always @(posedge csh_tb_top.clk) begin
+    if (asw_watch && csh_tb_top.rst_n) begin
+      bit apb_done;
+      bit [11:0] apb_addr;
+      apb_done = csh_tb_top.apb_psel && csh_tb_top.apb_penable && csh_tb_top.apb_pready;
+      apb_addr = {csh_tb_top.apb_paddr[11:2], 2'b00};
+
+      // Abort slot writes and state reads by firmware
+      if (apb_done && apb_addr >= CSH_APB_ABT_BASE &&
+          apb_addr < CSH_APB_ABT_BASE + 12'(ASW_SLOTS * CSH_APB_ABT_STRIDE)) begin
+        int slot;
+        int offset;
+        slot = (apb_addr - CSH_APB_ABT_BASE) / CSH_APB_ABT_STRIDE;
+        offset = (apb_addr - CSH_APB_ABT_BASE) % CSH_APB_ABT_STRIDE;
+        if (csh_tb_top.apb_pwrite && offset == CSH_APB_ABT_CTRL && asw_arm_at == 0 &&
+            csh_tb_top.apb_pwdata[CSH_APB_ABT_ARM_LSB]) begin
+          asw_arm_at = cycle;
+          asw_slot = slot;
+        end
+        if (slot == asw_slot && asw_arm_at != 0 && !asw_disarmed) begin
+          if (csh_tb_top.apb_pwrite && offset == CSH_APB_ABT_CTRL && csh_tb_top.apb_pwdata[CSH_APB_ABT_DISARM_LSB]) begin
+            asw_disarmed = 1'b1;
+            asw_state_final = asw_state_last;
+          end
+          if (!csh_tb_top.apb_pwrite && offset == CSH_APB_ABT_STATE) begin
+            asw_state_last = csh_tb_top.apb_prdata[CSH_APB_ABT_STATE_LSB+:CSH_APB_ABT_STATE_W];
+            asw_state_reads++;
+            if (asw_state_last != CSH_APB_ABT_ARMED) asw_state_settled++;
+          end
+        end
+      end
+
+      // Back-end channels of the target
+      if (csh_tb_top.be_cmd_valid && csh_tb_top.be_cmd_ready && csh_tb_top.be_cmd_sqid == asw_sqid &&
+          csh_tb_top.be_cmd_cid == asw_cid && asw_ctx < 0)
+        asw_ctx = csh_tb_top.be_cmd_ctx;
+      if (csh_tb_top.be_slot_valid && csh_tb_top.be_slot_ready && int'(csh_tb_top.be_slot_ctx) == asw_ctx) begin
+        if (asw_arm_at != 0 && cycle >= asw_arm_at + ASW_ARM_DELAY) asw_slots_late++;
+        else asw_slots_early++;
+        asw_note_checkpoint(1'b0);
+      end
+      if (csh_tb_top.be_done_valid && csh_tb_top.be_done_ready && int'(csh_tb_top.be_done_ctx) == asw_ctx &&
+          asw_done_at == 0) begin
+        asw_done_at = cycle;
+        asw_note_checkpoint(1'b1);
+      end
+      if (csh_tb_top.be_chunk_valid && csh_tb_top.be_chunk_err && int'(csh_tb_top.be_chunk_ctx) == asw_ctx &&
+          asw_err_at == 0)
+        asw_err_at = cycle;
+
+      // Burst starts of the target, an AR held from the cycle before counted once
+      if (csh_tb_top.m_axi_host_arvalid && !asw_host_ar_held && asw_own_page(1'b0, csh_tb_top.m_axi_host_araddr))
+        asw_note_burst();
+      if (csh_tb_top.m_axi_buf_arvalid && !asw_buf_ar_held && asw_own_page(1'b1, 64'(csh_tb_top.m_axi_buf_araddr)))
+        asw_note_burst();
+      // Data reads of the target and the first of them to come back
+      if (csh_tb_top.m_axi_host_arvalid && csh_tb_top.m_axi_host_arready) begin
+        asw_own_id[csh_tb_top.m_axi_host_arid] = asw_data_page(csh_tb_top.m_axi_host_araddr);
+        if (asw_own_id[csh_tb_top.m_axi_host_arid] && asw_first_burst_at == 0) asw_first_burst_at = cycle;
+      end
+      if (csh_tb_top.m_axi_host_rvalid && csh_tb_top.m_axi_host_rready && csh_tb_top.m_axi_host_rlast &&
+          asw_own_id[csh_tb_top.m_axi_host_rid] && asw_first_return_at == 0)
+        asw_first_return_at = cycle;
+      asw_host_ar_held = csh_tb_top.m_axi_host_arvalid && !csh_tb_top.m_axi_host_arready;
+      asw_buf_ar_held = csh_tb_top.m_axi_buf_arvalid && !csh_tb_top.m_axi_buf_arready;
+    end
+  end
+
+  task automatic asw_begin(input int unsigned uid);
+    asw_uid = uid;
+    asw_sqid = csh_tb_top.u_drv.results[uid].sqid;
+    asw_cid = csh_tb_top.u_drv.results[uid].cid;
+    asw_ctx = (csh_tb_top.u_ref.commands[uid].be_seen && !csh_tb_top.u_ref.commands[uid].completed) ?
+              int'(csh_tb_top.u_ref.commands[uid].be_ctx) : -1;
+    asw_arm_at = 0;
+    asw_slot = -1;
+    asw_checkpoint_at = 0;
+    asw_checkpoint_done = 1'b0;
+    asw_slots_early = 0;
+    asw_slots_late = 0;
+    asw_done_at = 0;
+    asw_err_at = 0;
+    asw_bursts_before = 0;
+    asw_first_burst_at = 0;
+    asw_first_return_at = 0;
+    foreach (asw_own_id[i]) asw_own_id[i] = 1'b0;
+    asw_bursts_streaming = 0;
+    asw_bursts_near = 0;
+    asw_bursts_after = 0;
+    asw_state_last = CSH_APB_ABT_IDLE;
+    asw_state_final = CSH_APB_ABT_IDLE;
+    asw_state_reads = 0;
+    asw_state_settled = 0;
+    asw_disarmed = 1'b0;
+    asw_host_ar_held = 1'b0;
+    asw_buf_ar_held = 1'b0;
+    asw_watch = 1'b1;
+  endtask
+
+  task automatic asw_wait_be(input int unsigned uid, input string what);
+    longint unsigned start;
+    start = cycle;
+    while (!csh_tb_top.u_ref.commands[uid].be_seen && cycle - start < 20000) @(posedge csh_tb_top.clk);
+    if (!csh_tb_top.u_ref.commands[uid].be_seen) tb_error($sformatf("%s: no descriptor within 20000 cycles", what));
+  endtask
+
+  // The Abort goes through the admin queue, and firmware arms the first free slot
+  task automatic asw_abort(input int unsigned uid, output int unsigned abort_uid);
+    sqe_t sqe;
+    sqe = csh_tb_top.u_drv.admin_sqe(ADM_ABORT, csh_tb_top.u_drv.take_cid(0));
+    sqe[10] = (32'(csh_tb_top.u_drv.results[uid].cid) << 16) | csh_tb_top.u_drv.results[uid].sqid;
+    csh_tb_top.u_drv.admin_submit(sqe, abort_uid);
+    tb_info($sformatf("Abort for SQ %0d CID %0d submitted", csh_tb_top.u_drv.results[uid].sqid,
+                      csh_tb_top.u_drv.results[uid].cid));
+  endtask
+
+  task automatic asw_wait_arm(input string what);
+    longint unsigned start;
+    start = cycle;
+    while (asw_arm_at == 0 && cycle - start < 20000) @(posedge csh_tb_top.clk);
+    if (asw_arm_at == 0) tb_error($sformatf("%s: firmware armed no abort slot within 20000 cycles", what));
+  endtask
+
+  // The target was marked by the slot, completed with 0007h and left the
+  // slot ABORTED, and its burst window was checked from the slot bound
+  task automatic asw_expect_marked(input int unsigned uid, input int unsigned abort_uid,
+                                   input longint unsigned slot_marks_before, input string what);
+    bit ok;
+    longint unsigned start;
+    bit [14:0] status;
+
+    wait_status(uid, ASW_LIMIT, ST_ABORT_REQUESTED, what);
+    csh_tb_top.u_drv.wait_done(abort_uid, ASW_LIMIT, ok);
+    start = cycle;
+    while (!asw_disarmed && cycle - start < 2000) @(posedge csh_tb_top.clk);
+    status = csh_tb_top.u_drv.results[uid].status;
+
+    // Case reached: a checkpoint after the arm delay, ahead of any flagged chunk
+    if (asw_checkpoint_at == 0)
+      tb_error($sformatf("%s: no be_slot or be_done handshake %0d or more cycles after the ARM write at %0d, the case is not reached",
+                         what, ASW_ARM_DELAY, asw_arm_at));
+    else if (asw_err_at != 0 && asw_err_at < asw_checkpoint_at)
+      tb_error($sformatf("%s: first be_chunk_err at %0d, before the checkpoint at %0d, the case is not reached", what,
+                         asw_err_at, asw_checkpoint_at));
+
+    // Reference model
+    if (csh_tb_top.u_ref.window_marked[csh_ref_model::MARK_SLOT] != slot_marks_before + 1)
+      tb_error($sformatf("%s: the reference model counted %0d commands marked by an abort slot, expected %0d", what,
+                         csh_tb_top.u_ref.window_marked[csh_ref_model::MARK_SLOT], slot_marks_before + 1));
+    if (!csh_tb_top.u_ref.mark_cycle.exists(uid))
+      tb_error($sformatf("%s: the reference model holds no bound of r for the command", what));
+    else if (asw_checkpoint_at != 0 && csh_tb_top.u_ref.mark_cycle[uid] > asw_checkpoint_at + ASW_MARK_DELAY)
+      tb_error($sformatf("%s: the reference model bounds r at %0d, after the checkpoint at %0d plus the mark delay",
+                         what, csh_tb_top.u_ref.mark_cycle[uid], asw_checkpoint_at));
+
+    // Slot state as firmware read it before its DISARM write
+    if (!asw_disarmed)
+      tb_error($sformatf("%s: firmware never disarmed slot %0d (last state read %0d)", what, asw_slot, asw_state_last));
+    else if (asw_state_final != ((status == ST_ABORT_REQUESTED) ? CSH_APB_ABT_ABORTED : CSH_APB_ABT_COMPLETED))
+      tb_error($sformatf("%s: slot %0d read state %0d before DISARM, the CQ entry has status %04h", what, asw_slot,
+                         asw_state_final, status));
+    if (ok && csh_tb_top.u_drv.results[abort_uid].dw0[0] != (status != ST_ABORT_REQUESTED))
+      tb_error($sformatf("%s: Abort DW0 %h for a target that completed with %04h", what,
+                         csh_tb_top.u_drv.results[abort_uid].dw0, status));
+
+    tb_info($sformatf("%s: ARM at %0d, %0d slots before and %0d after the arm delay, done at %0d, first checkpoint %s at %0d, first be_chunk_err at %0d",
+                      what, asw_arm_at, asw_slots_early, asw_slots_late, asw_done_at,
+                      asw_checkpoint_done ? "be_done" : "be_slot", asw_checkpoint_at, asw_err_at));
+    tb_info($sformatf("%s: model bound of r %0d (%s), %0d bursts before the checkpoint, %0d inside the window, %0d after it",
+                      what, csh_tb_top.u_ref.mark_cycle.exists(uid) ? csh_tb_top.u_ref.mark_cycle[uid] : 0,
+                      csh_tb_top.u_ref.mark_cycle.exists(uid) ? csh_tb_top.u_ref.mark_name(csh_tb_top.u_ref.mark_kind[uid]) : "none",
+                      asw_bursts_before, asw_bursts_near, asw_bursts_after));
+    tb_info($sformatf("%s: slot %0d read %0d times, state %0d before DISARM, CQ status %04h", what, asw_slot,
+                      asw_state_reads, asw_state_final, status));
+    asw_watch = 1'b0;
+  endtask
+
+  function automatic void asw_print_counts(input string what);
+    tb_info($sformatf("%s: reference model marks by abort slot %0d, burst window commands %0d, bursts checked %0d, late %0d, back-end late answers %0d",
+                      what, csh_tb_top.u_ref.window_marked[csh_ref_model::MARK_SLOT], csh_tb_top.u_ref.window_commands,
+                      csh_tb_top.u_ref.window_checked, csh_tb_top.u_ref.window_late, csh_tb_top.u_be.late_answers));
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // abort_slot_window
+  // --------------------------------------------------------------------------
+  // Three commands of 16 chunks, each the target of its own Abort. A Read
+  // moves four chunks slowly and gets its other slots from a few cycles after
+  // the arm delay, so one of those slots is the checkpoint. A Write has its
+  // data reads held 1500 cycles in host memory, so no chunk comes back before
+  // the late done, which is then the checkpoint. A second Write is caught
+  // just as those reads begin to come back. Host writes wait 1500 cycles for
+  // their B response during the Read, to keep its chunks from coming back.
+  // In each case the reads not yet started must never start.
+  task automatic test_abort_slot_window();
+    int unsigned read_uid;
+    int unsigned write_uid;
+    int unsigned abort_uid;
+    longint unsigned slot_marks;
+    longint unsigned start;
+    string what;
+
+    bring_up(16);
+    csh_tb_top.u_drv.make_pair(1, 16, 0);
+    csh_tb_top.u_be.latency = 0;
+    csh_tb_top.u_be.abort_answer_delay = ASW_ANSWER;
+    csh_tb_top.u_fw.abort_wait_limit = ASW_WAIT_LIMIT;
+
+    // Read with four chunks moving slowly at the arm and the rest held
+    what = "abort_slot_window Read";
+    slot_marks = csh_tb_top.u_ref.window_marked[csh_ref_model::MARK_SLOT];
+    csh_tb_top.u_buf_mem.valid_gap_pct = ASW_BUF_GAP;
+    csh_tb_top.u_host_mem.write_latency = ASW_HOST_DELAY;
+    csh_tb_top.u_be.slot_limit = ASW_EARLY_SLOTS;
+    csh_tb_top.u_drv.submit_io(1, OPC_READ, 1, 64'h2_0000, ASW_CHUNKS * 8 - 1, 0, 0, read_uid);
+    csh_tb_top.u_ref.expect_status(read_uid, ST_ABORT_REQUESTED);
+    asw_begin(read_uid);
+    csh_tb_top.u_drv.ring(1);
+    asw_wait_be(read_uid, what);
+    start = cycle;
+    while (asw_bursts_before < ASW_EARLY_SLOTS && cycle - start < 5000) @(posedge csh_tb_top.clk);
+    asw_abort(read_uid, abort_uid);
+    asw_wait_arm(what);
+    while (cycle < asw_arm_at + ASW_ARM_DELAY + ASW_SLOT_LAG) @(posedge csh_tb_top.clk);
+    csh_tb_top.u_be.slot_limit = BUF_SLOTS;
+    asw_expect_marked(read_uid, abort_uid, slot_marks, what);
+    if (asw_slots_early != ASW_EARLY_SLOTS || asw_checkpoint_done)
+      tb_error($sformatf("%s: %0d slots before the arm delay, first checkpoint on %s, the case is not reached",
+                         what, asw_slots_early, asw_checkpoint_done ? "be_done" : "be_slot"));
+    csh_tb_top.u_buf_mem.valid_gap_pct = 0;
+    csh_tb_top.u_host_mem.write_latency = 4;
+    asw_print_counts(what);
+
+    // Write with its data reads outstanding when the late done comes
+    what = "abort_slot_window Write";
+    slot_marks = csh_tb_top.u_ref.window_marked[csh_ref_model::MARK_SLOT];
+    csh_tb_top.u_drv.submit_io(1, OPC_WRITE, 1, 64'h9_0000, ASW_CHUNKS * 8 - 1, 0, 0, write_uid);
+    csh_tb_top.u_ref.expect_status(write_uid, ST_ABORT_REQUESTED);
+    foreach (csh_tb_top.u_ref.commands[write_uid].pages[i]) begin
+      longint unsigned page;
+      page = csh_tb_top.u_ref.commands[write_uid].pages[i];
+      if (!csh_tb_top.u_ref.list_page.exists(page))
+        csh_tb_top.u_host_mem.add_delay(page << 12, (page << 12) + PAGE_BYTES - 1, ASW_HOST_DELAY);
+    end
+    asw_begin(write_uid);
+    csh_tb_top.u_drv.ring(1);
+    asw_wait_be(write_uid, what);
+    start = cycle;
+    while (asw_bursts_before < ASW_READS_OUT && cycle - start < 5000) @(posedge csh_tb_top.clk);
+    wait_cycles(100);
+    asw_abort(write_uid, abort_uid);
+    asw_wait_arm(what);
+    asw_expect_marked(write_uid, abort_uid, slot_marks, what);
+    if (asw_bursts_before < ASW_READS_OUT || !asw_checkpoint_done)
+      tb_error($sformatf("%s: %0d data reads before the checkpoint, first checkpoint on %s, the case is not reached",
+                         what, asw_bursts_before, asw_checkpoint_done ? "be_done" : "be_slot"));
+    csh_tb_top.u_host_mem.clear_delays();
+    asw_print_counts(what);
+
+    // Write whose data reads have begun to come back one burst at a time at
+    // the checkpoint, so the block is issuing new reads as tags free
+    what = "abort_slot_window streaming Write";
+    slot_marks = csh_tb_top.u_ref.window_marked[csh_ref_model::MARK_SLOT];
+    csh_tb_top.u_host_mem.interleave = 1'b0;
+    csh_tb_top.u_drv.submit_io(1, OPC_WRITE, 1, 64'hA_0000, ASW_CHUNKS * 8 - 1, 0, 0, write_uid);
+    csh_tb_top.u_ref.expect_status(write_uid, ST_ABORT_REQUESTED);
+    foreach (csh_tb_top.u_ref.commands[write_uid].pages[i]) begin
+      longint unsigned page;
+      page = csh_tb_top.u_ref.commands[write_uid].pages[i];
+      if (!csh_tb_top.u_ref.list_page.exists(page))
+        csh_tb_top.u_host_mem.add_delay(page << 12, (page << 12) + PAGE_BYTES - 1, ASW_HOST_DELAY);
+    end
+    asw_begin(write_uid);
+    csh_tb_top.u_drv.ring(1);
+    asw_wait_be(write_uid, what);
+    start = cycle;
+    while (asw_bursts_before < ASW_READS_OUT && cycle - start < 5000) @(posedge csh_tb_top.clk);
+    while (cycle + ASW_ABORT_LEAD < asw_first_burst_at + csh_tb_top.u_host_mem.read_latency + ASW_HOST_DELAY)
+      @(posedge csh_tb_top.clk);
+    asw_abort(write_uid, abort_uid);
+    asw_wait_arm(what);
+    asw_expect_marked(write_uid, abort_uid, slot_marks, what);
+    if (asw_first_return_at == 0 || asw_first_return_at >= asw_checkpoint_at || asw_bursts_streaming == 0)
+      tb_error($sformatf("%s: first data read back at %0d, checkpoint at %0d, %0d reads issued between them, the case is not reached",
+                         what, asw_first_return_at, asw_checkpoint_at, asw_bursts_streaming));
+    tb_info($sformatf("%s: first data read at %0d, first back at %0d, %0d reads issued from then to the checkpoint",
+                      what, asw_first_burst_at, asw_first_return_at, asw_bursts_streaming));
+    csh_tb_top.u_host_mem.clear_delays();
+    csh_tb_top.u_host_mem.interleave = 1'b1;
+    asw_print_counts(what);
+
+    csh_tb_top.u_be.abort_answer_delay = 0;
+    end_test(1'b1);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // abort_slot_stays_armed
+  // --------------------------------------------------------------------------
+  // The Abort names a Read that has already completed. A Read with another
+  // CID is held by the back end across the arm delay and the answer delay,
+  // and a Read that reuses the CID is fetched after the Abort. Neither may
+  // be hit, so the slot stays ARMED until firmware gives up on it.
+  task automatic test_abort_slot_stays_armed();
+    int unsigned done_uid;
+    int unsigned other_uid;
+    int unsigned reuse_uid;
+    int unsigned abort_uid;
+    longint unsigned slot_marks;
+    int unsigned late_before;
+    int unsigned aborts_before;
+    longint unsigned start;
+    bit [31:0] state;
+    bit ok;
+    string what;
+
+    what = "abort_slot_stays_armed";
+    bring_up(16);
+    csh_tb_top.u_drv.make_pair(1, 16, 0);
+    csh_tb_top.u_be.latency = 50;
+    csh_tb_top.u_be.abort_answer_delay = ASW_ANSWER;
+    csh_tb_top.u_fw.abort_wait_limit = ASW_ARMED_LIMIT;
+
+    // Target completes first
+    csh_tb_top.u_drv.sqs[1].next_cid = 16'd9;
+    csh_tb_top.u_drv.submit_io(1, OPC_READ, 1, 64'h3000, 31, 0, 0, done_uid);
+    csh_tb_top.u_drv.ring(1);
+    wait_status(done_uid, ASW_LIMIT, ST_SUCCESS, $sformatf("%s: target Read", what));
+
+    // Another CID in flight at the back end
+    csh_tb_top.u_be.latency = 3000;
+    csh_tb_top.u_drv.submit_io(1, OPC_READ, 1, 64'h4000, 31, 0, 0, other_uid);
+    csh_tb_top.u_drv.ring(1);
+    asw_wait_be(other_uid, what);
+
+    slot_marks = csh_tb_top.u_ref.window_marked[csh_ref_model::MARK_SLOT];
+    late_before = csh_tb_top.u_be.late_answers;
+    aborts_before = csh_tb_top.u_be.abort_count;
+    asw_begin(done_uid);
+    asw_abort(done_uid, abort_uid);
+    asw_wait_arm(what);
+    start = cycle;
+    while (csh_tb_top.u_be.abort_count == aborts_before && cycle - start < 2000) @(posedge csh_tb_top.clk);
+    if (csh_tb_top.u_be.abort_count == aborts_before) tb_error($sformatf("%s: no be_abort after the ARM write", what));
+
+    // The CID used again, fetched after the Abort
+    csh_tb_top.u_be.latency = 300;
+    csh_tb_top.u_drv.sqs[1].next_cid = 16'd9;
+    csh_tb_top.u_drv.submit_io(1, OPC_READ, 1, 64'h5000, 31, 0, 0, reuse_uid);
+    if (csh_tb_top.u_drv.results[reuse_uid].cid != 9) tb_error($sformatf("%s: the second Read did not get CID 9", what));
+    csh_tb_top.u_drv.ring(1);
+    wait_status(reuse_uid, ASW_LIMIT, ST_SUCCESS, $sformatf("%s: Read reusing CID 9", what));
+    wait_status(other_uid, ASW_LIMIT, ST_SUCCESS, $sformatf("%s: Read with another CID", what));
+    while (cycle < asw_arm_at + ASW_ARM_DELAY + ASW_ANSWER + 200) @(posedge csh_tb_top.clk);
+
+    // Both Reads passed their done checkpoint after the arm delay
+    if (csh_tb_top.u_ref.commands[other_uid].done_cycle < asw_arm_at + ASW_ARM_DELAY ||
+        csh_tb_top.u_ref.commands[reuse_uid].done_cycle < asw_arm_at + ASW_ARM_DELAY)
+      tb_error($sformatf("%s: be_done at %0d and %0d, ARM write at %0d, the case is not reached", what,
+                         csh_tb_top.u_ref.commands[other_uid].done_cycle,
+                         csh_tb_top.u_ref.commands[reuse_uid].done_cycle, asw_arm_at));
+    tb_info($sformatf("%s: Read with another CID seq %0d done at %0d, Read reusing CID 9 seq %0d done at %0d", what,
+                      csh_tb_top.u_ref.commands[other_uid].be_seq, csh_tb_top.u_ref.commands[other_uid].done_cycle,
+                      csh_tb_top.u_ref.commands[reuse_uid].be_seq, csh_tb_top.u_ref.commands[reuse_uid].done_cycle));
+
+    csh_tb_top.u_apb.read(CSH_APB_ABT_BASE + 12'(CSH_APB_ABT_STRIDE * asw_slot) + CSH_APB_ABT_STATE, state);
+    if (state[CSH_APB_ABT_STATE_LSB+:CSH_APB_ABT_STATE_W] != CSH_APB_ABT_ARMED)
+      tb_error($sformatf("%s: slot %0d in state %0d %0d cycles after the ARM write, expected ARMED", what, asw_slot,
+                         state[CSH_APB_ABT_STATE_LSB+:CSH_APB_ABT_STATE_W], cycle - asw_arm_at));
+    if (asw_state_settled != 0)
+      tb_error($sformatf("%s: firmware read slot %0d out of ARMED %0d times", what, asw_slot, asw_state_settled));
+    if (csh_tb_top.u_be.late_answers != late_before)
+      tb_error($sformatf("%s: the back end answered %0d commands late, expected none", what,
+                         csh_tb_top.u_be.late_answers - late_before));
+    if (csh_tb_top.u_ref.window_marked[csh_ref_model::MARK_SLOT] != slot_marks ||
+        csh_tb_top.u_ref.mark_cycle.exists(other_uid) || csh_tb_top.u_ref.mark_cycle.exists(reuse_uid))
+      tb_error($sformatf("%s: the reference model marked a command by the slot (%0d marks, expected %0d)", what,
+                         csh_tb_top.u_ref.window_marked[csh_ref_model::MARK_SLOT], slot_marks));
+
+    // Firmware disarms the slot once its wait limit has passed
+    csh_tb_top.u_drv.wait_done(abort_uid, ASW_LIMIT, ok);
+    if (ok) begin
+      expect_status(abort_uid, ST_SUCCESS, $sformatf("%s: Abort", what));
+      if (csh_tb_top.u_drv.results[abort_uid].dw0[0] != 1'b1)
+        tb_error($sformatf("%s: Abort DW0 %h reports a command aborted", what, csh_tb_top.u_drv.results[abort_uid].dw0));
+    end
+    tb_info($sformatf("%s: ARM at %0d, slot %0d read %0d times by firmware, all ARMED, state %0d before DISARM", what,
+                      asw_arm_at, asw_slot, asw_state_reads, asw_state_final));
+    asw_print_counts(what);
+    asw_watch = 1'b0;
+    csh_tb_top.u_be.abort_answer_delay = 0;
+    end_test(1'b1);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Test selection
   // --------------------------------------------------------------------------
   function automatic bit owns(input string name);
@@ -1207,6 +1676,8 @@ module csh_review_tests;
       "dr33_list_wait_disable":       return 1'b1;
       "dr33_list_wait_shutdown":      return 1'b1;
       "dr33_write_list_wait_disable": return 1'b1;
+      "abort_slot_window":            return 1'b1;
+      "abort_slot_stays_armed":       return 1'b1;
       default:                        return 1'b0;
     endcase
   endfunction
@@ -1224,6 +1695,8 @@ module csh_review_tests;
       "dr33_list_wait_disable":       test_dr33_stop(OPC_READ, 1'b0);
       "dr33_list_wait_shutdown":      test_dr33_stop(OPC_READ, 1'b1);
       "dr33_write_list_wait_disable": test_dr33_stop(OPC_WRITE, 1'b0);
+      "abort_slot_window":            test_abort_slot_window();
+      "abort_slot_stays_armed":       test_abort_slot_stays_armed();
       default:                        tb_error($sformatf("review test %s has no body", name));
     endcase
   endtask

@@ -56,6 +56,10 @@ module csh_stop_tests;
 
   start_t          buf_ar_starts[$];
   start_t          host_ar_starts[$];
+  // Host writes of CQ entries and MSI-X messages, by AW handshake
+  start_t          posts[$];
+  // Aborts of kind 1, by SQID
+  longint unsigned abort_sq_at[int unsigned];
   bit              buf_ar_held;
   bit              host_ar_held;
 
@@ -77,6 +81,8 @@ module csh_stop_tests;
     buf_writes.delete();
     buf_ar_starts.delete();
     host_ar_starts.delete();
+    posts.delete();
+    abort_sq_at.delete();
     watch = 1'b1;
   endfunction
 
@@ -109,6 +115,14 @@ module csh_stop_tests;
         abort_all_at = cycle;
         abort_all_seq = csh_tb_top.be_abort_seq;
       end
+      if (csh_tb_top.be_abort_valid && csh_tb_top.be_abort_ready && csh_tb_top.be_abort_kind == 2'd1 &&
+          !abort_sq_at.exists(csh_tb_top.be_abort_sqid))
+        abort_sq_at[csh_tb_top.be_abort_sqid] = cycle;
+      if (csh_tb_top.m_axi_host_awvalid && csh_tb_top.m_axi_host_awready && posts.size() < MAX_RECORDS &&
+          ((csh_tb_top.m_axi_host_awaddr >= HOST_MSIX_BASE &&
+            csh_tb_top.m_axi_host_awaddr < HOST_MSIX_BASE + HOST_MSIX_SPAN) ||
+           csh_tb_top.u_ref.find_cq(csh_tb_top.m_axi_host_awaddr) >= 0))
+        posts.push_back(began(csh_tb_top.m_axi_host_awaddr));
       if (csh_tb_top.be_cmd_valid && csh_tb_top.be_cmd_ready && cmds.size() < MAX_RECORDS)
         cmds.push_back(note(csh_tb_top.be_cmd_ctx, csh_tb_top.be_cmd_cid, 32'(csh_tb_top.be_cmd_sqid),
                             csh_tb_top.be_cmd_seq, 1'b0));
@@ -895,36 +909,55 @@ module csh_stop_tests;
   // --------------------------------------------------------------------------
   // Firmware leaves sixteen admin entries in the mailbox, so a seventeenth,
   // fetched and parsed, waits for room when CC.SHN is set to 01b. SHN_ACK is
-  // written as soon as SHN_NORMAL is seen. CSTS.SHST must stay 01b while that
-  // entry has neither reached the mailbox nor completed. Firmware then pops
-  // and completes every entry, and SHST must become 10b once all of them have
-  // their CQ entries.
+  // written as soon as SHN_NORMAL is seen, with the mailbox full, so it is
+  // refused and SHN_NORMAL is raised again. CSTS.SHST must stay 01b while the
+  // waiting entry has neither reached the mailbox nor completed. Firmware then
+  // pops and completes every entry, SHST stays 01b until a second SHN_ACK with
+  // the mailbox empty, and becomes 10b after it.
   localparam int unsigned MBOX_FULL_CMDS   = CSH_APB_MBOX_DEPTH + 1;
   localparam int unsigned MBOX_FULL_SETTLE = 3000;
   localparam int unsigned MBOX_FULL_HOLD   = 20000;
+  localparam int unsigned MBOX_FULL_NO_ACK = 2000;
 
-  task automatic mailbox_serve_head(output int unsigned cid);
+  // One mailbox entry as firmware took it
+  typedef struct {
+    int unsigned     cid;
+    int unsigned     ctx;
+    int unsigned     sqid;
+    bit [15:0]       seq;
+    longint unsigned at;
+  } served_t;
+
+  task automatic mailbox_serve_entry(output served_t served);
     bit [31:0] info;
     bit [31:0] sqe_words[16];
-    int unsigned ctx;
-    int unsigned sqid;
+    int unsigned cid;
 
     csh_tb_top.u_apb.read(CSH_APB_MBOX_INFO, info);
-    ctx = info[CSH_APB_MBOX_CTX_LSB+:CSH_APB_MBOX_CTX_W];
-    sqid = info[CSH_APB_MBOX_SQID_LSB+:CSH_APB_MBOX_SQID_W];
+    served.ctx = info[CSH_APB_MBOX_CTX_LSB+:CSH_APB_MBOX_CTX_W];
+    served.sqid = info[CSH_APB_MBOX_SQID_LSB+:CSH_APB_MBOX_SQID_W];
+    served.seq = info[CSH_APB_MBOX_SEQ_LSB+:CSH_APB_MBOX_SEQ_W];
     for (int i = 0; i < 16; i++) csh_tb_top.u_apb.read(CSH_APB_MBOX_SQE + 12'(4 * i), sqe_words[i]);
     csh_tb_top.u_apb.write(CSH_APB_MBOX_POP, 32'h1 << CSH_APB_MBOX_POP_LSB);
-    csh_tb_top.u_ref.observe_mailbox(sqid, sqe_words);
+    served.at = cycle;
+    csh_tb_top.u_ref.observe_mailbox(served.sqid, sqe_words);
     cid = sqe_words[0][31:16];
+    served.cid = cid;
 
     // DW0 carries the CID, so every CQ entry is told apart
-    csh_tb_top.u_ref.observe_fw_completion(sqid, cid, ST_SUCCESS, 32'(cid));
-    csh_tb_top.u_apb.write(CSH_APB_FWCPL_CTX, ctx);
+    csh_tb_top.u_ref.observe_fw_completion(served.sqid, cid, ST_SUCCESS, 32'(cid));
+    csh_tb_top.u_apb.write(CSH_APB_FWCPL_CTX, served.ctx);
     csh_tb_top.u_apb.write(CSH_APB_FWCPL_STATUS, {17'h0, ST_SUCCESS});
     csh_tb_top.u_apb.write(CSH_APB_FWCPL_DW0, 32'(cid));
     csh_tb_top.u_apb.write(CSH_APB_FWCPL_DW1, 32'h0);
     csh_tb_top.u_apb.write(CSH_APB_FWCPL_NDMA, 0);
     csh_tb_top.u_apb.write(CSH_APB_FWCPL_CTRL, 32'h1 << CSH_APB_FWCPL_GO_LSB);
+  endtask
+
+  task automatic mailbox_serve_head(output int unsigned cid);
+    served_t served;
+    mailbox_serve_entry(served);
+    cid = served.cid;
   endtask
 
   function automatic int unsigned mailbox_count(input bit [31:0] value);
@@ -942,6 +975,7 @@ module csh_stop_tests;
     longint unsigned delivered_at;
     longint unsigned last_cqe_at;
     longint unsigned shst_at;
+    longint unsigned reacked_at;
     longint unsigned start;
     int unsigned waiting_uid;
     int unsigned cid;
@@ -996,10 +1030,14 @@ module csh_stop_tests;
     if (csts[0] !== 1'b1 || csts[3:2] != 2'b01)
       tb_error($sformatf("%s: CSTS %h once the shutdown started, expected RDY 1 and SHST 01b", what, csts));
 
-    // The event is cleared with the acknowledge, so a later firmware loop
-    // does not acknowledge again
+    // The event is cleared before the acknowledge, so the SHN_NORMAL seen
+    // after it is the one raised by the refusal
+    csh_tb_top.u_apb.write(CSH_APB_EVT_STATUS, 32'h1 << CSH_APB_EVT_SHN_NORMAL);
     csh_tb_top.u_apb.write(CSH_APB_SHN_ACK, 32'h1 << CSH_APB_SHN_ACK_LSB);
     acked_at = cycle;
+    csh_tb_top.u_apb.read(CSH_APB_EVT_STATUS, value);
+    if (!value[CSH_APB_EVT_SHN_NORMAL])
+      tb_error($sformatf("%s: SHN_ACK at %0d with the mailbox full was not answered by SHN_NORMAL", what, acked_at));
     csh_tb_top.u_apb.write(CSH_APB_EVT_STATUS, 32'h1 << CSH_APB_EVT_SHN_NORMAL);
 
     // Nothing is popped, so the waiting entry cannot reach the mailbox
@@ -1066,7 +1104,19 @@ module csh_stop_tests;
         last_cqe_at = csh_tb_top.u_drv.results[uids[i]].done_cycle;
     end
 
-    // The earlier acknowledge is enough for 10b
+    // The refused acknowledge does not count, so SHST stays 01b
+    start = cycle;
+    while (cycle - start < MBOX_FULL_NO_ACK) begin
+      csh_tb_top.u_axil.read(BAR_CSTS, csts);
+      if (csts[3:2] != 2'b01) begin
+        tb_error($sformatf("%s: CSTS %h at %0d with no SHN_ACK accepted, expected SHST 01b", what, csts, cycle));
+        break;
+      end
+    end
+
+    // A second acknowledge with the mailbox empty gives 10b
+    csh_tb_top.u_apb.write(CSH_APB_SHN_ACK, 32'h1 << CSH_APB_SHN_ACK_LSB);
+    reacked_at = cycle;
     shst_at = 0;
     start = cycle;
     do begin
@@ -1074,10 +1124,10 @@ module csh_stop_tests;
       if (csts[3:2] == 2'b10) shst_at = cycle;
     end while (shst_at == 0 && csts[0] === 1'b1 && cycle - start < 20000);
     if (shst_at == 0)
-      tb_error($sformatf("%s: CSTS %h 20000 cycles after the last completion, expected SHST 10b", what, csts));
+      tb_error($sformatf("%s: CSTS %h 20000 cycles after the second SHN_ACK, expected SHST 10b", what, csts));
     if (csts[0] !== 1'b1) tb_error($sformatf("%s: CSTS.RDY reads 0 after the drain (CSTS %h)", what, csts));
-    tb_info($sformatf("%s: CC write at %0d, SHN_ACK at %0d, SHST held 01b to %0d, first pop at %0d, waiting entry in the mailbox by %0d, last CQ entry reaped at %0d, SHST 10b read at %0d",
-                      what, cc_at, acked_at, hold_end, pop_at, delivered_at, last_cqe_at, shst_at));
+    tb_info($sformatf("%s: CC write at %0d, refused SHN_ACK at %0d, SHST held 01b to %0d, first pop at %0d, waiting entry in the mailbox by %0d, last CQ entry reaped at %0d, second SHN_ACK at %0d, SHST 10b read at %0d",
+                      what, cc_at, acked_at, hold_end, pop_at, delivered_at, last_cqe_at, reacked_at, shst_at));
 
     // Back to DISABLED, then enabled again
     csh_tb_top.u_fw.halted = 1'b0;
@@ -1094,6 +1144,503 @@ module csh_stop_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // Stops and a deletion with a full mailbox: common steps
+  // --------------------------------------------------------------------------
+  // What ends the wait of a mailbox test
+  localparam int          END_DISABLE      = 0;
+  localparam int          END_ABRUPT       = 1;
+  localparam int          END_DELETE       = 2;
+  localparam int unsigned MBOX_STOP_HOLD   = 10000;
+  localparam int unsigned MBOX_STOP_LIMIT  = 200000;
+  localparam int unsigned MBOX_STOP_AFTER  = 2000;
+  localparam bit [7:0]    OPC_DSM          = 8'h09;
+  localparam int unsigned FILL_QID         = 3;
+
+  served_t         served_log[$];
+  longint unsigned refill_at;
+
+  // Submits sixteen entries that fill the mailbox with firmware stopped and a
+  // seventeenth that waits for room: Get Features on the admin SQ, or Dataset
+  // Management on an I/O SQ, which the block hands to firmware as well
+  task automatic fill_mailbox(input int unsigned qid, input string what, output int unsigned uids[$],
+                              output int unsigned cids[$]);
+    longint unsigned start;
+    bit [31:0] value;
+    uids.delete();
+    cids.delete();
+    for (int n = 0; n < MBOX_FULL_CMDS; n++) begin
+      sqe_t sqe;
+      int unsigned uid;
+      int unsigned cid;
+      cid = csh_tb_top.u_drv.take_cid(qid);
+      if (qid == 0) begin
+        sqe = csh_tb_top.u_drv.admin_sqe(ADM_GET_FEATURES, 16'(cid));
+        sqe[10] = FID_NUM_QUEUES;
+      end else begin
+        // One range to deallocate; firmware moves no data for it
+        sqe = csh_tb_top.u_drv.io_sqe(OPC_DSM, 16'(cid), 1, 64'h0, 0, 64'h0, 64'h0);
+        sqe[10] = 32'h0;
+        sqe[11] = 32'h4;
+        sqe[12] = 32'h0;
+      end
+      csh_tb_top.u_drv.submit_sqe(qid, sqe, uid);
+      uids.push_back(uid);
+      cids.push_back(cid);
+    end
+    csh_tb_top.u_drv.ring(qid);
+
+    start = cycle;
+    while (csh_tb_top.u_ref.sqs[qid].fetch != csh_tb_top.u_ref.sqs[qid].tail && cycle - start < 20000)
+      @(posedge csh_tb_top.clk);
+    if (csh_tb_top.u_ref.sqs[qid].fetch != csh_tb_top.u_ref.sqs[qid].tail)
+      tb_error($sformatf("%s: entries of SQ %0d not fetched within 20000 cycles", what, qid));
+    wait_cycles(MBOX_FULL_SETTLE);
+    csh_tb_top.u_apb.read(CSH_APB_MBOX_COUNT, value);
+    if (mailbox_count(value) != CSH_APB_MBOX_DEPTH)
+      tb_error($sformatf("%s: mailbox holds %0d entries with %0d submitted, the case is not reached", what,
+                         mailbox_count(value), MBOX_FULL_CMDS));
+    foreach (uids[i])
+      if (csh_tb_top.u_drv.results[uids[i]].done)
+        tb_error($sformatf("%s: CID %0d completed before firmware popped anything", what, cids[i]));
+  endtask
+
+  task automatic wait_event_bit(input int bit_index, input int unsigned limit, input string what,
+                                output longint unsigned at);
+    bit [31:0] value;
+    longint unsigned start;
+    start = cycle;
+    at = 0;
+    do begin
+      csh_tb_top.u_apb.read(CSH_APB_EVT_STATUS, value);
+      if (value[bit_index]) at = cycle;
+    end while (at == 0 && cycle - start < limit);
+    if (at == 0) tb_error($sformatf("%s: event bit %0d not raised within %0d cycles", what, bit_index, limit));
+  endtask
+
+  // Reads the condition that ends the wait: CSTS.RDY = 0 for a disable,
+  // CSTS.SHST = 10b for an abrupt shutdown whose SHN_ACK was written early,
+  // QOP_STATUS.BUSY = 0 or the QOP_DONE event for a deletion. A reading that
+  // no rule allows is reported here.
+  task automatic read_end(input int kind, input string what, output bit ended);
+    bit [31:0] value;
+    bit [31:0] events;
+    ended = 1'b0;
+    case (kind)
+      END_DISABLE: begin
+        csh_tb_top.u_axil.read(BAR_CSTS, value);
+        if (value[3:2] != 2'b00) tb_error($sformatf("%s: CSTS %h during the disable, expected SHST 00b", what, value));
+        ended = (value[0] === 1'b0);
+      end
+      END_ABRUPT: begin
+        csh_tb_top.u_axil.read(BAR_CSTS, value);
+        if (value[0] !== 1'b1) tb_error($sformatf("%s: CSTS.RDY reads 0 during the abrupt shutdown (CSTS %h)", what, value));
+        ended = (value[3:2] == 2'b10) || (value[0] !== 1'b1);
+      end
+      default: begin
+        csh_tb_top.u_apb.read(CSH_APB_QOP_STATUS, value);
+        csh_tb_top.u_apb.read(CSH_APB_EVT_STATUS, events);
+        ended = !value[CSH_APB_QOP_BUSY_LSB] || events[CSH_APB_EVT_QOP_DONE];
+      end
+    endcase
+  endtask
+
+  // Firmware does nothing for MBOX_STOP_HOLD cycles: the stop or deletion must
+  // not end while it holds sixteen contexts and the seventeenth entry waits
+  task automatic hold_firmware(input int kind, input string what, input int unsigned waiting_uid,
+                               input int unsigned waiting_cid, input longint unsigned from);
+    longint unsigned start;
+    bit [31:0] value;
+    bit ended;
+    start = cycle;
+    ended = 1'b0;
+    while (!ended && cycle - start < MBOX_STOP_HOLD) read_end(kind, what, ended);
+    if (ended)
+      tb_error($sformatf("%s: %s read as ended at %0d, %0d cycles after its start at %0d, while firmware holds %0d entries and has popped none",
+                         what, (kind == END_DELETE) ? "the deletion" : "the stop", cycle, cycle - from, from,
+                         CSH_APB_MBOX_DEPTH));
+    csh_tb_top.u_apb.read(CSH_APB_MBOX_COUNT, value);
+    if (mailbox_count(value) != CSH_APB_MBOX_DEPTH)
+      tb_error($sformatf("%s: mailbox holds %0d entries at %0d with nothing popped, expected %0d", what,
+                         mailbox_count(value), cycle, CSH_APB_MBOX_DEPTH));
+    if (csh_tb_top.u_drv.results[waiting_uid].done || csh_tb_top.u_ref.commands[waiting_uid].completed)
+      tb_error($sformatf("%s: waiting CID %0d got a CQ entry while the mailbox was full", what, waiting_cid));
+  endtask
+
+  // Firmware pops and completes the mailbox head, one entry at a time, until
+  // the end condition reads true. Each pop is recorded in served_log. The end
+  // is read ahead of MBOX_COUNT, so an entry seen after the end was held by
+  // firmware, or reached the mailbox, after the stop or deletion had ended.
+  task automatic serve_until_end(input int kind, input string what, output longint unsigned end_at);
+    longint unsigned start;
+    bit [31:0] value;
+    bit ended;
+    served_log.delete();
+    refill_at = 0;
+    end_at = 0;
+    start = cycle;
+    while (end_at == 0 && cycle - start < MBOX_STOP_LIMIT) begin
+      read_end(kind, what, ended);
+      if (ended) end_at = cycle;
+      csh_tb_top.u_apb.read(CSH_APB_MBOX_COUNT, value);
+      if (ended) begin
+        if (mailbox_count(value) != 0)
+          tb_error($sformatf("%s: %s ended by %0d with %0d entries in the mailbox, which firmware holds (%0d popped)",
+                             what, (kind == END_DELETE) ? "the deletion" : "the stop", end_at, mailbox_count(value),
+                             served_log.size()));
+        break;
+      end
+      if (served_log.size() != 0 && refill_at == 0 && mailbox_count(value) == CSH_APB_MBOX_DEPTH) refill_at = cycle;
+      if (mailbox_count(value) != 0) begin
+        served_t entry;
+        mailbox_serve_entry(entry);
+        served_log.push_back(entry);
+      end
+    end
+    if (end_at == 0)
+      tb_error($sformatf("%s: %s not ended %0d cycles after firmware started serving, %0d entries popped", what,
+                         (kind == END_DELETE) ? "the deletion" : "the stop", MBOX_STOP_LIMIT, served_log.size()));
+  endtask
+
+  // Firmware took the sixteen entries in submission order, then at most the
+  // waiting entry, once, with consecutive sequence numbers and distinct
+  // contexts, and its last completion was taken without a drop
+  task automatic check_served(input int unsigned cids[$], input int unsigned sqid, input string what,
+                              output bit delivered);
+    bit [31:0] value;
+    int unsigned waiting_hits;
+    delivered = 1'b0;
+    if (served_log.size() != CSH_APB_MBOX_DEPTH && served_log.size() != MBOX_FULL_CMDS)
+      tb_error($sformatf("%s: firmware popped %0d entries, expected %0d, or %0d with the waiting entry", what,
+                         served_log.size(), CSH_APB_MBOX_DEPTH, MBOX_FULL_CMDS));
+    waiting_hits = 0;
+    foreach (served_log[i]) begin
+      if (served_log[i].cid == cids[MBOX_FULL_CMDS - 1]) waiting_hits++;
+      if (i < cids.size() && served_log[i].cid != cids[i])
+        tb_error($sformatf("%s: mailbox entry %0d popped at %0d has CID %0d, expected %0d", what, i, served_log[i].at,
+                           served_log[i].cid, cids[i]));
+      if (served_log[i].sqid != sqid)
+        tb_error($sformatf("%s: mailbox entry %0d has SQID %0d, expected %0d", what, i, served_log[i].sqid, sqid));
+      if (served_log[i].seq != 16'(served_log[0].seq + 16'(i)))
+        tb_error($sformatf("%s: mailbox entry %0d has SEQ %0d, expected %0d after %0d", what, i, served_log[i].seq,
+                           16'(served_log[0].seq + 16'(i)), served_log[0].seq));
+      for (int j = 0; j < i; j++)
+        if (served_log[j].ctx == served_log[i].ctx)
+          tb_error($sformatf("%s: mailbox entries %0d and %0d both hold ctx %0d", what, j, i, served_log[i].ctx));
+    end
+    if (waiting_hits > 1)
+      tb_error($sformatf("%s: waiting CID %0d reached firmware %0d times", what, cids[MBOX_FULL_CMDS - 1], waiting_hits));
+    delivered = (waiting_hits != 0);
+
+    csh_tb_top.u_apb.read(CSH_APB_FWCPL_CTRL, value);
+    if (value[CSH_APB_FWCPL_GO_LSB]) tb_error($sformatf("%s: FWCPL_CTRL GO still set after the end", what));
+    csh_tb_top.u_apb.read(CSH_APB_EVT_STATUS, value);
+    if (value[CSH_APB_EVT_FWCPL_DROP])
+      tb_error($sformatf("%s: a completion of a context firmware held was dropped (DROP_CTX in FWCPL_CTRL)", what));
+  endtask
+
+  // Nothing reaches the mailbox once the stop or deletion has ended
+  task automatic mailbox_stays_empty(input string what, input longint unsigned end_at);
+    longint unsigned start;
+    bit [31:0] value;
+    start = cycle;
+    while (cycle - start < MBOX_STOP_AFTER) begin
+      csh_tb_top.u_apb.read(CSH_APB_MBOX_COUNT, value);
+      if (mailbox_count(value) != 0) begin
+        tb_error($sformatf("%s: mailbox holds %0d entries at %0d, after the end at %0d", what, mailbox_count(value),
+                           cycle, end_at));
+        break;
+      end
+      wait_cycles(50);
+    end
+  endtask
+
+  // No CQ entry and no MSI-X message from the given cycle on, and none of the
+  // commands under test was completed
+  task automatic check_no_posts(input longint unsigned from, input int unsigned uids[$], input int unsigned cids[$],
+                                input string what);
+    int unsigned late;
+    string kind;
+    late = 0;
+    foreach (posts[i]) begin
+      if (posts[i].at < from) continue;
+      late++;
+      if (posts[i].addr >= HOST_MSIX_BASE && posts[i].addr < HOST_MSIX_BASE + HOST_MSIX_SPAN) kind = "MSI-X message";
+      else kind = "CQ entry";
+      if (late <= 4)
+        tb_error($sformatf("%s: %s written at %h at %0d, from cycle %0d on none may go out", what, kind,
+                           posts[i].addr, posts[i].at, from));
+    end
+    foreach (uids[i])
+      if (csh_tb_top.u_ref.commands[uids[i]].completed || csh_tb_top.u_drv.results[uids[i]].done)
+        tb_error($sformatf("%s: CID %0d got a CQ entry at %0d, but no rule allows one", what, cids[i],
+                           csh_tb_top.u_ref.commands[uids[i]].complete_cycle));
+  endtask
+
+  // Every context is free: with done withheld by the back end, 248 Flushes
+  // hold all I/O contexts and reach the back end, and with firmware stopped
+  // eight admin entries take the rest and reach the mailbox. A context lost
+  // or still held would leave one of them waiting.
+  task automatic check_contexts_free(input string what);
+    int unsigned io[$];
+    int unsigned admin[$];
+    longint unsigned start;
+    int unsigned reached;
+    bit [31:0] value;
+    string label;
+
+    label = $sformatf("%s, contexts after the end", what);
+    csh_tb_top.u_drv.make_pair(FILL_QID, 256, 0);
+    csh_tb_top.u_be.hold_done = 1'b1;
+    for (int n = 0; n < NUM_CTX - ADMIN_RESERVE; n++) begin
+      int unsigned uid;
+      csh_tb_top.u_drv.submit_io(FILL_QID, OPC_FLUSH, 1, 64'h0, 0, 0, 0, uid);
+      io.push_back(uid);
+    end
+    csh_tb_top.u_drv.ring(FILL_QID);
+    start = cycle;
+    do begin
+      wait_cycles(100);
+      reached = 0;
+      foreach (io[i]) if (csh_tb_top.u_ref.commands[io[i]].be_seen) reached++;
+    end while (reached < io.size() && cycle - start < 60000);
+    if (reached != NUM_CTX - ADMIN_RESERVE)
+      tb_error($sformatf("%s: %0d of %0d Flushes reached the back end", label, reached, NUM_CTX - ADMIN_RESERVE));
+
+    csh_tb_top.u_fw.stop();
+    for (int n = 0; n < ADMIN_RESERVE; n++) begin
+      sqe_t sqe;
+      int unsigned uid;
+      sqe = csh_tb_top.u_drv.admin_sqe(ADM_GET_FEATURES, csh_tb_top.u_drv.take_cid(0));
+      sqe[10] = FID_NUM_QUEUES;
+      csh_tb_top.u_drv.submit_sqe(0, sqe, uid);
+      admin.push_back(uid);
+    end
+    csh_tb_top.u_drv.ring(0);
+    start = cycle;
+    do csh_tb_top.u_apb.read(CSH_APB_MBOX_COUNT, value);
+    while (mailbox_count(value) < ADMIN_RESERVE && cycle - start < 20000);
+    if (mailbox_count(value) != ADMIN_RESERVE)
+      tb_error($sformatf("%s: %0d of %0d admin entries reached the mailbox with %0d Flushes held", label,
+                         mailbox_count(value), ADMIN_RESERVE, reached));
+    tb_info($sformatf("%s: %0d Flushes at the back end and %0d admin entries in the mailbox at %0d", label, reached,
+                      mailbox_count(value), cycle));
+
+    // Released, every command completes
+    csh_tb_top.u_fw.halted = 1'b0;
+    fork
+      csh_tb_top.u_fw.run();
+    join_none
+    csh_tb_top.u_be.hold_done = 1'b0;
+    foreach (admin[i]) wait_status(admin[i], 100000, ST_SUCCESS, label);
+    foreach (io[i]) wait_status(io[i], 100000, ST_SUCCESS, label);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // disable_mailbox_full and abrupt_mailbox_full
+  // --------------------------------------------------------------------------
+  // Firmware leaves sixteen Get Features in the mailbox, so a seventeenth,
+  // fetched and parsed, waits for room when CC.EN is cleared (section 10.2),
+  // or CC.SHN is set to 10b with SHN_ACK written as soon as SHN_ABRUPT is seen
+  // (section 10.4). Firmware then does nothing for a while, and the stop must
+  // not end, because firmware holds sixteen contexts (section 4.8). Then
+  // firmware pops and completes every entry it finds, as section 7 requires,
+  // until CSTS.RDY reads 0, or CSTS.SHST reads 10b.
+  //
+  // The waiting entry was taken by the command checks before r, so the rule
+  // of section 10.2 that keeps an entry taken from r on out of the mailbox
+  // does not apply to it, and section 5.4 keeps out only an entry marked by an
+  // abort slot. Whether it reaches the mailbox once there is room is therefore
+  // left open, and both are accepted. If it does, firmware completes it like
+  // the others. Either way it is freed without a CQ entry (section 10.2), and
+  // no CQ entry or MSI-X message may go out from r on at all, because none was
+  // queued at r: firmware had completed nothing. The stop must end with the
+  // mailbox empty, nothing may reach it later, and after a new enable every
+  // context is shown free before run_after_stop.
+  task automatic test_mailbox_full_stop(input bit shutdown, input longint unsigned slba);
+    int unsigned uids[$];
+    int unsigned cids[$];
+    longint unsigned cc_at;
+    longint unsigned r;
+    longint unsigned event_at;
+    longint unsigned acked_at;
+    longint unsigned end_at;
+    int unsigned late_slots;
+    int unsigned clean_after;
+    int unsigned waiting_uid;
+    bit delivered;
+    bit [31:0] cc;
+    bit [31:0] csts;
+    bit [31:0] value;
+    string what;
+
+    what = shutdown ? "abrupt_mailbox_full" : "disable_mailbox_full";
+    bring_up(64);
+    csh_tb_top.u_fw.stop();
+    fill_mailbox(0, what, uids, cids);
+    waiting_uid = uids[MBOX_FULL_CMDS - 1];
+
+    sq_lo = 0;
+    sq_hi = 0;
+    watch_start();
+    csh_tb_top.u_apb.write(CSH_APB_EVT_STATUS, CSH_APB_EVT_W1C_MASK);
+    csh_tb_top.u_ref.allow_implicit_all();
+    csh_tb_top.u_axil.read(BAR_CC, cc);
+    start_stop(cc, shutdown, cc_at, r);
+    wait_event_bit(shutdown ? CSH_APB_EVT_SHN_ABRUPT : CSH_APB_EVT_DISABLING, 2000, what, event_at);
+    acked_at = 0;
+    if (shutdown) begin
+      csh_tb_top.u_apb.write(CSH_APB_SHN_ACK, 32'h1 << CSH_APB_SHN_ACK_LSB);
+      acked_at = cycle;
+    end
+    csh_tb_top.u_axil.read(BAR_CSTS, csts);
+    if (csts[0] !== 1'b1 || csts[3:2] != (shutdown ? 2'b01 : 2'b00))
+      tb_error($sformatf("%s: CSTS %h once the stop started, expected RDY 1 and SHST %s", what, csts,
+                         shutdown ? "01b" : "00b"));
+
+    // Firmware holds sixteen contexts and pops nothing
+    hold_firmware(shutdown ? END_ABRUPT : END_DISABLE, what, waiting_uid, cids[MBOX_FULL_CMDS - 1], cc_at);
+
+    // Firmware serves what it holds until the stop ends
+    serve_until_end(shutdown ? END_ABRUPT : END_DISABLE, what, end_at);
+    if (!shutdown) quiet_from = end_at;
+    check_served(cids, 0, what, delivered);
+    if (!shutdown) begin
+      csh_tb_top.u_apb.read(CSH_APB_EVT_STATUS, value);
+      if (!value[CSH_APB_EVT_DISABLED]) tb_error($sformatf("%s: no DISABLED event once CSTS.RDY read 0", what));
+    end
+    mailbox_stays_empty(what, end_at);
+    check_no_posts(r, uids, cids, what);
+    check_stop_ports(r, what, late_slots, clean_after);
+    tb_info($sformatf("%s: CC write at %0d, r %0d, event read at %0d, SHN_ACK at %0d, first pop at %0d, waiting CID %0d %s, %0d entries served, last at %0d, end read at %0d, %0d CQ entries or messages seen",
+                      what, cc_at, r, event_at, acked_at, (served_log.size() != 0) ? served_log[0].at : 0,
+                      cids[MBOX_FULL_CMDS - 1],
+                      delivered ? $sformatf("in the mailbox by %0d and completed by firmware", refill_at) :
+                                  "freed without reaching the mailbox",
+                      served_log.size(), (served_log.size() != 0) ? served_log[served_log.size() - 1].at : 0, end_at,
+                      posts.size()));
+
+    // Back to DISABLED: SHST keeps reporting the shutdown
+    leave_shutdown(shutdown, what);
+    if (shutdown) begin
+      quiet_from = cycle;
+      csh_tb_top.u_axil.read(BAR_CSTS, csts);
+      if (csts[3:2] != 2'b10) tb_error($sformatf("%s: CSTS %h after the disable that follows, expected SHST 10b", what, csts));
+    end
+    wait_cycles(MBOX_STOP_AFTER);
+    csh_tb_top.u_apb.read(CSH_APB_MBOX_COUNT, value);
+    if (mailbox_count(value) != 0)
+      tb_error($sformatf("%s: mailbox holds %0d entries in DISABLED", what, mailbox_count(value)));
+    quiet_from = 0;
+    watch = 1'b0;
+
+    // Enabled again, every context is free and traffic runs
+    csh_tb_top.u_fw.halted = 1'b0;
+    fork
+      csh_tb_top.u_fw.run();
+    join_none
+    csh_tb_top.u_corner_tests.forget_queues();
+    csh_tb_top.u_drv.enable(16, 3'b000);
+    check_contexts_free(what);
+    run_after_stop(slba);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // delete_sq_mailbox_wait
+  // --------------------------------------------------------------------------
+  // I/O SQ 1 is created through the firmware model. With firmware stopped,
+  // seventeen Dataset Management entries of SQ 1 go to firmware (section 5.3):
+  // sixteen fill the mailbox and the seventeenth waits for room. Firmware
+  // then starts DELETE_SQ of SQ 1 (section 4.6), does nothing for a while,
+  // and then pops and completes every entry it finds (section 10.5) until
+  // QOP_STATUS.BUSY falls.
+  //
+  // Section 10.5 ends the deletion only when no fetched entry of the SQ is in
+  // flight, and firmware holds each entry in the mailbox (section 4.8), so
+  // BUSY must stay set and QOP_DONE clear while any entry is there. The
+  // waiting entry passes the dispatch checkpoint after the deleting state is
+  // set and is marked there (sections 10.5 and 10.7). Section 5.4 keeps out of
+  // the mailbox only an entry marked by an abort slot, so for a deletion both
+  // outcomes are allowed: it reaches the mailbox and firmware completes it
+  // before the deletion can end, or it is freed without reaching it. What is
+  // not allowed: a CQ entry or MSI-X message for any of the seventeen (no
+  // command of the SQ claims a CQ slot once the deleting state is set, and
+  // none had claimed one before, because firmware had completed nothing), the
+  // waiting entry reaching firmware twice or after QOP_DONE, a fetch of SQ 1
+  // after DELETE_SQ, and the deletion ending while the mailbox holds an entry.
+  task automatic test_delete_sq_mailbox_wait();
+    int unsigned uids[$];
+    int unsigned cids[$];
+    longint unsigned go_at;
+    longint unsigned end_at;
+    int unsigned waiting_uid;
+    bit delivered;
+    bit [1:0] result;
+    bit [14:0] status;
+    bit [31:0] value;
+    string what;
+
+    what = "delete_sq_mailbox_wait";
+    bring_up(16);
+    csh_tb_top.u_drv.make_pair(1, 64, 0);
+    csh_tb_top.u_fw.stop();
+    fill_mailbox(1, what, uids, cids);
+    waiting_uid = uids[MBOX_FULL_CMDS - 1];
+
+    sq_lo = csh_tb_top.u_ref.sqs[1].base;
+    sq_hi = sq_lo + 64 * 64;
+    watch_start();
+    csh_tb_top.u_apb.write(CSH_APB_EVT_STATUS, CSH_APB_EVT_W1C_MASK);
+    csh_tb_top.u_ref.allow_implicit_sq(1);
+    csh_tb_top.u_apb.write(CSH_APB_QOP_CTRL, (32'(CSH_APB_QOP_DELETE_SQ) << CSH_APB_QOP_OP_LSB) |
+                                             (32'd1 << CSH_APB_QOP_QID_LSB) | (32'h1 << CSH_APB_QOP_GO_LSB));
+    go_at = cycle;
+    csh_tb_top.u_apb.read(CSH_APB_QOP_STATUS, value);
+    if (!value[CSH_APB_QOP_BUSY_LSB])
+      tb_error($sformatf("%s: QOP_STATUS %h right after GO at %0d, expected BUSY", what, value, go_at));
+
+    // Firmware holds sixteen entries of the SQ and pops nothing
+    hold_firmware(END_DELETE, what, waiting_uid, cids[MBOX_FULL_CMDS - 1], go_at);
+
+    // Firmware pops and completes what it holds until the deletion ends
+    serve_until_end(END_DELETE, what, end_at);
+    csh_tb_top.u_apb.read(CSH_APB_QOP_STATUS, value);
+    result = value[CSH_APB_QOP_RESULT_LSB+:CSH_APB_QOP_RESULT_W];
+    if (value[CSH_APB_QOP_BUSY_LSB] || result != CSH_APB_QOP_OK)
+      tb_error($sformatf("%s: QOP_STATUS %h after the deletion ended, expected BUSY 0 and RESULT OK", what, value));
+    csh_tb_top.u_apb.read(CSH_APB_EVT_STATUS, value);
+    if (!value[CSH_APB_EVT_QOP_DONE]) tb_error($sformatf("%s: no QOP_DONE event once BUSY fell", what));
+    check_served(cids, 1, what, delivered);
+    mailbox_stays_empty(what, end_at);
+
+    check_no_posts(go_at, uids, cids, what);
+    if (!abort_sq_at.exists(1)) tb_error($sformatf("%s: no abort of kind 1 for SQ 1 after DELETE_SQ at %0d", what, go_at));
+    if (sq_ar_at != 0) tb_error($sformatf("%s: read of SQ 1 at %0d, after DELETE_SQ at %0d", what, sq_ar_at, go_at));
+    tb_info($sformatf("%s: DELETE_SQ at %0d, abort of kind 1 at %0d, first pop at %0d, waiting CID %0d %s, %0d entries served, last at %0d, end read at %0d, %0d CQ entries or messages seen",
+                      what, go_at, abort_sq_at.exists(1) ? abort_sq_at[1] : 0,
+                      (served_log.size() != 0) ? served_log[0].at : 0, cids[MBOX_FULL_CMDS - 1],
+                      delivered ? $sformatf("in the mailbox by %0d and completed by firmware", refill_at) :
+                                  "freed without reaching the mailbox",
+                      served_log.size(), (served_log.size() != 0) ? served_log[served_log.size() - 1].at : 0, end_at,
+                      posts.size()));
+    watch = 1'b0;
+
+    // SQ 1 is gone, so CQ 1 can be deleted, and every context is free
+    csh_tb_top.u_apb.write(CSH_APB_EVT_STATUS, 32'h1 << CSH_APB_EVT_QOP_DONE);
+    csh_tb_top.u_drv.sqs[1].valid = 1'b0;
+    csh_tb_top.u_ref.remove_sq(1);
+    csh_tb_top.u_corner_tests.forget_open(1);
+    csh_tb_top.u_fw.halted = 1'b0;
+    fork
+      csh_tb_top.u_fw.run();
+    join_none
+    csh_tb_top.u_drv.delete_cq(1, status);
+    if (status != ST_SUCCESS)
+      tb_error($sformatf("%s: Delete I/O CQ 1 after the deletion of SQ 1 ended with %s", what, status_name(status)));
+    check_contexts_free(what);
+    run_after_stop(64'h4400);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Test selection
   // --------------------------------------------------------------------------
   function automatic bit owns(input string name);
@@ -1104,6 +1651,9 @@ module csh_stop_tests;
       "stop_chunks_moving":       return 1'b1;
       "stop_fetch_drop_reenable": return 1'b1;
       "shutdown_mailbox_full":    return 1'b1;
+      "disable_mailbox_full":     return 1'b1;
+      "abrupt_mailbox_full":      return 1'b1;
+      "delete_sq_mailbox_wait":   return 1'b1;
       default:                    return 1'b0;
     endcase
   endfunction
@@ -1116,6 +1666,9 @@ module csh_stop_tests;
       "stop_chunks_moving":       test_stop_chunks_moving();
       "stop_fetch_drop_reenable": test_stop_fetch_drop_reenable();
       "shutdown_mailbox_full":    test_shutdown_mailbox_full();
+      "disable_mailbox_full":     test_mailbox_full_stop(1'b0, 64'h4300);
+      "abrupt_mailbox_full":      test_mailbox_full_stop(1'b1, 64'h4380);
+      "delete_sq_mailbox_wait":   test_delete_sq_mailbox_wait();
       default:                    tb_error($sformatf("stop test %s has no body", name));
     endcase
   endtask
