@@ -745,7 +745,7 @@ and unit-level for DR-48 to DR-51 unless the row says otherwise.
      - None needed in the RTL, because a presented transfer is never changed
        and each such return has moved its chunk completely. Interface section
        10.2 now states the rule for returns formed from r on, bounds the
-       clean returns after r by the returns held at a stop (four), and places
+       clean returns after r by the returns held at cycle r (four), and places
        r of a stop 3 cycles after the BAR0 write that starts it. Architecture
        section 4.2 gives the output buffer and skid depths behind the bound.
      - Top-level test ``dr45_stop_held_returns`` (``be_chunk_ready`` held low
@@ -937,17 +937,149 @@ csh_cmd and DR-55 one found by a directed shutdown test.
        head RAM of the stamp table with no flop between. Routing is clean
        and setup is met at both corners.
      - Low, layout figure missed
-     - Open. The write to the SQ head RAM is to be registered before the
-       RAM, as DR-53 did for csh_cpl, and the unit laid out again.
-     - ``make pnr PNR_UNITS=csh_cmd``: hold -0.4 ps at BC, listed in the
-       README known issues.
+     - The write to the SQ head RAM is registered in csh_cmd_stamp, as DR-53
+       did for csh_cpl. A record read in the cycle of an acceptance of its SQ
+       takes that slot, and one read in the cycle of the registered write
+       takes the registered slot, so the stamps at the ports are unchanged.
+     - ``make pnr PNR_UNITS=csh_cmd`` (README, Layout). Formal proof
+       cmd_stamp, csh_cmd_chk assertion ``a_stamp_newest`` in every test
+       that runs csh_cmd, and unit tests of dv/unit/cmd.
    * - DR-55
      - A normal shutdown completes while a fetched firmware-bound entry waits
        for room in a full mailbox: CSTS.SHST reads 10b with SHN_ACK written,
        although the entry has neither reached firmware nor completed
        (section 10.3 of doc/interface.rst).
      - High, a host that powers off on SHST can lose the command
-     - Open. csh_cmd is to count a firmware-bound context as held by the
-       hardware path until its mailbox handshake, not from its fetch.
-     - Top-level test ``shutdown_mailbox_full`` (seed 401), failing and
-       listed in dv/tests/known_issues.txt.
+     - csh_cmd counts every context it takes as held by the hardware path,
+       a firmware-bound one until its mailbox handshake
+       (``prp_mbox_valid`` with ``prp_mbox_ready``), and again from its
+       firmware completion until its free.
+     - Top-level test ``shutdown_mailbox_full`` (seed 401).
+
+Rows DR-59 to DR-69 come from a review of the rules for stops, aborts and
+deletions in doc/interface.rst, made with only the requirements, the plan and
+that document, before release 1.0. What the block does in each case was then
+read from the RTL. Rows DR-56 to DR-58 are kept for the review of the SGL
+plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 32 10 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-59
+     - During a normal shutdown firmware writes SHN_ACK, which is remembered,
+       and then pops an entry, so a firmware-bound entry waiting for room
+       enters the mailbox. The hardware path is idle, CSTS.SHST becomes 10b
+       and firmware has never seen that entry. An acknowledge written while
+       the entry is already in the mailbox, but before firmware read it, has
+       the same effect.
+     - High, a host that powers off on SHST can lose the command
+     - csh_fw refuses SHN_ACK during a normal shutdown while the mailbox holds
+       or is writing an entry, and csh_regs drops a remembered acknowledge
+       when the mailbox takes an entry (``cmd_mbox_taken``). Both raise
+       SHN_NORMAL again. Firmware pops every entry, and waits for its
+       completions to be taken and its DMA requests to return, before it
+       acknowledges (doc/interface.rst, sections 7 and 10.3).
+     - Top-level test ``shutdown_mailbox_full`` (refused acknowledge, 10b
+       only after a second one). Unit tests of csh_regs and csh_fw listed in
+       doc/coverage.rst.
+   * - DR-60
+     - Firmware arms a slot for an 8-chunk Write, then disarms it before the
+       next checkpoint. The back end applies the abort and ends the command
+       with status 0 after 2 slots, which rule B8 allowed. The Write is not
+       marked and completes with success, although 6 chunks never reached
+       flash.
+     - High, silent data loss
+     - Rule B10: a back end ends a command with status 0 only after a slot
+       for every chunk. csh_cmd completes a done with status 0 and a slot
+       count other than the chunk count with Internal Error (0006h), unless
+       an error was recorded earlier.
+     - Top-level test ``be_done_short_success``.
+   * - DR-61
+     - A kind 2 abort kept by the back end for later descriptors hits new
+       commands once 32,769 numbers have passed after a re-enable, because
+       sequence numbers wrap. Kind 1 does the same to an SQ created again
+       with the same QID.
+     - Medium
+     - doc/interface.rst, section 6.3: descriptors arrive in increasing
+       number order, at most 10 descriptors behind an abort can still be hit,
+       and the back end stops applying an abort at the first descriptor
+       numbered at or after it, or after 10 descriptors. A descriptor that
+       arrives only after 32,768 numbers with no descriptor between still
+       meets the rule, which is listed in the README known issues.
+     - None. The back-end model applies each abort with the same rule, and no
+       test reaches a wrap.
+   * - DR-62
+     - A Write whose chunk 0 read failed with SLVERR is matched by an abort
+       slot armed later. The slot marks it and reports ABORTED, while the CQ
+       entry carries the earlier Data Transfer Error (0004h), so the slot and
+       the CQ entry disagree. The text also listed chunk returns as
+       checkpoints in one section and not in another.
+     - Medium
+     - A mark reports ABORTED only when its status becomes the first error,
+       otherwise COMPLETED. Section 10.7 holds the one list of checkpoints
+       and states when a slot and its CQ entry can disagree (expiry, DISARM).
+     - Top-level test ``abort_slot_after_error``.
+   * - DR-63
+     - An entry taken by the command checks before a stop or a deletion
+       waits at dispatch for mailbox room. The text did not say whether it is
+       still sent after the mark, so two readings give different
+       ``be_cmd`` and MBOX_COUNT after r.
+     - Medium
+     - doc/interface.rst, sections 5.4, 10.2 and 10.5: the mark is decided
+       when the checks take the entry. An entry taken earlier is sent and
+       marked at its later checkpoints, and the abort of kind 1 or 2 covers
+       it at the back end.
+     - Top-level tests ``disable_mailbox_full``, ``abrupt_mailbox_full`` and
+       ``delete_sq_mailbox_wait``.
+   * - DR-64
+     - A CQ entry of a deleted SQ that claimed its slot is freed when its
+       write enters the host write queue, so its AW can follow QOP_DONE,
+       against the text that no host access of the SQ follows QOP_DONE.
+     - Medium
+     - Text of section 10.5: no SQ read or data transfer follows QOP_DONE,
+       and a queued CQ entry and message can, ahead of every later write.
+     - None beyond the reference model's order checks in every test.
+   * - DR-65
+     - The text said DELETE_SQ sets the deleting state at once, but gave no
+       bound from the GO write, which verification needs for SQ reads, CQ
+       slot claims and the kind 1 ``be_abort_seq``.
+     - Medium
+     - Section 10.5 gives the bound (third cycle after GO, ninth behind a
+       queue creation of the enable sequence).
+     - None. The bound was read from the RTL and not checked in simulation.
+   * - DR-66
+     - The abort queue to the back end had no stated depth or full
+       behaviour, and no rule bounded the back end's acceptance of
+       ``be_abort``.
+     - Medium
+     - Section 6.3 states the five places, the merging of held requests and
+       that no APB write waits. Rule B11 makes the back end accept
+       ``be_abort`` without waiting for its own transfers.
+     - Top-level test ``be_abort_queue_full``.
+   * - DR-67
+     - One CC write that clears EN and sets SHN, and CC.EN cleared during the
+       enable sequence, each had two readings with different SHST and events.
+     - Medium
+     - Section 10.2 states that the disable alone runs in both cases.
+     - None. Read from the RTL and not tested.
+   * - DR-68
+     - A DELETE_SQ, a disable and a QOP_BASE write held on APB might wait on
+       each other while firmware holds an AER.
+     - None found
+     - None needed. The hold of a queue-operation write ends at most 7 cycles
+       after GO (section 4.1), and the disable's primitive starts only after
+       the drain.
+     - None.
+   * - DR-69
+     - Smaller gaps: no bound on the kind 2 ``be_abort_seq``, the returns
+       held at a stop were stated for stops only, and a DMA return after r
+       with 0008h read as if no data had moved.
+     - Low
+     - Sections 4.10, 5.6 and 10.7 give the exact rules.
+     - None beyond the existing stop tests.

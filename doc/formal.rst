@@ -144,7 +144,13 @@ requirement each one covers.
        ``a_row_owner``, ``a_row_recorded``). Chunk k
        of a dispatched hardware command carries the dispatched length L and
        covers bytes 4096k to min(4096(k + 1), L), and dispatches and chunks
-       hold until taken (``a_chunk_*``, ``a_disp_len``, ``a_disp_hold``)
+       hold until taken (``a_chunk_*``, ``a_disp_len``, ``a_disp_hold``).
+       The count of contexts held by the hardware path equals the hardware
+       contexts, the firmware contexts before their mailbox handshake or
+       after their firmware completion, and a handshake of the previous
+       cycle, ``cmd_hw_idle`` is high exactly when it is 0, and
+       ``cmd_mbox_taken`` is the handshake one cycle late (``a_hw_count``,
+       ``a_hw_idle``, ``a_mbox_taken``)
      - smtbmc bmc
      - 26
    * - cmd_freelist
@@ -221,9 +227,9 @@ k-induction proofs close with the lemmas ``a_lemma_*`` and
 assumed. cmd_freelist closes at induction depth 4 with lemmas on the list
 ring, the prefetch FIFO, the fill after reset, the copies of the RAM rows
 and prefetch slots, and the pool occupancy. cmd_stamp closes at depth 4
-with lemmas that the stamp rows of SQs with an accepted entry hold the
-newest slot, and that the read data register holds the stamp of the
-waiting record. prp_segments closes with a lemma per lookup stage that ties
+with lemmas that the write register holds the newest slot of its SQ, that
+every other stamp row of an SQ with an accepted entry holds its newest slot,
+and that the read data register holds the stamp of the waiting record. prp_segments closes with a lemma per lookup stage that ties
 the chunk split formed there to the length and offset that the stage
 carries. The abc pdr engine did not finish on the remaining proofs: on
 ``csh_cmd`` it ran for 20 minutes without a result, and earlier runs gave
@@ -908,7 +914,10 @@ The further rules of each proof are listed in the following table. Section
        are below 8 while their valid is asserted. Otherwise slots, dones,
        chunk returns, firmware DMA requests and firmware completions are
        free, so stray and repeated ones reach the owner checks, and
-       ``fetch_cmd`` may change its fields while it waits.
+       ``fetch_cmd`` may change its fields while it waits. The mailbox
+       handshake is that of a firmware-bound dispatch (``prp_mbox_valid``
+       is ``cmd_disp_valid`` with ``cmd_disp_fw``, ``prp_mbox_ready`` is
+       ``cmd_disp_ready``), as csh_prp passes it.
    * - cmd_freelist
      - ``m_pop_head``: the parser pops only while the head is valid.
        ``m_free_held``: a context below 8 is freed only while it is out of
@@ -920,8 +929,9 @@ The further rules of each proof are listed in the following table. Section
      - ``m_alloc_sqid``: an accepted entry names an SQ below 4.
        ``m_rec_accepted``: a record names an SQ below 4 with an accepted
        entry, possibly the one accepted in the same cycle. Record data and
-       ``cmd_cpl_ready`` are free. The wrapper adds ``a_lemma_rows`` and
-       ``a_lemma_read`` on the flops of the RAM model.
+       ``cmd_cpl_ready`` are free. The wrapper adds ``a_lemma_rows``,
+       ``a_lemma_write`` and ``a_lemma_read`` on the flops of the RAM model
+       and the write register.
    * - all cpl proofs (section 2.1)
      - A CQ has 2 to 4 entries and is created only while it is invalid, the
        unit holds no record and its pipeline is empty. An SQ is created only
@@ -1208,6 +1218,8 @@ Cover                      Task            Case                                 
 ``c_record_aborted``       cmd_cover       Record with Command Abort Requested taken            22
 ``c_record_failed``        cmd_cover       Record of a failed command taken                     22
 ``c_reuse``                cmd_cover       Freed context allocated again                        31
+``c_mbox_wait_alone``      cmd_cover       Firmware-bound entry waits for the mailbox as the    27
+                                           only context held by the hardware path
 ``c_row_check``            cmd_cover       Row of an allocated context read for an operation    23
 ``c_bypass``               freelist cover  Freed context goes straight into the prefetch        14
 ``c_reuse``                freelist cover  Context popped a second time                         15
@@ -1215,6 +1227,10 @@ Cover                      Task            Case                                 
 ``c_stamp_hit``            stamp cover     Record loads while its SQ row is written             2
 ``c_stamp_back``           stamp cover     Record loads while the previous one leaves           3
 ``c_stamp_overwrite``      stamp cover     Row of a waiting record written again                3
+``c_stamp_wr_hit``         stamp cover     Record loads in the cycle of the registered row      3
+                                           write of its SQ
+``c_stamp_both_hit``       stamp cover     Record loads beside an acceptance and the            3
+                                           registered write of its SQ
 ``c_data_limit``           dma_rd_cover    28 tags hold data reads                              57
 ``c_all_busy``             dma_rd_cover    All 32 read tags busy                                65
 ``c_map_direct``           prp_map_cover   Chunk with segment 1 on PRP2                         11
@@ -1282,9 +1298,9 @@ The following are not run in simulation:
 * The ``a_map_*`` assertions of prp_map. They compare against a host memory
   whose qwords are a fixed function of their address, which holds only in
   the proof.
-* ``a_lemma_store`` of cmd_freelist and ``a_lemma_rows`` and
-  ``a_lemma_read`` of cmd_stamp, which name flops of the proof models of
-  the RAMs and the prefetch.
+* ``a_lemma_store`` of cmd_freelist and ``a_lemma_rows``,
+  ``a_lemma_write`` and ``a_lemma_read`` of cmd_stamp, which name flops of
+  the proof models of the RAMs and the prefetch.
 * The cover points and rules written in the wrappers themselves.
 * The ``a_lemma_*`` and ``a_rec_lemma_*`` lemmas of the cpl proofs. They
   name rows of the RAM models and the shadow lists of the wrapper, which

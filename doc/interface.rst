@@ -96,10 +96,14 @@ is stated here only, and later sections refer to it by name.
      - 8 cycles
      - From a checkpoint handshake on ``be_slot`` or ``be_done`` to cycle r
        of a mark by an abort slot or a deletion
-   * - Returns held at a stop
+   * - Returns held at cycle r
      - 4
      - Chunk returns without ``be_chunk_err`` that can still reach
-       ``be_chunk`` after cycle r of a stop
+       ``be_chunk`` after cycle r of their command (section 5.6)
+   * - Descriptors behind an abort
+     - 10
+     - Descriptors that an abort can still hit after its ``be_abort``
+       handshake (section 6.3)
    * - Abort slots
      - 4
      - Concurrent aborts by SQID and CID
@@ -899,8 +903,10 @@ address returns 0, and a write to one changes nothing. Reserved bits read as 0.
 No read has a side effect. A bit marked "go" starts an action when written with
 1 and reads as 1 while that action is busy.
 
-Every access has one wait state, because PREADY is registered. The accesses
-that can be held longer are listed in the following table.
+Every access has one wait state, because PREADY is registered. A write takes
+effect in the first cycle of its access phase, one cycle before PREADY, and the
+delays in this document count from that cycle. The accesses that can be held
+longer are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -913,8 +919,9 @@ that can be held longer are listed in the following table.
    * - Write of an FWCPL register
      - Until the previous firmware completion has been taken
    * - Write of QOP_BASE, QOP_SIZE, QOP_ATTR, QOP_AGG or QOP_CTRL
-     - While a started primitive waits to be taken, which can last until a
-       primitive of the enable or disable sequence has finished
+     - While a started primitive waits to be taken, which ends at most 7
+       cycles after the write of GO (behind a queue creation of the enable
+       sequence)
    * - Write of ARM to ABT_CTRL
      - Until 8 cycles after the slot last left ARMED
 
@@ -1221,7 +1228,8 @@ taken effect is merged with it.
      - CC.EN was cleared and the drain started
    * - 8
      - SHN_NORMAL
-     - A normal shutdown started
+     - A normal shutdown started, or its acknowledge was refused or dropped
+       (section 10.3)
    * - 9
      - SHN_ABRUPT
      - An abrupt shutdown started
@@ -1241,7 +1249,8 @@ taken effect is merged with it.
 The CC register at 008h is a read-only copy of BAR0 CC. Firmware uses it for
 the IOSQES and IOCQES checks of queue creation. A write of 1 to SHN_ACK bit 0
 acknowledges a shutdown (section 10.3). It is ignored while no shutdown is in
-progress.
+progress, and refused during a normal shutdown while the mailbox holds an
+entry or is taking one.
 
 4.4 Arbitration and aggregation settings
 ----------------------------------------
@@ -1358,7 +1367,8 @@ operations are listed below.
    * - 2
      - DELETE_SQ
      - Deletes SQ QID as in section 10.5. BUSY stays set until the deletion
-       has ended
+       has ended and its abort of kind 1 has entered the abort queue
+       (section 6.3)
      - The SQ is not valid
    * - 3
      - DELETE_CQ
@@ -1432,11 +1442,14 @@ Internal Error (06h) and must not be counted in FWCPL_NDMA.
 Each request returns once, in completion order, into a 16-entry FIFO.
 FWDMA_RET holds CTX in bits 7:0, CHUNK in bits 13:8 and STATUS in bits 30:16 of
 the head return, and reads as 0 when the FIFO is empty. A status of 0 means the
-bytes were moved. Any other status means the request moved no data or only part
-of it. The status is Data Transfer Error (04h) for a host error response,
-Internal Error (06h) for a buffer error response, PRP Offset Invalid (13h) for
-a bad PRP, or the error already recorded for the command. A write of 1 to
-FWDMA_RET_POP bit 0 removes the head return.
+bytes were moved. Any other status means that the command has an error
+recorded and that the bytes must not be relied on. The request may still have
+moved all, part or none of them, because bursts that had started complete
+(section 5.6). The status is Data Transfer Error (04h) for a host error
+response, Internal Error (06h) for a buffer error response, PRP Offset Invalid
+(13h) for a bad PRP, or the error recorded for the command. That error can be
+a mark recorded as the return passes its checkpoint (07h or 08h, section
+10.7). A write of 1 to FWDMA_RET_POP bit 0 removes the head return.
 
 4.11 Abort slots
 ----------------
@@ -1458,7 +1471,8 @@ Each of the four abort slots has a state in ABT_STATE, coded as listed below.
      - Looking for its target
    * - 2
      - ABORTED
-     - A matching command completed with Command Abort Requested (0007h)
+     - The slot marked its target, which had no error recorded, or a matching
+       command completed with Command Abort Requested (0007h)
    * - 3
      - COMPLETED
      - A matching command completed with any other status
@@ -1468,9 +1482,9 @@ Each of the four abort slots has a state in ABT_STATE, coded as listed below.
 
 Writing ARM moves the slot from any state other than ARMED to ARMED with the
 SQID, CID and sequence number held in ABT_ID and ABT_SEQ, and sends an abort of
-kind 0 to the back end. ARM written to an armed slot is ignored, as are writes
-to ABT_ID and ABT_SEQ while it is armed. Writing DISARM moves the slot to IDLE
-from any state. Section 10.7 gives the matching rule.
+kind 0 to the back end (section 6.3). ARM written to an armed slot is ignored,
+as are writes to ABT_ID and ABT_SEQ while it is armed. Writing DISARM moves the
+slot to IDLE from any state. Section 10.7 gives the matching rule.
 
 5 Command Processing
 ====================
@@ -1575,9 +1589,14 @@ A Flush with NSID FFFFFFFFh is accepted whatever the namespace table holds.
 An entry that passes its checks holds a context until it is freed. A Read,
 Write or Flush is sent on ``be_cmd`` with ``be_cmd_chunks`` = ceil(L / 4096)
 (0 for Flush). Any other entry goes into the mailbox. When the mailbox is full,
-the entry waits and holds up the entries parsed after it. A command that an
-abort slot marks at allocation or dispatch (section 10.7) is sent neither to
-the back end nor to the mailbox, and reaches its completion point at once.
+the entry waits and holds up the entries parsed after it. A command that is
+marked at the command checks, by an abort slot, a deletion of its SQ or a stop
+(section 10.7), is sent neither to the back end nor to the mailbox, and reaches
+its completion point at once. The mark is decided only when the checks take
+the entry. An entry taken before the slot was armed, the deletion started or
+the stop began, which still waits for room in the mailbox or in the descriptor
+queue of ``csh_be``, is sent when room appears and is marked at its later
+checkpoints.
 
 5.5 PRP handling
 ----------------
@@ -1653,22 +1672,31 @@ after its last chunk is back.
 Cycle r lies before the first cycle in which ``be_chunk_valid`` is asserted
 with ``be_chunk_err`` for any chunk of the command, so no burst of a command
 starts 8 or more cycles after that cycle. A chunk whose own burst fails is
-returned with ``be_chunk_err`` after its other bursts have ended.
+returned with ``be_chunk_err`` after its other bursts have ended. A chunk
+return formed before r keeps the ``be_chunk_err`` it was formed with while it
+waits to be taken, so as many as the returns held at cycle r (section 1) can
+reach ``be_chunk`` after r without it. Each of them has moved its chunk
+completely.
 
 An abort slot or a deletion marks a command only at a checkpoint (section
-10.7), so its cycle r is bounded by the checkpoints that the command passes
-at the ports. These are the handshakes of its ``be_slot`` and ``be_done``
-transfers. A checkpoint handshake in cycle t at least the arm delay (section
-1) after the APB write that armed a matching slot, or after the write of GO
-that started DELETE_SQ of the command's SQ, must mark the command, and r
-then lies at most the mark delay after t. An earlier handshake may mark the
-command or not. The arm delay covers the APB register in ``csh_fw`` and,
-for a deletion, the primitive that ``csh_qctx`` takes before it sets the
-deleting bit that the tracker reads. The mark delay covers the register of
-the back-end port in ``csh_be`` and the tracker stages that read the context
-row and write it in S2, with room for the tracker to finish the operations
-ahead of the checkpoint. A command that passes no checkpoint after the write is not
-marked, and chunks that passed the tracker before it move normally. For a
+10.7), so its cycle r is bounded by the checkpoints that the command passes at
+the ports. For a Read or Write these are the handshakes of its ``be_slot`` and
+``be_done`` transfers. A checkpoint handshake in cycle t at least the arm delay
+(section 1) after the APB write that armed a matching slot, or after the write
+of GO that started DELETE_SQ of the command's SQ, must mark the command, unless
+the command reaches its completion point there, and r then lies at most the
+mark delay after t. An earlier handshake may mark the command or not. The arm
+delay covers the APB register in ``csh_fw`` and, for a deletion, the primitive
+that ``csh_qctx`` takes before it sets the deleting bit that the tracker reads.
+The mark delay covers the register of the back-end port in ``csh_be`` and the
+tracker stages that read the context row and write it in S2, with room for the
+tracker to finish the operations ahead of the checkpoint. Chunk returns are
+checkpoints as well, inside the block, and can mark the command before any of
+these handshakes. After dispatch, a firmware command passes checkpoints only
+when the block takes its DMA requests, their returns and its firmware
+completion, none of them a port handshake, so only a stop bounds its r. A
+command that passes no checkpoint after the write, chunk returns included, is
+not marked, and its chunks move normally until a checkpoint marks it. For a
 disable or an abrupt shutdown, r is the stop delay after the BAR0 write
 (sections 10.2 and 10.4), whatever checkpoints follow.
 
@@ -1799,15 +1827,53 @@ keeps them and the bound checkers flag a breach.
      - Send ``be_done`` for each descriptor, aborted or not.
    * - B8
      - Apply each abort by the rule of section 10.7, to descriptors that arrive
-       after the abort as well. A command it hits should end soon, with any
-       status. It may still send slots for it.
+       after the abort as well, but only within the limits of section 6.3. A
+       command it hits should end soon, with any status other than 0000h
+       unless it sent a slot for every chunk. It may still send slots for it.
    * - B9
      - Be reset together with ``rst_n`` and keep no transfer from before the
        reset (section 11).
+   * - B10
+     - End a command with status 0000h only after sending a slot for every
+       chunk, so ``be_done_slots`` equals ``be_cmd_chunks``.
+   * - B11
+     - Accept ``be_abort`` without waiting for any of its own ``be_slot`` or
+       ``be_done`` transfers to be taken.
 
 A slot presented before ``be_done`` may be taken after it. The command then
 completes only when that slot has been returned. Descriptors and aborts travel
 on separate channels, and their order at the back end is free.
+
+6.3 Aborts
+----------
+
+The block sends an abort of kind 0 when firmware arms an abort slot, of kind 1
+when DELETE_SQ sets the deleting state of an SQ, and of kind 2 in cycle r of a
+disable or an abrupt shutdown. Aborts wait for ``be_abort`` in an abort queue
+of five places, four ahead of the port and one register that feeds them. No
+APB write waits for room in it. While the queue is full, new requests are held
+as one of kind 2, one of kind 1 and one for each abort slot, and they enter the
+queue in that order, kind 2 first and slots from the lowest. A kind 2 request
+that finds another still held replaces it, because its ``be_abort_seq`` is the
+later one and covers every command that the older one would hit. Two kind 1
+requests never meet, because DELETE_SQ stays BUSY until its request has
+entered the queue. The request of a slot is dropped if the slot leaves ARMED
+before the request has entered the queue.
+
+Entries are dispatched in the order of their sequence numbers, so ``be_cmd``
+carries descriptors in increasing order of ``be_cmd_seq``. Numbers are skipped
+by entries that go to the mailbox and by entries that fail or are marked at
+the command checks. Every descriptor that an abort can hit is numbered before
+its ``be_abort_seq``. At the ``be_abort`` handshake those not yet sent wait in
+the descriptor queue of ``csh_be`` or at dispatch, so at most the descriptors
+behind an abort (section 1) are still to come. They all arrive ahead of any
+descriptor numbered at or after ``be_abort_seq``, that is with
+(``be_cmd_seq`` - ``be_abort_seq``) mod 65536 below 32768. The back end stops
+applying an abort to new descriptors once such a descriptor has arrived, or
+once that many descriptors have arrived after the abort, whichever comes
+first. An abort kept longer would hit new commands, because the numbers wrap
+and a descriptor numbered 32768 or more after ``be_abort_seq`` meets the rule
+of section 10.7 again.
 
 7 Firmware Protocol
 ===================
@@ -1828,7 +1894,11 @@ The rules follow from section 4.
   a command it arms a slot with the SQID and CID from the Abort command and the
   sequence number of the Abort command itself (MBOX_INFO.SEQ).
 * Firmware acknowledges a shutdown through SHN_ACK once it has finished its own
-  work for the shutdown.
+  work for the shutdown. During a normal shutdown that includes popping every
+  mailbox entry, and having each firmware completion it wrote taken
+  (FWCPL_CTRL bit 0 reads 0) and each DMA request it wrote returned
+  (FWDMA_RET), because the block does not count those as held by the
+  hardware path. On SHN_NORMAL firmware acknowledges again.
 
 8 Ordering Rules
 ================
@@ -1993,13 +2063,13 @@ the command checks take in that time is marked there. It is passed neither to
 the back end nor to the mailbox, and it is freed without a CQ entry. Every
 command that reaches the back end during the disable was taken by the command
 checks before r, so its sequence number lies below ``be_abort_seq`` of the
-abort of kind 2. A slot taken at r or later moves no data.
+abort of kind 2. Such an entry can still be waiting for room at dispatch in
+cycle r (section 5.4). It is then sent after r, to the back end or to the
+mailbox, and is marked at its next checkpoint. A slot taken at r or later
+moves no data.
 
 Every chunk return formed from r on carries ``be_chunk_err``, including the
-last chunk of a command. A return formed before r keeps the
-``be_chunk_err`` it was formed with while it waits to be taken, so as many as
-the returns held at a stop (section 1) can reach ``be_chunk`` after r without
-it. Each of them has moved its chunk completely.
+last chunk of a command. Returns formed before r follow section 5.6.
 
 Each command runs to its completion point and is freed without a CQ entry or
 message. CQ entries and messages already queued are still written. Firmware
@@ -2020,6 +2090,16 @@ effect.
 A disable that has started always finishes. If CC.EN is set again before
 then, the enable sequence starts after the disable has ended.
 
+CC.EN cleared during the enable sequence is acted on when the step in progress
+ends. That is at once while the sequence waits for the block's initialisation,
+and otherwise when the creation of the admin CQ or SQ has finished. A bad
+configuration found by the check is still reported first (section 10.1). The
+disable sequence then runs in full, CSTS.RDY stays 0 and ENABLED is not raised.
+If CC.EN is 1 again when the step ends, the enable goes on. A single CC write
+that clears EN and sets SHN while the controller is READY starts only the
+disable sequence. No shutdown starts, SHN_NORMAL and SHN_ABRUPT are not raised,
+and CSTS.SHST stays 00b.
+
 10.3 Normal shutdown
 --------------------
 
@@ -2030,6 +2110,17 @@ consuming its CQs. When no SQ read is queued or outstanding, the staging ring
 holds no fetched entry, no context is held by the hardware path, no host or
 buffer transfer is outstanding, and firmware has written SHN_ACK, CSTS.SHST
 becomes 10b. An acknowledge written earlier is remembered. CSTS.RDY stays 1.
+The context of a firmware-bound entry is held by the hardware path from the
+cycle the command checks take the entry until the entry is in the mailbox,
+including the time it waits for room, and again from its firmware completion
+until it is freed.
+
+An acknowledge tells the block that firmware has served every entry it was
+given, so it must not count for an entry that firmware cannot have seen. A
+write to SHN_ACK while the mailbox holds an entry, or is taking one, is
+refused. An entry that the mailbox takes after an acknowledge was accepted
+drops the acknowledge. Each of these raises SHN_NORMAL again, and CSTS.SHST
+becomes 10b only after a later acknowledge.
 
 10.4 Abrupt shutdown
 --------------------
@@ -2051,25 +2142,34 @@ enable.
 10.5 SQ deletion
 ----------------
 
-DELETE_SQ sets the SQ's deleting state at once, so no new fetch of the SQ
-starts, and sends an abort of kind 1 to the back end. Each command of the SQ
-found at a checkpoint (allocation, dispatch, slot arrival, chunk return and
-done) is marked aborted. Once the deleting state is set, no command of the SQ
-claims a CQ slot. Such commands are freed without a CQ entry or message. The
-deletion therefore does not wait for CQ space, and it ends even when the host
-consumes nothing from the CQ until the Delete I/O Submission Queue completion
-has arrived. A CQ entry that had claimed its slot when the deleting state was
-set is still written. It reaches host memory ahead of that completion, because
-both use write ID 0. Firmware must pop and complete the commands of the SQ that
-it holds. The deletion ends, the SQ becomes invalid and QOP_DONE is raised, when
-no fetch of the SQ is in progress and no fetched entry of the SQ is still in
-flight.
+DELETE_SQ sets the SQ's deleting state in the third cycle after the write of
+GO, or at most the ninth when the primitive waits behind a queue creation of
+the enable sequence (section 4.6). In that cycle ``be_abort_seq`` of its abort
+of kind 1 is taken. From that cycle no read of the SQ enters the host read
+queue, and a read already queued is still issued. Each command of the SQ is
+marked aborted at the next checkpoint it passes (section 10.7). An entry of the
+SQ that the command checks took earlier, and that still waits at dispatch, is
+sent to the back end or the mailbox (section 5.4). It was numbered before
+``be_abort_seq``, so the abort of kind 1 covers it at the back end. From the
+same cycle no command of the SQ claims a CQ slot. Such commands are freed
+without a CQ entry or message. The deletion therefore does not wait for CQ
+space, and it ends even when the host consumes nothing from the CQ until the
+Delete I/O Submission Queue completion has arrived. A CQ entry that had claimed
+its slot when the deleting state was set is still written. It reaches host
+memory ahead of that completion, because both use write ID 0. Firmware must pop
+and complete the commands of the SQ that it holds. The deletion ends and the SQ
+becomes invalid when no fetch of the SQ is in progress and no fetched entry of
+the SQ is still in flight. QOP_DONE is raised once the abort of kind 1 has also
+entered the abort queue (section 6.3).
 
 At the ports, each command of the SQ either gets one CQ entry (with any status)
-or none. No host access on behalf of the SQ takes place after QOP_DONE. The
-SQHD field of an entry that the host reaps after the Delete I/O Submission
-Queue completion refers to the deleted SQ and has no meaning for an SQ created
-later with the same QID.
+or none. After QOP_DONE no SQ read or data transfer of the SQ takes place. A
+context is freed when its CQ entry write enters the host write queue, so a CQ
+entry of the SQ, and a message of its CQ, can still be written after QOP_DONE.
+Both stay ahead of any later write of the block, such as the Delete I/O
+Submission Queue completion. The SQHD field of an entry that the host reaps
+after the Delete I/O Submission Queue completion refers to the deleted SQ and
+has no meaning for an SQ created later with the same QID.
 
 10.6 CQ deletion
 ----------------
@@ -2086,32 +2186,48 @@ An armed slot with SQID q, CID i and sequence number s matches a command with
 SQID q, CID i and sequence number c when (s - c) mod 65536 lies in 1 to 32767.
 Only a command fetched before the Abort command can match, so a later command
 that reuses the CID is never hit. The back end applies the same rule to
-``be_abort``. For kinds 1 and 2, ``be_abort_seq`` is the next number to be
-assigned, so all commands already numbered are older and no later one is hit.
-For kind 1 it is taken in the cycle the SQ's deleting state is set, and for
-kind 2 in cycle r of the stop or, while other controller events are being
-sent, a few cycles later.
+``be_abort``, within the limits of section 6.3. For kinds 1 and 2,
+``be_abort_seq`` is the next number to be assigned, so all commands already
+numbered are older and no later one is hit. For kind 1 it is taken in the
+cycle the SQ's deleting state is set (section 10.5), and for kind 2 in cycle r
+of the stop.
 
-A matching command is marked aborted at any checkpoint it passes before its
-completion point (allocation, dispatch, slot arrival, chunk return and done).
-A disable or an abrupt shutdown marks every command at once, and at every
-checkpoint until it ends (section 10.2). A marked command moves no more data.
-A command marked by a slot completes with Command Abort Requested (0007h), or
-with an error recorded earlier. A command marked by a deletion or a stop, and
-by no slot, records Command Aborted due to SQ Deletion (0008h) unless an error
-was recorded earlier. It gets no CQ entry, and firmware sees that status in
-FWDMA_RET. A command whose checks failed completes with its own status.
+The checkpoints of a command are the command checks, where allocation and
+dispatch are decided together, the arrival of each slot on ``be_slot``, each
+chunk return, the ``be_done`` of the back end and, for a firmware command, the
+taking of each firmware DMA request and of its firmware completion. A matching
+command is marked aborted at any checkpoint it passes before its completion
+point. The checkpoint at which it reaches its completion point marks nothing,
+because no data is left to move, except during a stop. A disable or an abrupt
+shutdown marks every command at once, and at every checkpoint until it ends
+(section 10.2). A marked command moves no more data. A command marked by a slot
+completes with Command Abort Requested (0007h), or with an error recorded
+earlier. A command marked by a deletion or a stop, and by no slot, records
+Command Aborted due to SQ Deletion (0008h) unless an error was recorded
+earlier. It gets no CQ entry, and firmware sees that status in FWDMA_RET. A
+command whose checks failed completes with its own status.
 
-The slot state is set at the completion point of the matching command, from
-the status of its CQ entry. The slot moves to ABORTED when that status is
-0007h. This includes a command that was not marked but for which the back end
-returned 0007h in ``be_done_status`` after its own abort. For any other status
-the slot moves to COMPLETED, also for a marked command that completes with an
-error recorded earlier. The slot state and the CQ entry status therefore always
-agree. A slot whose target is past its completion point when the slot is
-armed, or does not exist, stays ARMED. It moves to EXPIRED when (next
-number - s) mod 65536 exceeds 16384. Firmware may disarm it earlier at its own
-choice.
+A slot that marks its target moves to ABORTED at that checkpoint, or to
+COMPLETED when an error was recorded for the target earlier, because that error
+becomes the CQ entry status. A slot that matches an unmarked command moves at
+the completion point of that command, from the status of its CQ entry. It moves
+to ABORTED when the status code is Command Abort Requested (SCT 0, SC 07h,
+whatever DNR and M), as for a command that the back end ended after its own
+abort, and to COMPLETED for any other status. The slot state and the CQ entry
+status therefore agree, except after an expiry or a DISARM (below). A command
+that is freed without a CQ entry after its completion point, because its SQ is
+being deleted or the controller stops, leaves the slot in the state its
+completion point gave.
+
+A slot stays ARMED if its target is already past its completion point when
+the slot is armed, if the target was already marked by a deletion or a stop,
+or if there is no target. It moves to EXPIRED when (next number - s) mod 65536
+exceeds 16384, whether or not its target is still in flight, and a target
+that completes later is not reported. Because the age is taken modulo 65536,
+a slot armed with a number more than 16384 behind the next number expires in
+the cycle after it becomes ARMED. Firmware may disarm it earlier at its own
+choice. A checkpoint handshake before the DISARM write can still mark the
+target, which then completes with 0007h while the slot reads IDLE.
 
 11 Reset
 ========
@@ -2164,6 +2280,9 @@ The outcome of each error case is listed in the following table.
      - Unrecovered Read Error (0281h) unless an error is already recorded
    * - ``be_done_status`` not 0
      - That status, unless an error is already recorded
+   * - ``be_done_status`` 0 with ``be_done_slots`` not equal to
+       ``be_cmd_chunks`` (breach of rule B10)
+     - Internal Error (0006h), unless an error is already recorded
    * - Host error response on an SQ fetch
      - The entries of that read are dropped, CSTS.CFS is set, fetching stops,
        XFER_ERR capture, FATAL event. SQ heads reported afterwards for that SQ
@@ -2244,18 +2363,20 @@ in the following table.
        command gives 0007h and ABORTED, or an error recorded earlier and
        COMPLETED. An unmarked command gives its own status and COMPLETED, or
        ABORTED when the back end returned 0007h after its own abort. The CQ
-       entry status and the slot state always agree.
+       entry status and the slot state agree unless the slot expired or was
+       disarmed first.
    * - ``be_abort`` against a new descriptor that reuses the CID
-     - The new command has a younger sequence number and is not hit.
+     - The new command has a younger sequence number and is not hit, as long
+       as the back end keeps the abort only within the limits of section 6.3.
    * - ``be_done`` against a slot held by the block
      - The command completes only after the held slot was taken and returned.
        The context is not reused before that.
    * - ``be_done`` against a chunk return of the same command
      - Either order. The completion point is reached after both.
    * - Firmware completion against a CC.EN clear
-     - A completion taken before the disable started posts a CQ entry if it
-       claims a CQ slot before the disable, otherwise it is freed without one.
-       One taken during the disable is freed without a CQ entry. One written
+     - A completion taken before cycle r of the disable posts a CQ entry if
+       it claims a CQ slot before cycle r, otherwise it is freed without one.
+       One taken from cycle r on is freed without a CQ entry. One written
        after the disable ended finds the context free and is dropped.
    * - Firmware completion against a DMA request of the same context
      - The completion point waits for FWCPL_NDMA returns, so the order of the
