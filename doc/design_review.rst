@@ -942,8 +942,9 @@ csh_cmd and DR-55 one found by a directed shutdown test.
        takes that slot, and one read in the cycle of the registered write
        takes the registered slot, so the stamps at the ports are unchanged.
      - ``make pnr PNR_UNITS=csh_cmd`` (README, Layout). Formal proof
-       cmd_stamp, csh_cmd_chk assertion ``a_stamp_newest`` in every test
-       that runs csh_cmd, and unit tests of dv/unit/cmd.
+       cmd_stamp, csh_cmd_chk assertion ``a_stamp_newest`` and cover points
+       ``c_stamp_load_accept`` and ``c_stamp_load_write`` in the unit tests
+       of dv/unit/cmd and every top-level test.
    * - DR-55
      - A normal shutdown completes while a fetched firmware-bound entry waits
        for room in a full mailbox: CSTS.SHST reads 10b with SHN_ACK written,
@@ -954,7 +955,10 @@ csh_cmd and DR-55 one found by a directed shutdown test.
        a firmware-bound one until its mailbox handshake
        (``prp_mbox_valid`` with ``prp_mbox_ready``), and again from its
        firmware completion until its free.
-     - Top-level test ``shutdown_mailbox_full`` (seed 401).
+     - Top-level tests ``shutdown_mailbox_full``, ``disable_mailbox_full``,
+       ``abrupt_mailbox_full`` and ``delete_sq_mailbox_wait``. Unit test
+       ``cmd_mbox_hold``, csh_cmd_chk assertion ``a_hw_busy_mbox_wait`` and
+       the cmd_owner assertion ``a_hw_count``.
 
 Rows DR-59 to DR-69 come from a review of the rules for stops, aborts and
 deletions in doc/interface.rst, made with only the requirements, the plan and
@@ -986,8 +990,11 @@ plan.
        completions to be taken and its DMA requests to return, before it
        acknowledges (doc/interface.rst, sections 7 and 10.3).
      - Top-level test ``shutdown_mailbox_full`` (refused acknowledge, 10b
-       only after a second one). Unit tests of csh_regs and csh_fw listed in
-       doc/coverage.rst.
+       only after a second one). Unit tests ``regs_shn_ack_dropped``,
+       ``regs_shn_ack_same_cycle``, ``regs_shn_mbox_no_ack``,
+       ``regs_shn_ack_kept``, ``regs_shn_abrupt_mbox``, ``fw_shn_ack_normal``
+       and ``fw_shn_ack_other``, and the assertions ``a_mbox_drops_ack`` of
+       csh_regs_chk and ``a_ack_refused`` of csh_fw_chk.
    * - DR-60
      - Firmware arms a slot for an 8-chunk Write, then disarms it before the
        next checkpoint. The back end applies the abort and ends the command

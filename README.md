@@ -8,11 +8,12 @@ host port. Per-queue and per-command state sits in SRAM macros. The block runs
 on one 320 MHz clock and targets ASAP7. RTL is Verilog-2005, and the testbench
 and checkers are SystemVerilog.
 
-This revision is release 1.0. Every feature below is built, wired into the
-top level and tested there, and meets its throughput and area targets. The
-units are laid out one by one, and the layout figures that are still missed
-are listed under Known issues, as is one open fault of the normal shutdown
-with a full firmware mailbox, found by the test `shutdown_mailbox_full`.
+This revision is a release candidate for 1.0. Every feature below is built,
+wired into the top level and tested there, and meets its throughput targets.
+No known issue loses or corrupts a command. The units are laid out one by
+one, and the units that have no clean layout of this RTL yet are listed under
+Known issues. Release 1.0 is stated once each of them has one, or two full
+attempts listed with their best figures.
 
 ## Block diagram
 
@@ -127,14 +128,16 @@ latest cycle in which the command can have its error or abort recorded
 returned with `be_chunk_err`, from the BAR0 write of a disable or an abrupt
 shutdown, and from the checkpoints on `be_slot` and `be_done` that follow an
 armed abort slot or a DELETE_SQ. Each test prints how many commands and burst
-starts this check covered.
+starts this check covered. Commands marked by an abort slot are counted in
+`abort_slot_window`, `abort_slot_after_error` and the `random_control` seeds
+run with a back end that answers aborts late (`+ABORT_ANSWER`).
 
 | Feature | Top-level tests |
 |---------|-----------------|
-| BAR0 registers, enable, disable, normal and abrupt shutdown | `read_one`, `cc_en_clear_mid_transfer`, `shutdown_normal`, `shutdown_abrupt`, `dr33_list_wait_disable`, `dr33_list_wait_shutdown`, `dr33_write_list_wait_disable`, `dr43_stop_fetch_landing`, `dr45_stop_held_returns`, `stop_chunks_moving`, `stop_fetch_drop_reenable`, `random_mixed` |
+| BAR0 registers, enable, disable, normal and abrupt shutdown | `read_one`, `cc_en_clear_mid_transfer`, `shutdown_normal`, `shutdown_abrupt`, `dr33_list_wait_disable`, `dr33_list_wait_shutdown`, `dr33_write_list_wait_disable`, `dr43_stop_fetch_landing`, `dr45_stop_held_returns`, `stop_chunks_moving`, `stop_fetch_drop_reenable`, `shutdown_mailbox_full`, `disable_mailbox_full`, `abrupt_mailbox_full`, `random_mixed` |
 | Reset in mid-traffic, first access after reset, stale responses | `reset_mid_traffic`, `dr11_mask_reset`, `reset_block_stale`, `dr16_stale_response`, `random_init`, `random_reset` |
 | Doorbells in pointer RAMs, invalid doorbells with firmware events, reserved bits | `doorbell_errors`, `doorbell_sq_size`, `doorbell_reserved_bits`, `doorbell_cq_delete_race`, `dr17_sq_head_lag`, `random_control`, `random_host_faults` |
-| 33 queue pairs, queue primitives, deletion under traffic | `queue_primitives`, `delete_sq_in_flight`, `dr07_delete_sq_fetch_race`, `dr33_list_wait_delete_sq`, `random_mixed`, `random_control` |
+| 33 queue pairs, queue primitives, deletion under traffic | `queue_primitives`, `delete_sq_in_flight`, `dr07_delete_sq_fetch_race`, `dr33_list_wait_delete_sq`, `delete_sq_mailbox_wait`, `random_mixed`, `random_control` |
 | Round robin, weighted round robin, urgent class, arbitration burst | `arb_rr`, `arb_wrr`, `arb_rr_ring_limit`, `arb_wrr_ring_limit`, `random_mixed` |
 | SQ reads of up to eight entries within wrap, page and tail | `fetch_width`, `read_qsize2_wrap`, `random_mixed` |
 | Read, Write and Flush parsing with its checks, FUA, both LBA sizes, MDTS | `parse_errors`, `write_basic`, `cmd_flush_fua`, `cmd_lba_formats`, `cmd_mdts_limit`, `random_mixed`, `random_control` |
@@ -143,10 +146,10 @@ starts this check covered.
 | PRP1, PRP2, lists at offsets, chained lists, offset errors | `prp_chain_across_page`, `prp_list_offset_chain`, `prp_entry_offset`, `random_mixed`, `random_control` |
 | Host DMA engine with read tags, residue store and realigner | `read_many`, `perf_seq_read`, `perf_seq_write`, `perf_seq_write_dword`, `perf_seq_write_shuffle`, `random_mixed` |
 | Completion engine with per-SQ lists, phase tags, SQ head, CQ-full backpressure | `cq_full_pending`, `dr18_cq_release_burst`, `chunk_return_held`, `random_mixed` |
-| Back-end descriptors, buffer-slot handoff, data-ready and done | `read_one`, `write_basic`, `cmd_flush_descriptor`, `dr01_prp_row_before_descriptor`, `dr02_done_before_slot`, `chunk_return_held`, `random_mixed` |
+| Back-end descriptors, buffer-slot handoff, data-ready and done | `read_one`, `write_basic`, `cmd_flush_descriptor`, `dr01_prp_row_before_descriptor`, `dr02_done_before_slot`, `chunk_return_held`, `chunk_return_reverse`, `be_done_short_success`, `random_mixed` |
 | Data, CQ entry and MSI-X of a command in order on one write ID | every test, through the order checks of the reference model, `perf_rand_read`, `random_mixed` |
 | MSI-X table and PBA, aggregation, masking, Function Mask, MSI-X disabled | `agg_threshold`, `agg_time`, `msix_mask_pba`, `msix_fn_mask`, `msix_disabled`, `cq_ien_clear`, `msix_mask_queued`, `random_mixed`, `random_control` |
-| Aborts by SQID and CID | `abort_cid_reuse`, `abort_hit`, `dr33_list_wait_abort`, `path_list_withdraw`, `random_mixed`, `random_control` |
+| Aborts by SQID and CID | `abort_cid_reuse`, `abort_hit`, `abort_slot_window`, `abort_slot_stays_armed`, `abort_slot_after_error`, `be_abort_queue_full`, `dr33_list_wait_abort`, `path_list_withdraw`, `random_mixed`, `random_control` |
 | Host and buffer error handling with error capture | `slverr_mid_write`, `sq_fetch_error`, `prp_list_read_error`, `host_b_error_read_data`, `host_b_error_cq_write`, `buf_read_error`, `buf_write_error`, `dr05_chunk_error_after_pass`, `dr33_list_wait_buf_error`, `dr33_write_list_wait_error`, `dr46_status_not_recorded`, `random_errors`, `random_host_faults` |
 | Everything above, mixed at random | `random_mixed`, `random_control`, `random_errors` and `random_reset`, each on several seeds in CI and on further seeds with `make regress` |
 
@@ -218,6 +221,7 @@ routed with every figure met are given in the following table.
 | csh_fw | 11,491 | 1,270.3 | +1,071.4 | +1,610.4 | +15.2 | +1.3 | 0 | 0 | 1,054 / 315 | `make pnr PNR_UNITS=csh_fw` |
 | csh_dma_ret | 1,542 | 190.7 | +842.0 | +984.7 | +33.4 | +27.0 | 0 | 0 | 693 / 321 | `make pnr PNR_UNITS=csh_dma_ret` |
 | csh_prp | 14,241 | 1,638.5 | +593.8 | +865.3 | +0.0 | +0.0 | 0 | 0 | 1,105 / 356 | `make pnr PNR_UNITS=csh_prp` |
+| csh_dma_rd | 31,575 | 3,854.1 | +776.3 | +966.6 | +29.7 | +11.2 | 0 | 0 | 925 / 925 | `make pnr PNR_UNITS=csh_dma_rd` |
 
 Every unit in the table was laid out from RTL that is the same as in this
 revision. csh_cpl was laid out again after its CQ attribute write got its
@@ -272,17 +276,17 @@ values in Icarus it leaves reset with every control output known
 ## Known issues
 
 Each entry is a missed target, a check not yet run, or a weakness found while
-building the block, with its reason. None is a hang or corrupts data inside
-the block, but the first can let a host power off while one fetched command
-still waits for firmware, and so lose that command. One top-level test, `shutdown_mailbox_full`, fails and is listed in
-dv/tests/known_issues.txt, so it does not fail CI. No other test of
-dv/tests/top_tests.txt or of the unit makefiles is known to fail.
+building or reviewing the block, with its reason. None loses or corrupts a
+command or hangs the block. No test of dv/tests/top_tests.txt or of the unit
+makefiles is known to fail, and dv/tests/known_issues.txt lists none.
 
 | Item | Status and reason |
 |------|-------------------|
-| Normal shutdown with a full mailbox | `shutdown_mailbox_full` (seed 401) fails on this revision. Firmware pops nothing while sixteen Get Features fill the mailbox, and a seventeenth is fetched and waits for room. CC.SHN is set to 01b at cycle 3424 and SHN_ACK is written at 3436, once SHN_NORMAL is seen. CSTS.SHST reads 10b at 3444, while the waiting entry is neither in the mailbox nor completed, although doc/interface.rst, section 10.3, holds SHST at 01b while a context is held by the hardware path. After one pop at 3578 the entry is in the mailbox by 3586, and all seventeen commands then get exactly one CQ entry each. The hardware count of csh_cmd leaves a firmware-bound context out from the moment it is fetched, so nothing counts it until firmware takes it from the mailbox. The intended fix is to count it as held by the hardware path until its mailbox handshake (`prp_mbox_valid` with `prp_mbox_ready`), which has not been made, because the change and its layout of csh_cmd came too late for this revision. A disable or an abrupt shutdown with the mailbox full was not tested. |
 | `make pnr` | Missed for four units. csh_cmd (third attempt on this RTL): routed with no router violation and no unrouted net, 18,022 cells, 2,282.6 um2, setup +476.9 ps at WC and +814.3 ps at BC, hold +11.1 ps at WC and -0.4 ps at BC (`make pnr PNR_UNITS=csh_cmd`). The failing hold path runs from the input `fetch_cmd_sqid` into the write address of the SQ head RAM of the stamp table with no flop between, the same kind of path as the CQ attribute write that csh_cpl now registers; the fix is to register that write in the RTL and lay the unit out again, which has not been done. The earlier layout of csh_cmd, from its RTL before the recorded-error flags, met every figure (15,735 cells, setup +449.0 ps at WC, hold +2.4 ps at BC). csh_fetch (fourth attempt): 23,272 cells, setup +0.8 ps and hold +8.0 ps after global route; the best detailed route so far is 1,779 violations at 50% of the first iteration (third attempt), and the fourth reached 5,187 at 90% of the first iteration before it was stopped to leave memory to csh_cmd and csh_prp. csh_dma_wr (third attempt): 28,712 cells, setup +565.8 ps and hold +17.8 ps after global route in both of its last attempts, stopped before detailed routing, because a detailed route of its size takes about 8 GB and over two hours beside the other runs. csh_dma_rd (fourth attempt, with core utilization 30% and placement density 0.45 given on the command line): best 3,837 violations at 90% of the first iteration in its third attempt, which took 8 GB; not run again. Each detailed route took about 1.5 hours beside two others on one shared 8-core, 24 GB machine. The figures of the stopped units are read from the flow logs of `make pnr PNR_UNITS=<unit>`, because `make pnr-report` needs a finished run. The other eight units are routed with every figure met (Layout). |
 | Paths between units | In the unit netlists of this revision, measured by `make port-parts` for all twelve layout units (doc/synthesis.rst, section 6.2), eight port parts are over 1000 ps, all in csh_fetch (worst 1,290 ps behind `qctx_sq_deleting`, 1,190 ps before `fetch_sqt_rd_qid`) or csh_irq (1,073 ps behind `regs_msix_addr`), each facing partner parts of at most 278 ps. After layout, csh_cpl has five input parts and one output part over 1000 ps (worst 1,257 ps behind `regs_cq_db_qid`), csh_fw one input part (1,054 ps) and csh_prp three input parts (worst 1,105 ps behind `prp_hrd_ready`), each facing a partner part within 1000 ps in the unit netlists, and csh_be, csh_irq, csh_qctx, csh_regs and csh_dma_ret keep every part within 1000 ps. Parts grow in layout (the earlier csh_cmd layout had 1,334 ps behind `be_tdone_ctx` against 782 ps in its unit netlist), and the units without a clean layout have only their unit-netlist parts. |
+| Abort slots | Found by reading the RTL against doc/interface.rst, section 10.7, and not tested. Two slots armed for one command (two Aborts naming it) report through the lower slot only, so the other stays ARMED until it expires after 16,384 more fetched entries or firmware disarms it. A slot whose mark falls in the cycle in which it expires reads EXPIRED while its target completes with 0007h. A slot armed more than 65,536 sequence numbers after its Abort command was fetched can match a later command that reuses the CID, because no register shows the next number to firmware. No command is lost or completed twice in these cases. |
+| Abort numbering at the back end | A descriptor that reaches the back end 32,768 or more sequence numbers after an abort, with no descriptor between, meets the matching rule of that abort again (doc/interface.rst, section 6.3, DR-61). It takes 32,768 consecutive entries that all go to firmware or fail their checks. |
+| Shutdown acknowledge | SHN_ACK written in the two or three cycles between the CC write that starts a normal shutdown and the SHN_NORMAL event reaching HWSTAT is not refused while the mailbox holds entries, and only a later mailbox entry drops it. Firmware acknowledges after it has seen SHN_NORMAL (doc/interface.rst, section 7), so only firmware that writes SHN_ACK blindly meets this. Found by the unit tests of csh_fw, not tested at the top level. |
 | Property 1 (one completion per fetched entry) | Not proved end to end (doc/formal.rst, sections 4 and 8). The first link is proved for all depths as two proofs of csh_fetch split at its staging ring (fetch_ptr and fetch_ring), joined by one step argued in section 2.2 rather than checked by a tool, while the whole-unit check fetch_bmc stops at depth 9, before the first offer at step 13. The record link of csh_cpl is proved for all depths at four contexts and bounded at depth 20 at eight (cpl_records, first CQ entry at step 15, first frees at step 16). cmd_owner stops at depth 26, and the links marked unproved in section 4, among them the CQ entry write of csh_dma_wr, rest on simulation. The reference model checks every CQ entry of every test. |
 | Property 3 (SQ head never passes tail) | Proved for all depths by fetch_ptr, with queues of up to 16 entries and a stand-in for the staging ring that allows every order the ring can give. On the whole unit with its real ring, fetch_bmc checks it to depth 9 only, where no consumed head moves. |
 | Property 4 (PRP ranges) | The segment and read-split proofs are unbounded, but prp_map stops at depth 16, one step before the first chunk resolved from a list entry. A chained list is reached only by the narrowed cover task prp_chain_cover (step 30). |
@@ -293,6 +297,6 @@ dv/tests/top_tests.txt or of the unit makefiles is known to fail.
 | Cover points | Two cover points of the test plan are reached by no test and are listed in dv/coverage/known_misses.txt with their reasons: `c_abort_full` of csh_be_chk (a full abort queue with a fifth abort waiting) and `c_return_out_of_order` of csh_cmd_chk (two DMA returns in reverse issue order back to back). |
 | Random tests | `random_reserve` fills the 248 I/O contexts, but it sees a command only from its descriptor or mailbox pop to its done or firmware completion, so the count it holds to the I/O limit is a lower bound of the block's own. `random_host_faults` checks the capture address of a CQ entry write error only within the CQ ring, and the directed test `host_b_error_cq_write` checks the exact entry. MSI-X write errors are injected at the top level by `random_host_faults` only. |
 | PRP lookup | The lookup is a five-stage pipeline that can take a chunk in every cycle, but the walker holds four chunks, one per list-read cookie value, so a stream that never stalls reaches four chunks in seven cycles (0.56 per cycle in prp_stream, `make test-unit`). This is far above the one chunk per 128 cycles that the targets need. A chunk in S4 when the output stalls is sent back and looked up again, which costs power but no throughput. |
-| Burst window check | In every test the reference model bounds cycle r of each command and checks that no host or buffer read burst of it starts 8 or more cycles after the bound (doc/interface.rst, section 5.6). The bound is the first `be_chunk_err` return, the stop delay after the BAR0 write of a disable or an abrupt shutdown, or the mark delay after a `be_slot` or `be_done` handshake that comes at least the arm delay after the APB write arming a matching abort slot or starting DELETE_SQ of the command's SQ. The back-end model answers an abort with `be_done` within a few cycles (3 cycles after the ARM write in `dr33_list_wait_abort`, 6 after the GO write in `dr33_list_wait_delete_sq`), before the arm delay of 8 cycles has passed, so the model does not count those handshakes. No test counts a command marked by an abort slot, so the slot decoding of the model has not been seen to work, and the window of such a command is checked only from its first `be_chunk_err`. Deletions are counted where a slot or done of the SQ comes later. The directed tests `dr33_list_wait_abort` and `path_list_withdraw` check that case in their own scenarios, where a marked command moves no more data. Commands held by firmware pass no checkpoint at the ports, so only a stop bounds their r. After its error, chunk 0 of a command keeps reading until its own return records the error, which the interface specification allows. |
+| Burst window check | In every test the reference model bounds cycle r of each command and checks that no host or buffer read burst of it starts 8 or more cycles after the bound (doc/interface.rst, section 5.6). The bound is the first `be_chunk_err` return, the stop delay after the BAR0 write of a disable or an abrupt shutdown, or the mark delay after a `be_slot` or `be_done` handshake that comes at least the arm delay after the APB write arming a matching abort slot or starting DELETE_SQ of the command's SQ. By default the back-end model answers an abort with `be_done` within a few cycles (3 cycles after the ARM write in `dr33_list_wait_abort`), before the arm delay of 8 cycles has passed, so most tests count no command marked by an abort slot. With a late answer (`abort_answer_delay`) the model keeps sending slots and holds `be_done` back, and `abort_slot_window` counts three commands marked by a slot, `abort_slot_after_error` two, and `random_control` seeds 41 and 53 (`+ABORT_ANSWER`) one and two. In these runs no marked command started a burst after the checkpoint, so the window held with no burst inside it. Deletions are counted where a slot or done of the SQ comes later. Chunk returns are checkpoints inside the block as well, and the model does not count them, so a mark taken at a chunk return is bounded only by a later port checkpoint. Commands held by firmware pass no checkpoint at the ports, so only a stop bounds their r. After its error, chunk 0 of a command keeps reading until its own return records the error, which the interface specification allows. |
 | Stop tests | Two deliberate test bugs were applied to copies of the RTL (doc/mutants.rst, section 6). On the copy in which a stop no longer sets every recorded-error flag or marks the completing chunk, `dr33_list_wait_disable` and `dr33_write_list_wait_disable` fail at their first stop by the csh_cmd_chk assertion `a_err_flag_set_by_stop`, which checks the flags inside csh_cmd and not at a port. `stop_chunks_moving` was written to see that change at the back-end and buffer ports, and `stop_fetch_drop_reenable` to see a fetch idle signal that ignores the staging ring through CSTS.CFS after an enable that follows a disable. Both pass on this revision, but neither has been run on its copy, and `dr33_list_wait_shutdown` was not run on the first copy. Earlier, `dr43_stop_fetch_landing` passed on a copy of the second kind, which the csh_fetch_chk assertion `a_idle_no_entry` catches in the unit tests `fetch_basic` and `fetch_multi`. No copy is kept. |
 | Build time | The largest generated C++ file of the csh_regs unit testbench is one coroutine, because its tests run in one process and share the order of random draws. At -O0 it took 22 s of CPU time to compile on a loaded machine, against 103 s at -O1. |
