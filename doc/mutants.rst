@@ -332,24 +332,64 @@ single-chunk Reads or Writes, because the back end sends ``be_done`` with each
 slot. In ``stop_fetch_drop_reenable`` CC.EN is set again before a disable
 has ended, while the entries of three failed SQ reads wait in the staging
 ring behind a fourth. Both passed on the unchanged tree with ``make test-top
-NPROC=2``. The runs on the copies are given in the following table.
+NPROC=2``.
 
-=====  ==========================================  ==================================  =====================================================
-Bug    Change                                      Test                                Result on the copy
-=====  ==========================================  ==================================  =====================================================
-P1     No stop term in the flag register or in     ``dr33_list_wait_disable``          Failed, assertion ``a_err_flag_set_by_stop`` of
-       the completing mark of ``csh_cmd``                                              ``csh_cmd_chk`` at the first stop
-P1     Same                                        ``dr33_write_list_wait_disable``    Failed, same assertion
-P1     Same                                        ``dr33_list_wait_shutdown``         Not run
-P1     Same                                        ``stop_chunks_moving``              Not run
-P2     No ``fetch_ring_empty`` in ``fetch_idle``   ``stop_fetch_drop_reenable``        Not run
-P2     Same                                        ``dr43_stop_fetch_landing``         Not run
-=====  ==========================================  ==================================  =====================================================
+P1 removes the ``regs_ctrl_stop`` branch of ``cmd_ctx_err_q`` in
+``csh_cmd_track.v`` and the term ``regs_ctrl_stop`` of ``cmd_mark_s2`` in
+``csh_cmd_update.v``. P2 removes ``fetch_ring_empty`` from the assignment of
+``fetch_idle`` in ``csh_fetch.v``. In this revision each copy was cloned from
+the committed tree, and the tests were run by ``scripts/run_tests.py`` with two
+jobs and their seeds of ``dv/tests/top_tests.txt``. The six tests first passed
+on an unchanged clone. Each bug was run on two copies, one with every checker
+and one without the assertion that watches the changed logic inside its unit.
+Cycles are testbench cycles, and r is the cycle r of the stop (interface
+specification, section 5.6). The results are given in the following table.
 
-The assertion ``a_err_flag_set_by_stop`` checks the flag register inside
-``csh_cmd``, not a port. Whether the three DR-33 stop tests see P1 at the
-ports as well was not measured, because their run on a copy of P1 without
-that assertion was stopped before it finished.
+=====  ==============================  ==================================  ======================================================
+Bug    Checkers                        Test                                Result on the copy
+=====  ==============================  ==================================  ======================================================
+P1     All                             ``dr33_list_wait_disable``          Failed, assertion ``a_err_flag_set_by_stop`` of
+                                                                           ``csh_cmd_chk`` at cycle 1440, two cycles after r of
+                                                                           the first stop
+P1     All                             ``dr33_write_list_wait_disable``    Failed, same assertion at cycle 1753, two cycles after
+                                                                           r of the first stop
+P1     All                             ``dr33_list_wait_shutdown``         Failed, same assertion at cycle 1440, two cycles after
+                                                                           r of the first stop
+P1     All                             ``stop_chunks_moving``              Failed, same assertion at cycle 1302, two cycles after
+                                                                           r of the first stop
+P1     No ``a_err_flag_set_by_stop``   ``dr33_list_wait_disable``          Failed, reference model at cycle 2021, buffer AR of a
+                                                                           stopped Read 583 cycles after r (1438)
+P1     Same                            ``dr33_write_list_wait_disable``    Failed, reference model at cycle 2022, host AR of a
+                                                                           stopped Write 271 cycles after r (1751)
+P1     Same                            ``dr33_list_wait_shutdown``         Failed, reference model at cycle 2021, buffer AR of a
+                                                                           stopped Read 583 cycles after r (1438)
+P1     Same                            ``stop_chunks_moving``              Failed, reference model at cycle 1320, buffer AR of a
+                                                                           stopped Read 20 cycles after r (1300)
+P2     All                             ``stop_fetch_drop_reenable``        Failed, assertion ``a_idle_no_entry`` of
+                                                                           ``csh_fetch_chk`` at cycle 368, with one entry in the
+                                                                           ring and before any stop
+P2     All                             ``dr43_stop_fetch_landing``         Failed, same assertion at cycle 368, before any stop
+P2     No ``a_idle_no_entry``          ``stop_fetch_drop_reenable``        Passed, 8407 cycles
+P2     Same                            ``dr43_stop_fetch_landing``         Passed, 50287 cycles
+=====  ==============================  ==================================  ======================================================
+
+Without ``a_err_flag_set_by_stop``, P1 is seen at the ports by all four
+tests. In each of them the reference model reported burst starts of stopped
+commands at r + 8 or later after each stop, until the limit of 50 errors
+ended the test. Read chunks that followed a stop went on with their buffer and
+host bursts, and Write chunks with their host reads and buffer writes. The
+three DR-33 tests also failed their own checks, which count the bursts after
+the CC write and the bytes written to the host page or slot of the later
+chunks. ``stop_chunks_moving`` reached the error limit before its own checks
+ran.
+
+In both tests P2 is caught only by ``a_idle_no_entry``, which fails at the
+first entry that waits in the staging ring, in the traffic ahead of the first
+stop. Without that assertion both tests passed. The port log of
+``dr43_stop_fetch_landing`` was the same as on the unchanged clone, and
+``stop_fetch_drop_reenable`` ended 4 cycles earlier (8407 cycles against 8411)
+with no check failing. Neither test sees P2 at the ports. No other top-level
+test was run on the P2 copies.
 
 7 Survivors
 ===========

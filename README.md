@@ -298,5 +298,5 @@ makefiles is known to fail, and dv/tests/known_issues.txt lists none.
 | Random tests | `random_reserve` fills the 248 I/O contexts, but it sees a command only from its descriptor or mailbox pop to its done or firmware completion, so the count it holds to the I/O limit is a lower bound of the block's own. `random_host_faults` checks the capture address of a CQ entry write error only within the CQ ring, and the directed test `host_b_error_cq_write` checks the exact entry. MSI-X write errors are injected at the top level by `random_host_faults` only. |
 | PRP lookup | The lookup is a five-stage pipeline that can take a chunk in every cycle, but the walker holds four chunks, one per list-read cookie value, so a stream that never stalls reaches four chunks in seven cycles (0.56 per cycle in prp_stream, `make test-unit`). This is far above the one chunk per 128 cycles that the targets need. A chunk in S4 when the output stalls is sent back and looked up again, which costs power but no throughput. |
 | Burst window check | In every test the reference model bounds cycle r of each command and checks that no host or buffer read burst of it starts 8 or more cycles after the bound (doc/interface.rst, section 5.6). The bound is the first `be_chunk_err` return, the stop delay after the BAR0 write of a disable or an abrupt shutdown, or the mark delay after a `be_slot` or `be_done` handshake that comes at least the arm delay after the APB write arming a matching abort slot or starting DELETE_SQ of the command's SQ. By default the back-end model answers an abort with `be_done` within a few cycles (3 cycles after the ARM write in `dr33_list_wait_abort`), before the arm delay of 8 cycles has passed, so most tests count no command marked by an abort slot. With a late answer (`abort_answer_delay`) the model keeps sending slots and holds `be_done` back, and `abort_slot_window` counts three commands marked by a slot, `abort_slot_after_error` two, and `random_control` seeds 41 and 53 (`+ABORT_ANSWER`) one and two. In these runs no marked command started a burst after the checkpoint, so the window held with no burst inside it. Deletions are counted where a slot or done of the SQ comes later. Chunk returns are checkpoints inside the block as well, and the model does not count them, so a mark taken at a chunk return is bounded only by a later port checkpoint. Commands held by firmware pass no checkpoint at the ports, so only a stop bounds their r. After its error, chunk 0 of a command keeps reading until its own return records the error, which the interface specification allows. |
-| Stop tests | Two deliberate test bugs were applied to copies of the RTL (doc/mutants.rst, section 6). On the copy in which a stop no longer sets every recorded-error flag or marks the completing chunk, `dr33_list_wait_disable` and `dr33_write_list_wait_disable` fail at their first stop by the csh_cmd_chk assertion `a_err_flag_set_by_stop`, which checks the flags inside csh_cmd and not at a port. `stop_chunks_moving` was written to see that change at the back-end and buffer ports, and `stop_fetch_drop_reenable` to see a fetch idle signal that ignores the staging ring through CSTS.CFS after an enable that follows a disable. Both pass on this revision, but neither has been run on its copy, and `dr33_list_wait_shutdown` was not run on the first copy. Earlier, `dr43_stop_fetch_landing` passed on a copy of the second kind, which the csh_fetch_chk assertion `a_idle_no_entry` catches in the unit tests `fetch_basic` and `fetch_multi`. No copy is kept. |
+| Stop tests | Two deliberate test bugs were applied to copies of the RTL (doc/mutants.rst, section 6). P1, in which a stop no longer sets every recorded-error flag or marks the completing chunk, fails `dr33_list_wait_disable`, `dr33_list_wait_shutdown`, `dr33_write_list_wait_disable` and `stop_chunks_moving` through the csh_cmd_chk assertion `a_err_flag_set_by_stop`, and with that assertion removed all four still fail at the ports, on bursts the reference model finds after r. P2, a fetch idle signal that ignores the staging ring, fails `stop_fetch_drop_reenable` and `dr43_stop_fetch_landing` only through the csh_fetch_chk assertion `a_idle_no_entry`. With that assertion removed both pass, and `dr43_stop_fetch_landing` gives the same port log as on the unchanged tree, so no test sees P2 at the ports. No copy is kept. |
 | Build time | The largest generated C++ file of the csh_regs unit testbench is one coroutine, because its tests run in one process and share the order of random draws. At -O0 it took 22 s of CPU time to compile on a loaded machine, against 103 s at -O1. |
