@@ -100,22 +100,21 @@ Unit       Instance      Flip-flops
 csh_regs   ``u_regs``    579
 csh_qctx   ``u_qctx``    697
 csh_fetch  ``u_fetch``   2,573
-csh_cmd    ``u_cmd``     2,470
+csh_cmd    ``u_cmd``     2,490
 csh_prp    ``u_prp``     1,723
 csh_dma    ``u_dma``     8,241
 csh_be     ``u_be``      434
 csh_cpl    ``u_cpl``     1,061
 csh_irq    ``u_irq``     504
-csh_fw     ``u_fw``      1,213
+csh_fw     ``u_fw``      1,212
 Top level                8
-Total                    19,503
+Total                    19,522
 =========  ============  ==========
 
-The previous netlist had 18,667 flip-flops. Since then csh_cmd has gained
-256, one recorded-error flag per context, csh_dma 503 for the error stop of
-both movers and the write gate of csh_dma_wr, and csh_cpl 72 for the
-registered CQ attribute write. The other five are in csh_prp (2) and the
-top level (3).
+The previous netlist had 19,503 flip-flops. csh_cmd has 20 more, which
+matches the registered write of its stamp RAM (valid, SQ ID and slot, 19
+flops) and the flag behind ``cmd_mbox_taken`` (1 flop). csh_fw has one
+fewer, and the other units have the same counts as before.
 
 The macros in the netlist are given in the following table.
 
@@ -132,12 +131,12 @@ fakeregfile_64x64   12     2,751.9
 ==================  =====  ==========
 
 The per-queue state held in RAM rows accounts for the register-file
-macros. The netlist holds 126,207 cells, of which 36 are macros, 5,509 are
+macros. The netlist holds 128,339 cells, of which 36 are macros, 5,528 are
 ``DFFASRHQNx1_ASAP7_75t_R`` flops with asynchronous reset and 13,994 are
 ``DFFHQx4_ASAP7_75t_R`` flops without reset. The cell count is not printed
 by ``make synth`` and was read from the report that it writes
 (``build/syn/reports/asap7/csh_nvme/base/synth_stat.txt``), whose chip area
-of 37,347.6 um² includes the macros.
+of 37,526.0 um² includes the macros.
 
 The figures and their targets are given in the following table. Slack is
 taken with ideal clocks and no wire load, so it measures logic depth only.
@@ -145,18 +144,19 @@ taken with ideal clocks and no wire load, so it measures logic depth only.
 =========================  ===========  ============  ===========
 Figure                     Result       Target        Status
 =========================  ===========  ============  ===========
-Flip-flops                 19,503       < 24,000      MET
-Standard-cell area         16,933 um²   < 30,000 um²  MET
-Worst setup slack, WC      +1,255 ps    ≥ 0 ps        MET
+Flip-flops                 19,522       < 24,000      MET
+Standard-cell area         17,111 um²   < 30,000 um²  MET
+Worst setup slack, WC      +1,207 ps    ≥ 0 ps        MET
 Worst hold slack, BC       -2 ps        none          not checked
 =========================  ===========  ============  ===========
 
-``make synth`` prints the area as 16,932.6 um² and the setup slack as
-1,255.2 ps. The worst setup path runs from the input ``m_axi_buf_arready``
+``make synth`` prints the area as 17,111.0 um² and the setup slack as
+1,206.9 ps. The worst setup path runs from the input ``m_axi_buf_arready``
 into the burst address candidate of csh_dma_wr
 (``u_dma.u_wr.u_ar_burst.cand_addr[26]``) and carries the input budget. The
-worst path from a flop ends at the output ``m_axi_host_rready`` with
-1,349.2 ps of slack. The hold result is from the ``qctx_rd_row`` flops of
+worst path from a flop starts at a flush flag of csh_dma_rd
+(``u_dma.u_rd.u_land``) and ends at the output ``m_axi_host_rready`` with
+1,219.2 ps of slack. The hold result is from the ``qctx_rd_row`` flops of
 csh_qctx, which drive the write-data pins of its RAM macro directly, with
 ideal clocks, and is left to hold repair after clock tree synthesis.
 
@@ -220,28 +220,23 @@ Target      Test             Result                                     Run (s)
 gl-test     read_one         PASSED, 660 cycles, 4,096 host bytes       0.4
                              checked, PORTLOG f08d0970b1786ad9 cycles
                              1545 as on the RTL
-gl-test     write_basic      PASSED, 94,351 cycles, 28 completions,     24.1
+gl-test     write_basic      PASSED, 94,351 cycles, 28 completions,     23.5
                              1,458,176 host and 1,298,432 flash bytes
                              checked, PORTLOG 3eac2e8d6f5aad37 cycles
                              95237 as on the RTL
-gl-reset    csh_gl_reset_tb  PASSED, 22 of 22 outputs known in all      58
+gl-reset    csh_gl_reset_tb  PASSED, 22 of 22 outputs known in all      66
                              500 cycles
 ==========  ===============  =========================================  =======
 
 Both netlist runs give the same PORTLOG line as the RTL runs, in hash and
-cycle count, and gl-reset was run on the same netlist. The whole
-``make gl-test`` took 31 minutes here, of which 18 went to the Verilator
-build of the netlist and 12 to the build of the RTL. ``make gl-reset`` took
-75 s, about 13 s of it for the Icarus build. Its simulation time is taken
-from the times of its build and log files. The netlist was synthesized once
-more after an earlier change to ``syn/port_paths.tcl``, which the gate-level
-targets count as newer than the netlist, and came out identical.
-``syn/port_paths.tcl`` and ``syn/unit_parts.tcl`` changed again afterwards
-in the search for paths through a unit. Yosys reads neither file, and the
-timing step of ``make synth`` takes only the port delay from
-``syn/port_paths.tcl``, so the netlist and its figures stand. ``make synth``
-was not run after that change, and the gate-level targets refuse the older
-netlist until it is.
+cycle count, and gl-reset was run on the same netlist. The PORTLOG lines
+and cycle counts are also the same as on the netlist of the previous RTL.
+Both targets were run with ``nice -n 5`` beside a layout run that kept most
+of the eight cores busy, and ``make gl-test`` with ``NPROC=2``. The whole
+``make gl-test`` took 15.2 minutes, of which 10.4 went to the Verilator
+build of the netlist and 4.0 to the build of the RTL. ``make gl-reset``
+took 85 s, about 18 s of it for the Icarus build. Its simulation time is
+taken from the times of its build and log files.
 
 An earlier revision reported write_basic at 94,547 cycles on the netlist
 against 94,571 on the RTL, with the same bytes checked. The RTL count did
@@ -299,39 +294,50 @@ a flop by its register, without the cell suffix that Yosys adds.
 From       To         Length   End pin
                       (ps)
 =========  =========  =======  ================================================
-csh_qctx   csh_fetch  1,421.3  ``u_row.u_row_ram/wdata_in[1]``
-csh_dma    csh_prp    1,376.7  ``u_pending.prp_pend_state_flat[3]/D``
-csh_fw     csh_fetch  1,314.5  ``u_row.u_row_ram/wdata_in[1]``
-csh_regs   csh_fetch  1,295.4  ``u_row.u_row_ram/wdata_in[1]``
-csh_cpl    csh_fetch  1,280.6  ``u_row.u_row_ram/wdata_in[1]``
-csh_fetch  csh_regs   1,259.7  ``u_db.u_tail_ram/raddr_in[0]``
-csh_cpl    csh_cmd    1,256.0  ``u_track.u_outbuf.cmd_res_cpl_q[1]/D``
-csh_irq    csh_fetch  1,226.3  ``u_row.u_row_ram/wdata_in[1]``
-csh_fw     csh_cmd    1,223.3  ``u_track.cmd_fw_abort_result/D``
-csh_regs   csh_cpl    1,197.9  ``cpl_sq_busy_q[16]/D``
-csh_dma    csh_fetch  1,196.8  ``u_row.u_hrdq.fifo_mem[0][38]/D``
-csh_qctx   csh_cpl    1,186.2  ``cpl_sq_busy_q[16]/D``
-csh_regs   csh_cmd    1,178.1  ``u_track.u_outbuf.cmd_res_cpl_q[1]/D``
+csh_qctx   csh_fetch  1,452.0  ``u_row.u_row_ram/wdata_in[5]``
+csh_fw     csh_fetch  1,333.1  ``u_row.u_row_ram/wdata_in[5]``
+csh_fetch  csh_regs   1,321.3  ``u_db.u_tail_ram/raddr_in[1]``
+csh_regs   csh_fetch  1,307.9  ``u_row.u_row_ram/wdata_in[5]``
+csh_dma    csh_prp    1,275.5  ``u_pending.prp_pend_state_flat[8]/D``
+csh_irq    csh_fetch  1,273.6  ``u_row.u_row_ram/wdata_in[5]``
+csh_cpl    csh_fetch  1,261.9  ``u_row.u_row_ram/wdata_in[5]``
+csh_qctx   csh_regs   1,220.4  ``u_db.u_tail_ram/raddr_in[1]``
+csh_fw     csh_cmd    1,209.5  ``u_track.cmd_fw_abort_result/D``
+csh_prp    csh_dma    1,201.4  ``u_wr.u_seg.intake_len0_m1_q[12]/D``
 csh_regs   csh_irq    1,174.3  ``u_table/wmask_in[0]``
-csh_prp    csh_dma    1,141.8  ``u_wr.u_seg.intake_len0_m1_q[11]/D``
-csh_qctx   csh_regs   1,140.5  ``u_db.u_tail_ram/raddr_in[0]``
-csh_qctx   csh_cmd    1,133.8  ``u_track.u_outbuf.cmd_res_cpl_q[1]/D``
-csh_fetch  csh_cmd    1,131.0  ``u_parse.cmd_end_lo_s1[30]/D``
-csh_be     csh_cmd    1,115.6  ``u_track.u_outbuf.cmd_res_cpl_q[1]/D``
-csh_dma    csh_cmd    1,082.6  ``u_track.u_outbuf.cmd_res_cpl_q[1]/D``
+csh_cpl    csh_cmd    1,165.9  ``u_track.u_outbuf.cmd_cpl_rd_ptr_q/D``
+csh_fetch  csh_cmd    1,160.8  ``u_parse.cmd_end_lo_s1[30]/D``
+csh_regs   csh_cpl    1,149.7  ``cpl_sq_busy_q[16]/D``
+csh_qctx   csh_cpl    1,147.2  ``cpl_sq_busy_q[16]/D``
+csh_regs   csh_cmd    1,105.6  ``u_track.u_outbuf.cmd_cpl_rd_ptr_q/D``
+csh_dma    csh_cmd    1,093.1  ``u_track.u_outbuf.cmd_res_cpl_q[1]/D``
+csh_be     csh_cmd    1,084.9  ``u_track.u_outbuf.cmd_res_cpl_q[1]/D``
+csh_dma    csh_fetch  1,081.4  ``u_row.u_hrdq.fifo_mem[3][63]/D``
+csh_qctx   csh_cmd    1,058.6  ``u_track.u_outbuf.u_cpl_out.fifo_full_q/D``
+csh_cmd    csh_be     1,035.1  ``u_done_skid.out_data[10]/D``
 =========  =========  =======  ================================================
 
-Twenty pairs are over 1000 ps, against nineteen on the previous netlist,
-where the worst was 1,451 ps from csh_qctx into the row RAM of csh_fetch.
-The pair from csh_dma to csh_cmd is new. The path from csh_dma to csh_prp,
-1,284 ps on the previous netlist, is now 1,376.7 ps. It starts at the tag
-busy flags of csh_dma_rd (``u_dma.u_rd.u_tag``) and was traced with
-``report_checks`` on the database of ``make synth``. Paths over 1000 ps
-from csh_dma_rd reach 1,519 endpoints in csh_prp, and no path from
-csh_dma_wr or csh_dma_ret into csh_prp is over 1000 ps. No path from csh_prp
-to csh_dma_rd or csh_dma_ret is over 1000 ps, and the worst into csh_dma_wr
-is the one in the table. The paths of csh_dma were searched per layout unit
-with ``find_timing_paths`` on the same database.
+Twenty-one pairs are over 1000 ps, against twenty on the netlist of the
+previous RTL, where the worst was 1,421.3 ps from csh_qctx into the row RAM
+of csh_fetch. The pair from csh_cmd to csh_be is new. Its worst path starts
+at the allocated context of the parser (``u_cmd.u_parse.cmd_alloc_ctx_s3``)
+and ends at the data register of the done skid buffer of csh_be, which
+``be_tdone_ready`` of csh_cmd enables. In the unit netlists of section 6.2
+the two sides of ``be_tdone_ready`` are 635.3 ps in csh_cmd and 198.1 ps in
+csh_be. The pairs between units whose RTL did not change moved by -115.4 to
++59.6 ps, because the full block is mapped in one run and a change in one
+unit alters the mapping of the others.
+
+The path from csh_dma to csh_prp, 1,376.7 ps on the previous netlist, is now
+1,275.5 ps. It still starts at the tag busy flags of csh_dma_rd
+(``u_dma.u_rd.u_tag``). Paths over 1000 ps from csh_dma_rd reach 1,518
+endpoints in csh_prp, and no path from csh_dma_wr or csh_dma_ret into
+csh_prp is over 1000 ps. No path from csh_prp to csh_dma_rd or csh_dma_ret
+is over 1000 ps, and the worst of the 14 endpoints in csh_dma_wr is the one
+in the table. The pair from csh_dma to csh_cmd starts in csh_dma_ret. These
+paths were searched per layout unit with ``find_timing_paths`` and traced
+with ``report_checks`` on the database of ``make synth`` of this revision,
+by a script outside the project, because no make target splits csh_dma.
 
 6.2 Parts per unit
 ------------------
@@ -371,11 +377,17 @@ units in ``PNR_UNITS`` of the Makefile, which are the netlists that
 target with ``PNR_UNIT`` set and a work folder of its own under
 ``build/parts``, and then ``syn/unit_parts.tcl``, which loads
 ``1_synth.odb``. The lines go to ``build/parts/<unit>.parts``, and the
-target fails when a unit gives none. The run of all twelve units took
-37 minutes on one core. The parts were paired into paths along the port
-connections of ``csh_nvme`` and ``csh_dma``. No make target does this
-pairing, and the tables below were formed from the ``.parts`` files of that
-run by a script outside the project.
+target fails when a unit gives none. The parts were paired into paths along
+the port connections of ``csh_nvme`` and ``csh_dma``. No make target does
+this pairing, and the tables below were formed from the ``.parts`` files by
+a script outside the project.
+
+For this revision the target was run first on csh_cmd, csh_regs and csh_fw,
+whose RTL changed, and then on the other nine units, so every part in this
+section and in section 6.3 comes from the RTL of this revision. Both runs
+used ``NPROC=2`` and ``nice -n 5`` beside a layout run, and took 3.8 and
+11.8 minutes. Every part of the nine unchanged units that the tables of the
+previous RTL gave came out the same.
 
 A path that passes through a unit from an input to an output crosses two
 boundaries, and the rule of section 6 holds at each of them with the parts
@@ -385,12 +397,17 @@ therefore fits when A's part, or B's and C's parts together, are within
 1000 ps. B's layout times its own logic against 1125 ps, the period less
 both port delays.
 
-Of the 448 paths between units formed in this way, none has parts over
+Of the 451 paths between units formed in this way, none has parts over
 1000 ps on both sides of a boundary, so every path is timed in full by the
-layouts and no register was added. Eight parts are over 1000 ps, seven in
-csh_fetch and one in csh_irq, and each faces parts of at most 278.1 ps on
-the other side. The paths between two units with a part over 1000 ps or a
-sum over 1000 ps are given in the following table.
+layouts and no register was added. The three paths added since the previous
+RTL are ``cmd_mbox_taken`` from csh_cmd to csh_regs, and ``prp_mbox_valid``
+and ``prp_mbox_ready``, which csh_cmd now receives from csh_prp and csh_fw.
+Ten paths pass through two units, and none of them adds up to more than
+1000 ps. Eight parts are over 1000 ps, seven in csh_fetch and one in
+csh_irq, and each faces parts of at most 278.1 ps on the other side. No part
+of csh_cmd, csh_regs or csh_fw is over 1000 ps. The paths between two units
+with a part over 1000 ps or a sum over 1000 ps are given in the following
+table.
 
 ==========  ========================  ==========  =======  ========  ==============================
 Driver      Signal                    Receiver    Driver   Receiver  Action
@@ -401,11 +418,11 @@ csh_qctx    ``qctx_sq_valid``         csh_fetch   124.8    1,285.4   Timed by th
 csh_fw      ``fw_arb_burst``          csh_fetch   108.2    1,282.7   Timed by the csh_fetch layout
 csh_dma_rd  ``prp_hrd_ready``         csh_prp     795.9    505.7     Fits both budgets
 csh_qctx    ``fetch_qrd_ready``       csh_fetch   247.1    1,011.0   Timed by the csh_fetch layout
-csh_regs    ``regs_cq_db_qid``        csh_cpl     278.6    965.1     Fits both budgets
+csh_regs    ``regs_cq_db_qid``        csh_cpl     281.1    965.1     Fits both budgets
 csh_fetch   ``fetch_sqt_rd_qid``      csh_regs    1,190.3  50.0      Timed by the csh_fetch layout
-csh_regs    ``regs_arb_wrr``          csh_fetch   145.7    1,082.7   Timed by the csh_fetch layout
+csh_regs    ``regs_arb_wrr``          csh_fetch   150.9    1,082.7   Timed by the csh_fetch layout
 csh_regs    ``regs_msix_addr``        csh_irq     99.3     1,072.6   Timed by the csh_irq layout
-csh_cpl     ``cmd_cpl_ready``         csh_cmd     789.3    361.5     Fits both budgets
+csh_cpl     ``cmd_cpl_ready``         csh_cmd     789.3    368.0     Fits both budgets
 csh_qctx    ``qctx_fetch_rd_valid``   csh_fetch   89.1     1,012.1   Timed by the csh_fetch layout
 csh_regs    ``regs_fetch_enable``     csh_fetch   89.1     976.5     Fits both budgets
 csh_regs    ``regs_ctrl_stop``        csh_cpl     89.1     965.3     Fits both budgets
@@ -422,23 +439,46 @@ Driver      Through     Input to output of the through unit           Receiver  
 csh_cpl     csh_qctx    ``cpl_qrd_valid`` to ``fetch_qrd_ready``      csh_fetch   129.7, 148.4, 1,011.0   1,289.1
 csh_fetch   csh_qctx    ``fetch_qrd_valid`` to ``fetch_qrd_ready``    csh_fetch   128.0, 147.5, 1,011.0   1,286.5
 csh_regs    csh_qctx    ``regs_qrd_valid`` to ``fetch_qrd_ready``     csh_fetch   108.2, 164.1, 1,011.0   1,283.3
-csh_regs    csh_cpl     ``regs_cq_db_qid`` to ``cmd_cpl_ready``       csh_cmd     278.6, 612.1, 361.5     1,252.2
+csh_regs    csh_cpl     ``regs_cq_db_qid`` to ``cmd_cpl_ready``       csh_cmd     281.1, 612.1, 368.0     1,261.2
 csh_irq     csh_qctx    ``irq_qrd_valid`` to ``fetch_qrd_ready``      csh_fetch   112.4, 94.4, 1,011.0    1,217.8
 csh_qctx    csh_fetch   ``qctx_sq_valid`` to ``fetch_sqt_rd_qid``     csh_regs    124.8, 968.0, 50.0      1,142.8
 csh_qctx    csh_fetch   ``qctx_sq_deleting`` to ``fetch_sqt_rd_qid``  csh_regs    125.3, 958.5, 50.0      1,133.8
-csh_regs    csh_cpl     ``regs_ctrl_stop`` to ``cmd_cpl_ready``       csh_cmd     89.1, 619.9, 361.5      1,070.5
-csh_qctx    csh_cpl     ``qctx_sq_deleting`` to ``cmd_cpl_ready``     csh_cmd     125.3, 554.7, 361.5     1,041.5
+csh_regs    csh_cpl     ``regs_ctrl_stop`` to ``cmd_cpl_ready``       csh_cmd     89.1, 619.9, 368.0      1,077.0
+csh_qctx    csh_cpl     ``qctx_sq_deleting`` to ``cmd_cpl_ready``     csh_cmd     125.3, 554.7, 368.0     1,048.0
 ==========  ==========  ============================================  ==========  ======================  ========
 
+The worst parts of the three units whose RTL changed are given in the
+following table. The logic through csh_cmd runs from the inputs that csh_be,
+csh_dma_ret and csh_fw drive (valid, context and ``dma_ret_fw``) to the
+ready outputs that answer them, and is at most 577.7 ps (``fw_cpl_ctx`` to
+``fw_dma_ready``). With the parts of its drivers and receivers, the paths
+through csh_cmd add up to at most 885.6 ps (``be_tslot_ctx`` from csh_be to
+``fw_dma_ready`` of csh_fw). csh_regs and csh_fw have no path from an input
+to an output.
+
+=========  =====================  =========  =======================  =========
+Unit       Worst input            Part (ps)  Worst output             Part (ps)
+=========  =====================  =========  =======================  =========
+csh_cmd    ``be_tslot_ctx``       759.3      ``fw_dma_ready``         719.7
+csh_regs   ``dma_msix_done``      483.2      ``regs_qrd_qid``         313.0
+csh_fw     ``apb_paddr``          577.3      ``fw_abort_armed``       193.1
+=========  =====================  =========  =======================  =========
+
+Against the previous RTL, the parts of these units that the tables above
+gave moved by at most 6.5 ps (``cmd_cpl_ready`` of csh_cmd from 361.5 to
+368.0 ps, ``regs_cq_db_qid`` from 278.6 to 281.1 ps and ``regs_arb_wrr``
+from 145.7 to 150.9 ps).
+
 The parts grow in layout, and ``make pnr`` prints the same lines for each
-routed unit. The timing step of ``make pnr`` was run again with
-``syn/pnr_timing.tcl`` of this revision on a copy of the routed csh_cpl
-that the README lists, and ``make pnr-report`` on that copy printed the
-figures of its Layout row. After layout the worst logic through csh_cpl is
-932.6 ps, from ``regs_ctrl_stop`` to ``cmd_cpl_ready``. The drivers of its
-inputs on these paths take at most 278.6 ps and the receivers of its
-outputs at most 361.5 ps in the unit netlists, so one side of each boundary
-on them stays within 1000 ps.
+routed unit. The timing step of ``make pnr`` was run again on the previous
+RTL, with the ``syn/pnr_timing.tcl`` of this revision, on a copy of the
+routed csh_cpl that the README lists, and ``make pnr-report`` on that copy
+printed the figures of its Layout row. The RTL of csh_cpl has not changed
+since. After layout the worst logic through csh_cpl is 932.6 ps, from
+``regs_ctrl_stop`` to ``cmd_cpl_ready``. The drivers of its inputs on these
+paths take at most 281.1 ps and the receivers of its outputs at most
+368.0 ps in the unit netlists of this revision, so one side of each
+boundary on them stays within 1000 ps.
 
 6.3 PRP and DMA units
 ---------------------
@@ -454,7 +494,7 @@ host-read handshake of csh_prp goes to csh_dma_rd only, where
 ``prp_hrd_ready`` is a grant that depends on the free read tags and on both
 requests (``prp_hrd_valid`` and ``fetch_hrd_valid``).
 
-The parts of these paths, from the ``make port-parts`` run of section 6.2,
+The parts of these paths, from the ``make port-parts`` runs of section 6.2,
 are given in the following table, with the units in the order the path
 crosses them.
 
@@ -502,10 +542,10 @@ csh_dma_ret are 22.1 to 53.4 ps. No register was added.
 
 The unit sums differ from the lengths of section 6.1, because the full
 block and the units are mapped in separate runs. The ``prp_hrd_ready``
-path is 1,376.7 ps in the full block, and the worst path from csh_prp into
-csh_dma_wr is 1,141.8 ps there, against 736.3 ps of parts for the same
+path is 1,275.5 ps in the full block, and the worst path from csh_prp into
+csh_dma_wr is 1,201.4 ps there, against 736.3 ps of parts for the same
 signal (``prp_chunk_seg0_len``, 99.1 and 637.2 ps). In the full-block
-netlist that path runs from the csh_prp flop through a chain of 12
+netlist that path runs from the csh_prp flop through a chain of eight
 majority cells, and even there the csh_prp side is only its flop. The
 layouts are built from the unit netlists, so the unit parts are the ones
 that the layouts time.
@@ -518,6 +558,11 @@ tree synthesis, routing and the timing and hold checks that follow them
 belong to ``make pnr``, which was not part of this work. The gate-level
 checks of section 5 use the netlist before placement, so they see no buffer
 or clock tree that placement adds.
+
+The only figures after layout in section 6.2 are those of csh_cpl, whose RTL
+has not changed. The pairing of section 6.2 and the path searches of section
+6.1 for csh_dma were made by scripts outside the project, on the outputs of
+``make port-parts`` and ``make synth``.
 
 The port parts of sections 6.2 and 6.3 come from synthesized unit netlists
 with ideal port drivers and no wires. Wires and buffers added in layout

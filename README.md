@@ -162,14 +162,14 @@ figures by `make synth` (doc/synthesis.rst).
 
 | Target | Requirement | Measured | Measured by |
 |--------|-------------|----------|-------------|
-| Flip-flops | under 24,000 | 19,503 | `make synth` |
-| Standard-cell area, macros excluded | under 0.03 mm2 | 0.0169 mm2 (16,933 um2) | `make synth` |
+| Flip-flops | under 24,000 | 19,522 | `make synth` |
+| Standard-cell area, macros excluded | under 0.03 mm2 | 0.0171 mm2 (17,111 um2) | `make synth` |
 | Sequential 128 KiB reads, eight queues at QD 32, host W | at least 22 B/cycle | 31.7 B/cycle | `make test` (`perf_seq_read`) |
 | Sequential 128 KiB writes, 320-cycle host read latency, host R | at least 22 B/cycle | 31.1 B/cycle | `make test` (`perf_seq_write`) |
 | Same, PRP1 at a dword offset | at least 22 B/cycle | 29.9 B/cycle | `make test` (`perf_seq_write_dword`) |
 | Same, PRP1 at offset 0, back-end slots shuffled | at least 22 B/cycle | 31.9 B/cycle | `make test` (`perf_seq_write_shuffle`) |
 | Random 4 KiB reads, 32 queues, back end after 640 cycles | one completion per 160 cycles or better | one per 132 cycles | `make test` (`perf_rand_read`) |
-| Setup slack at the slow corner after synthesis, 320 MHz | not negative | +1,255 ps (ideal clocks, before placement) | `make synth` |
+| Setup slack at the slow corner after synthesis, 320 MHz | not negative | +1,207 ps (ideal clocks, before placement) | `make synth` |
 | Whole CI run in a clean clone, 8 cores | at most 30 minutes and 150 CPU-minutes | 19.5 minutes, 128.3 CPU-minutes | `bash .ci/run` (it prints each step's wall and CPU time) |
 
 The throughput figures come from the top-level tests of this revision, with
@@ -193,7 +193,7 @@ doc/protocol_models.rst, section 4.
 
 ## Layout
 
-Synthesis of the full block (`make synth`) gives about 126,000 cells, and
+Synthesis of the full block (`make synth`) gives about 128,000 cells, and
 one run of the OpenROAD flow on these machines (24 GB) fits about 60,000
 ASAP7 cells. The block is therefore laid out unit by unit (`make pnr`),
 each unit as its own top from the one configuration (syn/config.mk,
@@ -240,10 +240,10 @@ Some input parts of csh_cpl are over 1000 ps (`regs_cq_db_qid` 1,257 ps,
 1,088 ps and `qctx_cq_valid` 1,077 ps), and so is its output part of
 `cmd_cpl_ready` (1,193 ps). The csh_cpl layout times each of them whole,
 because the part on the other side stays within 1000 ps: the drivers in
-csh_regs, csh_qctx and csh_cmd take at most 279 ps, and csh_cmd takes
-362 ps behind `cmd_cpl_ready`, in the unit netlists measured by
+csh_regs, csh_qctx and csh_cmd take at most 281 ps, and csh_cmd takes
+368 ps behind `cmd_cpl_ready`, in the unit netlists measured by
 `make port-parts` (doc/synthesis.rst, section 6.2). The input part of csh_fw
-over 1000 ps faces drivers of at most 625 ps in the same netlists. The
+over 1000 ps faces drivers of at most 720 ps in the same netlists. The
 timing step of each layout also prints the logic of every path through the
 unit, in the same lines as `make port-parts`. On the routed csh_cpl the
 worst is 933 ps, from `regs_ctrl_stop` to `cmd_cpl_ready`, and with the
@@ -252,26 +252,27 @@ boundary stays within 1000 ps.
 
 Three input parts of csh_prp are over 1000 ps after layout
 (`prp_hrd_ready` 1,105 ps, `cmd_disp_valid` 1,046 ps and `prp_chunk_ready`
-1,041 ps). Their drivers take at most 796 ps in csh_dma_rd, 152 ps in
+1,041 ps). Their drivers take at most 796 ps in csh_dma_rd, 157 ps in
 csh_cmd, and 391 ps in a mover followed by 53 ps in csh_dma_ret, in the
 unit netlists measured by `make port-parts`, so the csh_prp layout times
 each of these paths whole.
 
 Synthesis of the full block (`make synth`) times every path between units,
-with ideal clocks and no wires. Twenty pairs of units have a path over
-1000 ps, the worst 1,421 ps from csh_qctx into the row RAM of csh_fetch.
-On the unit netlists of all twelve layout units, measured by
-`make port-parts` (doc/synthesis.rst, section 6.2), one side of every
-boundary stays within 1000 ps on each of the 448 paths between units, so
-each such path is timed whole by one unit's layout. This holds for the
-path from csh_dma_rd into the pending entries of csh_prp (1,377 ps in the
-full block, parts of 796 and 506 ps) and for the chunk handshakes that pass
-through csh_dma_ret, whose parts add up to at most 990 ps.
+with ideal clocks and no wires. Twenty-one pairs of units have a path over
+1000 ps, the worst 1,452 ps from csh_qctx into the row RAM of csh_fetch. On
+the unit netlists of all twelve layout units, measured by `make port-parts`
+on this revision (doc/synthesis.rst, section 6.2), one side of every boundary
+stays within 1000 ps on each of the 451 paths between units, so each such
+path is timed whole by one unit's layout. This holds for the path from
+csh_dma_rd into the pending entries of csh_prp (1,276 ps in the full block,
+parts of 796 and 506 ps), for the pair from csh_cmd to csh_be (1,035 ps,
+parts of 635 and 198 ps), and for the chunk handshakes that pass through
+csh_dma_ret, whose parts add up to at most 990 ps.
 
 The netlist that `make synth` writes for this revision passes the top-level
-tests read_one and write_basic (`make gl-test`), and started from unknown
-values in Icarus it leaves reset with every control output known
-(`make gl-reset`).
+tests read_one and write_basic with port logs equal to those of the RTL
+(`make gl-test`), and started from unknown values in Icarus it leaves reset
+with every control output known (`make gl-reset`).
 
 ## Known issues
 
