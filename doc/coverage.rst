@@ -263,26 +263,28 @@ from ``SEED0`` on (20 from 1000 by default). The testbench is the build of
 every seed is written to ``build/regress/summary.txt`` and decides each seed
 by the same rules as ``make test``. The target prints each row of that
 table that is not a pass, then its count line, and exits non-zero when a
-seed fails. The runs below were made before the logs moved to their own
-folder, when the target still judged a seed by its ``TEST PASSED`` line
-alone.
+seed fails.
 
 The runs on this revision are given in the following table. They were made
-one after another in a clean clone with ``NPROC=1``, beside layout runs on
-the shared machine. Cycles and I/O commands are summed over the seeds, from
-the ``STATS`` line and the closing ``INFO`` line of each log.
+one after another in a clean clone with ``NPROC=2``, beside layout runs on
+the shared machine, and each printed ``20 passed, 0 failed``. Cycles and I/O
+commands are summed over the seeds, from the ``STATS`` line and the closing
+``INFO`` line of each log. Both sums are the same as in the runs of the
+previous revision, before the shutdown and abort changes of csh_cmd,
+csh_regs and csh_fw.
 
 ==============  =========  ======  ======  =========  ============  ==================================
 Test            Seeds      Passed  Failed  Cycles     I/O commands  Measured by
 ==============  =========  ======  ======  =========  ============  ==================================
-random_mixed    1000-1019  20      0       937,025    1,291         ``make regress NPROC=1``
-random_errors   1000-1019  20      0       877,697    1,298         ``make regress NPROC=1
+random_mixed    1000-1019  20      0       937,025    1,291         ``make regress NPROC=2``
+random_errors   1000-1019  20      0       877,697    1,298         ``make regress NPROC=2
                                                                     REGRESS_TEST=random_errors``
-random_control  1000-1019  20      0       1,052,985  1,272         ``make regress NPROC=1
+random_control  1000-1019  20      0       1,052,985  1,272         ``make regress NPROC=2
                                                                     REGRESS_TEST=random_control``
 ==============  =========  ======  ======  =========  ============  ==================================
 
-No log of the 60 holds an ERROR, ``%Error`` or ``%Fatal`` line. In
+No log of the 60 holds an ERROR, ``%Error`` or ``%Fatal`` line. The counts
+below were read from the logs of the previous revision's runs. In
 random_errors the seeds injected 194 host faults and reported 14 buffer
 error windows, in 8 of the 20 seeds, and firmware read 939 error captures,
 each matched to an injected fault. In random_control they checked 44 bad
@@ -297,11 +299,8 @@ every seed, so the 60 runs add faults or control actions to 20 traffic
 plans. ``random_reset``, ``random_host_faults`` and ``random_reserve`` were
 not run on further seeds.
 
-The random_mixed run took 32.2 minutes, of which about 23 minutes were the
-testbench build from an empty ccache and 6.7 minutes the seeds. The other
-two reused that build and took 6.6 and 25.4 minutes. The simulations of
-random_control used 5.1 CPU-minutes, and the rest of its time was spent
-waiting for cores taken by the layouts.
+The testbench build took 7.5 CPU-minutes, and the seeds of the three tests
+3.3, 3.9 and 3.1 CPU-minutes.
 
 8 Not Measured
 ==============

@@ -184,7 +184,7 @@ minute together, and formal 18.4 beside them (27 passed). The run kept
 minutes from its CPU time, within the 120 minutes after which CI stops, but
 that was not measured.
 
-Outside CI, `make regress NPROC=1` was run on this revision in a clean
+Outside CI, `make regress NPROC=2` was run on this revision in a clean
 clone for `random_mixed`, `random_errors` and `random_control`, each on the
 20 seeds 1000 to 1019, and all 60 seeds passed (doc/coverage.rst, section
 7). The three Murphi runs of `make model` passed with no error, deadlock or
