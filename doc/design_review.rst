@@ -941,7 +941,8 @@ csh_cmd and DR-55 one found by a directed shutdown test.
        did for csh_cpl. A record read in the cycle of an acceptance of its SQ
        takes that slot, and one read in the cycle of the registered write
        takes the registered slot, so the stamps at the ports are unchanged.
-     - ``make pnr PNR_UNITS=csh_cmd`` (README, Layout). Formal proof
+     - ``make pnr PNR_UNITS=csh_cmd``: hold +6.8 ps at BC and every other
+       figure met (README, Layout). Formal proof
        cmd_stamp, csh_cmd_chk assertion ``a_stamp_newest`` and cover points
        ``c_stamp_load_accept`` and ``c_stamp_load_write`` in the unit tests
        of dv/unit/cmd and every top-level test.

@@ -200,7 +200,7 @@ each unit as its own top from the one configuration (syn/config.mk,
 `PNR_UNIT`) and the one SDC (syn/constraint.sdc). csh_dma is laid out as
 its read and write movers and csh_dma_ret, which holds the chunk steering
 and the return and error arbiters between them, so every run stays below
-about 30,000 cells. Each unit's ports get the same
+about 32,000 cells. Each unit's ports get the same
 third-of-period budgets as the top's ports, with separate minimum and
 maximum delays, counted from the clock as it reaches a flop of the unit
 because every partner sits on the same clock tree. `make pnr-report` reads
@@ -214,26 +214,41 @@ routed with every figure met are given in the following table.
 | Unit | Cells | Area (um2) | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | DRC | Unrouted | Port in / out (ps) | Measured by |
 |------|-------|------------|---------------|---------------|--------------|--------------|-----|----------|--------------------|-------------|
 | csh_be | 3,408 | 386.1 | +1,034.0 | +1,082.4 | +25.8 | +2.9 | 0 | 0 | 604 / 604 | `make pnr PNR_UNITS=csh_be` |
-| csh_regs | 4,048 | 498.3 | +1,605.6 | +1,864.2 | +20.2 | +8.0 | 0 | 0 | 519 / 400 | `make pnr PNR_UNITS=csh_regs` |
+| csh_regs | 4,061 | 498.6 | +1,472.6 | +1,799.0 | +17.9 | +7.3 | 0 | 0 | 652 / 333 | `make pnr PNR_UNITS=csh_regs` |
 | csh_irq | 4,973 | 539.0 | +955.2 | +1,041.8 | +12.7 | +8.5 | 0 | 0 | 703 / 554 | `make pnr PNR_UNITS=csh_irq` |
 | csh_qctx | 5,215 | 638.5 | +798.1 | +965.9 | +38.6 | +13.4 | 0 | 0 | 676 / 409 | `make pnr PNR_UNITS=csh_qctx` |
 | csh_cpl | 10,509 | 1,180.0 | +192.4 | +685.5 | +28.0 | +0.8 | 0 | 0 | 1,257 / 1,193 | `make pnr PNR_UNITS=csh_cpl` |
-| csh_fw | 11,491 | 1,270.3 | +1,071.4 | +1,610.4 | +15.2 | +1.3 | 0 | 0 | 1,054 / 315 | `make pnr PNR_UNITS=csh_fw` |
+| csh_fw | 11,823 | 1,307.9 | +1,019.8 | +1,565.8 | +12.2 | +7.6 | 0 | 0 | 1,105 / 326 | `make pnr PNR_UNITS=csh_fw` |
 | csh_dma_ret | 1,542 | 190.7 | +842.0 | +984.7 | +33.4 | +27.0 | 0 | 0 | 693 / 321 | `make pnr PNR_UNITS=csh_dma_ret` |
 | csh_prp | 14,241 | 1,638.5 | +593.8 | +865.3 | +0.0 | +0.0 | 0 | 0 | 1,105 / 356 | `make pnr PNR_UNITS=csh_prp` |
+| csh_cmd | 17,964 | 2,287.9 | +469.0 | +783.9 | +22.3 | +6.8 | 0 | 0 | 1,329 / 792 | `make pnr PNR_UNITS=csh_cmd` |
 | csh_dma_rd | 31,575 | 3,854.1 | +776.3 | +966.6 | +29.7 | +11.2 | 0 | 0 | 925 / 925 | `make pnr PNR_UNITS=csh_dma_rd` |
 
 Every unit in the table was laid out from RTL that is the same as in this
-revision. csh_cpl was laid out again after its CQ attribute write got its
-register, and its hold slack at the fast corner, -0.2 ps before, is now
-+0.8 ps. The hold slack of csh_prp is +0.01 ps at both corners, on the
-descriptor fields that pass through it from csh_cmd to csh_be with no flop
-(`cmd_disp_chunks` to `prp_bedesc_chunks`), because the flow's hold repair
-stops as soon as the port delays are met. Four units have no clean layout
-of this revision's RTL: csh_cmd, csh_dma_wr, csh_fetch and csh_dma_rd.
-csh_cmd is routed with no violation and meets setup at both corners, but
-misses hold at the fast corner by 0.4 ps. The others were stopped in or
-before detailed routing. Their figures are listed under Known issues.
+revision. csh_cmd, csh_regs and csh_fw were laid out again after the
+changes of this revision, and csh_dma_rd for the first time to the end of
+detailed routing, with a core utilization of 30% and a placement density of
+0.45 (syn/config.mk). Its first detailed-route iteration left 7,420
+violations, and the later iterations removed them. The registered write of
+the SQ head stamp gives csh_cmd a hold slack of +6.8 ps at the fast corner,
+where its previous layout missed by 0.4 ps. The hold slack of csh_prp is
++0.01 ps at both corners, on the descriptor fields that pass through it from
+csh_cmd to csh_be with no flop (`cmd_disp_chunks` to `prp_bedesc_chunks`),
+because the flow's hold repair stops as soon as the port delays are met.
+Two units have no layout of this revision's RTL yet, csh_dma_wr and
+csh_fetch. Their figures are listed under Known issues.
+
+The layouts of this revision were run one at a time, with no other layout
+beside them, while simulation builds and tests ran on the same 8-core
+machine. Their wall times and peak memory, from GNU time
+around `make pnr PNR_UNITS=<unit>`, are given in the following table.
+
+| Unit | Wall time | Peak memory |
+|------|-----------|-------------|
+| csh_dma_rd | 1 h 08 min | 12.6 GB |
+| csh_cmd | 34 min | 9.3 GB |
+| csh_regs | 7 min | 3.6 GB |
+| csh_fw | 23 min | 6.5 GB |
 
 Some input parts of csh_cpl are over 1000 ps (`regs_cq_db_qid` 1,257 ps,
 `regs_ctrl_stop` 1,245 ps, `cmd_cpl_sqid` 1,208 ps, `qctx_sq_deleting`
@@ -243,7 +258,12 @@ because the part on the other side stays within 1000 ps: the drivers in
 csh_regs, csh_qctx and csh_cmd take at most 281 ps, and csh_cmd takes
 368 ps behind `cmd_cpl_ready`, in the unit netlists measured by
 `make port-parts` (doc/synthesis.rst, section 6.2). The input part of csh_fw
-over 1000 ps faces drivers of at most 720 ps in the same netlists. The
+over 1000 ps is that of `apb_paddr` (1,105 ps), a port of the block, whose
+input delay in the unit layout is the one the top gives it, so that path is
+timed whole. Seventeen input parts of csh_cmd are over 1000 ps after layout,
+the worst 1,329 ps behind `qctx_sq_deleting`, and their drivers in csh_qctx,
+csh_regs, csh_fw, csh_be and csh_dma_ret take at most 193 ps in the unit
+netlists, so the csh_cmd layout times each of these paths whole. The
 timing step of each layout also prints the logic of every path through the
 unit, in the same lines as `make port-parts`. On the routed csh_cpl the
 worst is 933 ps, from `regs_ctrl_stop` to `cmd_cpl_ready`, and with the
@@ -283,8 +303,8 @@ makefiles is known to fail, and dv/tests/known_issues.txt lists none.
 
 | Item | Status and reason |
 |------|-------------------|
-| `make pnr` | Missed for four units. csh_cmd (third attempt on this RTL): routed with no router violation and no unrouted net, 18,022 cells, 2,282.6 um2, setup +476.9 ps at WC and +814.3 ps at BC, hold +11.1 ps at WC and -0.4 ps at BC (`make pnr PNR_UNITS=csh_cmd`). The failing hold path runs from the input `fetch_cmd_sqid` into the write address of the SQ head RAM of the stamp table with no flop between, the same kind of path as the CQ attribute write that csh_cpl now registers; the fix is to register that write in the RTL and lay the unit out again, which has not been done. The earlier layout of csh_cmd, from its RTL before the recorded-error flags, met every figure (15,735 cells, setup +449.0 ps at WC, hold +2.4 ps at BC). csh_fetch (fourth attempt): 23,272 cells, setup +0.8 ps and hold +8.0 ps after global route; the best detailed route so far is 1,779 violations at 50% of the first iteration (third attempt), and the fourth reached 5,187 at 90% of the first iteration before it was stopped to leave memory to csh_cmd and csh_prp. csh_dma_wr (third attempt): 28,712 cells, setup +565.8 ps and hold +17.8 ps after global route in both of its last attempts, stopped before detailed routing, because a detailed route of its size takes about 8 GB and over two hours beside the other runs. csh_dma_rd (fourth attempt, with core utilization 30% and placement density 0.45 given on the command line): best 3,837 violations at 90% of the first iteration in its third attempt, which took 8 GB; not run again. Each detailed route took about 1.5 hours beside two others on one shared 8-core, 24 GB machine. The figures of the stopped units are read from the flow logs of `make pnr PNR_UNITS=<unit>`, because `make pnr-report` needs a finished run. The other eight units are routed with every figure met (Layout). |
-| Paths between units | In the unit netlists of this revision, measured by `make port-parts` for all twelve layout units (doc/synthesis.rst, section 6.2), eight port parts are over 1000 ps, all in csh_fetch (worst 1,290 ps behind `qctx_sq_deleting`, 1,190 ps before `fetch_sqt_rd_qid`) or csh_irq (1,073 ps behind `regs_msix_addr`), each facing partner parts of at most 278 ps. After layout, csh_cpl has five input parts and one output part over 1000 ps (worst 1,257 ps behind `regs_cq_db_qid`), csh_fw one input part (1,054 ps) and csh_prp three input parts (worst 1,105 ps behind `prp_hrd_ready`), each facing a partner part within 1000 ps in the unit netlists, and csh_be, csh_irq, csh_qctx, csh_regs and csh_dma_ret keep every part within 1000 ps. Parts grow in layout (the earlier csh_cmd layout had 1,334 ps behind `be_tdone_ctx` against 782 ps in its unit netlist), and the units without a clean layout have only their unit-netlist parts. |
+| `make pnr` | Missed for two units, which have no layout of this revision's RTL. Their RTL did not change in this revision, so the earlier attempts below are of the same RTL. csh_fetch (fourth attempt): 23,272 cells, setup +0.8 ps and hold +8.0 ps after global route; the best detailed route so far is 1,779 violations at 50% of the first iteration (third attempt), and the fourth reached 5,187 at 90% of the first iteration before it was stopped to leave memory to other layouts. csh_dma_wr (third attempt): 28,712 cells, setup +565.8 ps and hold +17.8 ps after global route in both of its last attempts, stopped before detailed routing. Those attempts ran beside two other detailed routes on one shared 8-core, 24 GB machine. csh_dma_rd, which had stopped the same way, finished alone in 68 minutes with every figure met, after a first detailed-route iteration that left 7,420 violations. csh_fetch and csh_dma_wr were not run again, because the layouts of the units changed in this revision came first. The figures of the stopped units are read from the flow logs of `make pnr PNR_UNITS=<unit>`, because `make pnr-report` needs a finished run. The other ten units are routed with every figure met (Layout). |
+| Paths between units | In the unit netlists of this revision, measured by `make port-parts` for all twelve layout units (doc/synthesis.rst, section 6.2), eight port parts are over 1000 ps, seven in csh_fetch (worst 1,290 ps behind `qctx_sq_deleting`, 1,190 ps before `fetch_sqt_rd_qid`) and one in csh_irq (1,073 ps behind `regs_msix_addr`), each facing partner parts of at most 278 ps. After layout, csh_cmd has seventeen input parts over 1000 ps (worst 1,329 ps behind `qctx_sq_deleting`), csh_cpl five input parts and one output part (worst 1,257 ps behind `regs_cq_db_qid`), csh_fw one input part (1,105 ps behind the block port `apb_paddr`) and csh_prp three input parts (worst 1,105 ps behind `prp_hrd_ready`), each facing a partner part within 1000 ps in the unit netlists, and csh_be, csh_irq, csh_qctx, csh_regs, csh_dma_rd and csh_dma_ret keep every part within 1000 ps. Parts grow in layout (csh_cmd has 1,329 ps behind `qctx_sq_deleting` against at most 759 ps for any input in its unit netlist), and csh_fetch and csh_dma_wr have only their unit-netlist parts. |
 | Abort slots | Found by reading the RTL against doc/interface.rst, section 10.7, and not tested. Two slots armed for one command (two Aborts naming it) report through the lower slot only, so the other stays ARMED until it expires after 16,384 more fetched entries or firmware disarms it. A slot whose mark falls in the cycle in which it expires reads EXPIRED while its target completes with 0007h. A slot armed more than 65,536 sequence numbers after its Abort command was fetched can match a later command that reuses the CID, because no register shows the next number to firmware. No command is lost or completed twice in these cases. |
 | Abort numbering at the back end | A descriptor that reaches the back end 32,768 or more sequence numbers after an abort, with no descriptor between, meets the matching rule of that abort again (doc/interface.rst, section 6.3, DR-61). It takes 32,768 consecutive entries that all go to firmware or fail their checks. |
 | Shutdown acknowledge | SHN_ACK written in the two or three cycles between the CC write that starts a normal shutdown and the SHN_NORMAL event reaching HWSTAT is not refused while the mailbox holds entries, and only a later mailbox entry drops it. Firmware acknowledges after it has seen SHN_NORMAL (doc/interface.rst, section 7), so only firmware that writes SHN_ACK blindly meets this. Found by the unit tests of csh_fw, not tested at the top level. |
