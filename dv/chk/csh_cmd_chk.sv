@@ -847,8 +847,8 @@ module csh_cmd_chk (
                   be_tdone_valid && be_tdone_ready && slots_seen_q[be_tdone_ctx] < be_tdone_slots);
 
   // Last hardware chunk returned per context, forgotten at the free
-  logic [CSH_CHUNK_W-1:0] ret_last_chunk_q[NUM_CTX];
-  logic [NUM_CTX-1:0]     ret_last_valid_q;
+  logic [CSH_CHUNK_W-1:0] ret_last_chunk_q[CTX_SPAN];
+  logic [CTX_SPAN-1:0]    ret_last_valid_q;
 
   wire ret_take_hw = dma_ret_valid && dma_ret_ready && !dma_ret_fw;
 

@@ -1335,6 +1335,18 @@ module csh_review_tests;
     end
   end
 
+  // A Write that must end aborted, with its data pages held in host memory
+  task automatic asw_submit_write(input longint unsigned slba, output int unsigned uid);
+    csh_tb_top.u_drv.submit_io(1, OPC_WRITE, 1, slba, ASW_CHUNKS * 8 - 1, 0, 0, uid);
+    csh_tb_top.u_ref.expect_status(uid, ST_ABORT_REQUESTED);
+    foreach (csh_tb_top.u_ref.commands[uid].pages[i]) begin
+      longint unsigned page;
+      page = csh_tb_top.u_ref.commands[uid].pages[i];
+      if (!csh_tb_top.u_ref.list_page.exists(page))
+        csh_tb_top.u_host_mem.add_delay(page << 12, (page << 12) + PAGE_BYTES - 1, ASW_HOST_DELAY);
+    end
+  endtask
+
   task automatic asw_begin(input int unsigned uid);
     asw_uid = uid;
     asw_sqid = csh_tb_top.u_drv.results[uid].sqid;
@@ -1503,14 +1515,7 @@ module csh_review_tests;
     // Write with its data reads outstanding when the late done comes
     what = "abort_slot_window Write";
     slot_marks = csh_tb_top.u_ref.window_marked[csh_ref_model::MARK_SLOT];
-    csh_tb_top.u_drv.submit_io(1, OPC_WRITE, 1, 64'h9_0000, ASW_CHUNKS * 8 - 1, 0, 0, write_uid);
-    csh_tb_top.u_ref.expect_status(write_uid, ST_ABORT_REQUESTED);
-    foreach (csh_tb_top.u_ref.commands[write_uid].pages[i]) begin
-      longint unsigned page;
-      page = csh_tb_top.u_ref.commands[write_uid].pages[i];
-      if (!csh_tb_top.u_ref.list_page.exists(page))
-        csh_tb_top.u_host_mem.add_delay(page << 12, (page << 12) + PAGE_BYTES - 1, ASW_HOST_DELAY);
-    end
+    asw_submit_write(64'h9_0000, write_uid);
     asw_begin(write_uid);
     csh_tb_top.u_drv.ring(1);
     asw_wait_be(write_uid, what);
@@ -1531,14 +1536,7 @@ module csh_review_tests;
     what = "abort_slot_window streaming Write";
     slot_marks = csh_tb_top.u_ref.window_marked[csh_ref_model::MARK_SLOT];
     csh_tb_top.u_host_mem.interleave = 1'b0;
-    csh_tb_top.u_drv.submit_io(1, OPC_WRITE, 1, 64'hA_0000, ASW_CHUNKS * 8 - 1, 0, 0, write_uid);
-    csh_tb_top.u_ref.expect_status(write_uid, ST_ABORT_REQUESTED);
-    foreach (csh_tb_top.u_ref.commands[write_uid].pages[i]) begin
-      longint unsigned page;
-      page = csh_tb_top.u_ref.commands[write_uid].pages[i];
-      if (!csh_tb_top.u_ref.list_page.exists(page))
-        csh_tb_top.u_host_mem.add_delay(page << 12, (page << 12) + PAGE_BYTES - 1, ASW_HOST_DELAY);
-    end
+    asw_submit_write(64'hA_0000, write_uid);
     asw_begin(write_uid);
     csh_tb_top.u_drv.ring(1);
     asw_wait_be(write_uid, what);
