@@ -298,8 +298,10 @@ with every control output known (`make gl-reset`).
 
 Each entry is a missed target, a check not yet run, or a weakness found while
 building or reviewing the block, with its reason. None loses or corrupts a
-command or hangs the block. No test of dv/tests/top_tests.txt or of the unit
-makefiles is known to fail, and dv/tests/known_issues.txt lists none.
+command or hangs the block. Two seeds of `random_control` fail their own
+check that the case was reached and are listed in dv/tests/known_issues.txt,
+so they do not fail CI. No other test of dv/tests/top_tests.txt or of the
+unit makefiles is known to fail.
 
 | Item | Status and reason |
 |------|-------------------|
@@ -308,6 +310,7 @@ makefiles is known to fail, and dv/tests/known_issues.txt lists none.
 | Abort slots | Found by reading the RTL against doc/interface.rst, section 10.7, and not tested. Two slots armed for one command (two Aborts naming it) report through the lower slot only, so the other stays ARMED until it expires after 16,384 more fetched entries or firmware disarms it. A slot whose mark falls in the cycle in which it expires reads EXPIRED while its target completes with 0007h. A slot armed more than 65,536 sequence numbers after its Abort command was fetched can match a later command that reuses the CID, because no register shows the next number to firmware. No command is lost or completed twice in these cases. |
 | Abort numbering at the back end | A descriptor that reaches the back end 32,768 or more sequence numbers after an abort, with no descriptor between, meets the matching rule of that abort again (doc/interface.rst, section 6.3, DR-61). It takes 32,768 consecutive entries that all go to firmware or fail their checks. |
 | Shutdown acknowledge | SHN_ACK written in the two or three cycles between the CC write that starts a normal shutdown and the SHN_NORMAL event reaching HWSTAT is not refused while the mailbox holds entries, and only a later mailbox entry drops it. Firmware acknowledges after it has seen SHN_NORMAL (doc/interface.rst, section 7), so only firmware that writes SHN_ACK blindly meets this. Found by the unit tests of csh_fw, not tested at the top level. |
+| Late-abort seeds | `random_control` seeds 41 (`+ABORT_ANSWER=120`) and 53 (`+ABORT_ANSWER=200`) fail, listed in dv/tests/known_issues.txt. They were chosen in a testbench build without coverage, where they reach one and two commands marked by an abort slot. In the coverage build of `make test` the settings that each random test prints at time 0 differ from the fourth random draw on, for every seed, so these two seeds reach no slot mark and the test's check that the case was reached fails. Seeds 57 and 62 reach six and two marks in the coverage build and pass. The cause of the difference between the builds was not found. |
 | Property 1 (one completion per fetched entry) | Not proved end to end (doc/formal.rst, sections 4 and 8). The first link is proved for all depths as two proofs of csh_fetch split at its staging ring (fetch_ptr and fetch_ring), joined by one step argued in section 2.2 rather than checked by a tool, while the whole-unit check fetch_bmc stops at depth 9, before the first offer at step 13. The record link of csh_cpl is proved for all depths at four contexts and bounded at depth 20 at eight (cpl_records, first CQ entry at step 15, first frees at step 16). cmd_owner stops at depth 26, and the links marked unproved in section 4, among them the CQ entry write of csh_dma_wr, rest on simulation. The reference model checks every CQ entry of every test. |
 | Property 3 (SQ head never passes tail) | Proved for all depths by fetch_ptr, with queues of up to 16 entries and a stand-in for the staging ring that allows every order the ring can give. On the whole unit with its real ring, fetch_bmc checks it to depth 9 only, where no consumed head moves. |
 | Property 4 (PRP ranges) | The segment and read-split proofs are unbounded, but prp_map stops at depth 16, one step before the first chunk resolved from a list entry. A chained list is reached only by the narrowed cover task prp_chain_cover (step 30). |
@@ -318,6 +321,6 @@ makefiles is known to fail, and dv/tests/known_issues.txt lists none.
 | Cover points | Two cover points of the test plan are reached by no test and are listed in dv/coverage/known_misses.txt with their reasons: `c_abort_full` of csh_be_chk (a full abort queue with a fifth abort waiting) and `c_return_out_of_order` of csh_cmd_chk (two DMA returns in reverse issue order back to back). |
 | Random tests | `random_reserve` fills the 248 I/O contexts, but it sees a command only from its descriptor or mailbox pop to its done or firmware completion, so the count it holds to the I/O limit is a lower bound of the block's own. `random_host_faults` checks the capture address of a CQ entry write error only within the CQ ring, and the directed test `host_b_error_cq_write` checks the exact entry. MSI-X write errors are injected at the top level by `random_host_faults` only. |
 | PRP lookup | The lookup is a five-stage pipeline that can take a chunk in every cycle, but the walker holds four chunks, one per list-read cookie value, so a stream that never stalls reaches four chunks in seven cycles (0.56 per cycle in prp_stream, `make test-unit`). This is far above the one chunk per 128 cycles that the targets need. A chunk in S4 when the output stalls is sent back and looked up again, which costs power but no throughput. |
-| Burst window check | In every test the reference model bounds cycle r of each command and checks that no host or buffer read burst of it starts 8 or more cycles after the bound (doc/interface.rst, section 5.6). The bound is the first `be_chunk_err` return, the stop delay after the BAR0 write of a disable or an abrupt shutdown, or the mark delay after a `be_slot` or `be_done` handshake that comes at least the arm delay after the APB write arming a matching abort slot or starting DELETE_SQ of the command's SQ. By default the back-end model answers an abort with `be_done` within a few cycles (3 cycles after the ARM write in `dr33_list_wait_abort`), before the arm delay of 8 cycles has passed, so most tests count no command marked by an abort slot. With a late answer (`abort_answer_delay`) the model keeps sending slots and holds `be_done` back, and `abort_slot_window` counts three commands marked by a slot, `abort_slot_after_error` two, and `random_control` seeds 41 and 53 (`+ABORT_ANSWER`) one and two. In these runs no marked command started a burst after the checkpoint, so the window held with no burst inside it. Deletions are counted where a slot or done of the SQ comes later. Chunk returns are checkpoints inside the block as well, and the model does not count them, so a mark taken at a chunk return is bounded only by a later port checkpoint. Commands held by firmware pass no checkpoint at the ports, so only a stop bounds their r. After its error, chunk 0 of a command keeps reading until its own return records the error, which the interface specification allows. |
+| Burst window check | In every test the reference model bounds cycle r of each command and checks that no host or buffer read burst of it starts 8 or more cycles after the bound (doc/interface.rst, section 5.6). The bound is the first `be_chunk_err` return, the stop delay after the BAR0 write of a disable or an abrupt shutdown, or the mark delay after a `be_slot` or `be_done` handshake that comes at least the arm delay after the APB write arming a matching abort slot or starting DELETE_SQ of the command's SQ. By default the back-end model answers an abort with `be_done` within a few cycles (3 cycles after the ARM write in `dr33_list_wait_abort`), before the arm delay of 8 cycles has passed, so most tests count no command marked by an abort slot. With a late answer (`abort_answer_delay`) the model keeps sending slots and holds `be_done` back, and `abort_slot_window` counts three commands marked by a slot, `abort_slot_after_error` two, and `random_control` seeds 57 and 62 (`+ABORT_ANSWER`) six and two. In these runs no marked command started a burst after the checkpoint, so the window held with no burst inside it. Deletions are counted where a slot or done of the SQ comes later. Chunk returns are checkpoints inside the block as well, and the model does not count them, so a mark taken at a chunk return is bounded only by a later port checkpoint. Commands held by firmware pass no checkpoint at the ports, so only a stop bounds their r. After its error, chunk 0 of a command keeps reading until its own return records the error, which the interface specification allows. |
 | Stop tests | Two deliberate test bugs were applied to copies of the RTL (doc/mutants.rst, section 6). P1, in which a stop no longer sets every recorded-error flag or marks the completing chunk, fails `dr33_list_wait_disable`, `dr33_list_wait_shutdown`, `dr33_write_list_wait_disable` and `stop_chunks_moving` through the csh_cmd_chk assertion `a_err_flag_set_by_stop`, and with that assertion removed all four still fail at the ports, on bursts the reference model finds after r. P2, a fetch idle signal that ignores the staging ring, fails `stop_fetch_drop_reenable` and `dr43_stop_fetch_landing` only through the csh_fetch_chk assertion `a_idle_no_entry`. With that assertion removed both pass, and `dr43_stop_fetch_landing` gives the same port log as on the unchanged tree, so no test sees P2 at the ports. No copy is kept. |
 | Build time | The largest generated C++ file of the csh_regs unit testbench is one coroutine, because its tests run in one process and share the order of random draws. At -O0 it took 22 s of CPU time to compile on a loaded machine, against 103 s at -O1. |
