@@ -102,20 +102,25 @@ besides the macro models and the constant functions.
 =========
 
 The figures below were measured by ``make coverage`` on this revision in a
-clean clone, through ``.ci/run``, on the data of all 223 tests of
-``make test``, every one of which passed and left data.
+clean clone, on the data of all 247 tests of ``make test`` in ``.ci/run``.
+Every test left data, and every one passed but the two seeds of
+``random_control`` listed as known issues, which fail their own check that
+the case was reached. ``make coverage`` was run once more on the same data
+after the line ranges of three exclusions had been moved to the lines that
+the RTL changes of this revision had shifted, and those are the figures
+given here.
 
 The overall figures are given in the following table.
 
 ============  ===========  ======  =====================================
 Metric        Measured     Target  Result
 ============  ===========  ======  =====================================
-Line          634/639      90%     PASS
+Line          636/641      90%     PASS
               (99.2%)
-Branch        1382/1390    90%     PASS
+Branch        1390/1398    90%     PASS
               (99.4%)
-Cover points  129/131      100%    MISSED, both unhit points listed as
-              (98.5%)              known misses
+Cover points  139/139      100%    PASS
+              (100%)
 ============  ===========  ======  =====================================
 
 The report lists the uncovered line and branch points by file and line
@@ -123,19 +128,8 @@ The report lists the uncovered line and branch points by file and line
 two of csh_dma_rd_chunk, one of csh_dma_wr_align, one of csh_fw_qop, two of
 csh_regs_bar, one of csh_regs_db and five lines of csh_regs_ctrl.
 
-The cover points of every checker were hit except the two of the following
-table. Both are listed in ``dv/coverage/known_misses.txt`` with their reasons,
-and a listed miss is reported as a missed target without failing the run. An
-unhit point that is not listed fails it.
-
-=========================  ==========================  ==============================
-Checker                    Cover point                 Condition not reached
-=========================  ==========================  ==============================
-``dv/chk/csh_be_chk.sv``   ``c_abort_full``            Abort request held by a full
-                                                       back-end abort queue
-``dv/chk/csh_cmd_chk.sv``  ``c_return_out_of_order``   Two DMA returns in a row out
-                                                       of issue order
-=========================  ==========================  ==============================
+Every cover point of every checker was hit, so ``dv/coverage/known_misses.txt``
+lists none. An unhit point that is not listed there fails the run.
 
 5 Uncovered Areas
 =================
@@ -146,9 +140,9 @@ the kind of test that would reach them.
 ========  ======================================  ===========================================
 Unit      Location                                Missing case
 ========  ======================================  ===========================================
-regs      ``csh_regs_ctrl.v`` 230                 CC.EN cleared while the controller waits
+regs      ``csh_regs_ctrl.v`` 232                 CC.EN cleared while the controller waits
                                                   for the admin queues to be created
-regs      ``csh_regs_ctrl.v`` 252-256, 269-273    Admin CQ or SQ creation failing, and CC.EN
+regs      ``csh_regs_ctrl.v`` 254-258, 271-275    Admin CQ or SQ creation failing, and CC.EN
                                                   cleared during either creation
 regs      ``csh_regs_bar.v`` 301, 357             MSI-X table write or read not granted in
                                                   the cycle it is requested

@@ -1327,55 +1327,54 @@ and the checker learns each SQ size from its first row read after creation.
 
 The results of the last run of ``make formal FORMAL_JOBS=2`` (Yosys 0.69,
 SBY 0.68, Yices 2.7.0, Bitwuzla 0.8.2), on the RTL of this revision, are
-listed in the following table. The run was made with an empty build folder
-on a shared eight-core host that was also running layouts and simulation
-builds, at a load average of 8 to 20, so the run times are longer than on
-an idle host. It ended with ``formal: 27 passed, 0 failed`` after 969
-seconds. The elapsed time of a row is the wall time that SymbiYosys reports
-for its task, and the process time is the processor time of its tools.
+listed in the following table. The run was the formal step of ``.ci/run`` in
+a clean clone on an eight-core host, beside the simulation steps of the same
+run. It ended with ``formal: 27 passed, 0 failed`` after 973 seconds. The
+elapsed time of a row is the wall time that SymbiYosys reports for its task,
+and the process time is the processor time of its tools.
 
 ==================  ==================  =========  ======  ===========  ===========
 Proof               Engine              Depth      Result  Elapsed (s)  Process (s)
 ==================  ==================  =========  ======  ===========  ===========
-cmd_cover           smtbmc cover        34         PASS    235          212
-cmd_owner           smtbmc bmc          26         PASS    73           69
-cmd_freelist        smtbmc k-induction  unbounded  PASS    183          160
-cmd_freelist_cover  smtbmc cover        30         PASS    4            3
-cmd_stamp           smtbmc k-induction  unbounded  PASS    1            0
-cmd_stamp_cover     smtbmc cover        12         PASS    1            0
-prp_map             smtbmc bmc          16         PASS    254          215
-prp_map_cover       smtbmc cover        18         PASS    135          109
-prp_chain_cover     smtbmc cover        32         PASS    54           47
-prp_segments        smtbmc k-induction  unbounded  PASS    4            2
-fetch_ptr           smtbmc k-induction  unbounded  PASS    260          234
-fetch_ring          smtbmc k-induction  unbounded  PASS    123          113
-fetch_bmc           smtbmc bmc          9          PASS    51           43
-fetch_cover         smtbmc cover        15         PASS    25           21
-fetch_ring_cover    smtbmc cover        16         PASS    3            2
-fetch_ptr_cover     smtbmc cover        15         PASS    19           17
-cpl_records         abc bmc3            20         PASS    165          151
-cpl_records_cover   smtbmc cover        20         PASS    12           10
-cpl_cover           smtbmc cover        40         PASS    117          105
-cpl_cq              smtbmc k-induction  unbounded  PASS    20           19
-cpl_cq_ctx4         smtbmc k-induction  unbounded  PASS    30           23
-cpl_lists_ctx4      smtbmc k-induction  unbounded  PASS    38           30
-cpl_data_ctx4       smtbmc k-induction  unbounded  PASS    24           18
-cpl_cover_ctx4      smtbmc cover        20         PASS    11           9
-dma_rd_tags         smtbmc k-induction  unbounded  PASS    17           15
-dma_rd_split        smtbmc k-induction  unbounded  PASS    23           18
-dma_rd_cover        smtbmc cover        70         PASS    27           23
+cmd_cover           smtbmc cover        34         PASS    357          181
+cmd_owner           smtbmc bmc          26         PASS    119          55
+cmd_freelist        smtbmc k-induction  unbounded  PASS    235          131
+cmd_freelist_cover  smtbmc cover        30         PASS    7            2
+cmd_stamp           smtbmc k-induction  unbounded  PASS    <1           <1
+cmd_stamp_cover     smtbmc cover        12         PASS    <1           <1
+prp_map             smtbmc bmc          16         PASS    221          214
+prp_map_cover       smtbmc cover        18         PASS    100          101
+prp_chain_cover     smtbmc cover        32         PASS    54           50
+prp_segments        smtbmc k-induction  unbounded  PASS    2            2
+fetch_ptr           smtbmc k-induction  unbounded  PASS    195          167
+fetch_ring          smtbmc k-induction  unbounded  PASS    77           77
+fetch_bmc           smtbmc bmc          9          PASS    44           46
+fetch_cover         smtbmc cover        15         PASS    19           20
+fetch_ring_cover    smtbmc cover        16         PASS    2            2
+fetch_ptr_cover     smtbmc cover        15         PASS    18           18
+cpl_records         abc bmc3            20         PASS    175          130
+cpl_records_cover   smtbmc cover        20         PASS    9            10
+cpl_cover           smtbmc cover        40         PASS    120          111
+cpl_cq              smtbmc k-induction  unbounded  PASS    25           25
+cpl_cq_ctx4         smtbmc k-induction  unbounded  PASS    26           26
+cpl_lists_ctx4      smtbmc k-induction  unbounded  PASS    29           29
+cpl_data_ctx4       smtbmc k-induction  unbounded  PASS    18           18
+cpl_cover_ctx4      smtbmc cover        20         PASS    9            9
+dma_rd_tags         smtbmc k-induction  unbounded  PASS    15           15
+dma_rd_split        smtbmc k-induction  unbounded  PASS    18           18
+dma_rd_cover        smtbmc cover        70         PASS    23           25
 ==================  ==================  =========  ======  ===========  ===========
 
-Every task ended within a third of the limit in its sby file. The longest
-three, fetch_ptr, prp_map and cmd_cover, took 235 to 260 seconds of their
+Every task ended within half of the limit in its sby file. The longest
+three, prp_map, cmd_freelist and cmd_cover, took 221 to 357 seconds of their
 840.
 
 No counterexample to a property was found by any run. The depths were set
 by earlier runs on the same host at load averages of 20 to 35. cmd_owner at
 depth 28 reached its 840-second limit while checking step 26, so its depth
-is 26. On this revision the task ``owner_deep`` of ``formal/cmd.sby``
-(depth 31), run alone by ``sby`` after the run above at a load average of
-about 17, found no counterexample up to step 29 and reached the limit while
+is 26. On the previous revision, before the stamp and count changes of
+csh_cmd, the task ``owner_deep`` of ``formal/cmd.sby`` (depth 31), run alone
+by ``sby`` at a load average of about 17, found no counterexample up to step 29 and reached the limit while
 checking step 30, one step before the first reuse of a context. prp_map found no counterexample up to step 16 and reached the limit
 at step 17, so its depth is 16. cpl_records stops at depth 20, which covers
 its cover events, because each further step about doubles its time

@@ -170,19 +170,20 @@ figures by `make synth` (doc/synthesis.rst).
 | Same, PRP1 at offset 0, back-end slots shuffled | at least 22 B/cycle | 31.9 B/cycle | `make test` (`perf_seq_write_shuffle`) |
 | Random 4 KiB reads, 32 queues, back end after 640 cycles | one completion per 160 cycles or better | one per 132 cycles | `make test` (`perf_rand_read`) |
 | Setup slack at the slow corner after synthesis, 320 MHz | not negative | +1,207 ps (ideal clocks, before placement) | `make synth` |
-| Whole CI run in a clean clone, 8 cores | at most 30 minutes and 150 CPU-minutes | 19.5 minutes, 128.3 CPU-minutes | `bash .ci/run` (it prints each step's wall and CPU time) |
+| Whole CI run in a clean clone, 8 cores | at most 30 minutes and 150 CPU-minutes | 16.2 minutes, 101.7 CPU-minutes | `bash .ci/run` (it prints each step's wall and CPU time) |
 
 The throughput figures come from the top-level tests of this revision, with
 every unit's per-queue state in RAM rows. The area figures come from the
 last `make synth` named in doc/synthesis.rst.
 
-In the CI run, test took 15.7 minutes and 82.8 CPU-minutes (225 passed
-and the one listed known issue, then test-init), mutants 3.2 (31 killed,
+In the CI run, test took 11.6 minutes and 64.1 CPU-minutes (245 passed
+and the two listed known issues, then test-init), mutants 3.0 (31 killed,
 m05 waived with its eqy proof passing), lint, elab and coverage under a
-minute together, and formal 18.4 beside them (27 passed). The run kept
-5.6 GB of builds. On a 2-core machine the run is expected to take about 65
-minutes from its CPU time, within the 120 minutes after which CI stops, but
-that was not measured.
+minute together, and formal 16.2 beside them (27 passed). Coverage was
+99.2% of lines, 99.4% of branches and every cover point (doc/coverage.rst,
+section 4). The run kept 5.7 GB of builds. On a 2-core machine the run is
+expected to take about 55 minutes from its CPU time, within the 120 minutes
+after which CI stops, but that was not measured.
 
 Outside CI, `make regress NPROC=2` was run on this revision in a clean
 clone for `random_mixed`, `random_errors` and `random_control`, each on the
@@ -314,11 +315,10 @@ unit makefiles is known to fail.
 | Property 1 (one completion per fetched entry) | Not proved end to end (doc/formal.rst, sections 4 and 8). The first link is proved for all depths as two proofs of csh_fetch split at its staging ring (fetch_ptr and fetch_ring), joined by one step argued in section 2.2 rather than checked by a tool, while the whole-unit check fetch_bmc stops at depth 9, before the first offer at step 13. The record link of csh_cpl is proved for all depths at four contexts and bounded at depth 20 at eight (cpl_records, first CQ entry at step 15, first frees at step 16). cmd_owner stops at depth 26, and the links marked unproved in section 4, among them the CQ entry write of csh_dma_wr, rest on simulation. The reference model checks every CQ entry of every test. |
 | Property 3 (SQ head never passes tail) | Proved for all depths by fetch_ptr, with queues of up to 16 entries and a stand-in for the staging ring that allows every order the ring can give. On the whole unit with its real ring, fetch_bmc checks it to depth 9 only, where no consumed head moves. |
 | Property 4 (PRP ranges) | The segment and read-split proofs are unbounded, but prp_map stops at depth 16, one step before the first chunk resolved from a list entry. A chained list is reached only by the narrowed cover task prp_chain_cover (step 30). |
-| Property 6 (context ownership) | Exclusive allocation is proved for all depths (cmd_freelist). The whole-unit ownership proof cmd_owner stops at depth 26, and the reuse of a context at step 31 is reached only by cmd_cover. A run of cmd_owner at depth 31 outside `make formal` found no counterexample to step 29 and ran out of its 840 s limit in step 30 (doc/formal.rst, section 7). |
+| Property 6 (context ownership) | Exclusive allocation is proved for all depths (cmd_freelist). The whole-unit ownership proof cmd_owner stops at depth 26, and the reuse of a context at step 31 is reached only by cmd_cover. A run of cmd_owner at depth 31 outside `make formal`, on the previous revision's csh_cmd, found no counterexample to step 29 and ran out of its 840 s limit in step 30 (doc/formal.rst, section 7); it was not run on this revision. |
 | Proof sizes | The cpl proofs give queues 2 to 4 entries and the fetch proof 1 to 16, so multi-page queues are explored in simulation only. |
 | Properties in simulation | The `a_map_*` assertions of prp_map and the wrapper assertions of fetch_bmc that need shadow state of the proof run in the proofs only (doc/formal.rst, section 6). |
 | Design-review coverage | DR-16 injects a stale R beat, B response and `be_done` after reset, but a stale B response held until the next write of the block cannot be told from the response of that write, and no stale buffer slot is injected. DR-4 is proved with the firmware completion input of csh_cmd driven freely rather than through APB, and the limit of 248 I/O contexts (DR-14) is checked in simulation only. |
-| Cover points | Two cover points of the test plan are reached by no test and are listed in dv/coverage/known_misses.txt with their reasons: `c_abort_full` of csh_be_chk (a full abort queue with a fifth abort waiting) and `c_return_out_of_order` of csh_cmd_chk (two DMA returns in reverse issue order back to back). |
 | Random tests | `random_reserve` fills the 248 I/O contexts, but it sees a command only from its descriptor or mailbox pop to its done or firmware completion, so the count it holds to the I/O limit is a lower bound of the block's own. `random_host_faults` checks the capture address of a CQ entry write error only within the CQ ring, and the directed test `host_b_error_cq_write` checks the exact entry. MSI-X write errors are injected at the top level by `random_host_faults` only. |
 | PRP lookup | The lookup is a five-stage pipeline that can take a chunk in every cycle, but the walker holds four chunks, one per list-read cookie value, so a stream that never stalls reaches four chunks in seven cycles (0.56 per cycle in prp_stream, `make test-unit`). This is far above the one chunk per 128 cycles that the targets need. A chunk in S4 when the output stalls is sent back and looked up again, which costs power but no throughput. |
 | Burst window check | In every test the reference model bounds cycle r of each command and checks that no host or buffer read burst of it starts 8 or more cycles after the bound (doc/interface.rst, section 5.6). The bound is the first `be_chunk_err` return, the stop delay after the BAR0 write of a disable or an abrupt shutdown, or the mark delay after a `be_slot` or `be_done` handshake that comes at least the arm delay after the APB write arming a matching abort slot or starting DELETE_SQ of the command's SQ. By default the back-end model answers an abort with `be_done` within a few cycles (3 cycles after the ARM write in `dr33_list_wait_abort`), before the arm delay of 8 cycles has passed, so most tests count no command marked by an abort slot. With a late answer (`abort_answer_delay`) the model keeps sending slots and holds `be_done` back, and `abort_slot_window` counts three commands marked by a slot, `abort_slot_after_error` two, and `random_control` seeds 57 and 62 (`+ABORT_ANSWER`) six and two. In these runs no marked command started a burst after the checkpoint, so the window held with no burst inside it. Deletions are counted where a slot or done of the SQ comes later. Chunk returns are checkpoints inside the block as well, and the model does not count them, so a mark taken at a chunk return is bounded only by a later port checkpoint. Commands held by firmware pass no checkpoint at the ports, so only a stop bounds their r. After its error, chunk 0 of a command keeps reading until its own return records the error, which the interface specification allows. |
