@@ -11,9 +11,9 @@ and checkers are SystemVerilog.
 This revision is a release candidate for 1.0. Every feature below is built,
 wired into the top level and tested there, and meets its throughput targets.
 No known issue loses or corrupts a command. The units are laid out one by
-one, and the units that have no clean layout of this RTL yet are listed under
-Known issues. Release 1.0 is stated once each of them has one, or two full
-attempts listed with their best figures.
+one, and the unit that has no layout of this RTL yet is listed under Known
+issues. Release 1.0 is stated once it has one, or two full attempts listed
+with their best figures.
 
 ## Block diagram
 
@@ -222,22 +222,25 @@ routed with every figure met are given in the following table.
 | csh_fw | 11,823 | 1,307.9 | +1,019.8 | +1,565.8 | +12.2 | +7.6 | 0 | 0 | 1,105 / 326 | `make pnr PNR_UNITS=csh_fw` |
 | csh_dma_ret | 1,542 | 190.7 | +842.0 | +984.7 | +33.4 | +27.0 | 0 | 0 | 693 / 321 | `make pnr PNR_UNITS=csh_dma_ret` |
 | csh_prp | 14,241 | 1,638.5 | +593.8 | +865.3 | +0.0 | +0.0 | 0 | 0 | 1,105 / 356 | `make pnr PNR_UNITS=csh_prp` |
+| csh_fetch | 24,732 | 2,932.4 | +0.8 | +590.6 | +17.4 | +8.0 | 0 | 0 | 1,962 / 1,590 | `make pnr PNR_UNITS=csh_fetch` |
 | csh_cmd | 17,964 | 2,287.9 | +469.0 | +783.9 | +22.3 | +6.8 | 0 | 0 | 1,329 / 792 | `make pnr PNR_UNITS=csh_cmd` |
 | csh_dma_rd | 31,575 | 3,854.1 | +776.3 | +966.6 | +29.7 | +11.2 | 0 | 0 | 925 / 925 | `make pnr PNR_UNITS=csh_dma_rd` |
 
 Every unit in the table was laid out from RTL that is the same as in this
 revision. csh_cmd, csh_regs and csh_fw were laid out again after the
-changes of this revision, and csh_dma_rd for the first time to the end of
-detailed routing, with a core utilization of 30% and a placement density of
-0.45 (syn/config.mk). Its first detailed-route iteration left 7,420
+changes of this revision, and csh_dma_rd and csh_fetch for the first time
+to the end of detailed routing, csh_dma_rd with a core utilization of 30%
+and a placement density of 0.45 (syn/config.mk). Its first detailed-route iteration left 7,420
 violations, and the later iterations removed them. The registered write of
 the SQ head stamp gives csh_cmd a hold slack of +6.8 ps at the fast corner,
 where its previous layout missed by 0.4 ps. The hold slack of csh_prp is
 +0.01 ps at both corners, on the descriptor fields that pass through it from
 csh_cmd to csh_be with no flop (`cmd_disp_chunks` to `prp_bedesc_chunks`),
 because the flow's hold repair stops as soon as the port delays are met.
-Two units have no layout of this revision's RTL yet, csh_dma_wr and
-csh_fetch. Their figures are listed under Known issues.
+csh_fetch meets setup at the slow corner by +0.8 ps, the same margin as
+after global routing in its earlier attempts. One unit has no layout of
+this revision's RTL yet, csh_dma_wr, and its figures are listed under Known
+issues.
 
 The layouts of this revision were run one at a time, with no other layout
 beside them, while simulation builds and tests ran on the same 8-core
@@ -250,6 +253,7 @@ around `make pnr PNR_UNITS=<unit>`, are given in the following table.
 | csh_cmd | 34 min | 9.3 GB |
 | csh_regs | 7 min | 3.6 GB |
 | csh_fw | 23 min | 6.5 GB |
+| csh_fetch | 28 min | 11.2 GB |
 
 Some input parts of csh_cpl are over 1000 ps (`regs_cq_db_qid` 1,257 ps,
 `regs_ctrl_stop` 1,245 ps, `cmd_cpl_sqid` 1,208 ps, `qctx_sq_deleting`
@@ -264,8 +268,12 @@ input delay in the unit layout is the one the top gives it, so that path is
 timed whole. Seventeen input parts of csh_cmd are over 1000 ps after layout,
 the worst 1,329 ps behind `qctx_sq_deleting`, and their drivers in csh_qctx,
 csh_regs, csh_fw, csh_be and csh_dma_ret take at most 193 ps in the unit
-netlists, so the csh_cmd layout times each of these paths whole. The
-timing step of each layout also prints the logic of every path through the
+netlists, so the csh_cmd layout times each of these paths whole. On the
+routed csh_fetch seven input parts are over 1000 ps (worst 1,962 ps behind
+`qctx_sq_valid`) and two output parts (1,590 ps before `fetch_sqt_rd_qid`),
+facing drivers of at most 247 ps and receivers of 50 ps in the unit
+netlists. The worst path through it, from `qctx_sq_valid` to
+`fetch_sqt_rd_qid`, takes 1,124 ps. The timing step of each layout also prints the logic of every path through the
 unit, in the same lines as `make port-parts`. On the routed csh_cpl the
 worst is 933 ps, from `regs_ctrl_stop` to `cmd_cpl_ready`, and with the
 parts of its drivers and receivers in the unit netlists one side of each
@@ -306,8 +314,8 @@ unit makefiles is known to fail.
 
 | Item | Status and reason |
 |------|-------------------|
-| `make pnr` | Missed for two units, which have no layout of this revision's RTL. Their RTL did not change in this revision, so the earlier attempts below are of the same RTL. csh_fetch (fourth attempt): 23,272 cells, setup +0.8 ps and hold +8.0 ps after global route; the best detailed route so far is 1,779 violations at 50% of the first iteration (third attempt), and the fourth reached 5,187 at 90% of the first iteration before it was stopped to leave memory to other layouts. csh_dma_wr (third attempt): 28,712 cells, setup +565.8 ps and hold +17.8 ps after global route in both of its last attempts, stopped before detailed routing. Those attempts ran beside two other detailed routes on one shared 8-core, 24 GB machine. csh_dma_rd, which had stopped the same way, finished alone in 68 minutes with every figure met, after a first detailed-route iteration that left 7,420 violations. csh_fetch and csh_dma_wr were not run again, because the layouts of the units changed in this revision came first. The figures of the stopped units are read from the flow logs of `make pnr PNR_UNITS=<unit>`, because `make pnr-report` needs a finished run. The other ten units are routed with every figure met (Layout). |
-| Paths between units | In the unit netlists of this revision, measured by `make port-parts` for all twelve layout units (doc/synthesis.rst, section 6.2), eight port parts are over 1000 ps, seven in csh_fetch (worst 1,290 ps behind `qctx_sq_deleting`, 1,190 ps before `fetch_sqt_rd_qid`) and one in csh_irq (1,073 ps behind `regs_msix_addr`), each facing partner parts of at most 278 ps. After layout, csh_cmd has seventeen input parts over 1000 ps (worst 1,329 ps behind `qctx_sq_deleting`), csh_cpl five input parts and one output part (worst 1,257 ps behind `regs_cq_db_qid`), csh_fw one input part (1,105 ps behind the block port `apb_paddr`) and csh_prp three input parts (worst 1,105 ps behind `prp_hrd_ready`), each facing a partner part within 1000 ps in the unit netlists, and csh_be, csh_irq, csh_qctx, csh_regs, csh_dma_rd and csh_dma_ret keep every part within 1000 ps. Parts grow in layout (csh_cmd has 1,329 ps behind `qctx_sq_deleting` against at most 759 ps for any input in its unit netlist), and csh_fetch and csh_dma_wr have only their unit-netlist parts. |
+| `make pnr` | Missed for csh_dma_wr, which has no layout of this revision's RTL. Its RTL did not change in this revision, so its earlier attempts are of the same RTL. csh_dma_wr (third attempt): 28,712 cells, setup +565.8 ps and hold +17.8 ps after global route in both of its last attempts, stopped before detailed routing, beside two other detailed routes on one shared 8-core, 24 GB machine. csh_dma_rd and csh_fetch, which had stopped the same way, finished alone in 68 and 28 minutes with every figure met (Layout). csh_dma_wr was not run again, because the layouts of the units changed in this revision came first. Its figures are read from the flow log of `make pnr PNR_UNITS=csh_dma_wr`, because `make pnr-report` needs a finished run. The other eleven units are routed with every figure met. |
+| Paths between units | In the unit netlists of this revision, measured by `make port-parts` for all twelve layout units (doc/synthesis.rst, section 6.2), eight port parts are over 1000 ps, seven in csh_fetch (worst 1,290 ps behind `qctx_sq_deleting`, 1,190 ps before `fetch_sqt_rd_qid`) and one in csh_irq (1,073 ps behind `regs_msix_addr`), each facing partner parts of at most 278 ps. After layout, csh_cmd has seventeen input parts over 1000 ps (worst 1,329 ps behind `qctx_sq_deleting`), csh_cpl five input parts and one output part (worst 1,257 ps behind `regs_cq_db_qid`), csh_fw one input part (1,105 ps behind the block port `apb_paddr`) and csh_prp three input parts (worst 1,105 ps behind `prp_hrd_ready`) and csh_fetch seven input parts and two output parts (worst 1,962 ps behind `qctx_sq_valid`), each facing a partner part within 1000 ps in the unit netlists, and csh_be, csh_irq, csh_qctx, csh_regs, csh_dma_rd and csh_dma_ret keep every part within 1000 ps. Parts grow in layout (csh_cmd has 1,329 ps behind `qctx_sq_deleting` against at most 759 ps for any input in its unit netlist), and csh_dma_wr has only its unit-netlist parts. |
 | Abort slots | Found by reading the RTL against doc/interface.rst, section 10.7, and not tested. Two slots armed for one command (two Aborts naming it) report through the lower slot only, so the other stays ARMED until it expires after 16,384 more fetched entries or firmware disarms it. A slot whose mark falls in the cycle in which it expires reads EXPIRED while its target completes with 0007h. A slot armed more than 65,536 sequence numbers after its Abort command was fetched can match a later command that reuses the CID, because no register shows the next number to firmware. No command is lost or completed twice in these cases. |
 | Abort numbering at the back end | A descriptor that reaches the back end 32,768 or more sequence numbers after an abort, with no descriptor between, meets the matching rule of that abort again (doc/interface.rst, section 6.3, DR-61). It takes 32,768 consecutive entries that all go to firmware or fail their checks. |
 | Shutdown acknowledge | SHN_ACK written in the two or three cycles between the CC write that starts a normal shutdown and the SHN_NORMAL event reaching HWSTAT is not refused while the mailbox holds entries, and only a later mailbox entry drops it. Firmware acknowledges after it has seen SHN_NORMAL (doc/interface.rst, section 7), so only firmware that writes SHN_ACK blindly meets this. Found by the unit tests of csh_fw, not tested at the top level. |
