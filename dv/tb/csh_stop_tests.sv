@@ -990,32 +990,8 @@ module csh_stop_tests;
     csh_tb_top.u_fw.stop();
 
     // Sixteen entries fill the mailbox and the last one waits
-    for (int n = 0; n < MBOX_FULL_CMDS; n++) begin
-      sqe_t sqe;
-      int unsigned uid;
-      cid = csh_tb_top.u_drv.take_cid(0);
-      sqe = csh_tb_top.u_drv.admin_sqe(ADM_GET_FEATURES, 16'(cid));
-      sqe[10] = FID_NUM_QUEUES;
-      csh_tb_top.u_drv.submit_sqe(0, sqe, uid);
-      uids.push_back(uid);
-      cids.push_back(cid);
-    end
+    fill_mailbox(0, what, uids, cids);
     waiting_uid = uids[MBOX_FULL_CMDS - 1];
-    csh_tb_top.u_drv.ring(0);
-
-    start = cycle;
-    while (csh_tb_top.u_ref.sqs[0].fetch != csh_tb_top.u_ref.sqs[0].tail && cycle - start < 20000)
-      @(posedge csh_tb_top.clk);
-    if (csh_tb_top.u_ref.sqs[0].fetch != csh_tb_top.u_ref.sqs[0].tail)
-      tb_error($sformatf("%s: admin entries not fetched within 20000 cycles", what));
-    wait_cycles(MBOX_FULL_SETTLE);
-    csh_tb_top.u_apb.read(CSH_APB_MBOX_COUNT, value);
-    if (mailbox_count(value) != CSH_APB_MBOX_DEPTH)
-      tb_error($sformatf("%s: mailbox holds %0d entries with %0d submitted, the case is not reached", what,
-                         mailbox_count(value), MBOX_FULL_CMDS));
-    foreach (uids[i])
-      if (csh_tb_top.u_drv.results[uids[i]].done)
-        tb_error($sformatf("%s: CID %0d completed before firmware popped anything", what, cids[i]));
 
     // Normal shutdown, acknowledged as soon as it has started
     csh_tb_top.u_axil.read(BAR_CC, cc);
