@@ -75,8 +75,10 @@ export FLOW_VARIANT = base
 # The macros take a large part of each unit's area, so the core is sized
 # loosely and cells are spread to leave room for hold and timing repair.
 # csh_dma_rd left thousands of violations in its first detailed-route
-# iteration at the defaults, so it gets a looser core and lower density
-ifeq ($(PNR_UNIT),csh_dma_rd)
+# iteration at the defaults, so it gets a looser core and lower density.
+# csh_dma_wr, the other mover, has the same 256-bit lane shifter and a
+# similar cell count, so it gets the same floorplan.
+ifneq ($(filter $(PNR_UNIT),csh_dma_rd csh_dma_wr),)
 export CORE_UTILIZATION  ?= 30
 export PLACE_DENSITY     ?= 0.45
 endif
