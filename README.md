@@ -8,12 +8,10 @@ host port. Per-queue and per-command state sits in SRAM macros. The block runs
 on one 320 MHz clock and targets ASAP7. RTL is Verilog-2005, and the testbench
 and checkers are SystemVerilog.
 
-This revision is a release candidate for 1.0. Every feature below is built,
-wired into the top level and tested there, and meets its throughput targets.
-No known issue loses or corrupts a command. The units are laid out one by
-one, and the unit that has no layout of this RTL yet is listed under Known
-issues. Release 1.0 is stated once it has one, or two full attempts listed
-with their best figures.
+This revision is release 1.0. Every feature below is built, wired into the
+top level and tested there, and meets its throughput targets. No known issue
+loses or corrupts a command. Every unit is laid out from the RTL of this
+revision with every figure met (Layout).
 
 ## Block diagram
 
@@ -225,22 +223,26 @@ routed with every figure met are given in the following table.
 | csh_fetch | 24,732 | 2,932.4 | +0.8 | +590.6 | +17.4 | +8.0 | 0 | 0 | 1,962 / 1,590 | `make pnr PNR_UNITS=csh_fetch` |
 | csh_cmd | 17,964 | 2,287.9 | +469.0 | +783.9 | +22.3 | +6.8 | 0 | 0 | 1,329 / 792 | `make pnr PNR_UNITS=csh_cmd` |
 | csh_dma_rd | 31,575 | 3,854.1 | +776.3 | +966.6 | +29.7 | +11.2 | 0 | 0 | 925 / 925 | `make pnr PNR_UNITS=csh_dma_rd` |
+| csh_dma_wr | 30,448 | 3,973.4 | +550.5 | +851.3 | +16.4 | +13.9 | 0 | 0 | 1,103 / 511 | `make pnr PNR_UNITS=csh_dma_wr` |
 
 Every unit in the table was laid out from RTL that is the same as in this
 revision. csh_cmd, csh_regs and csh_fw were laid out again after the
-changes of this revision, and csh_dma_rd and csh_fetch for the first time
-to the end of detailed routing, csh_dma_rd with a core utilization of 30%
-and a placement density of 0.45 (syn/config.mk). Its first detailed-route iteration left 7,420
-violations, and the later iterations removed them. The registered write of
+changes of this revision, and csh_dma_rd, csh_dma_wr and csh_fetch for the
+first time to the end of detailed routing, the two movers with a core
+utilization of 30% and a placement density of 0.45 (syn/config.mk). The
+first detailed-route iteration left 7,420 violations in csh_dma_rd and 7,001
+in csh_dma_wr, and the later iterations removed them. The registered write of
 the SQ head stamp gives csh_cmd a hold slack of +6.8 ps at the fast corner,
 where its previous layout missed by 0.4 ps. The hold slack of csh_prp is
 +0.01 ps at both corners, on the descriptor fields that pass through it from
 csh_cmd to csh_be with no flop (`cmd_disp_chunks` to `prp_bedesc_chunks`),
 because the flow's hold repair stops as soon as the port delays are met.
 csh_fetch meets setup at the slow corner by +0.8 ps, the same margin as
-after global routing in its earlier attempts. One unit has no layout of
-this revision's RTL yet, csh_dma_wr, and its figures are listed under Known
-issues.
+after global routing in its earlier attempts. The two input parts of
+csh_dma_wr over 1000 ps lie behind the block's own host port
+(`m_axi_host_wready` 1,103 ps, `m_axi_host_awready` 1,066 ps), whose input
+delay is the third-of-period budget of the top, so they are covered by its
+setup slack and face no partner unit.
 
 The layouts of this revision were run one at a time, with no other layout
 beside them, while simulation builds and tests ran on the same 8-core
@@ -254,6 +256,7 @@ around `make pnr PNR_UNITS=<unit>`, are given in the following table.
 | csh_regs | 7 min | 3.6 GB |
 | csh_fw | 23 min | 6.5 GB |
 | csh_fetch | 28 min | 11.2 GB |
+| csh_dma_wr | 29 min | 12.3 GB |
 
 Some input parts of csh_cpl are over 1000 ps (`regs_cq_db_qid` 1,257 ps,
 `regs_ctrl_stop` 1,245 ps, `cmd_cpl_sqid` 1,208 ps, `qctx_sq_deleting`
@@ -314,8 +317,7 @@ unit makefiles is known to fail.
 
 | Item | Status and reason |
 |------|-------------------|
-| `make pnr` | Missed for csh_dma_wr, which has no layout of this revision's RTL. Its RTL did not change in this revision, so its earlier attempts are of the same RTL. csh_dma_wr (third attempt): 28,712 cells, setup +565.8 ps and hold +17.8 ps after global route in both of its last attempts, stopped before detailed routing, beside two other detailed routes on one shared 8-core, 24 GB machine. csh_dma_rd and csh_fetch, which had stopped the same way, finished alone in 68 and 28 minutes with every figure met (Layout). csh_dma_wr was not run again, because the layouts of the units changed in this revision came first. Its figures are read from the flow log of `make pnr PNR_UNITS=csh_dma_wr`, because `make pnr-report` needs a finished run. The other eleven units are routed with every figure met. |
-| Paths between units | In the unit netlists of this revision, measured by `make port-parts` for all twelve layout units (doc/synthesis.rst, section 6.2), eight port parts are over 1000 ps, seven in csh_fetch (worst 1,290 ps behind `qctx_sq_deleting`, 1,190 ps before `fetch_sqt_rd_qid`) and one in csh_irq (1,073 ps behind `regs_msix_addr`), each facing partner parts of at most 278 ps. After layout, csh_cmd has seventeen input parts over 1000 ps (worst 1,329 ps behind `qctx_sq_deleting`), csh_cpl five input parts and one output part (worst 1,257 ps behind `regs_cq_db_qid`), csh_fw one input part (1,105 ps behind the block port `apb_paddr`) and csh_prp three input parts (worst 1,105 ps behind `prp_hrd_ready`) and csh_fetch seven input parts and two output parts (worst 1,962 ps behind `qctx_sq_valid`), each facing a partner part within 1000 ps in the unit netlists, and csh_be, csh_irq, csh_qctx, csh_regs, csh_dma_rd and csh_dma_ret keep every part within 1000 ps. Parts grow in layout (csh_cmd has 1,329 ps behind `qctx_sq_deleting` against at most 759 ps for any input in its unit netlist), and csh_dma_wr has only its unit-netlist parts. |
+| Paths between units | In the unit netlists of this revision, measured by `make port-parts` for all twelve layout units (doc/synthesis.rst, section 6.2), eight port parts are over 1000 ps, seven in csh_fetch (worst 1,290 ps behind `qctx_sq_deleting`, 1,190 ps before `fetch_sqt_rd_qid`) and one in csh_irq (1,073 ps behind `regs_msix_addr`), each facing partner parts of at most 278 ps. After layout, csh_cmd has seventeen input parts over 1000 ps (worst 1,329 ps behind `qctx_sq_deleting`), csh_cpl five input parts and one output part (worst 1,257 ps behind `regs_cq_db_qid`), csh_fw one input part (1,105 ps behind the block port `apb_paddr`) and csh_prp three input parts (worst 1,105 ps behind `prp_hrd_ready`) and csh_fetch seven input parts and two output parts (worst 1,962 ps behind `qctx_sq_valid`), each facing a partner part within 1000 ps in the unit netlists, and csh_be, csh_irq, csh_qctx, csh_regs, csh_dma_rd and csh_dma_ret keep every part within 1000 ps. csh_dma_wr has two input parts over 1000 ps behind block ports (Layout). Parts grow in layout (csh_cmd has 1,329 ps behind `qctx_sq_deleting` against at most 759 ps for any input in its unit netlist). |
 | Abort slots | Found by reading the RTL against doc/interface.rst, section 10.7, and not tested. Two slots armed for one command (two Aborts naming it) report through the lower slot only, so the other stays ARMED until it expires after 16,384 more fetched entries or firmware disarms it. A slot whose mark falls in the cycle in which it expires reads EXPIRED while its target completes with 0007h. A slot armed more than 65,536 sequence numbers after its Abort command was fetched can match a later command that reuses the CID, because no register shows the next number to firmware. No command is lost or completed twice in these cases. |
 | Abort numbering at the back end | A descriptor that reaches the back end 32,768 or more sequence numbers after an abort, with no descriptor between, meets the matching rule of that abort again (doc/interface.rst, section 6.3, DR-61). It takes 32,768 consecutive entries that all go to firmware or fail their checks. |
 | Shutdown acknowledge | SHN_ACK written in the two or three cycles between the CC write that starts a normal shutdown and the SHN_NORMAL event reaching HWSTAT is not refused while the mailbox holds entries, and only a later mailbox entry drops it. Firmware acknowledges after it has seen SHN_NORMAL (doc/interface.rst, section 7), so only firmware that writes SHN_ACK blindly meets this. Found by the unit tests of csh_fw, not tested at the top level. |
