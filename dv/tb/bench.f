@@ -22,6 +22,8 @@ dv/tb/csh_random_tests.sv
 dv/tb/csh_review_tests.sv
 dv/tb/csh_path_tests.sv
 dv/tb/csh_stop_tests.sv
+dv/tb/csh_release_tests.sv
+dv/tb/csh_abort_tests.sv
 dv/tb/csh_tb_top.sv
 dv/tb/csh_tb_binds.sv
 dv/tb/csh_tb_dpi.cpp

@@ -338,6 +338,8 @@ module csh_tb_top;
   csh_review_tests  u_review_tests ();
   csh_path_tests    u_path_tests ();
   csh_stop_tests    u_stop_tests ();
+  csh_release_tests u_release_tests ();
+  csh_abort_tests   u_abort_tests ();
 
   // --------------------------------------------------------------------------
   // Reset behaviour at the ports

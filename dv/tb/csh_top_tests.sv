@@ -19,7 +19,8 @@ module csh_top_tests;
            int'(csh_tb_top.u_feature_tests.owns(name)) + int'(csh_tb_top.u_error_tests.owns(name)) +
            int'(csh_tb_top.u_random_tests.owns(name)) + int'(csh_tb_top.u_review_tests.owns(name)) +
            int'(csh_tb_top.u_path_tests.owns(name)) +
-           int'(csh_tb_top.u_stop_tests.owns(name));
+           int'(csh_tb_top.u_stop_tests.owns(name)) + int'(csh_tb_top.u_release_tests.owns(name)) +
+           int'(csh_tb_top.u_abort_tests.owns(name));
   endfunction
 
   // The watchdog reports the window of the module that runs the test
@@ -32,6 +33,8 @@ module csh_top_tests;
     else if (csh_tb_top.u_review_tests.owns(test_name)) csh_tb_top.u_review_tests.print_stats(label);
     else if (csh_tb_top.u_path_tests.owns(test_name)) csh_tb_top.u_path_tests.print_stats(label);
     else if (csh_tb_top.u_stop_tests.owns(test_name)) csh_tb_top.u_stop_tests.print_stats(label);
+    else if (csh_tb_top.u_release_tests.owns(test_name)) csh_tb_top.u_release_tests.print_stats(label);
+    else if (csh_tb_top.u_abort_tests.owns(test_name)) csh_tb_top.u_abort_tests.print_stats(label);
   endfunction
 
   // --------------------------------------------------------------------------

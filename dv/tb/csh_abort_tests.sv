@@ -1,0 +1,37 @@
+// ============================================================================
+// csh_abort_tests.sv
+// Top-level tests of abort slots and abort numbering
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module csh_abort_tests;
+  import csh_tb_pkg::*;
+
+  `include "dv/tb/csh_tb_steps.svh"
+
+  // --------------------------------------------------------------------------
+  // Test selection
+  // --------------------------------------------------------------------------
+  function automatic bit owns(input string name);
+    case (name)
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  task automatic run_test(input string name);
+    case (name)
+      default: tb_error($sformatf("abort test %s has no body", name));
+    endcase
+  endtask
+
+  initial begin
+    string name;
+    if ($value$plusargs("TEST=%s", name) && owns(name)) begin
+      void'($value$plusargs("SEED=%d", seed));
+      void'($urandom(seed));
+      run_test(name);
+    end
+  end
+
+endmodule
