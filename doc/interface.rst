@@ -86,16 +86,16 @@ is stated here only, and later sections refer to it by name.
      - Issued and not yet popped from the return FIFO
    * - Stop delay
      - 3 cycles
-     - From the BAR0 write that starts a disable or an abrupt shutdown to
-       cycle r of the stop
+     - From the cycle in which the BAR0 write that starts a disable or an
+       abrupt shutdown takes effect (section 2.3) to cycle r of the stop
    * - Arm delay
      - 8 cycles
      - From the APB write that arms an abort slot or starts DELETE_SQ to
        the first checkpoint handshake that must see it
    * - Mark delay
      - 8 cycles
-     - From a checkpoint handshake on ``be_slot`` or ``be_done`` to cycle r
-       of a mark by an abort slot or a deletion
+     - From the command tracker taking a ``be_slot`` or ``be_done`` transfer
+       to cycle r of a mark by an abort slot or a deletion (section 5.6)
    * - Returns held at cycle r
      - 4
      - Chunk returns without ``be_chunk_err`` that can still reach
@@ -238,10 +238,15 @@ listed below. Section 3 gives the register map.
      - Always OKAY (00b)
 
 The slave handles one write and one read at a time. AW and W may arrive in
-either order, and the write takes effect before its B response is sent. Writes
-take effect in the order they arrive. A read and a write that are in progress
-together may be ordered either way. Back-to-back SQ tail doorbell writes are
-taken at an average of one every 7.1 cycles (``regs_throughput``). A CQ head
+either order, and the slave takes both into holding registers while the write
+before them is still in progress. A write takes effect in the cycle after the
+later of its AW and W handshakes and the B handshake of the write before it,
+so a write handshaken in cycle t with no write ahead takes effect in cycle
+t + 1, and writes take effect in the order they arrive. The B response follows
+the write taking effect. A read and a write that are in progress together may
+be ordered either way. Back-to-back SQ tail doorbell writes are taken at an
+average of one every 6.9 cycles when they add no entries, and one every 7.4 to
+7.6 cycles when each adds entries and so starts a fetch. A CQ head
 doorbell write is answered only after the completion engine has checked the
 value against the entries it has posted, so its B response can take longer.
 
@@ -915,7 +920,7 @@ longer are listed in the following table.
    * - Access
      - Held
    * - Read of MBOX_INFO, MBOX_SQE or FWDMA_RET while its FIFO is not empty
-     - 2 to 4 wait states in all
+     - 3 to 5 wait states in all
    * - Write of an FWCPL register
      - Until the previous firmware completion has been taken
    * - Write of QOP_BASE, QOP_SIZE, QOP_ATTR, QOP_AGG or QOP_CTRL
@@ -1186,6 +1191,9 @@ The codes are listed below.
    * - 5
      - FAILED
      - The BAD_CONFIG event
+   * - -
+     - (unchanged)
+     - The FATAL event leaves HWSTAT as it was
 
 EVT_STATUS holds one bit per event, listed below. Bits 0 and 1 follow the level
 of their FIFO and ignore writes. The other bits are set by the event and
@@ -1379,9 +1387,9 @@ operations are listed below.
      - CQ QID gets THR, TIME and CD
      - The CQ is not valid
 
-Operation codes 5 to 7 are refused whatever the QID. The result codes are OK
-(0), REFUSED (1) and BAD_QID (2). BAD_QID is returned for QID 0 or a QID above
-32. A refused or BAD_QID operation changes nothing. The primitives of firmware
+The result codes are OK (0), REFUSED (1) and BAD_QID (2). Operation codes 5
+to 7 return REFUSED whatever the QID, QID 0 and QIDs above 32 included. Codes 0
+to 4 return BAD_QID for QID 0 or a QID above 32. A refused or BAD_QID operation changes nothing. The primitives of firmware
 and those of the enable and disable sequences (section 10) run one at a time,
 in the order they start. A DELETE_SQ keeps the next primitive waiting until its
 deletion has ended.
@@ -1680,12 +1688,17 @@ completely.
 
 An abort slot or a deletion marks a command only at a checkpoint (section
 10.7), so its cycle r is bounded by the checkpoints that the command passes at
-the ports. For a Read or Write these are the handshakes of its ``be_slot`` and
-``be_done`` transfers. A checkpoint handshake in cycle t at least the arm delay
-(section 1) after the APB write that armed a matching slot, or after the write
-of GO that started DELETE_SQ of the command's SQ, must mark the command, unless
-the command reaches its completion point there, and r then lies at most the
-mark delay after t. An earlier handshake may mark the command or not. The arm
+the ports. For a Read or Write these are its ``be_slot`` and ``be_done``
+transfers. ``csh_be`` takes each into a register at its handshake, and the
+checkpoint is the command tracker taking it from there. A transfer waits in
+that register while the tracker has no room for it, which lasts as long as
+the chunk pipeline or the completion path is full. A transfer whose handshake
+comes at least the arm delay (section 1) after the APB write that armed a
+matching slot, or after the write of GO that started DELETE_SQ of the
+command's SQ, must mark the command when the tracker takes it in cycle t,
+unless the command reaches its completion point there, and r then lies at
+most the mark delay after t. An earlier handshake may mark the command or
+not. The arm
 delay covers the APB register in ``csh_fw`` and, for a deletion, the primitive
 that ``csh_qctx`` takes before it sets the deleting bit that the tracker reads.
 The mark delay covers the register of the back-end port in ``csh_be`` and the
@@ -1697,8 +1710,9 @@ when the block takes its DMA requests, their returns and its firmware
 completion, none of them a port handshake, so only a stop bounds its r. A
 command that passes no checkpoint after the write, chunk returns included, is
 not marked, and its chunks move normally until a checkpoint marks it. For a
-disable or an abrupt shutdown, r is the stop delay after the BAR0 write
-(sections 10.2 and 10.4), whatever checkpoints follow.
+disable or an abrupt shutdown, r is the stop delay after the cycle in which
+the BAR0 write takes effect (sections 2.3, 10.2 and 10.4), whatever
+checkpoints follow.
 
 Within one chunk, an error already recorded for the command outranks an error
 of the chunk itself. For a Write chunk a host error response (0004h) outranks a
@@ -1725,8 +1739,12 @@ frees no slot. A full CQ does not delay entries for other CQs.
 
 Each CQ entry is written as one single-beat burst of 16 bytes at CQ base + 16 x
 tail. The tail then advances, and the phase inverts each time the tail wraps to
-0. The block can write one CQ entry every 2 cycles across all CQs, and one
-every 3 cycles to a single CQ. The entry contents are listed below.
+0. Entries that request no message can be written one every 2 cycles across
+all CQs and one every 3 cycles to a single CQ. When each entry requests a
+message (IEN 1 and CD 1, vector unmasked), an entry goes out with its message
+once every 8 cycles, for one CQ and for several alike, because each message is
+looked up at the head of the shared write queue before the entries behind
+it. The entry contents are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1986,7 +2004,7 @@ A timed message that has been requested but not yet queued also signals the
 entries of its CQ written in the meantime. Those entries request no message of
 their own, and the message is queued after the last of them.
 
-After SET_AGG the new THR applies from the next entry of the CQ, and the new
+After SET_AGG the new THR and CD apply from the next entry of the CQ, and the new
 TIME from the next entry that restarts the timer. CREATE_CQ and DELETE_CQ clear
 the count and timer of their CQ. The end of a disable clears them for every CQ,
 so entries not yet signalled then get no message.
@@ -2054,8 +2072,8 @@ DISABLING is raised, and all commands in flight are marked aborted. The marking
 takes effect for every command in one cycle, the cycle after the sequence
 starts, and that cycle is the cycle r of section 5.6 for each of them. While
 the controller is READY, shutting down or failed, r is the stop delay
-(section 1) after the later of the AW and W handshakes of the BAR0 write that
-clears CC.EN.
+(section 1) after the cycle in which the BAR0 write that clears CC.EN takes
+effect (section 2.3).
 
 From r until the disable ends, every command is marked at each checkpoint it
 passes, also at the one where it reaches its completion point. An entry that
@@ -2127,10 +2145,11 @@ becomes 10b only after a later acknowledge.
 
 For SHN = 10b or 11b CSTS.SHST becomes 01b, SHN_ABRUPT is raised, and the
 commands in flight are aborted and drained as for a disable, without CQ
-entries. Cycle r is the stop delay after the BAR0 write that sets CC.SHN,
-and the rules of section 10.2 from r on apply until the drain has ended.
-CSTS.RDY stays 1 while CC.EN is 1, and the queues stay valid. CSTS.SHST becomes
-10b once the drain has ended and firmware has written SHN_ACK.
+entries. Cycle r is the stop delay after the cycle in which the BAR0 write
+that sets CC.SHN takes effect, and the rules of section 10.2 from r on apply
+until the drain has ended. CSTS.RDY stays 1 while CC.EN is 1, and the queues
+stay valid. CSTS.SHST becomes 10b once the drain has ended and firmware has
+written SHN_ACK.
 
 After either shutdown has started, a further change of CC.SHN has no effect,
 and fetching stays stopped until CC.EN is cleared and set again. CQ head
@@ -2355,8 +2374,8 @@ in the following table.
      - A message requested and not yet queued also signals them and is queued
        after the last of them (section 9.1).
    * - SET_AGG against entries of that CQ
-     - THR applies from the next entry, TIME from the next entry that restarts
-       the timer.
+     - THR and CD apply from the next entry, TIME from the next entry that
+       restarts the timer.
    * - Abort slot armed against a normal completion of its target
      - Whichever comes first decides whether the command is marked, and the
        slot state follows the status of the CQ entry (section 10.7). A marked
