@@ -180,20 +180,21 @@ into ``csh_fetch_row.v``.
 5.1 Table
 ---------
 
-The table holds 32 rows, and every row is active, so the share of every unit
+The table holds 34 rows, and every row is active, so the share of every unit
 and of ``rtl/common`` runs in ``make mutants`` and in CI. Rows m01 to m30
 come from draw 1. The per-queue state rework removed the lines of m03, m08,
-m09, m22, m23, m24, m25 and m26, and those rows left the table. Rows m31 to
-m38 were drawn for the units that lost them, and m39 for ``csh_be``, which
-had no row. When the PRP lookup became a pipeline, the line of m14 was
-removed, and m40 was drawn for ``csh_prp`` in draw 4. That draw gave a data
-line, so the unit has two data rows where it had one of each class. Rows m06
-and m10 carry the lines onto which Verible joined their statements, with the
-same operator change. A landing line of ``csh_prp`` later gained an error bit
-ahead of its valid bit, and m40 carries that line with the same change to
-the valid bit. Row m41 was drawn in draw 5 for ``csh_dma_wr_gate.v``, which
-was added after draw 4, with the draw limited to that file. It gave line
-149, one of the two data lines of the file.
+m09, m22, m23 and m25, and those rows left the table. Rows m31 to m38 were
+drawn for the units that lost them, and m39 for ``csh_be``, which had no
+row. When the PRP lookup became a pipeline, the line of m14 was removed, and
+m40 was drawn for ``csh_prp`` in draw 4. That draw gave a data line, so the
+unit has two data rows where it had one of each class. Rows m06, m10 and m24
+carry the lines onto which Verible joined their statements, with the same
+operator change, and m26 its line with the new padding. A landing line of
+``csh_prp`` later gained an error bit ahead of its valid bit, and m40 carries
+that line with the same change to the valid bit. Row m41 was drawn in draw 5
+for ``csh_dma_wr_gate.v``, which was added after draw 4, with the draw
+limited to that file. It gave line 149, one of the two data lines of the
+file.
 
 The shares follow the line counts of draw 1. With the line counts of this
 revision, the draw script would give ``csh_fetch``, ``csh_fw`` and
@@ -238,6 +239,11 @@ causes of the full run. The proof of m05 was run again with
 other 26 rows were not run in this revision, so their results in the
 following table are those of the full run.
 
+Rows m24 and m26 were run with ``make mutants MUTANTS="m24 m26" NPROC=2``
+when they were put back. Their tests, ``cpl_random`` and ``irq_random``, were
+first run on unchanged copies and passed, and both rows were killed, with the
+causes given in the table. ``make mutants`` in CI runs every active row.
+
 =====  ======  =======  ===========  ======================  ========  ======================================================
 Id     Unit    Class    Operator     Test                    Result    Cause
 =====  ======  =======  ===========  ======================  ========  ======================================================
@@ -258,6 +264,8 @@ m18    dma     control  eq_ne        dma_wr_misc             killed    Test not 
 m19    dma     data     index_off    slverr_mid_write        killed    Assertion ``a_err_data`` of ``csh_dma_ret_chk``
 m20    dma     data     const_flip   dma_wr_misc             killed    Shared-queue write with all strobes set
 m21    dma     data     const_flip   dma_wr_misc             killed    Assertion ``a_aw_len`` of ``csh_axi_chk``
+m24    cpl     data     const_flip   cpl_random              killed    Assertion ``a_rec_entry_ids`` of ``csh_cpl_props``
+m26    irq     data     and_or       irq_random              killed    Message address or data of vector 11 wrong
 m27    fw      control  eq_ne        fw_events               killed    Event enable register reads wrong
 m28    fw      control  eq_ne        fw_events               killed    Event enable register reads wrong
 m29    fw      data     const_flip   fw_mbox                 killed    MBOX_SQE dword 0 reads wrong
