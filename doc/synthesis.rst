@@ -80,10 +80,49 @@ between blocks. The minimum input delay is the clock-to-output time of a
 fast-corner flop with no wire credit, and the minimum output delay is minus
 the hold time of the receiving flop.
 
-There is one exception. The path from ``rst_n`` to the asynchronous reset
-pins of the flops is false, because the reset net is unbuffered until the
-reset tree is built during placement, so recovery and removal are not timed
-before it. Paths from ``rst_n`` into ready logic are still timed as data.
+``rst_n`` drives only the asynchronous reset pins of the flops. Its paths
+to them are false in synthesis and placement, because until placement it is
+one unbuffered net with a load at every reset flop, and recovery and removal
+would be timed on a net that the layout has not built yet. Global placement
+puts a buffer on the port (``buffer_ports``), and ``repair_design`` in the
+resize step of placement (``3_4_place_resized``) splits the net into a buffer
+tree where its loads exceed the slew, capacitance or fanout limits. Clock
+tree synthesis builds the clock nets only and leaves this tree as it is.
+
+The exception holds only before clock tree synthesis. The synthesis step
+reads ``SDC_FILE``, and each later stage reads the SDC that the stage before
+it wrote (``2_floorplan.sdc`` and ``3_place.sdc`` up to placement,
+``4_cts.sdc`` from clock tree synthesis on, and ``6_final.sdc`` at the end).
+``syn/config.mk`` sets the flow hook ``PRE_CTS_TCL`` to
+``syn/reset_release.tcl``, which removes the exception before clock tree
+synthesis starts. The SDC of clock tree synthesis and of every later stage
+therefore holds no exception, and recovery and removal of every reset flop
+are timed at both corners with the port delays of ``rst_n`` given above. The
+hook stops the flow when OpenSTA has recovery and removal checks disabled
+(``sta_recovery_removal_checks_enabled``) or when no path from ``rst_n`` to
+a reset pin is timed after the removal.
+
+``syn/pnr_timing.tcl`` times the routed unit from ``6_final.sdc`` and prints
+the worst slack of each check at each corner in the lines of the following
+table, with ``<corner>`` WC or BC and the slack in ps.
+
+==================================  =====================================
+Line                                Figure
+==================================  =====================================
+``pnr_timing setup <corner>``       Worst setup slack
+``pnr_timing hold <corner>``        Worst hold slack
+``pnr_timing recovery <corner>``    Worst recovery slack at a reset pin
+``pnr_timing removal <corner>``     Worst removal slack at a reset pin
+==================================  =====================================
+
+The setup and hold lines take the worst slack of every path end, so they
+include the recovery and removal checks, and a hold line equals the removal
+line of its corner when a removal check is the worst. A recovery or removal
+line reads ``none`` when no path ends at a reset pin.
+``make pnr-report`` fails when any of the eight lines is missing or holds no
+number, and also fails, with the unit marked MISSED, when a slack is
+negative. The worst recovery and removal paths of each corner are written in
+full to ``pnr_timing.rpt`` in the unit's report folder.
 
 4 Results
 =========
@@ -471,10 +510,11 @@ from 145.7 to 150.9 ps).
 
 The parts grow in layout, and ``make pnr`` prints the same lines for each
 routed unit. The timing step of ``make pnr`` was run again on the previous
-RTL, with the ``syn/pnr_timing.tcl`` of this revision, on a copy of the
-routed csh_cpl that the README lists, and ``make pnr-report`` on that copy
-printed the figures of its Layout row. The RTL of csh_cpl has not changed
-since. After layout the worst logic through csh_cpl is 932.6 ps, from
+RTL, with the ``syn/pnr_timing.tcl`` of that time, which printed no recovery
+or removal lines, on a copy of the routed csh_cpl that the README lists, and
+``make pnr-report`` on that copy printed the figures of its Layout row. That
+layout was made with the reset exception in every SDC, so it has no recovery
+or removal figures. The RTL of csh_cpl has not changed since. After layout the worst logic through csh_cpl is 932.6 ps, from
 ``regs_ctrl_stop`` to ``cmd_cpl_ready``. The drivers of its inputs on these
 paths take at most 281.1 ps and the receivers of its outputs at most
 368.0 ps in the unit netlists of this revision, so one side of each

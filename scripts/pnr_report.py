@@ -14,7 +14,9 @@ import os
 import re
 import sys
 
-TIMING_LINE = re.compile(r"^pnr_timing (setup|hold|unrouted) ?(WC|BC)? (-?[0-9.]+)\s*$")
+TIMING_LINE = re.compile(r"^pnr_timing (setup|hold|recovery|removal|unrouted) ?(WC|BC)? (\S+)\s*$")
+SLACKS = ("setup_WC", "setup_BC", "hold_WC", "hold_BC", "recovery_WC", "recovery_BC", "removal_WC", "removal_BC")
+FIGURE = re.compile(r"^-?[0-9]+(\.[0-9]+)?$")
 PORT_LINE = re.compile(r"^pnr_timing port worst (in|out) (-?[0-9.]+)\s*$")
 
 # Every partner unit is laid out with the maximum input delay of this SDC
@@ -55,11 +57,13 @@ def read_unit(work, unit):
             match = TIMING_LINE.match(line.strip())
             if match:
                 name = match.group(1) if match.group(1) == "unrouted" else "%s_%s" % match.group(1, 2)
+                if not FIGURE.match(match.group(3)):
+                    raise ValueError("%s/pnr_timing.log gives '%s' for %s" % (logs, match.group(3), name.replace("_", " ")))
                 figures[name] = float(match.group(3))
             match = PORT_LINE.match(line.strip())
             if match:
                 figures["port_" + match.group(1)] = float(match.group(2))
-    for name in ("setup_WC", "setup_BC", "hold_WC", "hold_BC", "unrouted", "port_in", "port_out"):
+    for name in SLACKS + ("unrouted", "port_in", "port_out"):
         if name not in figures:
             raise ValueError("%s/pnr_timing.log has no %s line" % (logs, name.replace("_", " ")))
     return figures
@@ -79,9 +83,9 @@ def main():
         return 1
 
     status = 0
-    print("%-12s %8s %10s %9s %9s %9s %9s %5s %8s %8s %8s  %s" % (
-        "unit", "cells", "area um2", "setup WC", "setup BC", "hold WC", "hold BC", "DRC", "unrouted",
-        "port in", "port out", "status"))
+    print("%-12s %8s %10s %9s %9s %9s %9s %9s %9s %9s %9s %5s %8s %8s %8s  %s" % (
+        "unit", "cells", "area um2", "setup WC", "setup BC", "hold WC", "hold BC", "recov WC", "recov BC",
+        "remov WC", "remov BC", "DRC", "unrouted", "port in", "port out", "status"))
     for unit in args.units:
         try:
             fig = read_unit(os.path.join(args.work, unit), unit)
@@ -89,15 +93,15 @@ def main():
             print("%-12s ERROR %s" % (unit, error))
             status = 1
             continue
-        misses = [name for name in ("setup_WC", "setup_BC", "hold_WC", "hold_BC") if fig[name] < 0]
+        misses = [name for name in SLACKS if fig[name] < 0]
         misses += [name for name in ("drc", "unrouted") if fig[name] != 0]
         # A port part over the budget is flagged without setting the exit
         # status, because its path is still timed in full by this unit's own
         # layout when the partner's part is within the budget.
         over = [name for name in ("port_in", "port_out") if fig[name] > port_budget_ps]
-        print("%-12s %8d %10.1f %9.1f %9.1f %9.1f %9.1f %5d %8d %8.1f %8.1f  %s%s" % (
-            unit, fig["cells"], fig["area"], fig["setup_WC"], fig["setup_BC"], fig["hold_WC"],
-            fig["hold_BC"], fig["drc"], fig["unrouted"], fig["port_in"], fig["port_out"],
+        print("%-12s %8d %10.1f %9.1f %9.1f %9.1f %9.1f %9.1f %9.1f %9.1f %9.1f %5d %8d %8.1f %8.1f  %s%s" % (
+            unit, fig["cells"], fig["area"], *[fig[name] for name in SLACKS], fig["drc"], fig["unrouted"],
+            fig["port_in"], fig["port_out"],
             "MISSED " + ",".join(misses) if misses else "MET",
             " (over %.0f ps: %s)" % (port_budget_ps, ",".join(over)) if over else ""))
         if misses and status == 0:

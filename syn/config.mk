@@ -30,6 +30,11 @@ export VERILOG_FILES       := $(sort $(addprefix $(PROJECT_ROOT)/,$(call flist_f
 export VERILOG_INCLUDE_DIRS  = $(PROJECT_ROOT)/rtl/include
 export SDC_FILE              = $(SYN_DIR)/constraint.sdc
 
+# Synthesis reads SDC_FILE, and every later stage reads the SDC that the stage
+# before it wrote. The hook removes the reset exception before clock tree
+# synthesis, which keeps it out of 4_cts.sdc and every SDC after it.
+export PRE_CTS_TCL           = $(SYN_DIR)/reset_release.tcl
+
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------

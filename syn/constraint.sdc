@@ -51,7 +51,9 @@ set_output_delay -min $output_delay_min {*}$delay_options [all_outputs]
 # ----------------------------------------------------------------------------
 # Exceptions
 # ----------------------------------------------------------------------------
-# rst_n reaches every asynchronous reset pin on one unbuffered net until the
-# reset tree is built in placement, so recovery and removal checks on those
-# pins are not timed here. Its paths into ready logic stay timed as data.
+# rst_n drives only asynchronous reset pins, on one unbuffered net until
+# placement buffers the port and repair_design builds its buffer tree, so
+# recovery and removal are not timed before then. syn/reset_release.tcl
+# removes this exception ahead of clock tree synthesis, and every later stage
+# times both checks at both corners.
 set_false_path -from [get_ports rst_n] -to [all_registers -async_pins]

@@ -23,9 +23,34 @@ proc scene_slack_ps { scene min_max } {
   return [format %.1f [expr {[sta::worst_slack_scene [sta::find_scene $scene] $min_max] * 1e12}]]
 }
 
+# Recovery and removal are the checks on the asynchronous reset pins, so the
+# worst of each is the worst path that ends on one of those pins. A corner
+# with no such path prints none, which the layout report does not accept.
+if {!$::sta_recovery_removal_checks_enabled} {
+  error "pnr_timing: recovery and removal checks are disabled"
+}
+set reset_pins [all_registers -async_pins]
+
+proc reset_slack_ps { scene min_max role } {
+  set worst {}
+  set path_ends [find_timing_paths -path_delay $min_max -scenes $scene -to $::reset_pins \
+    -group_path_count 1 -endpoint_path_count 1]
+  foreach path_end $path_ends {
+    if {[$path_end check_role] eq $role && ($worst eq {} || [$path_end slack] < $worst)} {
+      set worst [$path_end slack]
+    }
+  }
+  if {$worst eq {}} {
+    return none
+  }
+  return [format %.1f [expr {$worst * 1e12}]]
+}
+
 foreach scene {WC BC} {
   puts "pnr_timing setup $scene [scene_slack_ps $scene max]"
   puts "pnr_timing hold $scene [scene_slack_ps $scene min]"
+  puts "pnr_timing recovery $scene [reset_slack_ps $scene max recovery]"
+  puts "pnr_timing removal $scene [reset_slack_ps $scene min removal]"
 }
 
 # ----------------------------------------------------------------------------
@@ -46,6 +71,10 @@ foreach scene {WC BC} {
     -endpoint_path_count 1 -format summary >> $report_file
 }
 report_checks -path_delay max -scenes WC -fields {fanout} >> $report_file
+foreach scene {WC BC} {
+  report_checks -path_delay max -scenes $scene -to $reset_pins >> $report_file
+  report_checks -path_delay min -scenes $scene -to $reset_pins >> $report_file
+}
 
 # ----------------------------------------------------------------------------
 # Unrouted signal nets
