@@ -509,15 +509,15 @@ below. Section 6 gives their protocol.
    * - ``be_abort_kind``
      - out
      - 2
-     - 0 by SQID and CID, 1 by SQID, 2 all, 3 never sent
+     - 0 by SQID and CID, 1 by SQID, 2 all, 3 fence
    * - ``be_abort_sqid``, ``be_abort_cid``
      - out
      - 6, 16
-     - Target (CID is 0 for kinds 1 and 2, SQID is 0 for kind 2)
+     - Target (CID is 0 for kinds 1 to 3, SQID is 0 for kinds 2 and 3)
    * - ``be_abort_seq``
      - out
      - 16
-     - Only commands numbered before this value are hit
+     - Only commands numbered before this value are hit (0 for kind 3)
    * - ``be_slot_valid``, ``be_slot_ready``
      - in, out
      - 1
@@ -1482,8 +1482,8 @@ Each of the four abort slots has a state in ABT_STATE, coded as listed below.
 
 Writing ARM moves the slot from any state other than ARMED to ARMED with the
 SQID, CID and sequence number held in ABT_ID and ABT_SEQ, and sends an abort of
-kind 0 to the back end (section 6.3). ARM written to an armed slot is ignored,
-as are writes to ABT_ID and ABT_SEQ while it is armed. Writing DISARM moves the
+kind 0 to the back end unless the slot expires at once (section 6.3). ARM
+written to an armed slot is ignored, as are writes to ABT_ID and ABT_SEQ while it is armed. Writing DISARM moves the
 slot to IDLE from any state. Section 10.7 gives the matching rule.
 
 5 Command Processing
@@ -1827,9 +1827,10 @@ keeps them and the bound checkers flag a breach.
      - Send ``be_done`` for each descriptor, aborted or not.
    * - B8
      - Apply each abort by the rule of section 10.7, to descriptors that arrive
-       after the abort as well, but only within the limits of section 6.3. A
-       command it hits should end soon, with any status other than 0000h
-       unless it sent a slot for every chunk. It may still send slots for it.
+       after the abort as well, but only within the limits of section 6.3,
+       which end it at the latest at the next fence (kind 3). A command it
+       hits should end soon, with any status other than 0000h unless it sent
+       a slot for every chunk. It may still send slots for it.
    * - B9
      - Be reset together with ``rst_n`` and keep no transfer from before the
        reset (section 11).
@@ -1838,7 +1839,7 @@ keeps them and the bound checkers flag a breach.
        chunk, so ``be_done_slots`` equals ``be_cmd_chunks``.
    * - B11
      - Accept ``be_abort`` without waiting for any of its own ``be_slot`` or
-       ``be_done`` transfers to be taken.
+       ``be_done`` transfers to be taken, or for a descriptor on ``be_cmd``.
 
 A slot presented before ``be_done`` may be taken after it. The command then
 completes only when that slot has been returned. Descriptors and aborts travel
@@ -1849,16 +1850,20 @@ on separate channels, and their order at the back end is free.
 
 The block sends an abort of kind 0 when firmware arms an abort slot, of kind 1
 when DELETE_SQ sets the deleting state of an SQ, and of kind 2 in cycle r of a
-disable or an abrupt shutdown. Aborts wait for ``be_abort`` in an abort queue
+disable or an abrupt shutdown. An abort of kind 3, a fence, hits no command and
+ends the aborts sent before it. Aborts wait for ``be_abort`` in an abort queue
 of five places, four ahead of the port and one register that feeds them. No
 APB write waits for room in it. While the queue is full, new requests are held
-as one of kind 2, one of kind 1 and one for each abort slot, and they enter the
-queue in that order, kind 2 first and slots from the lowest. A kind 2 request
-that finds another still held replaces it, because its ``be_abort_seq`` is the
-later one and covers every command that the older one would hit. Two kind 1
-requests never meet, because DELETE_SQ stays BUSY until its request has
-entered the queue. The request of a slot is dropped if the slot leaves ARMED
-before the request has entered the queue.
+as one of kind 2, one of kind 1, one for each abort slot and one fence. They
+enter the queue in that order, kind 2 first, slots from the lowest and the
+fence last, and the fence enters only in a cycle where no other request is
+held. A kind 2 request that finds another still held replaces it, because its
+``be_abort_seq`` is the later one and covers every command that the older one
+would hit. Two kind 1 requests never meet, because DELETE_SQ stays BUSY until
+its request has entered the queue. The request of a slot is dropped if the
+slot leaves ARMED before the request has entered the queue. It enters only
+while the slot's number is at most 16384 behind the next number, so a slot
+that expires at once sends no abort.
 
 Entries are dispatched in the order of their sequence numbers, so ``be_cmd``
 carries descriptors in increasing order of ``be_cmd_seq``. Numbers are skipped
@@ -1869,11 +1874,31 @@ the descriptor queue of ``csh_be`` or at dispatch, so at most the descriptors
 behind an abort (section 1) are still to come. They all arrive ahead of any
 descriptor numbered at or after ``be_abort_seq``, that is with
 (``be_cmd_seq`` - ``be_abort_seq``) mod 65536 below 32768. The back end stops
-applying an abort to new descriptors once such a descriptor has arrived, or
-once that many descriptors have arrived after the abort, whichever comes
-first. An abort kept longer would hit new commands, because the numbers wrap
-and a descriptor numbered 32768 or more after ``be_abort_seq`` meets the rule
-of section 10.7 again.
+applying an abort to new descriptors once such a descriptor has arrived, once
+that many descriptors have arrived after the abort, or once a fence has
+arrived after the abort, whichever comes first. An abort received before a
+fence is not applied to a descriptor whose ``be_cmd`` handshake is in a later
+cycle than the ``be_abort`` handshake of the fence. An abort kept longer would
+hit new commands, because the numbers wrap and a descriptor numbered 32768 or
+more after ``be_abort_seq`` meets the rule of section 10.7 again.
+
+The block requests fences by windows of sequence numbers. A window opens when
+a request of kind 0, 1 or 2 is held and no window is open, and the next
+sequence number in that cycle becomes its reference. When the next number has
+moved 8192 past the reference, a fence is requested. The window closes when
+the fence enters the queue, and a request held after that opens a new window.
+From the fence request until the fence's ``be_abort`` handshake, ``csh_be``
+raises ``be_cmd_valid`` for no new descriptor. A descriptor already presented
+stays presented (section 2.1) and may be taken before the fence.
+
+No command numbered after an abort is hit. Every abort of a window enters the
+queue ahead of its fence and is numbered at most 16384 behind the reference,
+because a kind 1 or 2 takes its number at most one cycle before the window
+opens and a kind 0 enters only within 16384 of the next number. Every
+descriptor taken before the fence was numbered before the fence request, at
+most 8192 after the reference, and every descriptor taken after it is beyond
+the reach of the aborts it ends. A descriptor numbered 32768 or more after an
+abort therefore never meets it.
 
 7 Firmware Protocol
 ===================
@@ -2186,9 +2211,9 @@ An armed slot with SQID q, CID i and sequence number s matches a command with
 SQID q, CID i and sequence number c when (s - c) mod 65536 lies in 1 to 32767.
 Only a command fetched before the Abort command can match, so a later command
 that reuses the CID is never hit. The back end applies the same rule to
-``be_abort``, within the limits of section 6.3. For kinds 1 and 2,
-``be_abort_seq`` is the next number to be assigned, so all commands already
-numbered are older and no later one is hit. For kind 1 it is taken in the
+``be_abort``, within the limits of section 6.3, and a fence (kind 3) matches
+no command. For kinds 1 and 2, ``be_abort_seq`` is the next number to be
+assigned, so all commands already numbered are older and no later one is hit. For kind 1 it is taken in the
 cycle the SQ's deleting state is set (section 10.5), and for kind 2 in cycle r
 of the stop.
 
@@ -2368,6 +2393,16 @@ in the following table.
    * - ``be_abort`` against a new descriptor that reuses the CID
      - The new command has a younger sequence number and is not hit, as long
        as the back end keeps the abort only within the limits of section 6.3.
+       The next fence ends the abort before the numbers wrap.
+   * - Fence request against a descriptor presented on ``be_cmd``
+     - The descriptor stays presented and may be taken before the fence. It
+       was numbered before the request, so the aborts that the fence ends
+       may still hit it. The next descriptor is presented after the fence's
+       ``be_abort`` handshake.
+   * - Abort request against a fence of the open window
+     - A request held while the fence waits enters the queue first and is
+       ended by that fence. A request made in the cycle the fence enters is
+       held after it and opens a new window.
    * - ``be_done`` against a slot held by the block
      - The command completes only after the held slot was taken and returned.
        The context is not reused before that.
