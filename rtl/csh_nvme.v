@@ -513,6 +513,7 @@ module csh_nvme #(
   wire [                CSH_CID_W-1:0] fw_beabort_cid;
   wire [                CSH_SEQ_W-1:0] fw_beabort_seq;
   wire                                 fw_beabort_ready;
+  wire                                 fw_befence_pend;
   wire                                 cpl_cqe_valid;
   wire                                 cpl_cqe_ready;
   wire [              CSH_HADDR_W-1:0] cpl_cqe_addr;
@@ -1147,7 +1148,8 @@ module csh_nvme #(
     .fw_beabort_kind  (fw_beabort_kind),
     .fw_beabort_sqid  (fw_beabort_sqid),
     .fw_beabort_cid   (fw_beabort_cid),
-    .fw_beabort_seq   (fw_beabort_seq)
+    .fw_beabort_seq   (fw_beabort_seq),
+    .fw_befence_pend  (fw_befence_pend)
   );
 
   // ----------------------------------------------------------------------------
@@ -1311,6 +1313,7 @@ module csh_nvme #(
     .fw_beabort_sqid     (fw_beabort_sqid),
     .fw_beabort_cid      (fw_beabort_cid),
     .fw_beabort_seq      (fw_beabort_seq),
+    .fw_befence_pend     (fw_befence_pend),
     .fw_agg_tick         (fw_agg_tick),
     .fw_msixrd_ready     (fw_msixrd_ready),
     .irq_msixrd_valid    (irq_msixrd_valid),

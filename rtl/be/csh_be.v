@@ -79,7 +79,8 @@ module csh_be #(
   fw_beabort_kind,
   fw_beabort_sqid,
   fw_beabort_cid,
-  fw_beabort_seq
+  fw_beabort_seq,
+  fw_befence_pend
 );
 
   `include "csh_params.vh"
@@ -164,6 +165,7 @@ module csh_be #(
   input wire [CSH_QID_W-1:0] fw_beabort_sqid;
   input wire [CSH_CID_W-1:0] fw_beabort_cid;
   input wire [CSH_SEQ_W-1:0] fw_beabort_seq;
+  input wire fw_befence_pend;
 
   // ----------------------------------------------------------------------------
   // Queue sizes and record widths
@@ -210,10 +212,12 @@ module csh_be #(
   reg  [DESC_PTR_W-1:0] be_desc_rd_ptr_q;
   reg  [DESC_CNT_W-1:0] be_desc_count_q;
   reg                   be_desc_out_valid_q;
+  wire                  be_fence_hold;
 
   wire                  be_desc_push = prp_bedesc_valid && prp_bedesc_ready;
   wire                  be_desc_pop = be_desc_out_valid_q && be_cmd_ready;
-  wire                  be_desc_load = (!be_desc_out_valid_q || be_desc_pop) && (be_desc_count_q != {DESC_CNT_W{1'b0}});
+  wire                  be_desc_next = (be_desc_count_q != {DESC_CNT_W{1'b0}}) && !be_fence_hold;
+  wire                  be_desc_load = (!be_desc_out_valid_q || be_desc_pop) && be_desc_next;
 
   wire [    DESC_W-1:0] be_desc_out_data;
 
@@ -318,6 +322,29 @@ module csh_be #(
   );
 
   assign {be_abort_kind, be_abort_sqid, be_abort_cid, be_abort_seq} = be_abort_out_data;
+
+  // ----------------------------------------------------------------------------
+  // Fence hold
+  // ----------------------------------------------------------------------------
+  // No new descriptor is presented from a fence request until the fence has
+  // been taken on be_abort, so every descriptor taken before a fence was
+  // numbered before its request.
+  reg  [ABORT_CNT_W-1:0] be_fence_count_q;
+
+  wire                   be_fence_push = fw_beabort_valid && be_abort_room && (fw_beabort_kind == CSH_ABK_FENCE);
+  wire                   be_fence_pop = be_abort_valid && be_abort_ready && (be_abort_kind == CSH_ABK_FENCE);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      be_fence_count_q <= {ABORT_CNT_W{1'b0}};
+    end else if (be_fence_push && !be_fence_pop) begin
+      be_fence_count_q <= be_fence_count_q + 1'b1;
+    end else if (be_fence_pop && !be_fence_push) begin
+      be_fence_count_q <= be_fence_count_q - 1'b1;
+    end
+  end
+
+  assign be_fence_hold = fw_befence_pend || (be_fence_count_q != {ABORT_CNT_W{1'b0}});
 
   // ----------------------------------------------------------------------------
   // Slot, done and chunk skids

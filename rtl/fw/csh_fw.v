@@ -64,6 +64,7 @@ module csh_fw #(
   fw_beabort_sqid,
   fw_beabort_cid,
   fw_beabort_seq,
+  fw_befence_pend,
   fw_agg_tick,
   fw_msixrd_ready,
   irq_msixrd_valid,
@@ -175,6 +176,7 @@ module csh_fw #(
   output wire [CSH_QID_W-1:0] fw_beabort_sqid;
   output wire [CSH_CID_W-1:0] fw_beabort_cid;
   output wire [CSH_SEQ_W-1:0] fw_beabort_seq;
+  output wire fw_befence_pend;
   output wire [CSH_TICK_W-1:0] fw_agg_tick;
 
   input wire fw_msixrd_ready;
@@ -454,7 +456,8 @@ module csh_fw #(
     .fw_beabort_kind    (fw_beabort_kind),
     .fw_beabort_sqid    (fw_beabort_sqid),
     .fw_beabort_cid     (fw_beabort_cid),
-    .fw_beabort_seq     (fw_beabort_seq)
+    .fw_beabort_seq     (fw_beabort_seq),
+    .fw_befence_pend    (fw_befence_pend)
   );
 
   // ----------------------------------------------------------------------------

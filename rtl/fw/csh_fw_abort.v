@@ -32,7 +32,8 @@ module csh_fw_abort (
   fw_beabort_kind,
   fw_beabort_sqid,
   fw_beabort_cid,
-  fw_beabort_seq
+  fw_beabort_seq,
+  fw_befence_pend
 );
 
   `include "csh_params.vh"
@@ -73,6 +74,7 @@ module csh_fw_abort (
   output wire [CSH_QID_W-1:0] fw_beabort_sqid;
   output wire [CSH_CID_W-1:0] fw_beabort_cid;
   output wire [CSH_SEQ_W-1:0] fw_beabort_seq;
+  output wire fw_befence_pend;
 
   localparam SLOTS = CSH_ABORT_SLOTS;
   localparam STATE_W = CSH_APB_ABT_STATE_W;
@@ -80,6 +82,7 @@ module csh_fw_abort (
 
   localparam [QUIET_W-1:0] QUIET_LOAD = CSH_FW_ABT_QUIET;
   localparam [CSH_SEQ_W-1:0] EXPIRY = CSH_APB_ABT_EXPIRY;
+  localparam [CSH_SEQ_W-1:0] FENCE_DIST = CSH_FW_ABT_FENCE_DIST;
 
   // ----------------------------------------------------------------------------
   // Address decode
@@ -223,9 +226,15 @@ module csh_fw_abort (
   reg     [       CSH_CID_W-1:0] fw_abt_out_cid_q;
   reg     [       CSH_SEQ_W-1:0] fw_abt_out_seq_q;
 
+  reg                            fw_abt_win_open_q;
+  reg     [       CSH_SEQ_W-1:0] fw_abt_win_ref_q;
+  reg                            fw_abt_fence_pend_q;
+  wire    [           SLOTS-1:0] fw_abt_cid_ready;
+  wire                           fw_abt_held;
+
   wire                           fw_abt_out_load = !fw_abt_out_valid_q || fw_beabort_ready;
 
-  // Kind ALL first, then SQ, then the lowest pending slot
+  // Kind ALL first, then SQ, then the lowest pending slot, then the fence
   reg     [           SLOTS-1:0] fw_abt_cid_pick;
   reg     [CSH_ABORT_SLOT_W-1:0] fw_abt_cid_idx;
   integer                        pick;
@@ -234,16 +243,30 @@ module csh_fw_abort (
     fw_abt_cid_pick = {SLOTS{1'b0}};
     fw_abt_cid_idx  = {CSH_ABORT_SLOT_W{1'b0}};
     for (pick = SLOTS - 1; pick >= 0; pick = pick - 1) begin
-      if (fw_abt_pend_q[pick]) begin
+      if (fw_abt_cid_ready[pick]) begin
         fw_abt_cid_pick = {{(SLOTS - 1) {1'b0}}, 1'b1} << pick;
         fw_abt_cid_idx  = pick[CSH_ABORT_SLOT_W-1:0];
       end
     end
   end
 
+  // A slot request does not enter while its number is more than EXPIRY behind
+  // the next number, nor in the cycle after, when the age may have wrapped
+  // through zero. The slot expires meanwhile and drops the request.
+  genvar young;
+  generate
+    for (young = 0; young < SLOTS; young = young + 1) begin : g_young
+      wire [CSH_SEQ_W-1:0] age = fetch_seq_next - fw_abt_seq_q[young*CSH_SEQ_W+:CSH_SEQ_W];
+      assign fw_abt_cid_ready[young] = fw_abt_pend_q[young] && !fw_abt_expire_s1[young] && (age <= EXPIRY);
+    end
+  endgenerate
+
+  assign fw_abt_held = fw_abt_all_pend_q || fw_abt_sq_pend_q || (|fw_abt_cid_ready);
+
   wire fw_abt_take_all = fw_abt_out_load && fw_abt_all_pend_q;
   wire fw_abt_take_sq = fw_abt_out_load && !fw_abt_all_pend_q && fw_abt_sq_pend_q;
-  wire fw_abt_take_cid = fw_abt_out_load && !fw_abt_all_pend_q && !fw_abt_sq_pend_q && (|fw_abt_pend_q);
+  wire fw_abt_take_cid = fw_abt_out_load && !fw_abt_all_pend_q && !fw_abt_sq_pend_q && (|fw_abt_cid_ready);
+  wire fw_abt_take_fence = fw_abt_out_load && !fw_abt_held && fw_abt_fence_pend_q;
 
   assign fw_abt_pend_take = fw_abt_take_cid ? fw_abt_cid_pick : {SLOTS{1'b0}};
 
@@ -273,6 +296,32 @@ module csh_fw_abort (
     end
   end
 
+  // ----------------------------------------------------------------------------
+  // Fence window
+  // ----------------------------------------------------------------------------
+  wire [CSH_SEQ_W-1:0] fw_abt_win_age = fetch_seq_next - fw_abt_win_ref_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fw_abt_win_open_q   <= 1'b0;
+      fw_abt_win_ref_q    <= {CSH_SEQ_W{1'b0}};
+      fw_abt_fence_pend_q <= 1'b0;
+    end else begin
+      if (fw_abt_take_fence) begin
+        fw_abt_win_open_q <= 1'b0;
+      end else if (!fw_abt_win_open_q && fw_abt_held) begin
+        fw_abt_win_open_q <= 1'b1;
+        fw_abt_win_ref_q  <= fetch_seq_next;
+      end
+
+      if (fw_abt_take_fence) begin
+        fw_abt_fence_pend_q <= 1'b0;
+      end else if (fw_abt_win_open_q && (fw_abt_win_age >= FENCE_DIST)) begin
+        fw_abt_fence_pend_q <= 1'b1;
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fw_abt_out_valid_q <= 1'b0;
@@ -281,7 +330,7 @@ module csh_fw_abort (
       fw_abt_out_cid_q   <= {CSH_CID_W{1'b0}};
       fw_abt_out_seq_q   <= {CSH_SEQ_W{1'b0}};
     end else if (fw_abt_out_load) begin
-      fw_abt_out_valid_q <= fw_abt_take_all || fw_abt_take_sq || fw_abt_take_cid;
+      fw_abt_out_valid_q <= fw_abt_take_all || fw_abt_take_sq || fw_abt_take_cid || fw_abt_take_fence;
       if (fw_abt_take_all) begin
         fw_abt_out_kind_q <= CSH_ABK_ALL;
         fw_abt_out_sqid_q <= {CSH_QID_W{1'b0}};
@@ -297,6 +346,11 @@ module csh_fw_abort (
         fw_abt_out_sqid_q <= fw_abt_sqid_q[fw_abt_cid_idx*CSH_QID_W+:CSH_QID_W];
         fw_abt_out_cid_q  <= fw_abt_cid_q[fw_abt_cid_idx*CSH_CID_W+:CSH_CID_W];
         fw_abt_out_seq_q  <= fw_abt_seq_q[fw_abt_cid_idx*CSH_SEQ_W+:CSH_SEQ_W];
+      end else if (fw_abt_take_fence) begin
+        fw_abt_out_kind_q <= CSH_ABK_FENCE;
+        fw_abt_out_sqid_q <= {CSH_QID_W{1'b0}};
+        fw_abt_out_cid_q  <= {CSH_CID_W{1'b0}};
+        fw_abt_out_seq_q  <= {CSH_SEQ_W{1'b0}};
       end
     end
   end
@@ -307,6 +361,9 @@ module csh_fw_abort (
   assign fw_beabort_sqid  = fw_abt_out_sqid_q;
   assign fw_beabort_cid   = fw_abt_out_cid_q;
   assign fw_beabort_seq   = fw_abt_out_seq_q;
+
+  // Held high until the fence is in the csh_be queue, which tracks it from there
+  assign fw_befence_pend  = fw_abt_fence_pend_q || (fw_abt_out_valid_q && (fw_abt_out_kind_q == CSH_ABK_FENCE));
 
   // ----------------------------------------------------------------------------
   // Read data

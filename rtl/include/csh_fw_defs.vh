@@ -57,6 +57,8 @@ localparam [1:0]  CSH_FW_QOP_FLUSH      = 2'd3;
 localparam        CSH_FW_ABT_QUIET      = 8;
 localparam        CSH_FW_ABT_QUIET_W    = 4;
 localparam        CSH_FW_ABT_ID_W       = 22;
+// Numbers assigned after a window of aborts opens before its fence is requested
+localparam        CSH_FW_ABT_FENCE_DIST = 8192;
 
 // ----------------------------------------------------------------------------
 // Event sources into the event block

@@ -84,6 +84,7 @@ localparam CSH_ABK_W             = 2;
 localparam CSH_ABK_CID           = 2'd0;
 localparam CSH_ABK_SQ            = 2'd1;
 localparam CSH_ABK_ALL           = 2'd2;
+localparam CSH_ABK_FENCE         = 2'd3;
 
 // ----------------------------------------------------------------------------
 // Abort slot results (csh_cmd to csh_fw)
