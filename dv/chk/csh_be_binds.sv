@@ -47,6 +47,7 @@ bind csh_be csh_be_chk #(
     .fw_beabort_ready (fw_beabort_ready),
     .fw_beabort_kind  (fw_beabort_kind),
     .fw_beabort_seq   (fw_beabort_seq),
+    .fw_befence_pend  (fw_befence_pend),
     .be_tslot_valid   (be_tslot_valid),
     .be_tslot_ready   (be_tslot_ready),
     .be_tslot_ctx     (be_tslot_ctx),

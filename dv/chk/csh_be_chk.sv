@@ -51,6 +51,7 @@ module csh_be_chk #(
     input logic        fw_beabort_ready,
     input logic [1:0]  fw_beabort_kind,
     input logic [15:0] fw_beabort_seq,
+    input logic        fw_befence_pend,
     input logic        be_tslot_valid,
     input logic        be_tslot_ready,
     input logic [7:0]  be_tslot_ctx,
@@ -268,9 +269,43 @@ module csh_be_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) be_chunk_valid |-> (be_chunk_addr[11:0] == 12'h000))
   else $error("csh_be_chk: chunk address %h not 4 KiB aligned", be_chunk_addr);
 
-  a_abort_kind_known :
-  assert property (@(posedge clk) disable iff (!rst_n) be_abort_valid |-> (be_abort_kind != 2'd3))
-  else $error("csh_be_chk: reserved abort kind");
+  a_fence_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   be_abort_valid && (be_abort_kind == 2'd3) |->
+                   (be_abort_sqid == '0) && (be_abort_cid == '0) && (be_abort_seq == '0))
+  else $error("csh_be_chk: fence names a queue, command or number");
+
+  // Fence hold
+  logic [2:0] fence_count;
+  logic       fence_hold_q;
+  logic       cmd_valid_q;
+  logic       cmd_taken_q;
+  logic       cmd_new;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fence_count  <= '0;
+      fence_hold_q <= 1'b0;
+      cmd_valid_q  <= 1'b0;
+      cmd_taken_q  <= 1'b0;
+    end else begin
+      fence_count <= fence_count + 3'(fw_beabort_valid && fw_beabort_ready && (fw_beabort_kind == 2'd3)) -
+                     3'(be_abort_valid && be_abort_ready && (be_abort_kind == 2'd3));
+      fence_hold_q <= fw_befence_pend || (fence_count != '0);
+      cmd_valid_q  <= be_cmd_valid;
+      cmd_taken_q  <= be_cmd_valid && be_cmd_ready;
+    end
+  end
+
+  assign cmd_new = be_cmd_valid && (!cmd_valid_q || cmd_taken_q);
+
+  a_no_descriptor_in_fence :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_new |-> !fence_hold_q)
+  else $error("csh_be_chk: descriptor %h presented between a fence request and its handshake", be_cmd_seq);
+
+  a_fence_count :
+  assert property (@(posedge clk) disable iff (!rst_n) fence_count <= 3'd4)
+  else $error("csh_be_chk: more fences than abort queue places");
 
   a_no_accept_in_reset :
   assert property (@(posedge clk)
@@ -283,6 +318,8 @@ module csh_be_chk #(
   // ----------------------------------------------------------------------------
   c_desc_full : cover property (@(posedge clk) disable iff (!rst_n) prp_bedesc_valid && !prp_bedesc_ready);
   c_abort_full : cover property (@(posedge clk) disable iff (!rst_n) fw_beabort_valid && !fw_beabort_ready);
+  c_fence_held : cover property (@(posedge clk) disable iff (!rst_n) be_abort_valid && !be_abort_ready &&
+                                 (be_abort_kind == 2'd3) && !be_cmd_valid);
   c_slot_held : cover property (@(posedge clk) disable iff (!rst_n) be_slot_valid && !be_slot_ready);
   c_done_with_err_slot : cover property (@(posedge clk) disable iff (!rst_n) slot_take && be_slot_err);
 

@@ -59,6 +59,11 @@ module csh_fw_chk #(
     input logic [      QID_W-1:0] fw_beabort_sqid,
     input logic [           15:0] fw_beabort_cid,
     input logic [      SEQ_W-1:0] fw_beabort_seq,
+    input logic                   fw_befence_pend,
+    input logic [      SEQ_W-1:0] fetch_seq_next,
+    input logic                   abort_all_pend,
+    input logic                   abort_sq_pend,
+    input logic [      SLOTS-1:0] abort_slot_pend,
 
     // Shutdown acknowledge
     input logic        bus_wr,
@@ -228,15 +233,111 @@ module csh_fw_chk #(
   // ----------------------------------------------------------------------------
   // Abort slots and requests
   // ----------------------------------------------------------------------------
-  a_abort_kind_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) fw_beabort_valid |-> fw_beabort_kind != 2'd3)
-  else $error("csh_fw_chk: reserved abort kind");
+  a_fence_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fw_beabort_valid && fw_beabort_kind == 2'd3 |->
+                   fw_beabort_sqid == '0 && fw_beabort_cid == '0 && fw_beabort_seq == '0)
+  else $error("csh_fw_chk: fence names a queue, command or number");
 
   a_abort_all_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
                    fw_beabort_valid && fw_beabort_kind == 2'd2 |->
                    fw_beabort_sqid == '0 && fw_beabort_cid == '0)
   else $error("csh_fw_chk: abort of kind ALL names a queue or command");
+
+  // ----------------------------------------------------------------------------
+  // Fence window model
+  // ----------------------------------------------------------------------------
+  // A request is seen on fw_beabort the cycle after it entered the register, so
+  // the model runs one cycle behind the design.
+  localparam logic [SEQ_W-1:0] EXPIRY = SEQ_W'(16384);
+  localparam logic [SEQ_W-1:0] FENCE_DIST = SEQ_W'(8192);
+
+  logic [SLOTS-1:0] slot_old_q;
+  logic [SLOTS-1:0] slot_young;
+  logic             held;
+  logic             held_q;
+  logic [SEQ_W-1:0] seq_next_q;
+  logic [SEQ_W-1:0] seq_next_q2;
+  logic             beabort_valid_q;
+  logic             beabort_taken_q;
+  logic             beabort_new;
+  logic             fence_new;
+  logic             fence_out_q;
+  logic             fence_pend_q;
+  logic             win_open;
+  logic [SEQ_W-1:0] win_ref;
+  logic             win_fence;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_young[s] = abort_slot_pend[s] && !slot_old_q[s] &&
+                      (SEQ_W'(fetch_seq_next - fw_abort_seq_flat[s*SEQ_W+:SEQ_W]) <= EXPIRY);
+    end
+  end
+
+  assign held        = abort_all_pend || abort_sq_pend || (|slot_young);
+  assign beabort_new = fw_beabort_valid && (!beabort_valid_q || beabort_taken_q);
+  assign fence_new   = beabort_new && (fw_beabort_kind == 2'd3);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_old_q      <= '0;
+      held_q          <= 1'b0;
+      seq_next_q      <= '0;
+      seq_next_q2     <= '0;
+      beabort_valid_q <= 1'b0;
+      beabort_taken_q <= 1'b0;
+      fence_out_q     <= 1'b0;
+      fence_pend_q    <= 1'b0;
+      win_open        <= 1'b0;
+      win_ref         <= '0;
+      win_fence       <= 1'b0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        slot_old_q[s] <= SEQ_W'(fetch_seq_next - fw_abort_seq_flat[s*SEQ_W+:SEQ_W]) > EXPIRY;
+      end
+      held_q          <= held;
+      seq_next_q      <= fetch_seq_next;
+      seq_next_q2     <= seq_next_q;
+      beabort_valid_q <= fw_beabort_valid;
+      beabort_taken_q <= fw_beabort_valid && fw_beabort_ready;
+      fence_out_q     <= fw_beabort_valid && (fw_beabort_kind == 2'd3);
+      fence_pend_q    <= fw_befence_pend;
+
+      if (fence_new) begin
+        win_open <= 1'b0;
+      end else if (!win_open && held_q) begin
+        win_open <= 1'b1;
+        win_ref  <= seq_next_q;
+      end
+
+      if (fence_new) begin
+        win_fence <= 1'b0;
+      end else if (win_open && (SEQ_W'(seq_next_q - win_ref) >= FENCE_DIST)) begin
+        win_fence <= 1'b1;
+      end
+    end
+  end
+
+  a_fence_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) fence_new |-> win_open && win_fence && !held_q)
+  else $error("csh_fw_chk: fence sent outside a window or ahead of a held request");
+
+  a_fence_request :
+  assert property (@(posedge clk) disable iff (!rst_n) fence_pend_q == (win_fence || fence_out_q))
+  else $error("csh_fw_chk: fence request %0d, the window model expects %0d", fence_pend_q,
+              win_fence || fence_out_q);
+
+  a_kind0_young :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   beabort_new && (fw_beabort_kind == 2'd0) |->
+                   (SEQ_W'(seq_next_q - fw_beabort_seq) <= EXPIRY) &&
+                   (SEQ_W'(seq_next_q2 - fw_beabort_seq) <= EXPIRY))
+  else $error("csh_fw_chk: abort of kind 0 for number %h sent more than 16384 behind", fw_beabort_seq);
+
+  c_fence_sent : cover property (@(posedge clk) disable iff (!rst_n) fence_new);
+  c_fence_stalled : cover property (@(posedge clk) disable iff (!rst_n) fw_befence_pend && held);
 
   generate
     for (genvar s = 0; s < SLOTS; s++) begin : g_slot
