@@ -88,6 +88,7 @@ module csh_fw_tb;
   localparam bit [1:0] ABK_CID = 2'd0;
   localparam bit [1:0] ABK_SQ  = 2'd1;
   localparam bit [1:0] ABK_ALL = 2'd2;
+  localparam bit [1:0] ABK_FENCE = 2'd3;
 
   // ----------------------------------------------------------------------------
   // Clock, reset and test control
@@ -209,6 +210,7 @@ module csh_fw_tb;
   logic [5:0]   fw_beabort_sqid;
   logic [15:0]  fw_beabort_cid;
   logic [15:0]  fw_beabort_seq;
+  logic         fw_befence_pend;
   logic         fw_beabort_ready = 1'b0;
 
   logic         regs_fw_evt_valid = 1'b0;
@@ -292,6 +294,7 @@ module csh_fw_tb;
     .fw_beabort_sqid      (fw_beabort_sqid),
     .fw_beabort_cid       (fw_beabort_cid),
     .fw_beabort_seq       (fw_beabort_seq),
+    .fw_befence_pend      (fw_befence_pend),
     .fw_agg_tick          (fw_agg_tick),
     .fw_msixrd_ready      (1'b0),
     .irq_msixrd_valid     (1'b0),
@@ -558,6 +561,8 @@ module csh_fw_tb;
   ret_t   rets_pending[$];
   ret_t   rets_sent[$];
   abort_t aborts_seen[$];
+  abort_t fences_seen[$];
+  bit [1:0] kinds_seen[$];
 
   always @(posedge clk) begin
     fw_cpl_ready     <= rst_n && chance(ready_pct);
@@ -572,7 +577,12 @@ module csh_fw_tb;
       rets_pending.push_back('{fw_dma_ctx, fw_dma_chunk, ($urandom % 3 == 0) ? 15'h0004 : 15'h0000});
     end
     if (rst_n && fw_beabort_valid && fw_beabort_ready) begin
-      aborts_seen.push_back('{fw_beabort_kind, fw_beabort_sqid, fw_beabort_cid, fw_beabort_seq});
+      if (fw_beabort_kind == ABK_FENCE) begin
+        fences_seen.push_back('{fw_beabort_kind, fw_beabort_sqid, fw_beabort_cid, fw_beabort_seq});
+      end else begin
+        aborts_seen.push_back('{fw_beabort_kind, fw_beabort_sqid, fw_beabort_cid, fw_beabort_seq});
+      end
+      kinds_seen.push_back(fw_beabort_kind);
     end
   end
 
@@ -1090,6 +1100,109 @@ module csh_fw_tb;
   endtask
 
   // ----------------------------------------------------------------------------
+  // Test: fence windows
+  // ----------------------------------------------------------------------------
+  task automatic expect_fences(input int count, input string what);
+    if (fences_seen.size() != count) begin
+      fail($sformatf("%s: %0d fences, expected %0d", what, fences_seen.size(), count));
+    end
+    foreach (fences_seen[k]) begin
+      if (fences_seen[k].sqid != 0 || fences_seen[k].cid != 0 || fences_seen[k].seq != 0)
+        fail($sformatf("%s: fence with fields %0d/%h/%h", what, fences_seen[k].sqid, fences_seen[k].cid,
+                       fences_seen[k].seq));
+    end
+    fences_seen.delete();
+  endtask
+
+  task automatic test_fence();
+    bit [15:0] ref_seq;
+    bit        pend_seen;
+
+    // No window without an abort
+    ready_pct = 100;
+    fetch_seq_next <= 16'h1000;
+    idle(2);
+    fetch_seq_next <= 16'h9000;
+    idle(10);
+    expect_fences(0, "no abort");
+
+    // A kind 0 opens the window, the fence follows 8192 numbers later
+    ref_seq = 16'h9000;
+    arm_slot(0, 6'd2, 16'h0042, 16'h8FF0);
+    expect_abort(ABK_CID, 6'd2, 16'h0042, 16'h8FF0, "window opener");
+    fetch_seq_next <= ref_seq + 16'd8191;
+    idle(10);
+    expect_fences(0, "8191 numbers after the reference");
+    if (fw_befence_pend) fail("fence requested 8191 numbers after the reference");
+    fetch_seq_next <= ref_seq + 16'd8192;
+    idle(10);
+    expect_fences(1, "8192 numbers after the reference");
+    if (fw_befence_pend) fail("fence request still high after the fence was taken");
+
+    // The window is closed, so no second fence
+    fetch_seq_next <= ref_seq + 16'd20000;
+    idle(10);
+    expect_fences(0, "after the window closed");
+
+    // Channel stalled: the fence waits behind a request held after it was
+    // requested, and a request after the fence opens the next window
+    ready_pct = 0;
+    idle(2);
+    kinds_seen.delete();
+    ref_seq = 16'hF000;
+    fetch_seq_next <= ref_seq;
+    idle(1);
+    ctrl_event(CEV_DISABLE);
+    idle(4);
+    fetch_seq_next <= ref_seq + 16'd8192;
+    pend_seen = 1'b0;
+    for (int k = 0; k < 10; k++) begin
+      @(posedge clk);
+      pend_seen |= fw_befence_pend;
+    end
+    if (!pend_seen) fail("no fence request with the channel stalled");
+    qctx_evt_valid <= 1'b1;
+    qctx_evt_op    <= OP_DEL_START;
+    qctx_evt_qid   <= 6'd5;
+    @(posedge clk);
+    qctx_evt_valid <= 1'b0;
+    idle(20);
+    if (!fw_befence_pend) fail("fence request dropped while the channel is stalled");
+    ready_pct = 100;
+    idle(20);
+    if (kinds_seen.size() != 3 || kinds_seen[0] != ABK_ALL || kinds_seen[1] != ABK_SQ ||
+        kinds_seen[2] != ABK_FENCE)
+      fail($sformatf("stalled order: %p", kinds_seen));
+    expect_abort(ABK_ALL, 6'd0, 16'h0, ref_seq, "disable behind a stall");
+    expect_abort(ABK_SQ, 6'd5, 16'h0, ref_seq + 16'd8192, "deletion behind a stall");
+    expect_fences(1, "fence behind a stall");
+
+    // Kind 0 for a number more than 16384 behind is not sent and opens no window
+    ref_seq = 16'h2000;
+    fetch_seq_next <= ref_seq;
+    idle(2);
+    arm_slot(1, 6'd7, 16'h0777, ref_seq - 16'd16385);
+    idle(10);
+    expect_state(1, ABT_EXPIRED, "slot armed 16385 behind");
+    if (aborts_seen.size() != 0) fail("abort sent for a slot that expires at once");
+    arm_slot(2, 6'd8, 16'h0888, ref_seq - 16'd16384);
+    expect_abort(ABK_CID, 6'd8, 16'h0888, ref_seq - 16'd16384, "slot armed 16384 behind");
+    expect_state(2, ABT_ARMED, "slot armed 16384 behind");
+    fetch_seq_next <= ref_seq + 16'd8192;
+    idle(10);
+    expect_fences(1, "window of the slot armed 16384 behind");
+    wr(R_ABT_BASE + 12'h28, 32'h2);
+    wr(R_ABT_BASE + 12'h18, 32'h2);
+    arm_slot(3, 6'd9, 16'h0999, ref_seq + 16'd8192 + 16'd1);
+    idle(10);
+    expect_state(3, ABT_EXPIRED, "slot armed one number ahead");
+    if (aborts_seen.size() != 0) fail("abort sent for a slot armed ahead of the next number");
+    fetch_seq_next <= ref_seq + 16'd30000;
+    idle(10);
+    expect_fences(0, "stale slots open no window");
+  endtask
+
+  // ----------------------------------------------------------------------------
   // Test: events, captures and interrupt
   // ----------------------------------------------------------------------------
   task automatic test_events();
@@ -1483,6 +1596,7 @@ module csh_fw_tb;
       "fw_qop":    test_qop();
       "fw_xfer":   test_xfer();
       "fw_abort":  test_abort();
+      "fw_fence":  test_fence();
       "fw_events": test_events();
       "fw_reset":  test_reset();
       "fw_shn_ack_normal": test_shn_ack_normal();

@@ -84,6 +84,7 @@ module tb_csh_be;
   logic [5:0]   fw_beabort_sqid;
   logic [15:0]  fw_beabort_cid;
   logic [15:0]  fw_beabort_seq;
+  logic         fw_befence_pend;
 
   csh_be #(
       .NUM_QUEUES(33),
@@ -161,7 +162,8 @@ module tb_csh_be;
       .fw_beabort_kind  (fw_beabort_kind),
       .fw_beabort_sqid  (fw_beabort_sqid),
       .fw_beabort_cid   (fw_beabort_cid),
-      .fw_beabort_seq   (fw_beabort_seq)
+      .fw_beabort_seq   (fw_beabort_seq),
+      .fw_befence_pend  (fw_befence_pend)
   );
 
   // ----------------------------------------------------------------------------
@@ -190,6 +192,17 @@ module tb_csh_be;
   int           done_count;
   int           full_count;
 
+  // Knobs for the directed tests
+  int           desc_pct;
+  int           abort_pct;
+  int           fence_pct;
+  int           cmd_ready_pct;
+  int           abort_ready_pct;
+  bit           fence_go;
+  int           fence_delay;
+  int           fence_count;
+  int           fence_hold_cycles;
+
   function automatic bit chance(int percent);
     return ($urandom_range(99, 0) < percent);
   endfunction
@@ -204,6 +217,7 @@ module tb_csh_be;
     if (!rst_n) begin
       prp_bedesc_valid  <= 1'b0;
       fw_beabort_valid  <= 1'b0;
+      fw_befence_pend   <= 1'b0;
       be_slot_valid     <= 1'b0;
       be_done_valid     <= 1'b0;
       cmd_bechunk_valid <= 1'b0;
@@ -257,7 +271,7 @@ module tb_csh_be;
                           prp_bedesc_fua, prp_bedesc_chunks, prp_bedesc_sqid, prp_bedesc_cid, prp_bedesc_seq});
         prp_bedesc_valid <= 1'b0;
       end
-      if ((!prp_bedesc_valid || prp_bedesc_ready) && (free_ctx.size() > 0) && chance(40)) begin
+      if ((!prp_bedesc_valid || prp_bedesc_ready) && (free_ctx.size() > 0) && chance(desc_pct)) begin
         int pick;
         pick = $urandom_range(free_ctx.size() - 1, 0);
         prp_bedesc_valid  <= 1'b1;
@@ -274,12 +288,31 @@ module tb_csh_be;
         free_ctx.delete(pick);
       end
 
-      // Aborts from firmware
+      // Aborts from firmware. A fence is requested some cycles before it is
+      // presented, and the request stays high until the fence is taken.
+      if (be_cmd_valid && !be_cmd_ready && fw_befence_pend) fence_hold_cycles++;
       if (fw_beabort_valid && fw_beabort_ready) begin
         abort_q.push_back({fw_beabort_kind, fw_beabort_sqid, fw_beabort_cid, fw_beabort_seq});
         fw_beabort_valid <= 1'b0;
+        if (fw_beabort_kind == 2'd3) begin
+          fw_befence_pend <= 1'b0;
+          fence_count++;
+        end
       end
-      if ((!fw_beabort_valid || fw_beabort_ready) && chance(5)) begin
+      if (!fw_befence_pend && (fence_go || chance(fence_pct))) begin
+        fw_befence_pend <= 1'b1;
+        fence_go        = 1'b0;
+        fence_delay     = $urandom_range(20, 0);
+      end
+      if (fw_befence_pend && !(fw_beabort_valid && fw_beabort_kind == 2'd3) && (fence_delay > 0)) fence_delay--;
+      if ((!fw_beabort_valid || fw_beabort_ready) && fw_befence_pend && (fence_delay == 0) &&
+          !(fw_beabort_valid && fw_beabort_kind == 2'd3)) begin
+        fw_beabort_valid <= 1'b1;
+        fw_beabort_kind  <= 2'd3;
+        fw_beabort_sqid  <= 6'd0;
+        fw_beabort_cid   <= 16'd0;
+        fw_beabort_seq   <= 16'd0;
+      end else if ((!fw_beabort_valid || fw_beabort_ready) && chance(abort_pct)) begin
         fw_beabort_valid <= 1'b1;
         fw_beabort_kind  <= 2'($urandom_range(2, 0));
         fw_beabort_sqid  <= 6'($urandom);
@@ -335,13 +368,80 @@ module tb_csh_be;
       end
 
       // Backpressure on every output
-      be_cmd_ready   <= chance(30);
-      be_abort_ready <= chance(50);
+      be_cmd_ready   <= chance(cmd_ready_pct);
+      be_abort_ready <= chance(abort_ready_pct);
       be_chunk_ready <= chance(60);
       be_tslot_ready <= chance(60);
       be_tdone_ready <= chance(60);
     end
   end
+
+  // ----------------------------------------------------------------------------
+  // Directed fence test
+  // ----------------------------------------------------------------------------
+  task automatic wait_fence_queued();
+    for (int k = 0; k < 200 && fw_befence_pend; k++) @(posedge clk);
+    if (fw_befence_pend) fail("fence never entered the abort queue");
+  endtask
+
+  task automatic run_fence();
+    int taken;
+    int rounds;
+
+    // Fill the descriptor queue behind a stalled back end
+    abort_pct       = 0;
+    fence_pct       = 0;
+    cmd_ready_pct   = 0;
+    abort_ready_pct = 100;
+    repeat (100) @(posedge clk);
+    abort_ready_pct = 0;
+    if (fw_beabort_valid || be_abort_valid || fw_befence_pend) fail("aborts left before the fence test");
+    desc_pct        = 0;
+    repeat (20) @(posedge clk);
+    if (!be_cmd_valid) fail("no descriptor presented before the fence");
+
+    for (rounds = 0; rounds < 3; rounds++) begin
+      // Fence requested and queued while be_abort is stalled
+      fence_go = 1'b1;
+      @(posedge clk);
+      wait_fence_queued();
+      @(posedge clk);
+      if (!be_abort_valid) fail("fence not presented on be_abort");
+
+      // Only the descriptor presented before the request goes through
+      taken = desc_count;
+      cmd_ready_pct = 100;
+      repeat (50) @(posedge clk);
+      if (desc_count - taken > 1)
+        fail($sformatf("%0d descriptors taken while the fence waits", desc_count - taken));
+      if (be_cmd_valid) fail("a new descriptor presented while the fence waits");
+
+      // Released by the fence handshake
+      abort_ready_pct = 100;
+      repeat (5) @(posedge clk);
+      abort_ready_pct = 0;
+      if (be_abort_valid) fail("fence not taken");
+      taken = desc_count;
+      repeat (5) @(posedge clk);
+      if ((desc_count == taken) && (desc_q.size() > 0)) fail("descriptors not released after the fence");
+
+      // Refill for the next round, with the fence request raised while a
+      // descriptor is presented and not taken
+      cmd_ready_pct = 0;
+      desc_pct      = 60;
+      repeat (60) @(posedge clk);
+      desc_pct      = 0;
+      repeat (20) @(posedge clk);
+    end
+
+    // Drain everything
+    cmd_ready_pct   = 100;
+    abort_ready_pct = 100;
+    repeat (200) @(posedge clk);
+    if (desc_q.size() != 0) fail($sformatf("%0d descriptors left", desc_q.size()));
+    if (abort_q.size() != 0) fail($sformatf("%0d aborts left", abort_q.size()));
+    if (fence_count != 3) fail($sformatf("%0d fences, expected 3", fence_count));
+  endtask
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "be_random";
@@ -354,11 +454,21 @@ module tb_csh_be;
     slot_count = 0;
     done_count = 0;
     full_count = 0;
+    desc_pct          = 40;
+    abort_pct         = 5;
+    fence_pct         = 1;
+    cmd_ready_pct     = 30;
+    abort_ready_pct   = 50;
+    fence_go          = 1'b0;
+    fence_delay       = 0;
+    fence_count       = 0;
+    fence_hold_cycles = 0;
     for (int i = 0; i < NUM_CTX; i++) free_ctx.push_back(i);
 
     #1 rst_n = 1'b0;
     prp_bedesc_valid  = 1'b0;
     fw_beabort_valid  = 1'b0;
+    fw_befence_pend   = 1'b0;
     be_slot_valid     = 1'b0;
     be_done_valid     = 1'b0;
     cmd_bechunk_valid = 1'b0;
@@ -394,10 +504,16 @@ module tb_csh_be;
     if (desc_q.size() + desc_count == 0) fail("descriptor from the first cycle after reset not taken");
     if (chunk_q.size() == 0 && !be_chunk_valid) fail("chunk return from the first cycle after reset not taken");
 
-    repeat (CYCLES - 2) @(posedge clk);
-    if (desc_count < 100) fail($sformatf("only %0d descriptors went through", desc_count));
-    if (done_count < 100) fail($sformatf("only %0d commands finished", done_count));
-    if (full_count == 0) fail("the descriptor queue never filled");
+    if (test_name == "be_fence") begin
+      run_fence();
+    end else begin
+      repeat (CYCLES - 2) @(posedge clk);
+      if (desc_count < 100) fail($sformatf("only %0d descriptors went through", desc_count));
+      if (done_count < 100) fail($sformatf("only %0d commands finished", done_count));
+      if (full_count == 0) fail("the descriptor queue never filled");
+      if (fence_count < 20) fail($sformatf("only %0d fences went through", fence_count));
+      if (fence_hold_cycles == 0) fail("no descriptor was ever held by a fence request");
+    end
     $display("be %s: %0d descriptors, %0d slots, %0d done, %0d cycles with the descriptor queue full", test_name,
              desc_count, slot_count, done_count, full_count);
     if (fail_count == 0) $display("PASS %s", test_name);

@@ -19,7 +19,10 @@ $(foreach test,$(PRP_TESTS),$(eval $(test)_SEED := 11))
 # ----------------------------------------------------------------------------
 # Back-end interface
 # ----------------------------------------------------------------------------
-UNIT_TESTS += be_random
+UNIT_TESTS += be_random be_fence
 be_random_TOP   := tb_csh_be
 be_random_FLIST := dv/unit/prp/be.f
 be_random_SEED  := 12
+be_fence_TOP    := tb_csh_be
+be_fence_FLIST  := dv/unit/prp/be.f
+be_fence_SEED   := 12
