@@ -159,7 +159,7 @@ module csh_cmd_formal (
   wire                                 cmd_fw_stray_valid;
   wire [CSH_CTX_W-1:0]                 cmd_fw_stray_ctx;
   wire                                 cmd_fw_abort_valid;
-  wire [CSH_ABORT_SLOT_W-1:0]          cmd_fw_abort_slot;
+  wire [CSH_ABORT_SLOTS-1:0]           cmd_fw_abort_mask;
   wire                                 cmd_fw_abort_result;
   wire                                 cmd_chunk_valid;
   wire [CSH_CTX_W-1:0]                 cmd_chunk_ctx;
@@ -218,7 +218,7 @@ module csh_cmd_formal (
       .cmd_fw_stray_valid  (cmd_fw_stray_valid),
       .cmd_fw_stray_ctx    (cmd_fw_stray_ctx),
       .cmd_fw_abort_valid  (cmd_fw_abort_valid),
-      .cmd_fw_abort_slot   (cmd_fw_abort_slot),
+      .cmd_fw_abort_mask   (cmd_fw_abort_mask),
       .cmd_fw_abort_result (cmd_fw_abort_result),
       .cmd_chunk_valid     (cmd_chunk_valid),
       .cmd_chunk_ctx       (cmd_chunk_ctx),

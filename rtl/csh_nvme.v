@@ -450,7 +450,7 @@ module csh_nvme #(
   wire                                 cmd_fw_stray_valid;
   wire [                CSH_CTX_W-1:0] cmd_fw_stray_ctx;
   wire                                 cmd_fw_abort_valid;
-  wire [         CSH_ABORT_SLOT_W-1:0] cmd_fw_abort_slot;
+  wire [          CSH_ABORT_SLOTS-1:0] cmd_fw_abort_mask;
   wire                                 cmd_fw_abort_result;
   wire                                 cmd_chunk_valid;
   wire [                CSH_CTX_W-1:0] cmd_chunk_ctx;
@@ -781,7 +781,7 @@ module csh_nvme #(
     .cmd_fw_stray_valid (cmd_fw_stray_valid),
     .cmd_fw_stray_ctx   (cmd_fw_stray_ctx),
     .cmd_fw_abort_valid (cmd_fw_abort_valid),
-    .cmd_fw_abort_slot  (cmd_fw_abort_slot),
+    .cmd_fw_abort_mask  (cmd_fw_abort_mask),
     .cmd_fw_abort_result(cmd_fw_abort_result),
     .cmd_chunk_valid    (cmd_chunk_valid),
     .cmd_chunk_ctx      (cmd_chunk_ctx),
@@ -1343,7 +1343,7 @@ module csh_nvme #(
     .cmd_fw_stray_valid  (cmd_fw_stray_valid),
     .cmd_fw_stray_ctx    (cmd_fw_stray_ctx),
     .cmd_fw_abort_valid  (cmd_fw_abort_valid),
-    .cmd_fw_abort_slot   (cmd_fw_abort_slot),
+    .cmd_fw_abort_mask   (cmd_fw_abort_mask),
     .cmd_fw_abort_result (cmd_fw_abort_result),
     .cmd_dmaret_valid    (cmd_dmaret_valid),
     .cmd_dmaret_ctx      (cmd_dmaret_ctx),

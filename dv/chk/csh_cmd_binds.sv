@@ -97,7 +97,7 @@ bind csh_cmd csh_cmd_chk #(
     .cmd_fw_stray_valid (cmd_fw_stray_valid),
     .cmd_fw_stray_ctx   (cmd_fw_stray_ctx),
     .cmd_fw_abort_valid (cmd_fw_abort_valid),
-    .cmd_fw_abort_slot  (cmd_fw_abort_slot),
+    .cmd_fw_abort_mask  (cmd_fw_abort_mask),
     .cmd_fw_abort_result(cmd_fw_abort_result),
     .cpl_free_valid     (cpl_free_valid),
     .cpl_free_ctx       (cpl_free_ctx),
@@ -138,5 +138,12 @@ bind csh_cmd csh_cmd_chk #(
     .cmd_ctx_err        (cmd_ctx_err),
     .cmd_row_err_s2     (u_track.cmd_row_err_s2),
     .cmd_ctx_s2         (u_track.cmd_ctx_s2),
+    .cmd_op_valid_s2    (u_track.cmd_op_valid_s2),
+    .cmd_op_s2          (u_track.cmd_op_s2),
+    .cmd_row_s2         (u_track.cmd_row_s2),
+    .fw_abort_armed     (fw_abort_armed),
+    .fw_abort_sqid_flat (fw_abort_sqid_flat),
+    .fw_abort_cid_flat  (fw_abort_cid_flat),
+    .fw_abort_seq_flat  (fw_abort_seq_flat),
     .regs_ctrl_stop     (regs_ctrl_stop)
 );

@@ -94,7 +94,7 @@ module csh_cmd_chk (
     cmd_fw_stray_valid,
     cmd_fw_stray_ctx,
     cmd_fw_abort_valid,
-    cmd_fw_abort_slot,
+    cmd_fw_abort_mask,
     cmd_fw_abort_result,
     cpl_free_valid,
     cpl_free_ctx,
@@ -135,6 +135,13 @@ module csh_cmd_chk (
     cmd_ctx_err,
     cmd_row_err_s2,
     cmd_ctx_s2,
+    cmd_op_valid_s2,
+    cmd_op_s2,
+    cmd_row_s2,
+    fw_abort_armed,
+    fw_abort_sqid_flat,
+    fw_abort_cid_flat,
+    fw_abort_seq_flat,
     regs_ctrl_stop
 );
 
@@ -146,6 +153,7 @@ module csh_cmd_chk (
 `include "csh_params.vh"
 `include "csh_nvme_defs.vh"
 `include "csh_msg.vh"
+`include "csh_cmd_defs.vh"
 
   localparam int COUNT_W  = $clog2(NUM_CTX + 1);
   localparam int CTX_SPAN = 1 << CSH_CTX_W;
@@ -241,7 +249,7 @@ module csh_cmd_chk (
   input logic                          cmd_fw_stray_valid;
   input logic [CSH_CTX_W-1:0]          cmd_fw_stray_ctx;
   input logic                          cmd_fw_abort_valid;
-  input logic [CSH_ABORT_SLOT_W-1:0]   cmd_fw_abort_slot;
+  input logic [CSH_ABORT_SLOTS-1:0]    cmd_fw_abort_mask;
   input logic                          cmd_fw_abort_result;
   input logic                          cpl_free_valid;
   input logic [CSH_CTX_W-1:0]          cpl_free_ctx;
@@ -282,6 +290,13 @@ module csh_cmd_chk (
   input logic [NUM_CTX-1:0]            cmd_ctx_err;
   input logic                          cmd_row_err_s2;
   input logic [CSH_CTX_W-1:0]          cmd_ctx_s2;
+  input logic                          cmd_op_valid_s2;
+  input logic [CSH_CMD_OP_W-1:0]       cmd_op_s2;
+  input logic [CSH_CMD_ROW_USED_W-1:0] cmd_row_s2;
+  input logic [CSH_ABORT_SLOTS-1:0]    fw_abort_armed;
+  input logic [CSH_ABORT_SLOTS*CSH_QID_W-1:0] fw_abort_sqid_flat;
+  input logic [CSH_ABORT_SLOTS*CSH_CID_W-1:0] fw_abort_cid_flat;
+  input logic [CSH_ABORT_SLOTS*CSH_SEQ_W-1:0] fw_abort_seq_flat;
   input logic                          regs_ctrl_stop;
 
   // ----------------------------------------------------------------------------
@@ -950,6 +965,78 @@ module csh_cmd_chk (
 
   c_err_flag_set :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(cmd_ctx_err[0]));
+
+  // ----------------------------------------------------------------------------
+  // Abort reports
+  // ----------------------------------------------------------------------------
+  // Every armed slot whose SQID and CID name the command and whose own number
+  // lies 1 to 32767 after the command's number is a match
+  function automatic logic [CSH_ABORT_SLOTS-1:0] slot_matches(input logic [CSH_QID_W-1:0] sqid,
+                                                               input logic [CSH_CID_W-1:0] cid,
+                                                               input logic [CSH_SEQ_W-1:0] seq);
+    logic [CSH_ABORT_SLOTS-1:0] found;
+    logic [CSH_SEQ_W-1:0]       age;
+    for (int s = 0; s < CSH_ABORT_SLOTS; s++) begin
+      age = fw_abort_seq_flat[s*CSH_SEQ_W+:CSH_SEQ_W] - seq;
+      found[s] = fw_abort_armed[s] && (fw_abort_sqid_flat[s*CSH_QID_W+:CSH_QID_W] == sqid) &&
+                 (fw_abort_cid_flat[s*CSH_CID_W+:CSH_CID_W] == cid) &&
+                 (age != '0) && !age[CSH_SEQ_W-1];
+    end
+    return found;
+  endfunction
+
+  // The command checks take the slots as they were in the cycle before the
+  // entry is accepted, and the report of the allocation carries them
+  logic [CSH_ABORT_SLOTS-1:0] entry_matches_q;
+  logic [CSH_ABORT_SLOTS-1:0] alloc_matches_q[CTX_SPAN];
+
+  always_ff @(posedge clk) begin
+    entry_matches_q <= slot_matches(fetch_cmd_sqid, fetch_cmd_sqe[CSH_SQE_CID_LSB+:CSH_SQE_CID_W], fetch_cmd_seq);
+    if (cmd_pop_s0) alloc_matches_q[cmd_head_ctx_s0] <= entry_matches_q;
+  end
+
+  logic                       report_alloc_q;
+  logic                       report_track_q;
+  logic [CSH_ABORT_SLOTS-1:0] report_matches_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_alloc_q   <= 1'b0;
+      report_track_q   <= 1'b0;
+      report_matches_q <= '0;
+    end else begin
+      report_alloc_q   <= cmd_op_valid_s2 && (cmd_op_s2 == CSH_CMD_OP_ALLOC);
+      report_track_q   <= cmd_op_valid_s2 && (cmd_op_s2 != CSH_CMD_OP_ALLOC);
+      report_matches_q <= (cmd_op_s2 == CSH_CMD_OP_ALLOC) ? alloc_matches_q[cmd_ctx_s2] :
+                          slot_matches(cmd_row_s2[CSH_CMD_ROW_SQID_LSB+:CSH_QID_W],
+                                       cmd_row_s2[CSH_CMD_ROW_CID_LSB+:CSH_CID_W],
+                                       cmd_row_s2[CSH_CMD_ROW_SEQ_LSB+:CSH_SEQ_W]);
+    end
+  end
+
+  a_abort_mask_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmd_fw_abort_valid |-> !$isunknown({cmd_fw_abort_mask, cmd_fw_abort_result}) &&
+                                          cmd_fw_abort_mask != '0)
+  else $error("csh_cmd_chk: abort report names no slot");
+
+  a_abort_mask_every_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmd_fw_abort_valid |-> (report_alloc_q || report_track_q) &&
+                                          cmd_fw_abort_mask == report_matches_q)
+  else $error("csh_cmd_chk: abort report names slots %b, the matching slots are %b", cmd_fw_abort_mask,
+              report_matches_q);
+
+  a_abort_alloc_reports :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   report_alloc_q && report_matches_q != '0 |-> cmd_fw_abort_valid)
+  else $error("csh_cmd_chk: command checks met slots %b and reported none", report_matches_q);
+
+  c_abort_two_slots :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_fw_abort_valid && $countones(cmd_fw_abort_mask) == 2);
+
+  c_abort_all_slots :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_fw_abort_valid && &cmd_fw_abort_mask);
 
   c_abort_marked :
   cover property (@(posedge clk) disable iff (!rst_n)

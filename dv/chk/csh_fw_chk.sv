@@ -53,6 +53,9 @@ module csh_fw_chk #(
     input logic [   SLOTS*16-1:0] fw_abort_cid_flat,
     input logic [SLOTS*SEQ_W-1:0] fw_abort_seq_flat,
     input logic [    SLOTS*3-1:0] abort_state,
+    input logic                   cmd_fw_abort_valid,
+    input logic [      SLOTS-1:0] cmd_fw_abort_mask,
+    input logic                   cmd_fw_abort_result,
     input logic                   fw_beabort_valid,
     input logic                   fw_beabort_ready,
     input logic [            1:0] fw_beabort_kind,
@@ -238,6 +241,12 @@ module csh_fw_chk #(
                    fw_beabort_sqid == '0 && fw_beabort_cid == '0)
   else $error("csh_fw_chk: abort of kind ALL names a queue or command");
 
+  localparam logic [11:2] ABT_CTRL_WORD = 10'h102;
+
+  c_report_several_slots :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  cmd_fw_abort_valid && $countones(cmd_fw_abort_mask & fw_abort_armed) >= 2);
+
   generate
     for (genvar s = 0; s < SLOTS; s++) begin : g_slot
       a_armed_matches_state :
@@ -266,6 +275,23 @@ module csh_fw_chk #(
           fw_abort_armed[s]
       ) |-> abort_state[s*3+:3] != 3'd1)
       else $error("csh_fw_chk: slot %0d left ARMED without a new state", s);
+
+      // A report moves every armed slot of its mask, unless firmware disarms
+      // the slot in that cycle, and no other slot
+      wire disarm = bus_wr && (bus_addr == ABT_CTRL_WORD + 10'(4 * s)) && bus_wdata[1];
+      wire report = cmd_fw_abort_valid && cmd_fw_abort_mask[s];
+
+      a_report_moves_slot :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       report && fw_abort_armed[s] && !disarm |=>
+                       abort_state[s*3+:3] == ($past(cmd_fw_abort_result) ? 3'd2 : 3'd3))
+      else $error("csh_fw_chk: slot %0d in the report mask did not move to its result", s);
+
+      a_only_reported_slot_moves :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       fw_abort_armed[s] && !report |=>
+                       abort_state[s*3+:3] != 3'd2 && abort_state[s*3+:3] != 3'd3)
+      else $error("csh_fw_chk: slot %0d moved to a result without a report", s);
 
       c_slot_aborted :
       cover property (@(posedge clk) disable iff (!rst_n) $past(

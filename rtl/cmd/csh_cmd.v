@@ -29,7 +29,7 @@ module csh_cmd #(
   cmd_fw_stray_valid,
   cmd_fw_stray_ctx,
   cmd_fw_abort_valid,
-  cmd_fw_abort_slot,
+  cmd_fw_abort_mask,
   cmd_fw_abort_result,
   cmd_chunk_valid,
   cmd_chunk_ctx,
@@ -146,7 +146,7 @@ module csh_cmd #(
   output wire cmd_fw_stray_valid;
   output wire [CSH_CTX_W-1:0] cmd_fw_stray_ctx;
   output wire cmd_fw_abort_valid;
-  output wire [CSH_ABORT_SLOT_W-1:0] cmd_fw_abort_slot;
+  output wire [CSH_ABORT_SLOTS-1:0] cmd_fw_abort_mask;
   output wire cmd_fw_abort_result;
   output wire cmd_chunk_valid;
   output wire [CSH_CTX_W-1:0] cmd_chunk_ctx;
@@ -268,22 +268,22 @@ module csh_cmd #(
   // ----------------------------------------------------------------------------
   // Parser and dispatch
   // ----------------------------------------------------------------------------
-  wire                        cmd_alloc_valid_s3;
-  wire                        cmd_alloc_grant_s3;
-  wire [       CSH_CTX_W-1:0] cmd_alloc_ctx_s3;
-  wire [       CSH_QID_W-1:0] cmd_alloc_sqid_s3;
-  wire [       CSH_CID_W-1:0] cmd_alloc_cid_s3;
-  wire [       CSH_SEQ_W-1:0] cmd_alloc_seq_s3;
-  wire [      CSH_QPTR_W-1:0] cmd_alloc_slot_s3;
-  wire [       CSH_OPC_W-1:0] cmd_alloc_opc_s3;
-  wire                        cmd_alloc_dir_s3;
-  wire                        cmd_alloc_fw_s3;
-  wire [      CSH_XFER_W-1:0] cmd_alloc_len_s3;
-  wire [   CSH_SLOTCNT_W-1:0] cmd_alloc_chunks_s3;
-  wire [    CSH_STATUS_W-1:0] cmd_alloc_status_s3;
-  wire                        cmd_alloc_report_s3;
-  wire [CSH_ABORT_SLOT_W-1:0] cmd_alloc_report_slot_s3;
-  wire                        cmd_alloc_report_result_s3;
+  wire                       cmd_alloc_valid_s3;
+  wire                       cmd_alloc_grant_s3;
+  wire [      CSH_CTX_W-1:0] cmd_alloc_ctx_s3;
+  wire [      CSH_QID_W-1:0] cmd_alloc_sqid_s3;
+  wire [      CSH_CID_W-1:0] cmd_alloc_cid_s3;
+  wire [      CSH_SEQ_W-1:0] cmd_alloc_seq_s3;
+  wire [     CSH_QPTR_W-1:0] cmd_alloc_slot_s3;
+  wire [      CSH_OPC_W-1:0] cmd_alloc_opc_s3;
+  wire                       cmd_alloc_dir_s3;
+  wire                       cmd_alloc_fw_s3;
+  wire [     CSH_XFER_W-1:0] cmd_alloc_len_s3;
+  wire [  CSH_SLOTCNT_W-1:0] cmd_alloc_chunks_s3;
+  wire [   CSH_STATUS_W-1:0] cmd_alloc_status_s3;
+  wire                       cmd_alloc_report_s3;
+  wire [CSH_ABORT_SLOTS-1:0] cmd_alloc_report_mask_s3;
+  wire                       cmd_alloc_report_result_s3;
 
   csh_cmd_parse #(
     .NUM_QUEUES(NUM_QUEUES)
@@ -333,7 +333,7 @@ module csh_cmd #(
     .cmd_alloc_chunks_s3       (cmd_alloc_chunks_s3),
     .cmd_alloc_status_s3       (cmd_alloc_status_s3),
     .cmd_alloc_report_s3       (cmd_alloc_report_s3),
-    .cmd_alloc_report_slot_s3  (cmd_alloc_report_slot_s3),
+    .cmd_alloc_report_mask_s3  (cmd_alloc_report_mask_s3),
     .cmd_alloc_report_result_s3(cmd_alloc_report_result_s3)
   );
 
@@ -385,7 +385,7 @@ module csh_cmd #(
     .cmd_alloc_chunks_s3       (cmd_alloc_chunks_s3),
     .cmd_alloc_status_s3       (cmd_alloc_status_s3),
     .cmd_alloc_report_s3       (cmd_alloc_report_s3),
-    .cmd_alloc_report_slot_s3  (cmd_alloc_report_slot_s3),
+    .cmd_alloc_report_mask_s3  (cmd_alloc_report_mask_s3),
     .cmd_alloc_report_result_s3(cmd_alloc_report_result_s3),
     .be_tslot_valid            (be_tslot_valid),
     .be_tslot_ready            (be_tslot_ready),
@@ -462,7 +462,7 @@ module csh_cmd #(
     .cmd_fw_stray_valid        (cmd_fw_stray_valid),
     .cmd_fw_stray_ctx          (cmd_fw_stray_ctx),
     .cmd_fw_abort_valid        (cmd_fw_abort_valid),
-    .cmd_fw_abort_slot         (cmd_fw_abort_slot),
+    .cmd_fw_abort_mask         (cmd_fw_abort_mask),
     .cmd_fw_abort_result       (cmd_fw_abort_result),
     .cmd_fw_release_s2         (cmd_fw_release_s2),
     .cmd_chk_read_s0           (cmd_chk_read_s0),

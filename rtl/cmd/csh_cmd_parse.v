@@ -49,7 +49,7 @@ module csh_cmd_parse (
   cmd_alloc_chunks_s3,
   cmd_alloc_status_s3,
   cmd_alloc_report_s3,
-  cmd_alloc_report_slot_s3,
+  cmd_alloc_report_mask_s3,
   cmd_alloc_report_result_s3
 );
 
@@ -118,7 +118,7 @@ module csh_cmd_parse (
   output wire [CSH_SLOTCNT_W-1:0] cmd_alloc_chunks_s3;
   output wire [CSH_STATUS_W-1:0] cmd_alloc_status_s3;
   output wire cmd_alloc_report_s3;
-  output wire [CSH_ABORT_SLOT_W-1:0] cmd_alloc_report_slot_s3;
+  output wire [CSH_ABORT_SLOTS-1:0] cmd_alloc_report_mask_s3;
   output wire cmd_alloc_report_result_s3;
 
   // ----------------------------------------------------------------------------
@@ -261,16 +261,6 @@ module csh_cmd_parse (
   wire [QID_SPAN-1:0] cmd_deleting_pad = {{(QID_SPAN - NUM_QUEUES) {1'b0}}, qctx_sq_deleting};
 
   wire cmd_slot_hit_s1 = |cmd_match_s1;
-  reg [CSH_ABORT_SLOT_W-1:0] cmd_hit_slot_s1;
-  integer pick;
-  always @(*) begin
-    cmd_hit_slot_s1 = {CSH_ABORT_SLOT_W{1'b0}};
-    for (pick = CSH_ABORT_SLOTS - 1; pick >= 0; pick = pick - 1) begin
-      if (cmd_match_s1[pick]) begin
-        cmd_hit_slot_s1 = pick[CSH_ABORT_SLOT_W-1:0];
-      end
-    end
-  end
 
   wire cmd_check_fail_s1 = (cmd_check_status_s1 != CSH_STS_SUCCESS);
   wire cmd_stop_hit_s1 = cmd_deleting_pad[fetch_cmd_sqid] || regs_ctrl_stop;
@@ -315,7 +305,7 @@ module csh_cmd_parse (
   reg [CSH_STATUS_W-1:0] cmd_entry_status_s2;
   reg cmd_entry_ok_s2;
   reg cmd_entry_report_s2;
-  reg [CSH_ABORT_SLOT_W-1:0] cmd_entry_report_slot_s2;
+  reg [CSH_ABORT_SLOTS-1:0] cmd_entry_report_mask_s2;
   reg cmd_entry_report_result_s2;
 
   wire cmd_entry_leave_s2 = cmd_entry_valid_s2 && !cmd_alloc_valid_q && (!cmd_entry_ok_s2 || cmd_disp_ready);
@@ -345,7 +335,7 @@ module csh_cmd_parse (
       cmd_entry_chunks_s2        <= cmd_chunks_s1;
       cmd_entry_status_s2        <= cmd_status_s1;
       cmd_entry_report_s2        <= cmd_slot_hit_s1;
-      cmd_entry_report_slot_s2   <= cmd_hit_slot_s1;
+      cmd_entry_report_mask_s2   <= cmd_match_s1;
       cmd_entry_report_result_s2 <= cmd_check_fail_s1 ? CSH_ABRES_NORMAL : CSH_ABRES_ABORTED;
     end
   end
@@ -353,20 +343,20 @@ module csh_cmd_parse (
   // ----------------------------------------------------------------------------
   // Allocation request to the tracker
   // ----------------------------------------------------------------------------
-  reg [       CSH_CTX_W-1:0] cmd_alloc_ctx_q;
-  reg [       CSH_QID_W-1:0] cmd_alloc_sqid_q;
-  reg [       CSH_CID_W-1:0] cmd_alloc_cid_q;
-  reg [       CSH_SEQ_W-1:0] cmd_alloc_seq_q;
-  reg [      CSH_QPTR_W-1:0] cmd_alloc_slot_q;
-  reg [       CSH_OPC_W-1:0] cmd_alloc_opc_q;
-  reg                        cmd_alloc_dir_q;
-  reg                        cmd_alloc_fw_q;
-  reg [      CSH_XFER_W-1:0] cmd_alloc_len_q;
-  reg [   CSH_SLOTCNT_W-1:0] cmd_alloc_chunks_q;
-  reg [    CSH_STATUS_W-1:0] cmd_alloc_status_q;
-  reg                        cmd_alloc_report_q;
-  reg [CSH_ABORT_SLOT_W-1:0] cmd_alloc_report_slot_q;
-  reg                        cmd_alloc_report_result_q;
+  reg [      CSH_CTX_W-1:0] cmd_alloc_ctx_q;
+  reg [      CSH_QID_W-1:0] cmd_alloc_sqid_q;
+  reg [      CSH_CID_W-1:0] cmd_alloc_cid_q;
+  reg [      CSH_SEQ_W-1:0] cmd_alloc_seq_q;
+  reg [     CSH_QPTR_W-1:0] cmd_alloc_slot_q;
+  reg [      CSH_OPC_W-1:0] cmd_alloc_opc_q;
+  reg                       cmd_alloc_dir_q;
+  reg                       cmd_alloc_fw_q;
+  reg [     CSH_XFER_W-1:0] cmd_alloc_len_q;
+  reg [  CSH_SLOTCNT_W-1:0] cmd_alloc_chunks_q;
+  reg [   CSH_STATUS_W-1:0] cmd_alloc_status_q;
+  reg                       cmd_alloc_report_q;
+  reg [CSH_ABORT_SLOTS-1:0] cmd_alloc_report_mask_q;
+  reg                       cmd_alloc_report_result_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -392,7 +382,7 @@ module csh_cmd_parse (
       cmd_alloc_chunks_q        <= cmd_entry_chunks_s2;
       cmd_alloc_status_q        <= cmd_entry_status_s2;
       cmd_alloc_report_q        <= cmd_entry_report_s2;
-      cmd_alloc_report_slot_q   <= cmd_entry_report_slot_s2;
+      cmd_alloc_report_mask_q   <= cmd_entry_report_mask_s2;
       cmd_alloc_report_result_q <= cmd_entry_report_result_s2;
     end
   end
@@ -426,7 +416,7 @@ module csh_cmd_parse (
   assign cmd_alloc_chunks_s3        = cmd_alloc_chunks_q;
   assign cmd_alloc_status_s3        = cmd_alloc_status_q;
   assign cmd_alloc_report_s3        = cmd_alloc_report_q;
-  assign cmd_alloc_report_slot_s3   = cmd_alloc_report_slot_q;
+  assign cmd_alloc_report_mask_s3   = cmd_alloc_report_mask_q;
   assign cmd_alloc_report_result_s3 = cmd_alloc_report_result_q;
 
 endmodule

@@ -23,7 +23,7 @@ module csh_cmd_track (
   cmd_alloc_chunks_s3,
   cmd_alloc_status_s3,
   cmd_alloc_report_s3,
-  cmd_alloc_report_slot_s3,
+  cmd_alloc_report_mask_s3,
   cmd_alloc_report_result_s3,
   be_tslot_valid,
   be_tslot_ready,
@@ -100,7 +100,7 @@ module csh_cmd_track (
   cmd_fw_stray_valid,
   cmd_fw_stray_ctx,
   cmd_fw_abort_valid,
-  cmd_fw_abort_slot,
+  cmd_fw_abort_mask,
   cmd_fw_abort_result,
   cmd_fw_release_s2,
   cmd_chk_read_s0,
@@ -152,7 +152,7 @@ module csh_cmd_track (
   input wire [CSH_SLOTCNT_W-1:0] cmd_alloc_chunks_s3;
   input wire [CSH_STATUS_W-1:0] cmd_alloc_status_s3;
   input wire cmd_alloc_report_s3;
-  input wire [CSH_ABORT_SLOT_W-1:0] cmd_alloc_report_slot_s3;
+  input wire [CSH_ABORT_SLOTS-1:0] cmd_alloc_report_mask_s3;
   input wire cmd_alloc_report_result_s3;
   input wire be_tslot_valid;
   output wire be_tslot_ready;
@@ -229,7 +229,7 @@ module csh_cmd_track (
   output wire cmd_fw_stray_valid;
   output wire [CSH_CTX_W-1:0] cmd_fw_stray_ctx;
   output wire cmd_fw_abort_valid;
-  output wire [CSH_ABORT_SLOT_W-1:0] cmd_fw_abort_slot;
+  output wire [CSH_ABORT_SLOTS-1:0] cmd_fw_abort_mask;
   output wire cmd_fw_abort_result;
   output wire cmd_fw_release_s2;
   output wire cmd_chk_read_s0;
@@ -246,44 +246,44 @@ module csh_cmd_track (
   // ----------------------------------------------------------------------------
   // Pipeline registers
   // ----------------------------------------------------------------------------
-  reg                         cmd_op_valid_s1;
-  reg  [    CSH_CMD_OP_W-1:0] cmd_op_s1;
-  reg  [       CSH_CTX_W-1:0] cmd_ctx_s1;
-  reg  [     CSH_CHUNK_W-1:0] cmd_chunk_s1;
-  reg  [      CSH_BUF_AW-1:0] cmd_addr_s1;
-  reg                         cmd_flag_s1;
-  reg  [    CSH_STATUS_W-1:0] cmd_status_s1;
-  reg  [   CSH_SLOTCNT_W-1:0] cmd_count_s1;
-  reg  [      CSH_XFER_W-1:0] cmd_len_s1;
-  reg  [ CSH_CHUNK_LEN_W-1:0] cmd_nbytes_s1;
-  reg  [        CSH_DW_W-1:0] cmd_dw0_s1;
-  reg  [        CSH_DW_W-1:0] cmd_dw1_s1;
-  reg                         cmd_report_s1;
-  reg  [CSH_ABORT_SLOT_W-1:0] cmd_report_slot_s1;
-  reg                         cmd_report_result_s1;
-  reg  [       CSH_QID_W-1:0] cmd_new_sqid_s1;
-  reg  [       CSH_CID_W-1:0] cmd_new_cid_s1;
-  reg  [       CSH_SEQ_W-1:0] cmd_new_seq_s1;
-  reg  [      CSH_QPTR_W-1:0] cmd_new_slot_s1;
-  reg  [       CSH_OPC_W-1:0] cmd_new_opc_s1;
-  reg                         cmd_new_fw_s1;
+  reg                        cmd_op_valid_s1;
+  reg  [   CSH_CMD_OP_W-1:0] cmd_op_s1;
+  reg  [      CSH_CTX_W-1:0] cmd_ctx_s1;
+  reg  [    CSH_CHUNK_W-1:0] cmd_chunk_s1;
+  reg  [     CSH_BUF_AW-1:0] cmd_addr_s1;
+  reg                        cmd_flag_s1;
+  reg  [   CSH_STATUS_W-1:0] cmd_status_s1;
+  reg  [  CSH_SLOTCNT_W-1:0] cmd_count_s1;
+  reg  [     CSH_XFER_W-1:0] cmd_len_s1;
+  reg  [CSH_CHUNK_LEN_W-1:0] cmd_nbytes_s1;
+  reg  [       CSH_DW_W-1:0] cmd_dw0_s1;
+  reg  [       CSH_DW_W-1:0] cmd_dw1_s1;
+  reg                        cmd_report_s1;
+  reg  [CSH_ABORT_SLOTS-1:0] cmd_report_mask_s1;
+  reg                        cmd_report_result_s1;
+  reg  [      CSH_QID_W-1:0] cmd_new_sqid_s1;
+  reg  [      CSH_CID_W-1:0] cmd_new_cid_s1;
+  reg  [      CSH_SEQ_W-1:0] cmd_new_seq_s1;
+  reg  [     CSH_QPTR_W-1:0] cmd_new_slot_s1;
+  reg  [      CSH_OPC_W-1:0] cmd_new_opc_s1;
+  reg                        cmd_new_fw_s1;
 
-  reg                         cmd_op_valid_s2;
-  reg  [    CSH_CMD_OP_W-1:0] cmd_op_s2;
-  reg  [       CSH_CTX_W-1:0] cmd_ctx_s2;
-  reg  [     CSH_CHUNK_W-1:0] cmd_chunk_s2;
-  reg  [      CSH_BUF_AW-1:0] cmd_addr_s2;
-  reg                         cmd_flag_s2;
-  reg  [    CSH_STATUS_W-1:0] cmd_status_s2;
-  reg  [   CSH_SLOTCNT_W-1:0] cmd_count_s2;
-  reg  [      CSH_XFER_W-1:0] cmd_len_s2;
-  reg  [ CSH_CHUNK_LEN_W-1:0] cmd_nbytes_s2;
-  reg  [        CSH_DW_W-1:0] cmd_dw0_s2;
-  reg  [        CSH_DW_W-1:0] cmd_dw1_s2;
-  reg                         cmd_report_s2;
-  reg  [CSH_ABORT_SLOT_W-1:0] cmd_report_slot_s2;
-  reg                         cmd_report_result_s2;
-  reg  [           ROW_W-1:0] cmd_row_s2;
+  reg                        cmd_op_valid_s2;
+  reg  [   CSH_CMD_OP_W-1:0] cmd_op_s2;
+  reg  [      CSH_CTX_W-1:0] cmd_ctx_s2;
+  reg  [    CSH_CHUNK_W-1:0] cmd_chunk_s2;
+  reg  [     CSH_BUF_AW-1:0] cmd_addr_s2;
+  reg                        cmd_flag_s2;
+  reg  [   CSH_STATUS_W-1:0] cmd_status_s2;
+  reg  [  CSH_SLOTCNT_W-1:0] cmd_count_s2;
+  reg  [     CSH_XFER_W-1:0] cmd_len_s2;
+  reg  [CSH_CHUNK_LEN_W-1:0] cmd_nbytes_s2;
+  reg  [       CSH_DW_W-1:0] cmd_dw0_s2;
+  reg  [       CSH_DW_W-1:0] cmd_dw1_s2;
+  reg                        cmd_report_s2;
+  reg  [CSH_ABORT_SLOTS-1:0] cmd_report_mask_s2;
+  reg                        cmd_report_result_s2;
+  reg  [          ROW_W-1:0] cmd_row_s2;
 
 
   // ----------------------------------------------------------------------------
@@ -292,12 +292,12 @@ module csh_cmd_track (
   // Same-context operations are stalled, never forwarded. A read is held while
   // the operation one stage ahead may still write the row, and no read issues
   // while stage 2 owns the port.
-  wire                        cmd_read_ok_s0 = cmd_init_done && !cmd_op_valid_s2;
+  wire                       cmd_read_ok_s0 = cmd_init_done && !cmd_op_valid_s2;
 
-  wire                        cmd_chunk_room_s0;
-  wire                        cmd_bechunk_room_s0;
-  wire                        cmd_dmaret_room_s0;
-  wire                        cmd_cpl_room_s0;
+  wire                       cmd_chunk_room_s0;
+  wire                       cmd_bechunk_room_s0;
+  wire                       cmd_dmaret_room_s0;
+  wire                       cmd_cpl_room_s0;
 
   function busy_ctx;
     input [CSH_CTX_W-1:0] ctx;
@@ -498,7 +498,7 @@ module csh_cmd_track (
       cmd_dw0_s1           <= fw_cpl_dw0;
       cmd_dw1_s1           <= fw_cpl_dw1;
       cmd_report_s1        <= cmd_alloc_report_s3;
-      cmd_report_slot_s1   <= cmd_alloc_report_slot_s3;
+      cmd_report_mask_s1   <= cmd_alloc_report_mask_s3;
       cmd_report_result_s1 <= cmd_alloc_report_result_s3;
       cmd_new_sqid_s1      <= cmd_alloc_sqid_s3;
       cmd_new_cid_s1       <= cmd_alloc_cid_s3;
@@ -562,7 +562,7 @@ module csh_cmd_track (
       cmd_dw0_s2           <= cmd_dw0_s1;
       cmd_dw1_s2           <= cmd_dw1_s1;
       cmd_report_s2        <= cmd_report_s1;
-      cmd_report_slot_s2   <= cmd_report_slot_s1;
+      cmd_report_mask_s2   <= cmd_report_mask_s1;
       cmd_report_result_s2 <= cmd_report_result_s1;
       cmd_row_s2           <= (cmd_op_s1 == CSH_CMD_OP_ALLOC) ? cmd_new_row_s1 : cmd_ram_rdata_s1;
     end
@@ -571,25 +571,25 @@ module csh_cmd_track (
   // ----------------------------------------------------------------------------
   // Row update
   // ----------------------------------------------------------------------------
-  wire                        cmd_chunk_push_s2;
-  wire [    CHUNK_DATA_W-1:0] cmd_chunk_data_s2;
-  wire                        cmd_bechunk_push_s2;
-  wire [     BECH_DATA_W-1:0] cmd_bechunk_data_s2;
-  wire                        cmd_dmaret_push_s2;
-  wire [     DRET_DATA_W-1:0] cmd_dmaret_data_s2;
-  wire                        cmd_cpl_push_s2;
-  wire [      CPL_DATA_W-1:0] cmd_cpl_data_s2;
-  wire                        cmd_stray_s2;
-  wire                        cmd_abort_report_s2;
-  wire [CSH_ABORT_SLOT_W-1:0] cmd_abort_slot_s2;
-  wire                        cmd_abort_result_s2;
-  wire                        cmd_release_s2;
-  wire                        cmd_fault_slot_owner;
-  wire                        cmd_fault_slot_chunk;
-  wire                        cmd_fault_done_owner;
-  wire                        cmd_fault_done_again;
-  wire                        cmd_fault_ret_owner;
-  wire                        cmd_fault_count;
+  wire                       cmd_chunk_push_s2;
+  wire [   CHUNK_DATA_W-1:0] cmd_chunk_data_s2;
+  wire                       cmd_bechunk_push_s2;
+  wire [    BECH_DATA_W-1:0] cmd_bechunk_data_s2;
+  wire                       cmd_dmaret_push_s2;
+  wire [    DRET_DATA_W-1:0] cmd_dmaret_data_s2;
+  wire                       cmd_cpl_push_s2;
+  wire [     CPL_DATA_W-1:0] cmd_cpl_data_s2;
+  wire                       cmd_stray_s2;
+  wire                       cmd_abort_report_s2;
+  wire [CSH_ABORT_SLOTS-1:0] cmd_abort_mask_s2;
+  wire                       cmd_abort_result_s2;
+  wire                       cmd_release_s2;
+  wire                       cmd_fault_slot_owner;
+  wire                       cmd_fault_slot_chunk;
+  wire                       cmd_fault_done_owner;
+  wire                       cmd_fault_done_again;
+  wire                       cmd_fault_ret_owner;
+  wire                       cmd_fault_count;
 
   csh_cmd_update #(
     .NUM_QUEUES(NUM_QUEUES)
@@ -606,7 +606,7 @@ module csh_cmd_track (
     .cmd_dw0_s2             (cmd_dw0_s2),
     .cmd_dw1_s2             (cmd_dw1_s2),
     .cmd_report_s2          (cmd_report_s2),
-    .cmd_report_slot_s2     (cmd_report_slot_s2),
+    .cmd_report_mask_s2     (cmd_report_mask_s2),
     .cmd_report_result_s2   (cmd_report_result_s2),
     .cmd_row_s2             (cmd_row_s2),
     .fw_abort_armed         (fw_abort_armed),
@@ -627,7 +627,7 @@ module csh_cmd_track (
     .cmd_cpl_data_s2        (cmd_cpl_data_s2),
     .cmd_stray_s2           (cmd_stray_s2),
     .cmd_abort_report_s2    (cmd_abort_report_s2),
-    .cmd_abort_slot_s2      (cmd_abort_slot_s2),
+    .cmd_abort_mask_s2      (cmd_abort_mask_s2),
     .cmd_abort_result_s2    (cmd_abort_result_s2),
     .cmd_fw_release_s2      (cmd_release_s2),
     .cmd_fault_slot_owner_s2(cmd_fault_slot_owner),
@@ -741,25 +741,25 @@ module csh_cmd_track (
   // ----------------------------------------------------------------------------
   // Firmware events
   // ----------------------------------------------------------------------------
-  reg                        cmd_stray_q;
-  reg [       CSH_CTX_W-1:0] cmd_stray_ctx_q;
-  reg                        cmd_abort_q;
-  reg [CSH_ABORT_SLOT_W-1:0] cmd_abort_slot_q;
-  reg                        cmd_abort_result_q;
+  reg                       cmd_stray_q;
+  reg [      CSH_CTX_W-1:0] cmd_stray_ctx_q;
+  reg                       cmd_abort_q;
+  reg [CSH_ABORT_SLOTS-1:0] cmd_abort_mask_q;
+  reg                       cmd_abort_result_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd_stray_q        <= 1'b0;
       cmd_stray_ctx_q    <= {CSH_CTX_W{1'b0}};
       cmd_abort_q        <= 1'b0;
-      cmd_abort_slot_q   <= {CSH_ABORT_SLOT_W{1'b0}};
+      cmd_abort_mask_q   <= {CSH_ABORT_SLOTS{1'b0}};
       cmd_abort_result_q <= CSH_ABRES_NORMAL;
     end else begin
       cmd_stray_q <= cmd_op_valid_s2 && cmd_stray_s2;
       cmd_abort_q <= cmd_op_valid_s2 && cmd_abort_report_s2;
       if (cmd_op_valid_s2) begin
         cmd_stray_ctx_q    <= cmd_ctx_s2;
-        cmd_abort_slot_q   <= cmd_abort_slot_s2;
+        cmd_abort_mask_q   <= cmd_abort_mask_s2;
         cmd_abort_result_q <= cmd_abort_result_s2;
       end
     end
@@ -768,7 +768,7 @@ module csh_cmd_track (
   assign cmd_fw_stray_valid    = cmd_stray_q;
   assign cmd_fw_stray_ctx      = cmd_stray_ctx_q;
   assign cmd_fw_abort_valid    = cmd_abort_q;
-  assign cmd_fw_abort_slot     = cmd_abort_slot_q;
+  assign cmd_fw_abort_mask     = cmd_abort_mask_q;
   assign cmd_fw_abort_result   = cmd_abort_result_q;
 
   // ----------------------------------------------------------------------------

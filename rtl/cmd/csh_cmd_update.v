@@ -16,7 +16,7 @@ module csh_cmd_update (
   cmd_dw0_s2,
   cmd_dw1_s2,
   cmd_report_s2,
-  cmd_report_slot_s2,
+  cmd_report_mask_s2,
   cmd_report_result_s2,
   cmd_row_s2,
   fw_abort_armed,
@@ -37,7 +37,7 @@ module csh_cmd_update (
   cmd_cpl_data_s2,
   cmd_stray_s2,
   cmd_abort_report_s2,
-  cmd_abort_slot_s2,
+  cmd_abort_mask_s2,
   cmd_abort_result_s2,
   cmd_fw_release_s2,
   cmd_fault_slot_owner_s2,
@@ -76,7 +76,7 @@ module csh_cmd_update (
   input wire [CSH_DW_W-1:0] cmd_dw0_s2;
   input wire [CSH_DW_W-1:0] cmd_dw1_s2;
   input wire cmd_report_s2;
-  input wire [CSH_ABORT_SLOT_W-1:0] cmd_report_slot_s2;
+  input wire [CSH_ABORT_SLOTS-1:0] cmd_report_mask_s2;
   input wire cmd_report_result_s2;
   input wire [ROW_W-1:0] cmd_row_s2;
   input wire [CSH_ABORT_SLOTS-1:0] fw_abort_armed;
@@ -97,7 +97,7 @@ module csh_cmd_update (
   output wire [CPL_DATA_W-1:0] cmd_cpl_data_s2;
   output wire cmd_stray_s2;
   output wire cmd_abort_report_s2;
-  output wire [CSH_ABORT_SLOT_W-1:0] cmd_abort_slot_s2;
+  output wire [CSH_ABORT_SLOTS-1:0] cmd_abort_mask_s2;
   output wire cmd_abort_result_s2;
   output wire cmd_fw_release_s2;
   output wire cmd_fault_slot_owner_s2;
@@ -194,17 +194,6 @@ module csh_cmd_update (
                            (fw_abort_cid_flat[slot*16+:16] == cmd_cid_s2) &&
                            (cmd_seq_diff_s2 != {CSH_SEQ_W{1'b0}}) &&
                            !cmd_seq_diff_s2[CSH_SEQ_W-1];
-    end
-  end
-
-  reg     [CSH_ABORT_SLOT_W-1:0] cmd_hit_slot_s2;
-  integer                        pick;
-  always @(*) begin
-    cmd_hit_slot_s2 = {CSH_ABORT_SLOT_W{1'b0}};
-    for (pick = CSH_ABORT_SLOTS - 1; pick >= 0; pick = pick - 1) begin
-      if (cmd_match_s2[pick]) begin
-        cmd_hit_slot_s2 = pick[CSH_ABORT_SLOT_W-1:0];
-      end
     end
   end
 
@@ -326,7 +315,7 @@ module csh_cmd_update (
 
   assign cmd_stray_s2        = cmd_is_fwcpl_s2 && !cmd_op_ok_s2;
   assign cmd_abort_report_s2 = cmd_is_alloc_s2 ? cmd_report_s2 : cmd_track_report_s2;
-  assign cmd_abort_slot_s2   = cmd_is_alloc_s2 ? cmd_report_slot_s2 : cmd_hit_slot_s2;
+  assign cmd_abort_mask_s2   = cmd_is_alloc_s2 ? cmd_report_mask_s2 : cmd_match_s2;
   // A command the back end itself ended with Command Abort Requested reports
   // ABORTED at its completion point, so the slot and the CQ entry agree
   wire cmd_cpl_abort_sts_s2 = (cmd_cpl_status_s2[CSH_STS_SCT_LSB+CSH_STS_SCT_W-1:0] ==

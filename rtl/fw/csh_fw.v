@@ -96,7 +96,7 @@ module csh_fw #(
   cmd_fw_stray_valid,
   cmd_fw_stray_ctx,
   cmd_fw_abort_valid,
-  cmd_fw_abort_slot,
+  cmd_fw_abort_mask,
   cmd_fw_abort_result,
   cmd_dmaret_valid,
   cmd_dmaret_ctx,
@@ -208,7 +208,7 @@ module csh_fw #(
   input wire cmd_fw_stray_valid;
   input wire [CSH_CTX_W-1:0] cmd_fw_stray_ctx;
   input wire cmd_fw_abort_valid;
-  input wire [CSH_ABORT_SLOT_W-1:0] cmd_fw_abort_slot;
+  input wire [CSH_ABORT_SLOTS-1:0] cmd_fw_abort_mask;
   input wire cmd_fw_abort_result;
   input wire cmd_dmaret_valid;
   input wire [CSH_CTX_W-1:0] cmd_dmaret_ctx;
@@ -443,7 +443,7 @@ module csh_fw #(
     .qctx_evt_op        (qctx_evt_op),
     .qctx_evt_qid       (qctx_evt_qid),
     .cmd_fw_abort_valid (cmd_fw_abort_valid),
-    .cmd_fw_abort_slot  (cmd_fw_abort_slot),
+    .cmd_fw_abort_mask  (cmd_fw_abort_mask),
     .cmd_fw_abort_result(cmd_fw_abort_result),
     .fw_abort_armed     (fw_abort_armed),
     .fw_abort_sqid_flat (fw_abort_sqid_flat),

@@ -21,7 +21,7 @@ module csh_fw_abort (
   qctx_evt_op,
   qctx_evt_qid,
   cmd_fw_abort_valid,
-  cmd_fw_abort_slot,
+  cmd_fw_abort_mask,
   cmd_fw_abort_result,
   fw_abort_armed,
   fw_abort_sqid_flat,
@@ -59,7 +59,7 @@ module csh_fw_abort (
   input wire [CSH_QOP_W-1:0] qctx_evt_op;
   input wire [CSH_QID_W-1:0] qctx_evt_qid;
   input wire cmd_fw_abort_valid;
-  input wire [CSH_ABORT_SLOT_W-1:0] cmd_fw_abort_slot;
+  input wire [CSH_ABORT_SLOTS-1:0] cmd_fw_abort_mask;
   input wire cmd_fw_abort_result;
 
   output wire [CSH_ABORT_SLOTS-1:0] fw_abort_armed;
@@ -125,7 +125,7 @@ module csh_fw_abort (
       wire bus_sel = fw_bus_wr && (fw_abt_bus_slot == SLOT_ID);
       wire disarm = bus_sel && fw_abt_hit_ctrl && fw_abt_wr_disarm;
       wire arm = bus_sel && fw_abt_hit_ctrl && fw_abt_wr_arm && !fw_abt_wr_disarm && !fw_abt_armed[slot];
-      wire report = cmd_fw_abort_valid && (cmd_fw_abort_slot == SLOT_ID) && fw_abt_armed[slot] && !disarm;
+      wire report = cmd_fw_abort_valid && cmd_fw_abort_mask[slot] && fw_abt_armed[slot] && !disarm;
       wire expire = fw_abt_expire_s1[slot] && fw_abt_armed[slot] && !disarm && !report;
 
       assign fw_abt_reach[slot] = report || expire;

@@ -45,7 +45,7 @@ module tb_csh_cmd;
   logic                                 cmd_fw_stray_valid;
   logic [CSH_CTX_W-1:0]                 cmd_fw_stray_ctx;
   logic                                 cmd_fw_abort_valid;
-  logic [CSH_ABORT_SLOT_W-1:0]          cmd_fw_abort_slot;
+  logic [CSH_ABORT_SLOTS-1:0]           cmd_fw_abort_mask;
   logic                                 cmd_fw_abort_result;
   logic                                 cmd_chunk_valid;
   logic [CSH_CTX_W-1:0]                 cmd_chunk_ctx;
@@ -159,7 +159,7 @@ module tb_csh_cmd;
       .cmd_fw_stray_valid (cmd_fw_stray_valid),
       .cmd_fw_stray_ctx   (cmd_fw_stray_ctx),
       .cmd_fw_abort_valid (cmd_fw_abort_valid),
-      .cmd_fw_abort_slot  (cmd_fw_abort_slot),
+      .cmd_fw_abort_mask  (cmd_fw_abort_mask),
       .cmd_fw_abort_result(cmd_fw_abort_result),
       .cmd_chunk_valid    (cmd_chunk_valid),
       .cmd_chunk_ctx      (cmd_chunk_ctx),
@@ -264,6 +264,8 @@ module tb_csh_cmd;
   int          pct_fetch;
   int          pct_ready;
   int          abort_phases;
+  bit          abort_groups;
+  int          pct_done_abort;
   int          rate_chunks;
   int          pct_go;
   int          num_sqs;
@@ -425,6 +427,12 @@ module tb_csh_cmd;
   int       count_slot;
   int       count_ret;
   int       count_abort;
+  // Expected reports that name two or more slots, by slot count and kind
+  localparam int REPORT_CHECK     = 0;
+  localparam int REPORT_MARK      = 1;
+  localparam int REPORT_CPL_ABORT = 2;
+  localparam int REPORT_CPL_OTHER = 3;
+  int       group_reports[CSH_ABORT_SLOTS+1][4];
   int       count_normal;
   int       count_stray;
   int       count_early_done;
@@ -550,15 +558,18 @@ module tb_csh_cmd;
   // ----------------------------------------------------------------------------
   // Reference checks of an entry
   // ----------------------------------------------------------------------------
+  // Every matching slot reports, so the match is a mask of slots
   function automatic int abort_match(int sqid, int cid, int seq);
+    int mask;
+    mask = 0;
     for (int s = 0; s < CSH_ABORT_SLOTS; s++) begin
       int diff;
       diff = (ab_seq[s] - seq) & 'hFFFF;
       if (ab_armed[s] && ab_sqid[s] == sqid && ab_cid[s] == cid && diff >= 1 && diff <= 32767) begin
-        return s;
+        mask |= 1 << s;
       end
     end
-    return -1;
+    return mask;
   endfunction
 
   function automatic void reference_checks(logic [511:0] sqe, int sqid, output bit fw,
@@ -740,11 +751,14 @@ module tb_csh_cmd;
   // ----------------------------------------------------------------------------
   // Tracker model
   // ----------------------------------------------------------------------------
-  function automatic void add_report(int slot, bit result);
+  function automatic void add_report(int mask, bit result, int kind);
     int key;
-    key = slot * 2 + int'(result);
+    int count;
+    key = mask * 2 + int'(result);
     if (exp_report.exists(key)) exp_report[key]++;
     else exp_report[key] = 1;
+    count = $countones(mask);
+    if (count >= 2) group_reports[count][kind]++;
   endfunction
 
   // Marking at a checkpoint, then completion, as the tracker orders them. A
@@ -753,22 +767,26 @@ module tb_csh_cmd;
   // error, and COMPLETED (normal) when an error was recorded before, the one
   // of the marking operation included (DR-62).
   function automatic void checkpoint_and_complete(int ctx);
-    int  slot;
+    int  mask;
     bit  complete;
     bit  first;
-    slot = abort_match(trk[ctx].sqid, trk[ctx].cid, trk[ctx].seq);
+    mask = abort_match(trk[ctx].sqid, trk[ctx].cid, trk[ctx].seq);
     complete = trk[ctx].done && (trk[ctx].rcvd == trk[ctx].ret) && (trk[ctx].ret == trk[ctx].dslots);
-    if ((!complete || stop) && !trk[ctx].aborted && (slot >= 0 || del_sq[trk[ctx].sqid] || stop)) begin
+    if ((!complete || stop) && !trk[ctx].aborted && (mask != 0 || del_sq[trk[ctx].sqid] || stop)) begin
       trk[ctx].aborted = 1'b1;
       first = (trk[ctx].err == 0);
-      if (first) trk[ctx].err = (slot >= 0) ? 'h0007 : STS_SQ_DEL;
-      if (slot >= 0) add_report(slot, first ? CSH_ABRES_ABORTED : CSH_ABRES_NORMAL);
+      if (first) trk[ctx].err = (mask != 0) ? 'h0007 : STS_SQ_DEL;
+      if (mask != 0) add_report(mask, first ? CSH_ABRES_ABORTED : CSH_ABRES_NORMAL, REPORT_MARK);
     end
     if (complete) begin
       trk[ctx].complete   = 1'b1;
       trk[ctx].exp_cpl    = 1'b1;
       trk[ctx].exp_status = (trk[ctx].err != 0) ? trk[ctx].err : trk[ctx].dstat;
-      if (!trk[ctx].aborted && slot >= 0) add_report(slot, CSH_ABRES_NORMAL);
+      // Command Abort Requested in the CQ entry, whatever DNR and M, gives ABORTED
+      if (!trk[ctx].aborted && mask != 0) begin
+        if ((trk[ctx].exp_status & 'h7FF) == 'h007) add_report(mask, CSH_ABRES_ABORTED, REPORT_CPL_ABORT);
+        else add_report(mask, CSH_ABRES_NORMAL, REPORT_CPL_OTHER);
+      end
     end
   endfunction
 
@@ -1018,7 +1036,7 @@ module tb_csh_cmd;
       // Entries from fetch
       if (fetch_cmd_valid && fetch_cmd_ready) begin
         entry_t e;
-        int     slot;
+        int     mask;
         e.sqid = int'(fetch_cmd_sqid);
         e.cid  = int'(fetch_cmd_sqe[31:16]);
         e.seq  = int'(fetch_cmd_seq);
@@ -1027,12 +1045,12 @@ module tb_csh_cmd;
         e.ctx  = -1;
         reference_checks(fetch_cmd_sqe, e.sqid, e.fw, e.status, e.len, e.chunks);
         e.write = (e.sqe[7:0] == CSH_OPC_NVM_WRITE);
-        slot = abort_match(e.sqid, e.cid, e.seq);
+        mask = abort_match(e.sqid, e.cid, e.seq);
         if (e.status != 0) begin
-          if (slot >= 0) add_report(slot, CSH_ABRES_NORMAL);
-        end else if (slot >= 0) begin
+          if (mask != 0) add_report(mask, CSH_ABRES_NORMAL, REPORT_CHECK);
+        end else if (mask != 0) begin
           e.status = 'h0007;
-          add_report(slot, CSH_ABRES_ABORTED);
+          add_report(mask, CSH_ABRES_ABORTED, REPORT_CHECK);
         end else if (del_sq[e.sqid] || stop) begin
           e.status = STS_SQ_DEL;
         end
@@ -1264,9 +1282,9 @@ module tb_csh_cmd;
 
       if (cmd_fw_abort_valid) begin
         int key;
-        key = int'(cmd_fw_abort_slot) * 2 + int'(cmd_fw_abort_result);
+        key = int'(cmd_fw_abort_mask) * 2 + int'(cmd_fw_abort_result);
         if (!exp_report.exists(key) || exp_report[key] == 0)
-          fail($sformatf("abort slot %0d reported %0d unexpectedly", cmd_fw_abort_slot, cmd_fw_abort_result));
+          fail($sformatf("abort slots %b reported %0d unexpectedly", cmd_fw_abort_mask, cmd_fw_abort_result));
         else exp_report[key]--;
         if (cmd_fw_abort_result == CSH_ABRES_ABORTED) count_abort++;
         else count_normal++;
@@ -1341,6 +1359,10 @@ module tb_csh_cmd;
         if (!fetch_cmd_valid && !be_tslot_valid && !be_tdone_valid && !fw_dma_valid &&
             !fw_cpl_valid && !dma_ret_valid)
           quiet_count++;
+        // Firmware still makes room in a full mailbox. Otherwise a
+        // firmware-bound entry at the checks holds fetch valid and the pause
+        // never ends.
+        if (prp_mbox_valid && mbox_q.size() >= mbox_depth) start_fw_job(mbox_q.pop_front());
         if (quiet_count == 6) begin
           change_aborts();
           drive_config();
@@ -1417,7 +1439,8 @@ module tb_csh_cmd;
           done_sent[ctx]  = 1'b1;
           be_tdone_valid  <= 1'b1;
           be_tdone_ctx    <= CSH_CTX_W'(ctx);
-          be_tdone_status <= chance(pct_done_err) ? 15'h0281 : 15'h0000;
+          be_tdone_status <= chance(pct_done_err)   ? 15'h0281 :
+                             chance(pct_done_abort) ? (chance(50) ? 15'h0007 : 15'h4007) : 15'h0000;
           be_tdone_slots  <= CSH_SLOTCNT_W'(slots_total[ctx]);
           break;
         end
@@ -1501,7 +1524,7 @@ module tb_csh_cmd;
           fw_job[ctx]   = 1'b0;
           fw_cpl_valid  <= 1'b1;
           fw_cpl_ctx    <= CSH_CTX_W'(ctx);
-          fw_cpl_status <= chance(20) ? 15'h4002 : 15'h0000;
+          fw_cpl_status <= chance(20) ? 15'h4002 : chance(pct_done_abort) ? 15'h0007 : 15'h0000;
           fw_cpl_dw0    <= $urandom;
           fw_cpl_dw1    <= $urandom;
           fw_cpl_nreq   <= CSH_SLOTCNT_W'(fw_nreq[ctx]);
@@ -1580,6 +1603,10 @@ module tb_csh_cmd;
   task automatic change_aborts();
     int live[$];
     phase_count++;
+    if (abort_groups) begin
+      change_abort_groups();
+      return;
+    end
     for (int ctx = 0; ctx < NUM_CTX; ctx++) if (trk[ctx].held && !trk[ctx].complete) live.push_back(ctx);
     for (int s = 0; s < CSH_ABORT_SLOTS; s++) begin
       ab_armed[s] = 1'b0;
@@ -1604,6 +1631,56 @@ module tb_csh_cmd;
     stop = (phase_count % 7 == 6);
   endtask
 
+  // Two or four slots aim at one command, each with its own number in the
+  // window. Half the targets are commands whose next operation completes
+  // them, the others any command in flight or an entry still to come.
+  task automatic change_abort_groups();
+    int size;
+    int kind;
+    int ends[$];
+    int live[$];
+    size = (phase_count % 2 == 0) ? 2 : 4;
+    kind = (phase_count / 2) % 4;
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      if (!trk[ctx].held || trk[ctx].complete) continue;
+      live.push_back(ctx);
+      if (!trk[ctx].fw && be_job[ctx] && !trk[ctx].done && trk[ctx].rcvd == trk[ctx].chunks &&
+          trk[ctx].ret == trk[ctx].rcvd)
+        ends.push_back(ctx);
+      if (trk[ctx].fw && fw_job[ctx] && fw_nreq[ctx] == 0 && trk[ctx].rcvd == trk[ctx].ret)
+        ends.push_back(ctx);
+    end
+    for (int s = 0; s < CSH_ABORT_SLOTS; s++) ab_armed[s] = 1'b0;
+    for (int first = 0; first < CSH_ABORT_SLOTS; first += size) begin
+      int pick[$];
+      int sqid;
+      int cid;
+      int seq;
+      pick = (kind < 2) ? ends : live;
+      if (kind != 3 && pick.size() > 0) begin
+        int ctx;
+        ctx  = pick[$urandom_range(pick.size() - 1)];
+        sqid = trk[ctx].sqid;
+        cid  = trk[ctx].cid;
+        seq  = trk[ctx].seq;
+      end else begin
+        int ahead;
+        ahead = $urandom_range(12);
+        sqid  = $urandom_range(num_sqs);
+        cid   = (cid_next + ahead) & 'hFFFF;
+        seq   = (seq_next + ahead) & 'hFFFF;
+      end
+      for (int s = first; s < first + size; s++) begin
+        ab_armed[s] = 1'b1;
+        ab_sqid[s]  = sqid;
+        ab_cid[s]   = cid;
+        ab_seq[s]   = (seq + 1 + (s - first) * 50 + $urandom_range(40)) & 'hFFFF;
+      end
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) del_sq[q] = 1'b0;
+    stop = 1'b0;
+  endtask
+
   // ----------------------------------------------------------------------------
   // Test control
   // ----------------------------------------------------------------------------
@@ -1625,6 +1702,8 @@ module tb_csh_cmd;
     pct_fetch    = 50;
     pct_ready    = 75;
     abort_phases = 0;
+    abort_groups = 1'b0;
+    pct_done_abort = 0;
     rate_chunks  = 0;
     pct_go       = 60;
     early_offer  = 1'b0;
@@ -1654,6 +1733,19 @@ module tb_csh_cmd;
         num_entries  = 5000;
         abort_phases = 1;
         pct_fw       = 20;
+      end
+      // Groups of two and four slots on one command, which is marked, meets
+      // the command checks, or completes unmarked with 0007h or another status
+      "cmd_abort_groups": begin
+        num_entries    = 20000;
+        abort_phases   = 1;
+        abort_groups   = 1'b1;
+        num_sqs        = 2;
+        pct_fw         = 30;
+        pct_big        = 5;
+        pct_slot_err   = 1;
+        pct_ret_err    = 1;
+        pct_done_abort = 50;
       end
       "cmd_small": begin
         num_entries = 3000;
@@ -1794,6 +1886,20 @@ module tb_csh_cmd;
              test_name, count_hw_idle_checks, count_mbox_take, count_mbox_waited, count_mbox_full);
     $display("%s: %0d cycles in %0d stretches with only waiting firmware-bound entries held by the hardware path",
              test_name, count_wait_alone, count_wait_alone_runs);
+    for (int size = 2; size <= CSH_ABORT_SLOTS; size++) begin
+      if (group_reports[size][REPORT_CHECK] + group_reports[size][REPORT_MARK] +
+          group_reports[size][REPORT_CPL_ABORT] + group_reports[size][REPORT_CPL_OTHER] > 0)
+        $display("%s: reports naming %0d slots: %0d at the command checks, %0d marks, %0d unmarked completions with 0007h, %0d with another status",
+                 test_name, size, group_reports[size][REPORT_CHECK], group_reports[size][REPORT_MARK],
+                 group_reports[size][REPORT_CPL_ABORT], group_reports[size][REPORT_CPL_OTHER]);
+    end
+    if (abort_groups) begin
+      for (int size = 2; size <= CSH_ABORT_SLOTS; size += 2) begin
+        if (group_reports[size][REPORT_CHECK] == 0 || group_reports[size][REPORT_MARK] == 0 ||
+            group_reports[size][REPORT_CPL_ABORT] == 0 || group_reports[size][REPORT_CPL_OTHER] == 0)
+          fail($sformatf("reports naming %0d slots not reached in every kind", size));
+      end
+    end
     if (test_name == "cmd_stamp" && (count_stamp_load_accept == 0 || count_stamp_load_write == 0))
       fail("stamp loads beside an acceptance or a registered row write not reached");
     if (test_name == "cmd_mbox_hold" &&

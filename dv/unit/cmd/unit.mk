@@ -74,3 +74,11 @@ UNIT_TESTS += cmd_mbox_hold
 cmd_mbox_hold_TOP   := tb_csh_cmd
 cmd_mbox_hold_FLIST := $(CMD_TB_F)
 cmd_mbox_hold_SEED  := 210
+
+# ----------------------------------------------------------------------------
+# Two and four abort slots on one command
+# ----------------------------------------------------------------------------
+UNIT_TESTS += cmd_abort_groups
+cmd_abort_groups_TOP   := tb_csh_cmd
+cmd_abort_groups_FLIST := $(CMD_TB_F)
+cmd_abort_groups_SEED  := 211

@@ -223,7 +223,7 @@ module csh_fw_tb;
   logic         cmd_fw_stray_valid = 1'b0;
   logic [7:0]   cmd_fw_stray_ctx = '0;
   logic         cmd_fw_abort_valid = 1'b0;
-  logic [1:0]   cmd_fw_abort_slot = '0;
+  logic [3:0]   cmd_fw_abort_mask = '0;
   logic         cmd_fw_abort_result = 1'b0;
   logic         dma_err_valid = 1'b0;
   logic [2:0]   dma_err_kind = '0;
@@ -324,7 +324,7 @@ module csh_fw_tb;
     .cmd_fw_stray_valid   (cmd_fw_stray_valid),
     .cmd_fw_stray_ctx     (cmd_fw_stray_ctx),
     .cmd_fw_abort_valid   (cmd_fw_abort_valid),
-    .cmd_fw_abort_slot    (cmd_fw_abort_slot),
+    .cmd_fw_abort_mask    (cmd_fw_abort_mask),
     .cmd_fw_abort_result  (cmd_fw_abort_result),
     .cmd_dmaret_valid     (cmd_dmaret_valid),
     .cmd_dmaret_ctx       (cmd_dmaret_ctx),
@@ -419,9 +419,9 @@ module csh_fw_tb;
     dma_err_valid <= 1'b0;
   endtask
 
-  task automatic abort_report(input bit [1:0] slot, input bit aborted);
+  task automatic abort_report(input bit [3:0] mask, input bit aborted);
     cmd_fw_abort_valid  <= 1'b1;
-    cmd_fw_abort_slot   <= slot;
+    cmd_fw_abort_mask   <= mask;
     cmd_fw_abort_result <= aborted;
     @(posedge clk);
     cmd_fw_abort_valid <= 1'b0;
@@ -998,15 +998,15 @@ module csh_fw_tb;
     if (aborts_seen.size() != 0) fail("ARM of an armed slot sent an abort");
 
     // Reports
-    abort_report(2'd0, 1'b1);
-    abort_report(2'd1, 1'b0);
+    abort_report(4'b0001, 1'b1);
+    abort_report(4'b0010, 1'b0);
     idle(2);
     expect_state(0, ABT_ABORTED, "slot 0 aborted");
     expect_state(1, ABT_COMPLETED, "slot 1 completed");
     rd(R_EVT_STATUS, word);
     if (!word[EV_ABORT]) fail("ABORT event not raised");
     wr(R_EVT_STATUS, 32'h1 << EV_ABORT);
-    abort_report(2'd0, 1'b0);
+    abort_report(4'b0001, 1'b0);
     idle(2);
     expect_state(0, ABT_ABORTED, "second report ignored");
     rd(R_EVT_STATUS, word);
@@ -1087,6 +1087,114 @@ module csh_fw_tb;
       expect_state(1, ABT_ARMED, "armed beside a quiet slot");
       apb_gap_pct = gap_saved;
     end
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Test: several slots in one report
+  // ----------------------------------------------------------------------------
+  // Each slot of a group names the same SQID and CID with its own number, as
+  // firmware arms one slot per Abort command
+  task automatic arm_group(input bit [3:0] mask, input bit [5:0] sqid, input bit [15:0] cid,
+                           input bit [15:0] seq);
+    for (int s = 0; s < 4; s++) begin
+      if (!mask[s]) continue;
+      arm_slot(s, sqid, cid, seq + 16'(s));
+      expect_abort(ABK_CID, sqid, cid, seq + 16'(s), $sformatf("arm slot %0d of group %b", s, mask));
+    end
+  endtask
+
+  task automatic disarm_all();
+    for (int s = 0; s < 4; s++) wr(R_ABT_BASE + 12'(16 * s) + 12'h8, 32'h2);
+  endtask
+
+  task automatic expect_abort_event(input bit raised, input string what);
+    bit [31:0] word;
+    rd(R_EVT_STATUS, word);
+    if (word[EV_ABORT] !== raised) fail($sformatf("%s: ABORT event %0b", what, word[EV_ABORT]));
+    wr(R_EVT_STATUS, 32'h1 << EV_ABORT);
+  endtask
+
+  // Slots of the mask move to the result. An armed bystander outside the mask
+  // must stay ARMED.
+  task automatic group_case(input bit [3:0] mask, input bit aborted, input string what);
+    bit [3:0] bystander;
+    disarm_all();
+    expect_abort_event(1'b0, {what, ", before"});
+    bystander = 4'b0000;
+    if ($countones(mask) < 4) begin
+      for (int s = 3; s >= 0; s--) if (!mask[s]) bystander = 4'(1) << s;
+      arm_group(bystander, 6'd2, 16'h0BAD, 16'h2F00);
+    end
+    arm_group(mask, 6'd1, 16'h0042, 16'h2F80);
+    abort_report(mask, aborted);
+    idle(2);
+    for (int s = 0; s < 4; s++) begin
+      if (mask[s]) expect_state(s, aborted ? ABT_ABORTED : ABT_COMPLETED, $sformatf("%s, slot %0d", what, s));
+      else if (bystander[s]) expect_state(s, ABT_ARMED, $sformatf("%s, bystander slot %0d", what, s));
+      else expect_state(s, ABT_IDLE, $sformatf("%s, idle slot %0d", what, s));
+    end
+    expect_abort_event(1'b1, what);
+  endtask
+
+  task automatic test_abort_groups();
+    fetch_seq_next <= 16'h3000;
+    idle(1);
+
+    // Two and four slots: marked, unmarked with 0007h, unmarked with another
+    // status, and marked after an error recorded earlier
+    group_case(4'b0011, 1'b1, "two slots marked");
+    group_case(4'b0101, 1'b1, "two slots completing with 0007h");
+    group_case(4'b1100, 1'b0, "two slots completing with another status");
+    group_case(4'b1010, 1'b0, "two slots marked after an error");
+    group_case(4'b1111, 1'b1, "four slots marked");
+    group_case(4'b1111, 1'b1, "four slots completing with 0007h");
+    group_case(4'b1111, 1'b0, "four slots completing with another status");
+    group_case(4'b1111, 1'b0, "four slots marked after an error");
+
+    // DISARM in the cycle of the report wins for its own slot only
+    disarm_all();
+    arm_group(4'b1111, 6'd1, 16'h0043, 16'h2F80);
+    fork
+      wr(R_ABT_BASE + 12'h28, 32'h2);
+      begin
+        do @(posedge clk); while (!(apb_psel && !apb_penable));
+        abort_report(4'b1111, 1'b1);
+      end
+    join
+    idle(2);
+    expect_state(0, ABT_ABORTED, "report beside a DISARM, slot 0");
+    expect_state(1, ABT_ABORTED, "report beside a DISARM, slot 1");
+    expect_state(2, ABT_IDLE, "report beside a DISARM, disarmed slot 2");
+    expect_state(3, ABT_ABORTED, "report beside a DISARM, slot 3");
+    expect_abort_event(1'b1, "report beside a DISARM");
+
+    // The report wins over an expiry in the same cycle. Slot 1 is the oldest
+    // and expires when the next number is 16385 after its own.
+    disarm_all();
+    arm_group(4'b1101, 6'd1, 16'h0044, 16'h2F80);
+    arm_slot(1, 6'd1, 16'h0044, 16'h2F00);
+    expect_abort(ABK_CID, 6'd1, 16'h0044, 16'h2F00, "arm the oldest slot");
+    fetch_seq_next <= 16'h2F00 + 16'd16385;
+    @(posedge clk);
+    abort_report(4'b1111, 1'b0);
+    idle(2);
+    for (int s = 0; s < 4; s++)
+      expect_state(s, ABT_COMPLETED, $sformatf("report beside an expiry, slot %0d", s));
+    expect_abort_event(1'b1, "report beside an expiry");
+    fetch_seq_next <= 16'h3000;
+
+    // Slots of the mask that are not ARMED do not move
+    disarm_all();
+    arm_group(4'b0010, 6'd1, 16'h0045, 16'h2F80);
+    abort_report(4'b0110, 1'b1);
+    idle(2);
+    expect_state(1, ABT_ABORTED, "mask with an idle slot, armed slot 1");
+    expect_state(2, ABT_IDLE, "mask with an idle slot, idle slot 2");
+    expect_abort_event(1'b1, "mask with an idle slot");
+    abort_report(4'b0110, 1'b0);
+    idle(2);
+    expect_state(1, ABT_ABORTED, "second report, slot 1");
+    expect_abort_event(1'b0, "report to slots no longer armed");
   endtask
 
   // ----------------------------------------------------------------------------
@@ -1483,6 +1591,7 @@ module csh_fw_tb;
       "fw_qop":    test_qop();
       "fw_xfer":   test_xfer();
       "fw_abort":  test_abort();
+      "fw_abort_groups": test_abort_groups();
       "fw_events": test_events();
       "fw_reset":  test_reset();
       "fw_shn_ack_normal": test_shn_ack_normal();

@@ -3,7 +3,7 @@
 # Firmware unit tests
 # ============================================================================
 
-FW_TESTS := fw_regs fw_mbox fw_qop fw_xfer fw_abort fw_events fw_reset \
+FW_TESTS := fw_regs fw_mbox fw_qop fw_xfer fw_abort fw_abort_groups fw_events fw_reset \
             fw_shn_ack_normal fw_shn_ack_other
 
 UNIT_TESTS += $(FW_TESTS)
