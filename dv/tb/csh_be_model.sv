@@ -172,6 +172,7 @@ module csh_be_model
   done_t       done_queue[$];
   int unsigned slots_busy;
   int unsigned abort_count;
+  int unsigned fence_count;
   int unsigned late_answers;
   int unsigned early_done_hits;
   int unsigned quick_slots;
@@ -192,6 +193,7 @@ module csh_be_model
     int unsigned     sqid;
     int unsigned     cid;
     bit [15:0]       seq;
+    longint          number;
     longint unsigned arrival;
   } abort_t;
 
@@ -209,9 +211,10 @@ module csh_be_model
     return hit;
   endfunction
 
-  // An abort stops applying at the first descriptor numbered at or after it.
-  // One that would still hit a descriptor beyond the descriptors behind an
-  // abort breaks the bound that the block states, and is not applied.
+  // An abort stops applying at the first descriptor numbered at or after it,
+  // and at the first fence after it. One that would still hit a descriptor
+  // beyond the descriptors behind an abort breaks the bound that the block
+  // states, and is not applied.
   function automatic void retire_aborts(int unsigned sqid, int unsigned cid, bit [15:0] seq);
     abort_t kept[$];
     foreach (recent_aborts[i]) begin
@@ -229,27 +232,39 @@ module csh_be_model
     return descriptors_seen - abort.arrival <= DESC_BEHIND_ABORT && abort_hits(abort, sqid, cid, seq);
   endfunction
 
+  // A descriptor taken in the cycle of a fence still meets the aborts before
+  // it, because take_command runs ahead of apply_abort
+  function automatic void apply_fence(int unsigned sqid, int unsigned cid, bit [15:0] seq);
+    fence_count++;
+    if (sqid != 0 || cid != 0 || seq != 0)
+      tb_error($sformatf("back end: fence with SQID %0d CID %0d seq %0d, expected all 0", sqid, cid, seq));
+    recent_aborts.delete();
+  endfunction
+
   function automatic void apply_abort(bit [1:0] kind, int unsigned sqid, int unsigned cid,
                                       bit [15:0] seq);
     abort_t abort;
+    if (kind == 2'd3) begin
+      apply_fence(sqid, cid, seq);
+      return;
+    end
     abort_count++;
     abort.kind = kind;
     abort.sqid = sqid;
     abort.cid = cid;
     abort.seq = seq;
+    abort.number = csh_tb_top.u_ref.abort_number(seq);
     abort.arrival = descriptors_seen;
     // Descriptors may arrive after their abort, so it is kept until the
     // descriptor stream has passed it
     recent_aborts.push_back(abort);
-    if (kind == 2'd3) begin
-      tb_error($sformatf("back end: abort of reserved kind 3"));
-      return;
-    end
     foreach (commands[ctx]) begin
       bit hit;
       hit = seq_older(seq, commands[ctx].seq);
       if (kind == 2'd0) hit = hit && commands[ctx].sqid == sqid && commands[ctx].cid == cid;
       if (kind == 2'd1) hit = hit && commands[ctx].sqid == sqid;
+      if (hit && !commands[ctx].done_queued)
+        csh_tb_top.u_ref.check_be_hit(commands[ctx].sqid, commands[ctx].cid, kind, seq, abort.number);
       if (hit && !commands[ctx].done_queued && !commands[ctx].aborted) begin
         commands[ctx].aborted = 1'b1;
         commands[ctx].answer_at = cycle + abort_answer_delay;
@@ -457,6 +472,8 @@ module csh_be_model
     retire_aborts(cmd.sqid, cmd.cid, cmd.seq);
     foreach (recent_aborts[i]) begin
       if (abort_applies(recent_aborts[i], cmd.sqid, cmd.cid, cmd.seq)) begin
+        csh_tb_top.u_ref.check_be_hit(cmd.sqid, cmd.cid, recent_aborts[i].kind, recent_aborts[i].seq,
+                                      recent_aborts[i].number);
         if (!cmd.aborted && abort_answer_delay != 0) late_answers++;
         cmd.aborted = 1'b1;
         cmd.answer_at = cycle + abort_answer_delay;

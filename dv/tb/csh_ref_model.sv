@@ -111,6 +111,9 @@ class csh_ref_model;
     bit              be_seen;
     int unsigned     be_ctx;
     bit [15:0]       be_seq;
+    bit              fetched;
+    longint          fetch_index;
+    longint          number;
     bit              completed;
     bit              implicit_ok;
     bit [14:0]       seen_status;
@@ -593,6 +596,7 @@ class csh_ref_model;
     commands[uid].be_seen = 1'b1;
     commands[uid].be_ctx = ctx;
     commands[uid].be_seq = seq;
+    note_number(uid, seq);
     if (seq - newest_seq < 16'd32768) newest_seq = seq;
     ctx_uid[ctx] = uid;
   endfunction
@@ -633,6 +637,67 @@ class csh_ref_model;
   endfunction
 
   // --------------------------------------------------------------------------
+  // Fetch order and unwrapped sequence numbers
+  // --------------------------------------------------------------------------
+  // Entries are numbered in fetch issue order, so the count of entries in
+  // issued SQ reads gives each command a number that does not wrap. Entries
+  // of a failed fetch get no number, and the lag taken from the last
+  // descriptor corrects for them.
+  longint unsigned entries_fetched;
+  longint          number_lag;
+  longint unsigned hits_checked;
+
+  function void note_fetch(int q, longint unsigned addr);
+    bit [31:0] dword0;
+    int unsigned key;
+    dword0 = host.read_dword(addr);
+    key = key_of(q, dword0[31:16]);
+    if (live.exists(key) && !commands[live[key]].fetched) begin
+      commands[live[key]].fetched = 1'b1;
+      commands[live[key]].fetch_index = longint'(entries_fetched);
+    end
+    entries_fetched++;
+  endfunction
+
+  // The number with these low bits nearest to the estimate
+  function longint unwrap_near(bit [15:0] seq, longint estimate);
+    bit [15:0] delta;
+    delta = seq - estimate[15:0];
+    return estimate + longint'($signed(delta));
+  endfunction
+
+  function void note_number(int unsigned uid, bit [15:0] seq);
+    longint estimate;
+    estimate = longint'(entries_fetched) - number_lag;
+    if (commands[uid].fetched) estimate = commands[uid].fetch_index - number_lag;
+    commands[uid].number = unwrap_near(seq, estimate);
+    if (commands[uid].fetched) number_lag = commands[uid].fetch_index - commands[uid].number;
+  endfunction
+
+  // An abort carries a number already assigned, so it lies at or below the
+  // next number
+  function longint abort_number(bit [15:0] seq);
+    longint next_number;
+    bit [15:0] behind;
+    next_number = longint'(entries_fetched) - number_lag;
+    behind = next_number[15:0] - seq;
+    return next_number - longint'(behind);
+  endfunction
+
+  // A command that the back end ends after an abort must be numbered before it
+  function void check_be_hit(int unsigned sqid, int unsigned cid, bit [1:0] kind, bit [15:0] seq,
+                             longint number);
+    int unsigned uid;
+    if (!live.exists(key_of(sqid, cid))) return;
+    uid = live[key_of(sqid, cid)];
+    if (!commands[uid].be_seen) return;
+    hits_checked++;
+    if (commands[uid].number >= number)
+      tb_error($sformatf("ref: back end hit SQ %0d CID %0d numbered %0d (seq %0d) with an abort of kind %0d numbered %0d (seq %0d), which it does not precede",
+                         sqid, cid, commands[uid].number, commands[uid].be_seq, kind, number, seq));
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Host reads
   // --------------------------------------------------------------------------
   function int find_sq(longint unsigned addr);
@@ -658,6 +723,7 @@ class csh_ref_model;
           entries > available || sqs[q].fetch + entries > sqs[q].size)
         tb_error($sformatf("ref: SQ %0d fetch at %h len %0d, expected slot %0d with at most %0d entries before tail %0d",
                            q, addr, len, sqs[q].fetch, available, sqs[q].tail));
+      for (int unsigned i = 0; i < entries; i++) note_fetch(q, addr + 64'(i) * 64);
       sqs[q].fetch = (sqs[q].fetch + entries) % sqs[q].size;
       return;
     end
@@ -830,6 +896,8 @@ class csh_ref_model;
   endfunction
 
   function void observe_block_reset();
+    entries_fetched = 0;
+    number_lag = 0;
     foreach (abort_slots[s]) abort_slots[s].armed = 1'b0;
     delete_cycle.delete();
     slot_uid.delete();
@@ -1194,6 +1262,7 @@ class csh_ref_model;
 
   // Every command has one completion, or was allowed to end without one
   function void final_check(bit check_messages);
+    tb_info($sformatf("ref: %0d back-end abort hits checked against the fetch order", hits_checked));
     foreach (commands[uid]) begin
       if (!commands[uid].completed && !commands[uid].implicit_ok)
         tb_error($sformatf("ref: SQ %0d CID %0d (submitted at cycle %0d) never completed",
