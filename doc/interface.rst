@@ -1871,11 +1871,11 @@ when DELETE_SQ sets the deleting state of an SQ, and of kind 2 in cycle r of a
 disable or an abrupt shutdown. An abort of kind 3, a fence, hits no command and
 ends the aborts sent before it. Aborts wait for ``be_abort`` in an abort queue
 of five places, four ahead of the port and one register that feeds them. No
-APB write waits for room in it. While the queue is full, new requests are held
-as one of kind 2, one of kind 1, one for each abort slot and one fence. They
-enter the queue in that order, kind 2 first, slots from the lowest and the
-fence last, and the fence enters only in a cycle where no other request is
-held. A kind 2 request that finds another still held replaces it, because its
+APB write waits for room in it. A new request is held as one of kind 2, one of
+kind 1, one for each abort slot and one fence, and enters the queue from there
+at the earliest in the next cycle. Held requests enter in the order kind 2,
+kind 1, fence, and then slots from the lowest, so a requested fence waits
+only for requests of kinds 2 and 1. A kind 2 request that finds another still held replaces it, because its
 ``be_abort_seq`` is the later one and covers every command that the older one
 would hit. Two kind 1 requests never meet, because DELETE_SQ stays BUSY until
 its request has entered the queue. The request of a slot is dropped if the
@@ -1892,31 +1892,38 @@ the descriptor queue of ``csh_be`` or at dispatch, so at most the descriptors
 behind an abort (section 1) are still to come. They all arrive ahead of any
 descriptor numbered at or after ``be_abort_seq``, that is with
 (``be_cmd_seq`` - ``be_abort_seq``) mod 65536 below 32768. The back end stops
-applying an abort to new descriptors once such a descriptor has arrived, once
-that many descriptors have arrived after the abort, or once a fence has
-arrived after the abort, whichever comes first. An abort received before a
-fence is not applied to a descriptor whose ``be_cmd`` handshake is in a later
-cycle than the ``be_abort`` handshake of the fence. An abort kept longer would
+applying an abort to new descriptors once such a descriptor has arrived after
+the abort, once that many descriptors of any number have arrived after the
+abort, or once a fence has arrived after the abort, whichever comes first. An
+abort received before a fence is not applied to a descriptor whose ``be_cmd``
+handshake is in a later cycle than the ``be_abort`` handshake of the fence. A
+descriptor taken in the same cycle as the fence, and every command received
+earlier, is still subject to it. An abort kept longer would
 hit new commands, because the numbers wrap and a descriptor numbered 32768 or
 more after ``be_abort_seq`` meets the rule of section 10.7 again.
 
-The block requests fences by windows of sequence numbers. A window opens when
-a request of kind 0, 1 or 2 is held and no window is open, and the next
-sequence number in that cycle becomes its reference. When the next number has
-moved 8192 past the reference, a fence is requested. The window closes when
-the fence enters the queue, and a request held after that opens a new window.
-From the fence request until the fence's ``be_abort`` handshake, ``csh_be``
-raises ``be_cmd_valid`` for no new descriptor. A descriptor already presented
-stays presented (section 2.1) and may be taken before the fence.
+The block requests fences by windows of sequence numbers. A window opens in
+the first cycle in which a request of kind 0, 1 or 2 is held and no window is
+open, and the next sequence number in that cycle becomes its reference. Once
+the next number is 8192 or more past the reference, a fence is requested. The
+window closes when the fence enters the queue, and a request still held then,
+or made later, opens a new window. From the fence request until the fence's
+``be_abort`` handshake, ``csh_be`` raises ``be_cmd_valid`` for no new
+descriptor. A descriptor already presented stays presented (section 2.1) and
+may be taken before the fence. At the ports this means that no
+``be_cmd_valid`` rises while a fence is presented on ``be_abort``. Where
+fences fall is otherwise free.
 
-No command numbered after an abort is hit. Every abort of a window enters the
-queue ahead of its fence and is numbered at most 16384 behind the reference,
-because a kind 1 or 2 takes its number at most one cycle before the window
-opens and a kind 0 enters only within 16384 of the next number. Every
-descriptor taken before the fence was numbered before the fence request, at
-most 8192 after the reference, and every descriptor taken after it is beyond
-the reach of the aborts it ends. A descriptor numbered 32768 or more after an
-abort therefore never meets it.
+No command numbered after an abort is hit. A kind 1 or 2 takes its number at
+most one cycle before its window opens, or after the reference when the
+window is already open, and enters the queue ahead of the window's fence. A
+kind 0 enters only within 16384 of the next number, which is at or after the
+reference of its window, and a slot request that is still held when the fence
+enters belongs to the next window. Every abort of a window is therefore
+numbered at most 16384 behind the reference and is ended by the window's
+fence. Every descriptor taken before that fence was numbered before the fence
+request, at most 8192 after the reference. A descriptor numbered 32768 or
+more after an abort therefore never meets it.
 
 7 Firmware Protocol
 ===================
@@ -2419,9 +2426,10 @@ in the following table.
        may still hit it. The next descriptor is presented after the fence's
        ``be_abort`` handshake.
    * - Abort request against a fence of the open window
-     - A request held while the fence waits enters the queue first and is
-       ended by that fence. A request made in the cycle the fence enters is
-       held after it and opens a new window.
+     - A request of kind 2 or 1 held while the fence waits enters the queue
+       first and is ended by that fence. A slot request held while the fence
+       waits enters after it and opens the next window, so the fence waits
+       for at most the two requests of kinds 2 and 1.
    * - ``be_done`` against a slot held by the block
      - The command completes only after the held slot was taken and returned.
        The context is not reused before that.

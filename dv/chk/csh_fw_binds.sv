@@ -69,6 +69,7 @@ bind csh_fw csh_fw_chk #(
     .fw_befence_pend(fw_befence_pend),
     .fetch_seq_next(fetch_seq_next),
     .abort_all_pend(u_abort.fw_abt_all_pend_q),
+    .abort_fence_pend(u_abort.fw_abt_fence_pend_q),
     .abort_sq_pend(u_abort.fw_abt_sq_pend_q),
     .abort_slot_pend(u_abort.fw_abt_pend_q),
     .bus_wr(fw_bus_wr),

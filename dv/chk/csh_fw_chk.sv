@@ -65,6 +65,7 @@ module csh_fw_chk #(
     input logic                   fw_befence_pend,
     input logic [      SEQ_W-1:0] fetch_seq_next,
     input logic                   abort_all_pend,
+    input logic                   abort_fence_pend,
     input logic                   abort_sq_pend,
     input logic [      SLOTS-1:0] abort_slot_pend,
 
@@ -260,6 +261,8 @@ module csh_fw_chk #(
   logic [SLOTS-1:0] slot_young;
   logic             held;
   logic             held_q;
+  logic             held_stop_q;
+  logic             fence_int_q;
   logic [SEQ_W-1:0] seq_next_q;
   logic [SEQ_W-1:0] seq_next_q2;
   logic             beabort_valid_q;
@@ -287,6 +290,8 @@ module csh_fw_chk #(
     if (!rst_n) begin
       slot_old_q      <= '0;
       held_q          <= 1'b0;
+      held_stop_q     <= 1'b0;
+      fence_int_q     <= 1'b0;
       seq_next_q      <= '0;
       seq_next_q2     <= '0;
       beabort_valid_q <= 1'b0;
@@ -301,6 +306,8 @@ module csh_fw_chk #(
         slot_old_q[s] <= SEQ_W'(fetch_seq_next - fw_abort_seq_flat[s*SEQ_W+:SEQ_W]) > EXPIRY;
       end
       held_q          <= held;
+      held_stop_q     <= abort_all_pend || abort_sq_pend;
+      fence_int_q     <= abort_fence_pend;
       seq_next_q      <= fetch_seq_next;
       seq_next_q2     <= seq_next_q;
       beabort_valid_q <= fw_beabort_valid;
@@ -324,8 +331,13 @@ module csh_fw_chk #(
   end
 
   a_fence_in_window :
-  assert property (@(posedge clk) disable iff (!rst_n) fence_new |-> win_open && win_fence && !held_q)
-  else $error("csh_fw_chk: fence sent outside a window or ahead of a held request");
+  assert property (@(posedge clk) disable iff (!rst_n) fence_new |-> win_open && win_fence && !held_stop_q)
+  else $error("csh_fw_chk: fence sent outside a window or ahead of a held request of kind 1 or 2");
+
+  a_slot_behind_fence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   beabort_new && (fw_beabort_kind == 2'd0) |-> !fence_int_q)
+  else $error("csh_fw_chk: slot abort sent ahead of a requested fence");
 
   a_fence_request :
   assert property (@(posedge clk) disable iff (!rst_n) fence_pend_q == (win_fence || fence_out_q))

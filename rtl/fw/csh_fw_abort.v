@@ -234,7 +234,7 @@ module csh_fw_abort (
 
   wire                           fw_abt_out_load = !fw_abt_out_valid_q || fw_beabort_ready;
 
-  // Kind ALL first, then SQ, then the lowest pending slot, then the fence
+  // Kind ALL first, then SQ, then a requested fence, then the lowest pending slot
   reg     [           SLOTS-1:0] fw_abt_cid_pick;
   reg     [CSH_ABORT_SLOT_W-1:0] fw_abt_cid_idx;
   integer                        pick;
@@ -265,8 +265,12 @@ module csh_fw_abort (
 
   wire fw_abt_take_all = fw_abt_out_load && fw_abt_all_pend_q;
   wire fw_abt_take_sq = fw_abt_out_load && !fw_abt_all_pend_q && fw_abt_sq_pend_q;
-  wire fw_abt_take_cid = fw_abt_out_load && !fw_abt_all_pend_q && !fw_abt_sq_pend_q && (|fw_abt_cid_ready);
-  wire fw_abt_take_fence = fw_abt_out_load && !fw_abt_held && fw_abt_fence_pend_q;
+  // A requested fence goes ahead of slot requests, so firmware that keeps
+  // arming slots cannot hold it, and with it the descriptors, back. A slot
+  // request behind the fence opens the next window.
+  wire fw_abt_take_cid =
+      fw_abt_out_load && !fw_abt_all_pend_q && !fw_abt_sq_pend_q && !fw_abt_fence_pend_q && (|fw_abt_cid_ready);
+  wire fw_abt_take_fence = fw_abt_out_load && !fw_abt_all_pend_q && !fw_abt_sq_pend_q && fw_abt_fence_pend_q;
 
   assign fw_abt_pend_take = fw_abt_take_cid ? fw_abt_cid_pick : {SLOTS{1'b0}};
 

@@ -1200,6 +1200,40 @@ module csh_fw_tb;
     fetch_seq_next <= ref_seq + 16'd30000;
     idle(10);
     expect_fences(0, "stale slots open no window");
+
+    // A slot armed while a fence is requested goes out behind the fence and
+    // opens the next window
+    wr(R_ABT_BASE + 12'h08, 32'h2);
+    wr(R_ABT_BASE + 12'h18, 32'h2);
+    wr(R_ABT_BASE + 12'h28, 32'h2);
+    wr(R_ABT_BASE + 12'h38, 32'h2);
+    ready_pct = 0;
+    idle(2);
+    kinds_seen.delete();
+    ref_seq = 16'hA000;
+    fetch_seq_next <= ref_seq;
+    idle(2);
+    arm_slot(0, 6'd3, 16'h0333, ref_seq - 16'd1);
+    idle(4);
+    fetch_seq_next <= ref_seq + 16'd8192;
+    idle(4);
+    if (!fw_befence_pend) fail("no fence request behind the stalled slot abort");
+    arm_slot(1, 6'd4, 16'h0444, ref_seq + 16'd8191);
+    idle(4);
+    ready_pct = 100;
+    idle(20);
+    if (kinds_seen.size() != 3 || kinds_seen[0] != ABK_CID || kinds_seen[1] != ABK_FENCE ||
+        kinds_seen[2] != ABK_CID)
+      fail($sformatf("slot behind a fence, order: %p", kinds_seen));
+    expect_abort(ABK_CID, 6'd3, 16'h0333, ref_seq - 16'd1, "slot ahead of the fence");
+    expect_abort(ABK_CID, 6'd4, 16'h0444, ref_seq + 16'd8191, "slot behind the fence");
+    expect_fences(1, "fence ahead of a later slot");
+    fetch_seq_next <= ref_seq + 16'd16383;
+    idle(10);
+    expect_fences(0, "next window before 8192 numbers");
+    fetch_seq_next <= ref_seq + 16'd16384;
+    idle(10);
+    expect_fences(1, "next window opened by the slot behind the fence");
   endtask
 
   // ----------------------------------------------------------------------------
