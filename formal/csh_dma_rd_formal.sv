@@ -53,6 +53,7 @@ module csh_dma_rd_formal (
   csh_dma_rd_tag u_tag (
       .clk                   (clk),
       .rst_n                 (rst_n),
+      .dma_rd_run            (rst_n),
       .fetch_hrd_valid       (fetch_hrd_valid),
       .fetch_hrd_ready       (fetch_hrd_ready),
       .fetch_hrd_addr        (fetch_hrd_addr),

@@ -94,6 +94,7 @@ module csh_dma_rd_split_formal (
   csh_dma_rd_chunk u_chunk (
       .clk                    (clk),
       .rst_n                  (rst_n),
+      .dma_rd_run             (rst_n),
       .cmd_ctx_err            ({CSH_NUM_CTX{1'b0}}),
       .dma_rd_chunk_valid     (dma_rd_chunk_valid),
       .dma_rd_chunk_ready     (dma_rd_chunk_ready),

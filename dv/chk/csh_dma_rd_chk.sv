@@ -110,6 +110,23 @@ module csh_dma_rd_chk #(
 );
 
   // ----------------------------------------------------------------------------
+  // Reset
+  // ----------------------------------------------------------------------------
+  wire out_valids = m_axi_host_arvalid || m_axi_buf_awvalid || m_axi_buf_wvalid ||
+                    dma_fetch_rsp_valid || dma_prp_rsp_valid || dma_rd_ret_valid || dma_rd_err_valid;
+  wire out_readies = m_axi_host_rready || m_axi_buf_bready || fetch_hrd_ready || prp_hrd_ready ||
+                     dma_rd_chunk_ready;
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !out_valids && !out_readies)
+  else $error("csh_dma_rd_chk: valid or ready output high in reset");
+
+  // Readies rise from a flop set by the first clock edge after release
+  a_release_ready :
+  assert property (@(posedge clk) rst_n && !$past(rst_n) |-> !out_readies)
+  else $error("csh_dma_rd_chk: ready output high in the first cycle after reset");
+
+  // ----------------------------------------------------------------------------
   // Handshakes
   // ----------------------------------------------------------------------------
   csh_vr_chk #(

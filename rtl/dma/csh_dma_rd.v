@@ -169,6 +169,22 @@ module csh_dma_rd (
   output wire dma_rd_idle;
 
   // ----------------------------------------------------------------------------
+  // Run flop
+  // ----------------------------------------------------------------------------
+  // Every ready of the mover is gated by this flop, so none is high while
+  // rst_n is low or in the first cycle after it, when the FIFO levels and free
+  // vectors behind the readies read as empty.
+  reg dma_rd_run_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dma_rd_run_q <= 1'b0;
+    end else begin
+      dma_rd_run_q <= 1'b1;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
   // Internal channels
   // ----------------------------------------------------------------------------
   wire                                              dma_rd_chunk_req_valid;
@@ -212,6 +228,7 @@ module csh_dma_rd (
   ) u_chunk (
     .clk                    (clk),
     .rst_n                  (rst_n),
+    .dma_rd_run             (dma_rd_run_q),
     .cmd_ctx_err            (cmd_ctx_err),
     .dma_rd_chunk_valid     (dma_rd_chunk_valid),
     .dma_rd_chunk_ready     (dma_rd_chunk_ready),
@@ -259,6 +276,7 @@ module csh_dma_rd (
   csh_dma_rd_tag u_tag (
     .clk                   (clk),
     .rst_n                 (rst_n),
+    .dma_rd_run            (dma_rd_run_q),
     .fetch_hrd_valid       (fetch_hrd_valid),
     .fetch_hrd_ready       (fetch_hrd_ready),
     .fetch_hrd_addr        (fetch_hrd_addr),
@@ -317,6 +335,7 @@ module csh_dma_rd (
   csh_dma_rd_land u_land (
     .clk                    (clk),
     .rst_n                  (rst_n),
+    .dma_rd_run             (dma_rd_run_q),
     .m_axi_host_rvalid      (m_axi_host_rvalid),
     .m_axi_host_rready      (m_axi_host_rready),
     .m_axi_host_rid         (m_axi_host_rid),

@@ -6,6 +6,7 @@
 module csh_dma_rd_chunk (
   clk,
   rst_n,
+  dma_rd_run,
   cmd_ctx_err,
   dma_rd_chunk_valid,
   dma_rd_chunk_ready,
@@ -60,6 +61,7 @@ module csh_dma_rd_chunk (
 
   input wire clk;
   input wire rst_n;
+  input wire dma_rd_run;
   input wire [NUM_CTX-1:0] cmd_ctx_err;
 
   input wire dma_rd_chunk_valid;
@@ -139,7 +141,7 @@ module csh_dma_rd_chunk (
   wire dma_rd_chunk_no_data = dma_rd_chunk_skip || (dma_rd_chunk_nbytes == {CSH_CHUNK_LEN_W{1'b0}});
   wire dma_rd_chunk_load = dma_rd_chunk_take && !dma_rd_chunk_no_data;
 
-  assign dma_rd_chunk_ready = dma_rd_chunk_free_any && !dma_rd_split_active_q;
+  assign dma_rd_chunk_ready = dma_rd_run && dma_rd_chunk_free_any && !dma_rd_split_active_q;
 
   // ----------------------------------------------------------------------------
   // Segment splitter

@@ -6,6 +6,7 @@
 module csh_dma_rd_land (
   clk,
   rst_n,
+  dma_rd_run,
   m_axi_host_rvalid,
   m_axi_host_rready,
   m_axi_host_rid,
@@ -94,6 +95,7 @@ module csh_dma_rd_land (
 
   input wire clk;
   input wire rst_n;
+  input wire dma_rd_run;
 
   input wire m_axi_host_rvalid;
   output wire m_axi_host_rready;
@@ -208,7 +210,7 @@ module csh_dma_rd_land (
   // A flush takes an idle R cycle, or R is held one cycle once it has waited
   wire dma_rd_flush_urgent = (dma_rd_flush_wait_q == FLUSH_URGENT);
 
-  assign m_axi_host_rready = dma_rd_credit_ok && !(dma_rd_flush_any && dma_rd_flush_urgent);
+  assign m_axi_host_rready = dma_rd_run && dma_rd_credit_ok && !(dma_rd_flush_any && dma_rd_flush_urgent);
 
   wire          dma_rd_r_take = m_axi_host_rvalid && m_axi_host_rready;
   wire          dma_rd_slot_flush = dma_rd_flush_any && dma_rd_credit_ok && (dma_rd_flush_urgent || !m_axi_host_rvalid);
@@ -554,7 +556,7 @@ module csh_dma_rd_land (
   wire [BO_W-1:0] dma_rd_bord_out_data;
   reg             dma_rd_berr_pend_q;
 
-  assign m_axi_buf_bready = !dma_rd_berr_pend_q;
+  assign m_axi_buf_bready = dma_rd_run && !dma_rd_berr_pend_q;
 
   wire dma_rd_b_take = m_axi_buf_bvalid && m_axi_buf_bready;
 

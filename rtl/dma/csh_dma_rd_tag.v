@@ -6,6 +6,7 @@
 module csh_dma_rd_tag (
   clk,
   rst_n,
+  dma_rd_run,
   fetch_hrd_valid,
   fetch_hrd_ready,
   fetch_hrd_addr,
@@ -49,6 +50,7 @@ module csh_dma_rd_tag (
 
   input wire clk;
   input wire rst_n;
+  input wire dma_rd_run;
 
   input wire fetch_hrd_valid;
   output wire fetch_hrd_ready;
@@ -150,7 +152,7 @@ module csh_dma_rd_tag (
 
   // One AR every other cycle is plenty for reads of up to 16 beats, so the AR
   // register has no skid entry.
-  wire dma_rd_ar_slot = !dma_rd_ar_valid_q && dma_rd_tag_free_any;
+  wire dma_rd_ar_slot = dma_rd_run && !dma_rd_ar_valid_q && dma_rd_tag_free_any;
   wire dma_rd_data_room = (dma_rd_tag_data_count_q < CSH_DATA_TAGS[CSH_DMA_RD_TAG_CNT_W-1:0]);
   wire [2:0] dma_rd_arb_req    = {dma_rd_chunk_req_valid && dma_rd_data_room,
                                   prp_hrd_valid,

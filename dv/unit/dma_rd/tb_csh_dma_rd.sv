@@ -212,6 +212,10 @@ module tb_csh_dma_rd;
   int unsigned err_ready_pct = 60;
   bit          interleave = 1'b1;
 
+  // Drives the AXI inputs, the return and event readies and the list read
+  // request high while rst_n is low
+  bit          reset_drive_high = 1'b0;
+
   // ----------------------------------------------------------------------------
   // Host memory contents and error blocks
   // ----------------------------------------------------------------------------
@@ -259,8 +263,11 @@ module tb_csh_dma_rd;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      m_axi_host_arready <= 1'b0;
-      m_axi_host_rvalid  <= 1'b0;
+      m_axi_host_arready <= reset_drive_high;
+      m_axi_host_rvalid  <= reset_drive_high;
+      m_axi_host_rid     <= 5'd0;
+      m_axi_host_rresp   <= 2'b00;
+      m_axi_host_rlast   <= reset_drive_high;
       host_reset();
     end else begin
       // AR acceptance and checks
@@ -376,9 +383,10 @@ module tb_csh_dma_rd;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      m_axi_buf_awready <= 1'b0;
-      m_axi_buf_wready  <= 1'b0;
-      m_axi_buf_bvalid  <= 1'b0;
+      m_axi_buf_awready <= reset_drive_high;
+      m_axi_buf_wready  <= reset_drive_high;
+      m_axi_buf_bvalid  <= reset_drive_high;
+      m_axi_buf_bresp   <= 2'b00;
       aw_q.delete();
       w_q.delete();
       b_due_q.delete();
@@ -738,7 +746,7 @@ module tb_csh_dma_rd;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dma_rd_ret_ready <= 1'b0;
+      dma_rd_ret_ready <= reset_drive_high;
     end else begin
       if (dma_rd_ret_valid && dma_rd_ret_ready) check_return();
       dma_rd_ret_ready <= ($urandom_range(99) < ret_ready_pct);
@@ -801,7 +809,10 @@ module tb_csh_dma_rd;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_hrd_valid <= 1'b0;
-      prp_hrd_valid   <= 1'b0;
+      prp_hrd_valid   <= reset_drive_high;
+      prp_hrd_addr    <= PRP_BASE;
+      prp_hrd_beats   <= 5'd2;
+      prp_hrd_cookie  <= 10'd0;
     end else begin
       if (fetch_hrd_valid && fetch_hrd_ready) begin
         small_live[int'(fetch_hrd_cookie)] = fetch_q.pop_front();
@@ -959,7 +970,7 @@ module tb_csh_dma_rd;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dma_rd_err_ready <= 1'b0;
+      dma_rd_err_ready <= reset_drive_high;
     end else begin
       if (dma_rd_err_valid && dma_rd_err_ready) check_event();
       dma_rd_err_ready <= ($urandom_range(99) < err_ready_pct);
@@ -969,12 +980,18 @@ module tb_csh_dma_rd;
   // ----------------------------------------------------------------------------
   // Sequences
   // ----------------------------------------------------------------------------
-  // With prime set, a chunk is offered in the first cycle after reset and must
-  // be taken in that cycle
-  task automatic apply_reset(input int cycles, input bit prime = 1'b0);
+  // With prime set, a chunk is offered from the last cycle of reset on. The
+  // readies rise in the second cycle after release, so it is taken then. With
+  // drive_high set, the inputs are high for all but the last cycle of reset.
+  task automatic apply_reset(input int cycles, input bit prime = 1'b0, input bit drive_high = 1'b0);
     @(negedge clk);
     rst_n = 1'b0;
+    reset_drive_high = drive_high;
     repeat (cycles) @(negedge clk);
+    if (drive_high) begin
+      reset_drive_high = 1'b0;
+      @(negedge clk);
+    end
     chunks_to_send = 0;
     chunks_made = 0;
     chunks_returned = 0;
@@ -998,10 +1015,12 @@ module tb_csh_dma_rd;
     end
     rst_n = 1'b1;
     prime_chunk = 1'b0;
+    #1;
+    if (high_outputs() != "") fail($sformatf("high in the first cycle after reset:%s", high_outputs()));
     if (prime) begin
-      @(posedge clk);
+      @(negedge clk);
       if (!(dma_rd_chunk_valid && dma_rd_chunk_ready))
-        fail("chunk offered in the first cycle after reset not taken");
+        fail("chunk offered in the first cycle after reset not taken in the second");
     end
   endtask
 
@@ -1064,6 +1083,37 @@ module tb_csh_dma_rd;
     if (rate < 22.0) fail($sformatf("R channel averaged %0.2f bytes per cycle, below 22", rate));
     if (data_bytes < bytes_needed) fail($sformatf("only %0d data bytes moved", data_bytes));
   endtask
+
+  // ----------------------------------------------------------------------------
+  // Outputs in reset
+  // ----------------------------------------------------------------------------
+  int reset_cycles = 0;
+
+  function automatic string high_outputs();
+    string names = "";
+    if (m_axi_host_arvalid) names = {names, " m_axi_host_arvalid"};
+    if (m_axi_host_rready) names = {names, " m_axi_host_rready"};
+    if (m_axi_buf_awvalid) names = {names, " m_axi_buf_awvalid"};
+    if (m_axi_buf_wvalid) names = {names, " m_axi_buf_wvalid"};
+    if (m_axi_buf_bready) names = {names, " m_axi_buf_bready"};
+    if (fetch_hrd_ready) names = {names, " fetch_hrd_ready"};
+    if (prp_hrd_ready) names = {names, " prp_hrd_ready"};
+    if (dma_fetch_rsp_valid) names = {names, " dma_fetch_rsp_valid"};
+    if (dma_prp_rsp_valid) names = {names, " dma_prp_rsp_valid"};
+    if (dma_rd_chunk_ready) names = {names, " dma_rd_chunk_ready"};
+    if (dma_rd_ret_valid) names = {names, " dma_rd_ret_valid"};
+    if (dma_rd_err_valid) names = {names, " dma_rd_err_valid"};
+    return names;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      string names;
+      reset_cycles++;
+      names = high_outputs();
+      if (names != "") fail($sformatf("high in reset:%s", names));
+    end
+  end
 
   // ----------------------------------------------------------------------------
   // Debug trace (+DEBUG)
@@ -1185,6 +1235,16 @@ module tb_csh_dma_rd;
         if (flag_whole == 0) fail("no flagged chunk was stopped before its reads");
       end
 
+      // Reset held with every input low, then with the inputs high and a
+      // chunk offered, then traffic
+      "dma_rd_reset_quiet": begin
+        apply_reset(40);
+        apply_reset(40, 1'b1, 1'b1);
+        start_traffic(100, 60);
+        run_until_done(200000);
+        check_event_counts();
+        if (reset_cycles < 80) fail($sformatf("only %0d cycles checked in reset", reset_cycles));
+      end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

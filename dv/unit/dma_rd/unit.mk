@@ -28,6 +28,11 @@ dma_rd_reset_TOP   := tb_csh_dma_rd
 dma_rd_reset_FLIST := $(DMA_RD_TB_F)
 dma_rd_reset_SEED  := 204
 
+UNIT_TESTS += dma_rd_reset_quiet
+dma_rd_reset_quiet_TOP   := tb_csh_dma_rd
+dma_rd_reset_quiet_FLIST := $(DMA_RD_TB_F)
+dma_rd_reset_quiet_SEED  := 209
+
 UNIT_TESTS += dma_rd_tag_limit
 dma_rd_tag_limit_TOP   := tb_csh_dma_rd
 dma_rd_tag_limit_FLIST := $(DMA_RD_TB_F)
