@@ -163,7 +163,7 @@ PRP pointers            csh_prp                       256 x 128       1 x fakera
 Chained pointers        csh_prp                       256 x 55        1 x fakeram_256x64
 List window bank 0      csh_prp                       256 x 222       1 x fakeram7_256x256
 List window bank 1      csh_prp                       256 x 222       1 x fakeram7_256x256
-Read tag rows           csh_dma     csh_dma_rd        32 x 85         2 x fakeregfile_32x46
+Read tag rows           csh_dma     csh_dma_rd        32 x 87         2 x fakeregfile_32x46
 Per-tag residue         csh_dma     csh_dma_rd_land   32 x 224        5 x fakeregfile_32x46
 Descriptor queue        csh_be                        8 x 174         4 x fakeregfile_32x46
 SQ rows (completion)    csh_cpl                       33 x 46         1 x fakeregfile_64x64

@@ -38,7 +38,7 @@ module csh_dma_rd_formal (
   wire         grant_last;
   wire         row_wen;
   wire [4:0]   row_waddr;
-  wire [84:0]  row_wdata;
+  wire [86:0]  row_wdata;
   wire [95:0]  rot_flat;
   wire [63:0]  dest_flat;
   wire [31:0]  tag_busy;

@@ -55,6 +55,7 @@ bind csh_dma_rd csh_dma_rd_chk #(
     .dma_rd_chunk_ctx(dma_rd_chunk_ctx),
     .dma_rd_chunk_buf_addr(dma_rd_chunk_buf_addr),
     .dma_rd_chunk_nbytes(dma_rd_chunk_nbytes),
+    .dma_rd_chunk_fw(dma_rd_chunk_fw),
     .dma_rd_chunk_skip(dma_rd_chunk_skip),
     .dma_rd_chunk_seg0_addr(dma_rd_chunk_seg0_addr),
     .dma_rd_chunk_seg0_len(dma_rd_chunk_seg0_len),

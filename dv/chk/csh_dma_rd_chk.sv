@@ -7,9 +7,9 @@ module csh_dma_rd_chk #(
     parameter int NUM_TAGS  = 32,
     parameter int DATA_TAGS = 28,
     parameter int CHUNKS    = 8,
-    parameter int REQ_W     = 95,
+    parameter int REQ_W     = 97,
     parameter int NUM_CTX   = 256,
-    parameter int ENTRY_LSB = 24
+    parameter int ENTRY_LSB = 26
 ) (
     input logic clk,
     input logic rst_n,
@@ -63,6 +63,7 @@ module csh_dma_rd_chk #(
     input logic [ 7:0] dma_rd_chunk_ctx,
     input logic [31:0] dma_rd_chunk_buf_addr,
     input logic [12:0] dma_rd_chunk_nbytes,
+    input logic        dma_rd_chunk_fw,
     input logic        dma_rd_chunk_skip,
     input logic [63:0] dma_rd_chunk_seg0_addr,
     input logic [12:0] dma_rd_chunk_seg0_len,
@@ -288,12 +289,16 @@ module csh_dma_rd_chk #(
         "csh_dma_rd_chk: seg0_len %0d above nbytes %0d", dma_rd_chunk_seg0_len, dma_rd_chunk_nbytes
     );
 
+  // Segments start on a dword. Only a firmware request may end inside a dword,
+  // so its segment 0 is a dword multiple unless the request ends in it.
   a_chunk_dword :
   assert property (@(posedge clk) disable iff (!rst_n)
                    dma_rd_chunk_valid && !dma_rd_chunk_skip |->
                    (dma_rd_chunk_seg0_addr[1:0] == 2'b00) && (dma_rd_chunk_seg1_addr[1:0] == 2'b00) &&
-                   (dma_rd_chunk_nbytes[1:0] == 2'b00) && (dma_rd_chunk_seg0_len[1:0] == 2'b00))
-  else $error("csh_dma_rd_chk: chunk address or length not dword aligned");
+                   (dma_rd_chunk_fw || (dma_rd_chunk_nbytes[1:0] == 2'b00)) &&
+                   ((dma_rd_chunk_seg0_len[1:0] == 2'b00) ||
+                    (dma_rd_chunk_fw && (dma_rd_chunk_seg0_len == dma_rd_chunk_nbytes))))
+  else $error("csh_dma_rd_chk: chunk segment not dword aligned, or chunk end inside a dword");
 
   a_chunk_page :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -577,6 +582,10 @@ module csh_dma_rd_chk #(
 
   c_full_burst :
   cover property (@(posedge clk) disable iff (!rst_n) m_axi_buf_awvalid && m_axi_buf_awready && (m_axi_buf_awlen == 8'd15));
+
+  c_chunk_ends_in_dword :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  dma_rd_chunk_valid && dma_rd_chunk_ready && !dma_rd_chunk_skip && (dma_rd_chunk_nbytes[1:0] != 2'b00));
 
   c_skip_chunk :
   cover property (@(posedge clk) disable iff (!rst_n) dma_rd_chunk_valid && dma_rd_chunk_ready && dma_rd_chunk_skip);

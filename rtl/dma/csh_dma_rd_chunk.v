@@ -244,7 +244,7 @@ module csh_dma_rd_chunk (
 
   wire [     CSH_DMA_RD_ARLEN_W-1:0] dma_rd_req_arlen = dma_rd_req_host_end[8:5];
   wire [      CSH_DMA_RD_NBM1_W-1:0] dma_rd_req_nbm1 = dma_rd_req_buf_end[9:5];
-  wire [    CSH_DMA_RD_DW_IDX_W-1:0] dma_rd_req_blast = dma_rd_req_buf_end[4:2];
+  wire [  CSH_DMA_RD_BYTE_IDX_W-1:0] dma_rd_req_blast = dma_rd_req_buf_end[4:0];
   wire [    CSH_DMA_RD_DW_IDX_W-1:0] dma_rd_req_bfirst = dma_rd_split_xfer_s1[4:2];
   wire [    CSH_DMA_RD_DW_IDX_W-1:0] dma_rd_req_hfirst = dma_rd_split_addr_s1[4:2];
   wire [    CSH_DMA_RD_DW_IDX_W-1:0] dma_rd_req_rot = dma_rd_req_bfirst - dma_rd_req_hfirst;

@@ -73,6 +73,7 @@ module csh_dma_rd_land (
   localparam EW = CSH_DMA_RD_ENTRY_W;
   localparam NC = CSH_DMA_RD_CHUNKS;
   localparam DWI = CSH_DMA_RD_DW_IDX_W;
+  localparam BYI = CSH_DMA_RD_BYTE_IDX_W;
   localparam RW = CSH_DMA_RD_RES_W;
   localparam BAW = CSH_DMA_RD_BEAT_AW;
   localparam RUNW = CSH_DMA_RD_RUN_W;
@@ -282,7 +283,7 @@ module csh_dma_rd_land (
   assign dma_rd_row_nbm1 = dma_rd_row_rdata[CSH_DMA_RD_ROW_NBM1_LSB+:CSH_DMA_RD_NBM1_W];
 
   wire [DWI-1:0] dma_rd_row_bfirst = dma_rd_row_rdata[CSH_DMA_RD_ROW_BFIRST_LSB+:DWI];
-  wire [DWI-1:0] dma_rd_row_blast = dma_rd_row_rdata[CSH_DMA_RD_ROW_BLAST_LSB+:DWI];
+  wire [BYI-1:0] dma_rd_row_blast = dma_rd_row_rdata[CSH_DMA_RD_ROW_BLAST_LSB+:BYI];
   wire dma_rd_row_neg = dma_rd_row_rdata[CSH_DMA_RD_ROW_NEG_BIT];
   wire dma_rd_row_flush = dma_rd_row_rdata[CSH_DMA_RD_ROW_FLUSH_BIT];
   wire [CSH_HADDR_W-1:0] dma_rd_row_haddr = {dma_rd_row_rdata[CSH_DMA_RD_ROW_HADDR_LSB+:CSH_DMA_RD_ROW_HADDR_W], 2'b00};
@@ -367,16 +368,18 @@ module csh_dma_rd_land (
   wire dma_rd_first_s1 = (dma_rd_bidx_s1 == {CSH_DMA_RD_NBM1_W{1'b0}});
   wire dma_rd_final_s1 = (dma_rd_bidx_s1 == dma_rd_row_nbm1);
   wire [DWI-1:0] dma_rd_lo_s1 = dma_rd_first_s1 ? dma_rd_row_bfirst : {DWI{1'b0}};
-  wire [DWI-1:0] dma_rd_hi_s1 = dma_rd_final_s1 ? dma_rd_row_blast : {DWI{1'b1}};
+  wire [BYI-1:0] dma_rd_hi_s1 = dma_rd_final_s1 ? dma_rd_row_blast : {BYI{1'b1}};
 
+  // Requests start on a dword, and only the last one of a chunk may end
+  // inside a dword, so the low bound is in dwords and the high bound in bytes
   wire [CSH_DMA_RD_DWORDS-1:0] dma_rd_lo_mask_s1 = {CSH_DMA_RD_DWORDS{1'b1}} << dma_rd_lo_s1;
-  wire [CSH_DMA_RD_DWORDS-1:0] dma_rd_hi_mask_s1 = {CSH_DMA_RD_DWORDS{1'b1}} >> (~dma_rd_hi_s1);
-  wire [CSH_DMA_RD_DWORDS-1:0] dma_rd_dw_mask_s1 = dma_rd_lo_mask_s1 & dma_rd_hi_mask_s1;
-  wire [CSH_HSTRB_W-1:0] dma_rd_strb_s1;
+  wire [CSH_HSTRB_W-1:0] dma_rd_hi_strb_s1 = {CSH_HSTRB_W{1'b1}} >> (~dma_rd_hi_s1);
+  wire [CSH_HSTRB_W-1:0] dma_rd_lo_strb_s1;
+  wire [CSH_HSTRB_W-1:0] dma_rd_strb_s1 = dma_rd_lo_strb_s1 & dma_rd_hi_strb_s1;
 
   generate
     for (g = 0; g < CSH_DMA_RD_DWORDS; g = g + 1) begin : g_strb
-      assign dma_rd_strb_s1[g*4+:4] = {4{dma_rd_dw_mask_s1[g]}};
+      assign dma_rd_lo_strb_s1[g*4+:4] = {4{dma_rd_lo_mask_s1[g]}};
     end
   endgenerate
 

@@ -99,7 +99,7 @@ module csh_dma_rd_tag (
   wire [CSH_DMA_RD_CHUNK_BEAT_W-1:0] dma_rd_req_bbase;
   wire [      CSH_DMA_RD_NBM1_W-1:0] dma_rd_req_nbm1;
   wire [    CSH_DMA_RD_DW_IDX_W-1:0] dma_rd_req_bfirst;
-  wire [    CSH_DMA_RD_DW_IDX_W-1:0] dma_rd_req_blast;
+  wire [  CSH_DMA_RD_BYTE_IDX_W-1:0] dma_rd_req_blast;
   wire [    CSH_DMA_RD_DW_IDX_W-1:0] dma_rd_req_rot;
   wire                               dma_rd_req_neg;
   wire                               dma_rd_req_flush;
@@ -193,16 +193,16 @@ module csh_dma_rd_tag (
   always @(*) begin
     dma_rd_win_row = {CSH_DMA_RD_ROW_W{1'b0}};
     if (dma_rd_arb_grant[ARB_DATA]) begin
-      dma_rd_win_addr                                                = dma_rd_req_addr;
-      dma_rd_win_len                                                 = dma_rd_req_arlen;
-      dma_rd_win_dest                                                = CSH_DMA_RD_DEST_DATA;
-      dma_rd_win_rot                                                 = dma_rd_req_rot;
-      dma_rd_win_row[CSH_DMA_RD_ROW_REF_LSB+:CSH_DMA_RD_ROW_REF_W]   = {dma_rd_req_entry, dma_rd_req_bbase};
-      dma_rd_win_row[CSH_DMA_RD_ROW_NBM1_LSB+:CSH_DMA_RD_NBM1_W]     = dma_rd_req_nbm1;
-      dma_rd_win_row[CSH_DMA_RD_ROW_BFIRST_LSB+:CSH_DMA_RD_DW_IDX_W] = dma_rd_req_bfirst;
-      dma_rd_win_row[CSH_DMA_RD_ROW_BLAST_LSB+:CSH_DMA_RD_DW_IDX_W]  = dma_rd_req_blast;
-      dma_rd_win_row[CSH_DMA_RD_ROW_NEG_BIT]                         = dma_rd_req_neg;
-      dma_rd_win_row[CSH_DMA_RD_ROW_FLUSH_BIT]                       = dma_rd_req_flush;
+      dma_rd_win_addr                                                 = dma_rd_req_addr;
+      dma_rd_win_len                                                  = dma_rd_req_arlen;
+      dma_rd_win_dest                                                 = CSH_DMA_RD_DEST_DATA;
+      dma_rd_win_rot                                                  = dma_rd_req_rot;
+      dma_rd_win_row[CSH_DMA_RD_ROW_REF_LSB+:CSH_DMA_RD_ROW_REF_W]    = {dma_rd_req_entry, dma_rd_req_bbase};
+      dma_rd_win_row[CSH_DMA_RD_ROW_NBM1_LSB+:CSH_DMA_RD_NBM1_W]      = dma_rd_req_nbm1;
+      dma_rd_win_row[CSH_DMA_RD_ROW_BFIRST_LSB+:CSH_DMA_RD_DW_IDX_W]  = dma_rd_req_bfirst;
+      dma_rd_win_row[CSH_DMA_RD_ROW_BLAST_LSB+:CSH_DMA_RD_BYTE_IDX_W] = dma_rd_req_blast;
+      dma_rd_win_row[CSH_DMA_RD_ROW_NEG_BIT]                          = dma_rd_req_neg;
+      dma_rd_win_row[CSH_DMA_RD_ROW_FLUSH_BIT]                        = dma_rd_req_flush;
     end else if (dma_rd_arb_grant[ARB_PRP]) begin
       dma_rd_win_addr                                              = prp_hrd_addr;
       dma_rd_win_len                                               = dma_rd_prp_len[CSH_DMA_RD_ARLEN_W-1:0];

@@ -15,6 +15,7 @@ localparam CSH_DMA_RD_RESP_ERR_BIT = 1;
 // ----------------------------------------------------------------------------
 localparam CSH_DMA_RD_DWORDS = 8;
 localparam CSH_DMA_RD_DW_IDX_W = 3;
+localparam CSH_DMA_RD_BYTE_IDX_W = 5;
 localparam CSH_DMA_RD_RES_DWORDS = 7;
 localparam CSH_DMA_RD_RES_W = 224;
 localparam CSH_DMA_RD_BEAT_AW = 27;
@@ -52,17 +53,17 @@ localparam CSH_DMA_RD_ROW_REF_W = 10;
 localparam CSH_DMA_RD_ROW_NBM1_LSB = 10;
 localparam CSH_DMA_RD_ROW_BFIRST_LSB = 15;
 localparam CSH_DMA_RD_ROW_BLAST_LSB = 18;
-localparam CSH_DMA_RD_ROW_NEG_BIT = 21;
-localparam CSH_DMA_RD_ROW_FLUSH_BIT = 22;
-localparam CSH_DMA_RD_ROW_HADDR_LSB = 23;
+localparam CSH_DMA_RD_ROW_NEG_BIT = 23;
+localparam CSH_DMA_RD_ROW_FLUSH_BIT = 24;
+localparam CSH_DMA_RD_ROW_HADDR_LSB = 25;
 localparam CSH_DMA_RD_ROW_HADDR_W = 62;
-localparam CSH_DMA_RD_ROW_W = 85;
+localparam CSH_DMA_RD_ROW_W = 87;
 
 // ----------------------------------------------------------------------------
 // Data read request (splitter to tag allocator)
 // ----------------------------------------------------------------------------
-localparam CSH_DMA_RD_REQ_W = 64 + 4 + 3 + 7 + 5 + 3 + 3 + 3 + 1 + 1 + 1;
-localparam CSH_DMA_RD_REQ_ENTRY_LSB = 7 + 5 + 3 + 3 + 3 + 1 + 1 + 1;
+localparam CSH_DMA_RD_REQ_W = 64 + 4 + 3 + 7 + 5 + 3 + 5 + 3 + 1 + 1 + 1;
+localparam CSH_DMA_RD_REQ_ENTRY_LSB = 7 + 5 + 3 + 5 + 3 + 1 + 1 + 1;
 localparam CSH_DMA_RD_REQ_LAST_BIT = 0;
 
 // ----------------------------------------------------------------------------

@@ -14,10 +14,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/csh_dma_rd.v" -match "*'dma_rd_tag_d
 // Chunk buffer addresses are 4 KiB aligned, so only the page number is kept
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/csh_dma_rd_chunk.v" -match "*'dma_rd_chunk_buf_addr'*"
 
-// End offsets of a request are sliced into beat and dword fields, and the
-// unused bits are always zero for reads of at most 512 bytes
+// Only the beat field of the host end offset is used, and its top bit is
+// always zero for reads of at most 512 bytes
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/csh_dma_rd_chunk.v" -match "*'dma_rd_req_host_end'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/csh_dma_rd_chunk.v" -match "*'dma_rd_req_buf_end'*"
 
 // Fetch and PRP reads are at most 16 beats, so bit 4 of beats - 1 is zero
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/csh_dma_rd_tag.v" -match "*'dma_rd_fetch_len'*"

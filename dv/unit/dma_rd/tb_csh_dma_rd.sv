@@ -25,6 +25,9 @@ module tb_csh_dma_rd;
   localparam logic [2:0] ERRK_DATA_READ = 3'd2;
   localparam logic [2:0] ERRK_BUF_WRITE = 3'd7;
 
+  localparam int FW_LENGTHS[5] = '{1, 6, 17, 499, 4095};
+  localparam int FW_OFFSETS[4] = '{0, 4, 'h104, 'hFF8};
+
   // ----------------------------------------------------------------------------
   // Clock, reset and DUT signals
   // ----------------------------------------------------------------------------
@@ -363,6 +366,7 @@ module tb_csh_dma_rd;
   bit            b_err_q  [        $];
   int            buf_owner[BUF_SLOTS];
   int            buf_len  [BUF_SLOTS];
+  int            strb_count[int unsigned];
 
   function automatic void buf_write_byte(int unsigned addr, logic [7:0] value);
     int slot;
@@ -423,6 +427,12 @@ module tb_csh_dma_rd;
         beat_addr = aw_q[0].addr + 32 * aw_q[0].next;
         if (beat.last != (aw_q[0].next + 1 == aw_q[0].beats)) fail("WLAST does not match AWLEN");
         if (beat.strb == 32'h0) fail("buffer beat with no strobe");
+        for (int b = 0; b < 32; b++) begin
+          if (beat.strb[b]) begin
+            if (strb_count.exists(beat_addr + b)) strb_count[beat_addr+b]++;
+            else strb_count[beat_addr+b] = 1;
+          end
+        end
         if (!aw_q[0].err) begin
           for (int b = 0; b < 32; b++) begin
             if (beat.strb[b]) buf_write_byte(beat_addr + b, beat.data[8*b+:8]);
@@ -479,6 +489,9 @@ module tb_csh_dma_rd;
   int     skip_pct = 8;
   longint data_bytes = 0;
 
+  // Firmware requests of any byte length in the random mix
+  bit     fw_any_len = 1'b0;
+
   // Recorded-error flags: a chunk picked when it is taken gets its flag set a
   // few cycles later, and its reads granted from then on are counted
   int     flag_pct = 0;
@@ -515,7 +528,7 @@ module tb_csh_dma_rd;
     next_ctx = (next_ctx + 1) % 256;
     c.chunk  = 6'($urandom);
     c.slot   = slot;
-    c.fw     = ($urandom_range(9) == 0);
+    c.fw     = fw_any_len ? ($urandom_range(1) == 0) : ($urandom_range(9) == 0);
     case ($urandom_range(
         3
     ))
@@ -523,6 +536,7 @@ module tb_csh_dma_rd;
       1:       c.nbytes = 4 * (1 + $urandom_range(1023));
       default: c.nbytes = 4096;
     endcase
+    if (c.fw && fw_any_len) c.nbytes = 1 + $urandom_range(4095);
     case ($urandom_range(
         3
     ))
@@ -546,7 +560,7 @@ module tb_csh_dma_rd;
     c.berr_events = 0;
     if (!c.skip && $urandom_range(99) < host_err_pct) begin
       longint unsigned bad;
-      bad = xfer_host_addr(c, 4 * $urandom_range(c.nbytes / 4 - 1));
+      bad = xfer_host_addr(c, 4 * $urandom_range((c.nbytes - 1) / 4));
       host_err_blk[bad>>5] = ($urandom_range(1) != 0) ? 2'b10 : 2'b11;
     end
     return c;
@@ -571,6 +585,30 @@ module tb_csh_dma_rd;
     return c;
   endfunction
 
+  // Firmware request of a given length at a given PRP offset, in fresh pages
+  int fixed_nbytes[$];
+  int fixed_ofs   [$];
+
+  function automatic chunk_t make_fixed_chunk(int slot);
+    chunk_t c;
+    int     ofs0;
+    c.ctx         = 8'(next_ctx);
+    next_ctx      = (next_ctx + 1) % 256;
+    c.chunk       = 6'($urandom);
+    c.slot        = slot;
+    c.fw          = 1'b1;
+    c.nbytes      = fixed_nbytes.pop_front();
+    ofs0          = fixed_ofs.pop_front();
+    c.seg0        = DATA_BASE + 64'h20_0000 + 64'(chunks_made) * 8192 + 64'(ofs0);
+    c.seg0_len    = (c.nbytes < 4096 - ofs0) ? c.nbytes : 4096 - ofs0;
+    c.seg1        = DATA_BASE + 64'h20_0000 + 64'(chunks_made) * 8192 + 64'h1000;
+    c.skip        = 1'b0;
+    c.status      = 15'h0;
+    c.herr_events = 0;
+    c.berr_events = 0;
+    return c;
+  endfunction
+
   int free_slots[$];
 
   task automatic chunks_reset();
@@ -584,6 +622,7 @@ module tb_csh_dma_rd;
     chunk_live.delete();
     buf_mem.delete();
     buf_err_blk.delete();
+    strb_count.delete();
   endtask
 
   int seq_index = 0;
@@ -599,13 +638,15 @@ module tb_csh_dma_rd;
     if (seq_mode) begin
       c = make_seq_chunk(slot, seq_index, seq_ofs);
       seq_index++;
+    end else if (fixed_nbytes.size() != 0) begin
+      c = make_fixed_chunk(slot);
     end else begin
       c = make_chunk(slot);
     end
     buf_owner[slot] = int'(c.ctx);
     buf_len[slot]   = c.skip ? 0 : c.nbytes;
     if (!c.skip && $urandom_range(99) < buf_err_pct) begin
-      buf_err_blk[(BUF_BASE+32'(slot)*4096+32'(4*$urandom_range(c.nbytes/4-1)))>>5] = 1'b1;
+      buf_err_blk[(BUF_BASE+32'(slot)*4096+32'(4*$urandom_range((c.nbytes-1)/4)))>>5] = 1'b1;
     end
     chunk_expect(c);
     chunk_q.push_back(c);
@@ -708,11 +749,27 @@ module tb_csh_dma_rd;
         end
       end
     end
+    // Every byte of the chunk strobed once, and none past its end
+    if (!c.skip && !c.herr && !c.berr) begin
+      for (int i = 0; i < 4096; i++) begin
+        int unsigned baddr;
+        int          want;
+        int          seen;
+        baddr = BUF_BASE + 32'(c.slot) * 4096 + 32'(i);
+        want  = (i < c.nbytes) ? 1 : 0;
+        seen  = strb_count.exists(baddr) ? strb_count[baddr] : 0;
+        if (seen != want) begin
+          fail($sformatf("ctx %0d of %0d bytes: byte %0d strobed %0d times", key, c.nbytes, i, seen));
+          break;
+        end
+      end
+    end
     if (!c.skip) data_bytes += longint'(c.nbytes);
     for (int i = 0; i < 4096; i++) begin
       int unsigned baddr;
       baddr = BUF_BASE + 32'(c.slot) * 4096 + 32'(i);
       if (buf_mem.exists(baddr)) buf_mem.delete(baddr);
+      if (strb_count.exists(baddr)) strb_count.delete(baddr);
       if (buf_err_blk.exists(baddr >> 5)) buf_err_blk.delete(baddr >> 5);
     end
     buf_owner[c.slot] = -1;
@@ -978,6 +1035,37 @@ module tb_csh_dma_rd;
   end
 
   // ----------------------------------------------------------------------------
+  // Outputs in reset
+  // ----------------------------------------------------------------------------
+  int reset_cycles = 0;
+
+  function automatic string high_outputs();
+    string names = "";
+    if (m_axi_host_arvalid) names = {names, " m_axi_host_arvalid"};
+    if (m_axi_host_rready) names = {names, " m_axi_host_rready"};
+    if (m_axi_buf_awvalid) names = {names, " m_axi_buf_awvalid"};
+    if (m_axi_buf_wvalid) names = {names, " m_axi_buf_wvalid"};
+    if (m_axi_buf_bready) names = {names, " m_axi_buf_bready"};
+    if (fetch_hrd_ready) names = {names, " fetch_hrd_ready"};
+    if (prp_hrd_ready) names = {names, " prp_hrd_ready"};
+    if (dma_fetch_rsp_valid) names = {names, " dma_fetch_rsp_valid"};
+    if (dma_prp_rsp_valid) names = {names, " dma_prp_rsp_valid"};
+    if (dma_rd_chunk_ready) names = {names, " dma_rd_chunk_ready"};
+    if (dma_rd_ret_valid) names = {names, " dma_rd_ret_valid"};
+    if (dma_rd_err_valid) names = {names, " dma_rd_err_valid"};
+    return names;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      string names;
+      reset_cycles++;
+      names = high_outputs();
+      if (names != "") fail($sformatf("high in reset:%s", names));
+    end
+  end
+
+  // ----------------------------------------------------------------------------
   // Sequences
   // ----------------------------------------------------------------------------
   // With prime set, a chunk is offered from the last cycle of reset on. The
@@ -1083,37 +1171,6 @@ module tb_csh_dma_rd;
     if (rate < 22.0) fail($sformatf("R channel averaged %0.2f bytes per cycle, below 22", rate));
     if (data_bytes < bytes_needed) fail($sformatf("only %0d data bytes moved", data_bytes));
   endtask
-
-  // ----------------------------------------------------------------------------
-  // Outputs in reset
-  // ----------------------------------------------------------------------------
-  int reset_cycles = 0;
-
-  function automatic string high_outputs();
-    string names = "";
-    if (m_axi_host_arvalid) names = {names, " m_axi_host_arvalid"};
-    if (m_axi_host_rready) names = {names, " m_axi_host_rready"};
-    if (m_axi_buf_awvalid) names = {names, " m_axi_buf_awvalid"};
-    if (m_axi_buf_wvalid) names = {names, " m_axi_buf_wvalid"};
-    if (m_axi_buf_bready) names = {names, " m_axi_buf_bready"};
-    if (fetch_hrd_ready) names = {names, " fetch_hrd_ready"};
-    if (prp_hrd_ready) names = {names, " prp_hrd_ready"};
-    if (dma_fetch_rsp_valid) names = {names, " dma_fetch_rsp_valid"};
-    if (dma_prp_rsp_valid) names = {names, " dma_prp_rsp_valid"};
-    if (dma_rd_chunk_ready) names = {names, " dma_rd_chunk_ready"};
-    if (dma_rd_ret_valid) names = {names, " dma_rd_ret_valid"};
-    if (dma_rd_err_valid) names = {names, " dma_rd_err_valid"};
-    return names;
-  endfunction
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      string names;
-      reset_cycles++;
-      names = high_outputs();
-      if (names != "") fail($sformatf("high in reset:%s", names));
-    end
-  end
 
   // ----------------------------------------------------------------------------
   // Debug trace (+DEBUG)
@@ -1245,6 +1302,33 @@ module tb_csh_dma_rd;
         check_event_counts();
         if (reset_cycles < 80) fail($sformatf("only %0d cycles checked in reset", reset_cycles));
       end
+
+      // Firmware requests that end inside a dword, at PRP offsets 0, 4, 104h
+      // and FF8h, the last two spilling into segment 1 when long enough
+      "dma_rd_fw_bytes": begin
+        host_err_pct = 0;
+        buf_err_pct  = 0;
+        skip_pct     = 0;
+        for (int pass = 0; pass < 2; pass++) begin
+          foreach (FW_LENGTHS[n]) begin
+            foreach (FW_OFFSETS[o]) begin
+              fixed_nbytes.push_back(FW_LENGTHS[n]);
+              fixed_ofs.push_back(FW_OFFSETS[o]);
+            end
+          end
+        end
+        start_traffic(fixed_nbytes.size(), 40);
+        run_until_done(200000);
+        check_event_counts();
+      end
+
+      "dma_rd_fw_random": begin
+        fw_any_len = 1'b1;
+        start_traffic(600, 300);
+        run_until_done(400000);
+        check_event_counts();
+      end
+
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -55,3 +55,16 @@ UNIT_TESTS += dma_rd_drop
 dma_rd_drop_TOP   := tb_csh_dma_rd
 dma_rd_drop_FLIST := $(DMA_RD_TB_F)
 dma_rd_drop_SEED  := 208
+
+# ----------------------------------------------------------------------------
+# Firmware requests ending inside a dword
+# ----------------------------------------------------------------------------
+UNIT_TESTS += dma_rd_fw_bytes
+dma_rd_fw_bytes_TOP   := tb_csh_dma_rd
+dma_rd_fw_bytes_FLIST := $(DMA_RD_TB_F)
+dma_rd_fw_bytes_SEED  := 210
+
+UNIT_TESTS += dma_rd_fw_random
+dma_rd_fw_random_TOP   := tb_csh_dma_rd
+dma_rd_fw_random_FLIST := $(DMA_RD_TB_F)
+dma_rd_fw_random_SEED  := 211
