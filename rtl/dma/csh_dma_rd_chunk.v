@@ -6,6 +6,7 @@
 module csh_dma_rd_chunk (
   clk,
   rst_n,
+  dma_rd_run,
   cmd_ctx_err,
   dma_rd_chunk_valid,
   dma_rd_chunk_ready,
@@ -60,6 +61,7 @@ module csh_dma_rd_chunk (
 
   input wire clk;
   input wire rst_n;
+  input wire dma_rd_run;
   input wire [NUM_CTX-1:0] cmd_ctx_err;
 
   input wire dma_rd_chunk_valid;
@@ -139,7 +141,7 @@ module csh_dma_rd_chunk (
   wire dma_rd_chunk_no_data = dma_rd_chunk_skip || (dma_rd_chunk_nbytes == {CSH_CHUNK_LEN_W{1'b0}});
   wire dma_rd_chunk_load = dma_rd_chunk_take && !dma_rd_chunk_no_data;
 
-  assign dma_rd_chunk_ready = dma_rd_chunk_free_any && !dma_rd_split_active_q;
+  assign dma_rd_chunk_ready = dma_rd_run && dma_rd_chunk_free_any && !dma_rd_split_active_q;
 
   // ----------------------------------------------------------------------------
   // Segment splitter
@@ -242,7 +244,7 @@ module csh_dma_rd_chunk (
 
   wire [     CSH_DMA_RD_ARLEN_W-1:0] dma_rd_req_arlen = dma_rd_req_host_end[8:5];
   wire [      CSH_DMA_RD_NBM1_W-1:0] dma_rd_req_nbm1 = dma_rd_req_buf_end[9:5];
-  wire [    CSH_DMA_RD_DW_IDX_W-1:0] dma_rd_req_blast = dma_rd_req_buf_end[4:2];
+  wire [  CSH_DMA_RD_BYTE_IDX_W-1:0] dma_rd_req_blast = dma_rd_req_buf_end[4:0];
   wire [    CSH_DMA_RD_DW_IDX_W-1:0] dma_rd_req_bfirst = dma_rd_split_xfer_s1[4:2];
   wire [    CSH_DMA_RD_DW_IDX_W-1:0] dma_rd_req_hfirst = dma_rd_split_addr_s1[4:2];
   wire [    CSH_DMA_RD_DW_IDX_W-1:0] dma_rd_req_rot = dma_rd_req_bfirst - dma_rd_req_hfirst;

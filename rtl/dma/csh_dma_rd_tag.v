@@ -6,6 +6,7 @@
 module csh_dma_rd_tag (
   clk,
   rst_n,
+  dma_rd_run,
   fetch_hrd_valid,
   fetch_hrd_ready,
   fetch_hrd_addr,
@@ -49,6 +50,7 @@ module csh_dma_rd_tag (
 
   input wire clk;
   input wire rst_n;
+  input wire dma_rd_run;
 
   input wire fetch_hrd_valid;
   output wire fetch_hrd_ready;
@@ -97,7 +99,7 @@ module csh_dma_rd_tag (
   wire [CSH_DMA_RD_CHUNK_BEAT_W-1:0] dma_rd_req_bbase;
   wire [      CSH_DMA_RD_NBM1_W-1:0] dma_rd_req_nbm1;
   wire [    CSH_DMA_RD_DW_IDX_W-1:0] dma_rd_req_bfirst;
-  wire [    CSH_DMA_RD_DW_IDX_W-1:0] dma_rd_req_blast;
+  wire [  CSH_DMA_RD_BYTE_IDX_W-1:0] dma_rd_req_blast;
   wire [    CSH_DMA_RD_DW_IDX_W-1:0] dma_rd_req_rot;
   wire                               dma_rd_req_neg;
   wire                               dma_rd_req_flush;
@@ -150,7 +152,7 @@ module csh_dma_rd_tag (
 
   // One AR every other cycle is plenty for reads of up to 16 beats, so the AR
   // register has no skid entry.
-  wire dma_rd_ar_slot = !dma_rd_ar_valid_q && dma_rd_tag_free_any;
+  wire dma_rd_ar_slot = dma_rd_run && !dma_rd_ar_valid_q && dma_rd_tag_free_any;
   wire dma_rd_data_room = (dma_rd_tag_data_count_q < CSH_DATA_TAGS[CSH_DMA_RD_TAG_CNT_W-1:0]);
   wire [2:0] dma_rd_arb_req    = {dma_rd_chunk_req_valid && dma_rd_data_room,
                                   prp_hrd_valid,
@@ -191,16 +193,16 @@ module csh_dma_rd_tag (
   always @(*) begin
     dma_rd_win_row = {CSH_DMA_RD_ROW_W{1'b0}};
     if (dma_rd_arb_grant[ARB_DATA]) begin
-      dma_rd_win_addr                                                = dma_rd_req_addr;
-      dma_rd_win_len                                                 = dma_rd_req_arlen;
-      dma_rd_win_dest                                                = CSH_DMA_RD_DEST_DATA;
-      dma_rd_win_rot                                                 = dma_rd_req_rot;
-      dma_rd_win_row[CSH_DMA_RD_ROW_REF_LSB+:CSH_DMA_RD_ROW_REF_W]   = {dma_rd_req_entry, dma_rd_req_bbase};
-      dma_rd_win_row[CSH_DMA_RD_ROW_NBM1_LSB+:CSH_DMA_RD_NBM1_W]     = dma_rd_req_nbm1;
-      dma_rd_win_row[CSH_DMA_RD_ROW_BFIRST_LSB+:CSH_DMA_RD_DW_IDX_W] = dma_rd_req_bfirst;
-      dma_rd_win_row[CSH_DMA_RD_ROW_BLAST_LSB+:CSH_DMA_RD_DW_IDX_W]  = dma_rd_req_blast;
-      dma_rd_win_row[CSH_DMA_RD_ROW_NEG_BIT]                         = dma_rd_req_neg;
-      dma_rd_win_row[CSH_DMA_RD_ROW_FLUSH_BIT]                       = dma_rd_req_flush;
+      dma_rd_win_addr                                                 = dma_rd_req_addr;
+      dma_rd_win_len                                                  = dma_rd_req_arlen;
+      dma_rd_win_dest                                                 = CSH_DMA_RD_DEST_DATA;
+      dma_rd_win_rot                                                  = dma_rd_req_rot;
+      dma_rd_win_row[CSH_DMA_RD_ROW_REF_LSB+:CSH_DMA_RD_ROW_REF_W]    = {dma_rd_req_entry, dma_rd_req_bbase};
+      dma_rd_win_row[CSH_DMA_RD_ROW_NBM1_LSB+:CSH_DMA_RD_NBM1_W]      = dma_rd_req_nbm1;
+      dma_rd_win_row[CSH_DMA_RD_ROW_BFIRST_LSB+:CSH_DMA_RD_DW_IDX_W]  = dma_rd_req_bfirst;
+      dma_rd_win_row[CSH_DMA_RD_ROW_BLAST_LSB+:CSH_DMA_RD_BYTE_IDX_W] = dma_rd_req_blast;
+      dma_rd_win_row[CSH_DMA_RD_ROW_NEG_BIT]                          = dma_rd_req_neg;
+      dma_rd_win_row[CSH_DMA_RD_ROW_FLUSH_BIT]                        = dma_rd_req_flush;
     end else if (dma_rd_arb_grant[ARB_PRP]) begin
       dma_rd_win_addr                                              = prp_hrd_addr;
       dma_rd_win_len                                               = dma_rd_prp_len[CSH_DMA_RD_ARLEN_W-1:0];

@@ -28,6 +28,11 @@ dma_rd_reset_TOP   := tb_csh_dma_rd
 dma_rd_reset_FLIST := $(DMA_RD_TB_F)
 dma_rd_reset_SEED  := 204
 
+UNIT_TESTS += dma_rd_reset_quiet
+dma_rd_reset_quiet_TOP   := tb_csh_dma_rd
+dma_rd_reset_quiet_FLIST := $(DMA_RD_TB_F)
+dma_rd_reset_quiet_SEED  := 209
+
 UNIT_TESTS += dma_rd_tag_limit
 dma_rd_tag_limit_TOP   := tb_csh_dma_rd
 dma_rd_tag_limit_FLIST := $(DMA_RD_TB_F)
@@ -50,3 +55,16 @@ UNIT_TESTS += dma_rd_drop
 dma_rd_drop_TOP   := tb_csh_dma_rd
 dma_rd_drop_FLIST := $(DMA_RD_TB_F)
 dma_rd_drop_SEED  := 208
+
+# ----------------------------------------------------------------------------
+# Firmware requests ending inside a dword
+# ----------------------------------------------------------------------------
+UNIT_TESTS += dma_rd_fw_bytes
+dma_rd_fw_bytes_TOP   := tb_csh_dma_rd
+dma_rd_fw_bytes_FLIST := $(DMA_RD_TB_F)
+dma_rd_fw_bytes_SEED  := 210
+
+UNIT_TESTS += dma_rd_fw_random
+dma_rd_fw_random_TOP   := tb_csh_dma_rd
+dma_rd_fw_random_FLIST := $(DMA_RD_TB_F)
+dma_rd_fw_random_SEED  := 211
