@@ -341,6 +341,7 @@ module csh_nvme #(
   wire [                CSH_REG_W-1:0] regs_cc;
   wire                                 regs_fw_evt_valid;
   wire [               CSH_CEVT_W-1:0] regs_fw_evt_code;
+  wire                                 regs_fw_shn_normal;
   wire                                 regs_fw_dberr_valid;
   wire                                 regs_fw_dberr_sq;
   wire [                CSH_QID_W-1:0] regs_fw_dberr_qid;
@@ -593,6 +594,7 @@ module csh_nvme #(
     .regs_cc              (regs_cc),
     .regs_fw_evt_valid    (regs_fw_evt_valid),
     .regs_fw_evt_code     (regs_fw_evt_code),
+    .regs_fw_shn_normal   (regs_fw_shn_normal),
     .regs_fw_dberr_valid  (regs_fw_dberr_valid),
     .regs_fw_dberr_sq     (regs_fw_dberr_sq),
     .regs_fw_dberr_qid    (regs_fw_dberr_qid),
@@ -1327,6 +1329,7 @@ module csh_nvme #(
     .regs_cc             (regs_cc),
     .regs_fw_evt_valid   (regs_fw_evt_valid),
     .regs_fw_evt_code    (regs_fw_evt_code),
+    .regs_fw_shn_normal  (regs_fw_shn_normal),
     .regs_fw_dberr_valid (regs_fw_dberr_valid),
     .regs_fw_dberr_sq    (regs_fw_dberr_sq),
     .regs_fw_dberr_qid   (regs_fw_dberr_qid),

@@ -67,6 +67,7 @@ bind csh_fw csh_fw_chk #(
     .bus_addr(fw_bus_addr),
     .bus_wdata(fw_bus_wdata),
     .hwstat(u_evt.fw_evt_state_q),
+    .shn_normal(regs_fw_shn_normal),
     .mbox_held(fw_mbox_held),
     .mbox_nonempty(fw_mbox_nonempty),
     .shn_normal_evt(u_evt.fw_evt_sticky_q[CSH_APB_EVT_SHN_NORMAL]),

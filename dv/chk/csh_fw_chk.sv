@@ -65,6 +65,7 @@ module csh_fw_chk #(
     input logic [11:2] bus_addr,
     input logic [31:0] bus_wdata,
     input logic [ 2:0] hwstat,
+    input logic        shn_normal,
     input logic        mbox_held,
     input logic        mbox_nonempty,
     input logic        shn_normal_evt,
@@ -290,8 +291,10 @@ module csh_fw_chk #(
   localparam logic [11:2] SHN_ACK_WORD = 10'h006;
   localparam logic [2:0] STATE_SHN_NORMAL = 3'd3;
 
+  // The normal shutdown is the one csh_regs takes acknowledges in, which
+  // starts two cycles before HWSTAT shows it
   wire ack_write = bus_wr && (bus_addr == SHN_ACK_WORD) && bus_wdata[0];
-  wire ack_refused = ack_write && mbox_held && (hwstat == STATE_SHN_NORMAL);
+  wire ack_refused = ack_write && mbox_held && shn_normal;
 
   a_mbox_held_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) mbox_nonempty |-> mbox_held)
@@ -304,6 +307,12 @@ module csh_fw_chk #(
   a_ack_refused :
   assert property (@(posedge clk) disable iff (!rst_n) ack_refused |=> !fw_shutdown_ack)
   else $error("csh_fw_chk: acknowledge passed on with the mailbox held in SHN_NORMAL");
+
+  a_no_ack_with_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ack_write && shn_normal && ((mbox_count != '0) || (prp_mbox_valid && prp_mbox_ready)) |=>
+                   !fw_shutdown_ack)
+  else $error("csh_fw_chk: acknowledge passed on while the mailbox holds or takes an entry");
 
   a_ack_refused_event :
   assert property (@(posedge clk) disable iff (!rst_n) ack_refused |=> shn_normal_evt)
@@ -326,8 +335,14 @@ module csh_fw_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) ack_refused && !mbox_nonempty);
 
   c_ack_held_outside_normal :
+  cover property (@(posedge clk) disable iff (!rst_n) ack_write && mbox_held && !shn_normal);
+
+  c_ack_refused_before_hwstat :
+  cover property (@(posedge clk) disable iff (!rst_n) ack_refused && (hwstat != STATE_SHN_NORMAL));
+
+  c_ack_held_after_disable :
   cover property (@(posedge clk) disable iff (!rst_n)
-                  ack_write && mbox_held && (hwstat != STATE_SHN_NORMAL));
+                  ack_write && mbox_held && !shn_normal && (hwstat == STATE_SHN_NORMAL));
 
   // ----------------------------------------------------------------------------
   // Pulses and tie-offs

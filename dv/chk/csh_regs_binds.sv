@@ -60,6 +60,7 @@ bind csh_regs csh_regs_chk #(
     .cmd_mbox_taken (cmd_mbox_taken),
     .cc_en          (regs_cc_en),
     .shn_normal     (u_ctrl.regs_in_normal),
+    .fw_shn_normal  (regs_fw_shn_normal),
     .shn_drained    (u_ctrl.regs_shn_drained_q),
     .shn_ack_held   (u_ctrl.regs_shn_ack_q),
     .idle_done      (u_ctrl.regs_idle_done_q),

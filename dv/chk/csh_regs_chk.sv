@@ -64,6 +64,7 @@ module csh_regs_chk #(
     input logic                        cmd_mbox_taken,
     input logic                        cc_en,
     input logic                        shn_normal,
+    input logic                        fw_shn_normal,
     input logic                        shn_drained,
     input logic                        shn_ack_held,
     input logic                        idle_done,
@@ -285,6 +286,17 @@ module csh_regs_chk #(
   ) |-> (sq_valid == '0) && (cq_valid == '0))
   else $error("csh_regs_chk: RDY fell while queues are valid");
 
+  // An acknowledge arrives one cycle after its write and counts only if
+  // SHST was already 01b or 10b in the write cycle
+  logic shst_was_set;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) shst_was_set <= 1'b0;
+    else shst_was_set <= (csts_shst != 2'b00);
+  end
+
+  wire  ack_counts = fw_shutdown_ack && shst_was_set && (csts_shst != 2'b00);
+
   // An entry taken by the mailbox during a normal shutdown voids every
   // acknowledge before it, including one that arrives in the same cycle
   wire  ack_drop = shn_normal && cc_en && !shn_drained && cmd_mbox_taken;
@@ -297,7 +309,7 @@ module csh_regs_chk #(
       ack_seen <= 1'b0;
     end else if (ack_drop) begin
       ack_seen <= 1'b0;
-    end else if (fw_shutdown_ack) begin
+    end else if (ack_counts) begin
       ack_seen <= 1'b1;
     end
   end
@@ -307,6 +319,44 @@ module csh_regs_chk #(
       csts_shst == 2'b01
   ) |-> ack_seen)
   else $error("csh_regs_chk: shutdown complete without the firmware acknowledge");
+
+  // ----------------------------------------------------------------------------
+  // Acknowledge against the refusal in csh_fw
+  // ----------------------------------------------------------------------------
+  // csh_fw refuses an acknowledge written with the mailbox held while
+  // fw_shn_normal is set. Every cycle of a normal shutdown must be covered by
+  // it, and an acknowledge taken in a normal shutdown must have been written
+  // under it, so no acknowledge escapes the refusal.
+  a_shn_view_in_normal :
+  assert property (@(posedge clk) disable iff (!rst_n) shn_normal |-> fw_shn_normal)
+  else $error("csh_regs_chk: normal shutdown without the refusal view set");
+
+  a_shn_view_in_shutdown :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fw_shn_normal |-> csts_rdy && (csts_shst != 2'b00))
+  else $error("csh_regs_chk: refusal view set outside a shutdown");
+
+  a_ack_taken_in_shutdown :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      shn_ack_held
+  ) |-> $past(
+      csts_shst != 2'b00, 2
+  ))
+  else $error("csh_regs_chk: acknowledge taken that was written before the shutdown started");
+
+  a_ack_taken_under_view :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      shn_ack_held
+  ) && $past(
+      fw_shn_normal
+  ) |-> $past(
+      fw_shn_normal, 2
+  ))
+  else $error("csh_regs_chk: acknowledge taken in a normal shutdown without the refusal view");
+
+  c_ack_before_start :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fw_shutdown_ack && !shst_was_set && (csts_shst != 2'b00));
 
   // ----------------------------------------------------------------------------
   // Acknowledge dropped by a mailbox entry
@@ -331,7 +381,7 @@ module csh_regs_chk #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       renotify_wait <= 0;
-    end else if (ack_drop && (shn_ack_held || fw_shutdown_ack)) begin
+    end else if (ack_drop && (shn_ack_held || ack_counts)) begin
       renotify_wait <= 1;
     end else if ((renotify_wait >= 2) && evt_valid && (evt_code == CSH_CEVT_SHN_NORMAL)) begin
       renotify_wait <= 0;
@@ -539,7 +589,7 @@ module csh_regs_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) ack_drop && shn_ack_held && !fw_shutdown_ack);
 
   c_ack_drop_same_cycle :
-  cover property (@(posedge clk) disable iff (!rst_n) ack_drop && fw_shutdown_ack && !shn_ack_held);
+  cover property (@(posedge clk) disable iff (!rst_n) ack_drop && ack_counts && !shn_ack_held);
 
   c_shutdown_done :
   cover property (@(posedge clk) disable iff (!rst_n) csts_shst == 2'b10);

@@ -80,6 +80,7 @@ module csh_fw #(
   regs_cc,
   regs_fw_evt_valid,
   regs_fw_evt_code,
+  regs_fw_shn_normal,
   regs_fw_dberr_valid,
   regs_fw_dberr_sq,
   regs_fw_dberr_qid,
@@ -192,6 +193,7 @@ module csh_fw #(
   input wire [CSH_REG_W-1:0] regs_cc;
   input wire regs_fw_evt_valid;
   input wire [CSH_CEVT_W-1:0] regs_fw_evt_code;
+  input wire regs_fw_shn_normal;
   input wire regs_fw_dberr_valid;
   input wire regs_fw_dberr_sq;
   input wire [CSH_QID_W-1:0] regs_fw_dberr_qid;
@@ -316,6 +318,7 @@ module csh_fw #(
     .fw_shutdown_ack     (fw_shutdown_ack),
     .regs_fw_evt_valid   (regs_fw_evt_valid),
     .regs_fw_evt_code    (regs_fw_evt_code),
+    .regs_fw_shn_normal  (regs_fw_shn_normal),
     .regs_fw_dberr_valid (regs_fw_dberr_valid),
     .regs_fw_dberr_sq    (regs_fw_dberr_sq),
     .regs_fw_dberr_qid   (regs_fw_dberr_qid),

@@ -20,6 +20,7 @@ module csh_fw_evt (
   fw_shutdown_ack,
   regs_fw_evt_valid,
   regs_fw_evt_code,
+  regs_fw_shn_normal,
   regs_fw_dberr_valid,
   regs_fw_dberr_sq,
   regs_fw_dberr_qid,
@@ -57,6 +58,7 @@ module csh_fw_evt (
 
   input wire regs_fw_evt_valid;
   input wire [CSH_CEVT_W-1:0] regs_fw_evt_code;
+  input wire regs_fw_shn_normal;
   input wire regs_fw_dberr_valid;
   input wire regs_fw_dberr_sq;
   input wire [CSH_QID_W-1:0] regs_fw_dberr_qid;
@@ -125,9 +127,10 @@ module csh_fw_evt (
   // During a normal shutdown an acknowledge is refused while the mailbox holds
   // or is taking an entry, because firmware cannot have served that entry.
   // SHN_NORMAL is raised again so that firmware acknowledges once more.
+  // The shutdown is judged by regs_fw_shn_normal, which csh_regs also takes
+  // the acknowledge by, and not by HWSTAT, which lags it by two cycles.
   wire fw_evt_ack_write   = fw_bus_wr && fw_evt_hit_shn_ack && fw_bus_wdata[CSH_APB_SHN_ACK_LSB];
-  wire fw_evt_ack_refused = fw_evt_ack_write && fw_evt_mbox_held &&
-                            (fw_evt_state_q == CSH_APB_STATE_SHN_NORMAL);
+  wire fw_evt_ack_refused = fw_evt_ack_write && fw_evt_mbox_held && regs_fw_shn_normal;
 
   // ----------------------------------------------------------------------------
   // Event status and enable

@@ -57,6 +57,7 @@ module csh_regs #(
   regs_cc,
   regs_fw_evt_valid,
   regs_fw_evt_code,
+  regs_fw_shn_normal,
   regs_fw_dberr_valid,
   regs_fw_dberr_sq,
   regs_fw_dberr_qid,
@@ -153,6 +154,7 @@ module csh_regs #(
   output wire [CSH_REG_W-1:0] regs_cc;
   output wire regs_fw_evt_valid;
   output wire [CSH_CEVT_W-1:0] regs_fw_evt_code;
+  output wire regs_fw_shn_normal;
   output wire regs_fw_dberr_valid;
   output wire regs_fw_dberr_sq;
   output wire [CSH_QID_W-1:0] regs_fw_dberr_qid;
@@ -319,6 +321,7 @@ module csh_regs #(
     .regs_ctrl_stop       (regs_ctrl_stop),
     .regs_fw_evt_valid    (regs_fw_evt_valid),
     .regs_fw_evt_code     (regs_fw_evt_code),
+    .regs_fw_shn_normal   (regs_fw_shn_normal),
     .regs_qctx_valid      (regs_qctx_valid),
     .regs_qctx_op         (regs_qctx_op),
     .regs_qctx_qid        (regs_qctx_qid),

@@ -23,6 +23,7 @@ module csh_regs_ctrl (
   regs_ctrl_stop,
   regs_fw_evt_valid,
   regs_fw_evt_code,
+  regs_fw_shn_normal,
   regs_qctx_valid,
   regs_qctx_op,
   regs_qctx_qid,
@@ -76,6 +77,7 @@ module csh_regs_ctrl (
   output wire regs_ctrl_stop;
   output wire regs_fw_evt_valid;
   output wire [CSH_CEVT_W-1:0] regs_fw_evt_code;
+  output wire regs_fw_shn_normal;
 
   output wire regs_qctx_valid;
   output wire [CSH_QOP_W-1:0] regs_qctx_op;
@@ -114,8 +116,10 @@ module csh_regs_ctrl (
   reg regs_rdy_q;
   reg regs_cfs_q;
   reg regs_shn_active_q;
+  reg regs_shn_normal_q;
   reg regs_shn_drained_q;
   reg regs_shn_ack_q;
+  reg regs_shn_ack_open_q;
   reg [CSH_REGS_IDLE_HOLD_W-1:0] regs_idle_run_q;
   reg regs_idle_done_q;
   reg regs_fetch_enable_q;
@@ -193,6 +197,23 @@ module csh_regs_ctrl (
   end
 
   // ----------------------------------------------------------------------------
+  // Shutdown acknowledge
+  // ----------------------------------------------------------------------------
+  // csh_fw decides on a refusal by regs_fw_shn_normal in the write cycle and
+  // passes the acknowledge on one cycle later. It is taken only if the
+  // shutdown was already in progress in its write cycle, so both decisions
+  // see the same state and none slips in before the refusals start.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_shn_ack_open_q <= 1'b0;
+    end else begin
+      regs_shn_ack_open_q <= regs_shn_active_q;
+    end
+  end
+
+  wire regs_shn_ack_take = fw_shutdown_ack && regs_shn_ack_open_q && regs_shn_active_q;
+
+  // ----------------------------------------------------------------------------
   // Controller sequence
   // ----------------------------------------------------------------------------
   always @(posedge clk or negedge rst_n) begin
@@ -201,6 +222,7 @@ module csh_regs_ctrl (
       regs_rdy_q         <= 1'b0;
       regs_cfs_q         <= 1'b0;
       regs_shn_active_q  <= 1'b0;
+      regs_shn_normal_q  <= 1'b0;
       regs_shn_drained_q <= 1'b0;
       regs_shn_ack_q     <= 1'b0;
       regs_prim_valid_q  <= 1'b0;
@@ -213,7 +235,7 @@ module csh_regs_ctrl (
         regs_prim_valid_q <= 1'b0;
       end
 
-      if (fw_shutdown_ack && regs_shn_active_q) begin
+      if (regs_shn_ack_take) begin
         regs_shn_ack_q <= 1'b1;
       end
 
@@ -278,6 +300,7 @@ module csh_regs_ctrl (
             end else begin
               regs_rdy_q         <= 1'b1;
               regs_shn_active_q  <= 1'b0;
+              regs_shn_normal_q  <= 1'b0;
               regs_shn_drained_q <= 1'b0;
               regs_shn_ack_q     <= 1'b0;
               regs_evt_new_q     <= EVT_ONE << CSH_CEVT_ENABLE;
@@ -292,6 +315,7 @@ module csh_regs_ctrl (
             regs_state_q   <= CSH_REGS_ST_DRAIN;
           end else if (regs_cc_shn != CSH_BAR0_CC_SHN_NONE) begin
             regs_shn_active_q  <= 1'b1;
+            regs_shn_normal_q  <= (regs_cc_shn == CSH_BAR0_CC_SHN_NORMAL);
             regs_shn_drained_q <= 1'b0;
             regs_shn_ack_q     <= 1'b0;
             if (regs_cc_shn == CSH_BAR0_CC_SHN_NORMAL) begin
@@ -313,12 +337,13 @@ module csh_regs_ctrl (
 
         CSH_REGS_ST_SHN_NORMAL, CSH_REGS_ST_SHN_ABRUPT: begin
           if (!regs_cc_en) begin
-            regs_evt_new_q <= EVT_ONE << CSH_CEVT_DISABLE;
-            regs_state_q   <= CSH_REGS_ST_DRAIN;
+            regs_shn_normal_q <= 1'b0;
+            regs_evt_new_q    <= EVT_ONE << CSH_CEVT_DISABLE;
+            regs_state_q      <= CSH_REGS_ST_DRAIN;
           end else if (regs_idle_done_q) begin
             regs_shn_drained_q <= 1'b1;
             regs_state_q       <= CSH_REGS_ST_SHN_DONE;
-          end else if (regs_in_normal && cmd_mbox_taken && (regs_shn_ack_q || fw_shutdown_ack)) begin
+          end else if (regs_in_normal && cmd_mbox_taken && (regs_shn_ack_q || regs_shn_ack_take)) begin
             // An entry that reaches the mailbox after SHN_ACK has not been
             // seen by firmware, so the acknowledge is dropped and asked for again
             regs_shn_ack_q <= 1'b0;
@@ -328,8 +353,9 @@ module csh_regs_ctrl (
 
         CSH_REGS_ST_SHN_DONE: begin
           if (!regs_cc_en) begin
-            regs_evt_new_q <= EVT_ONE << CSH_CEVT_DISABLE;
-            regs_state_q   <= CSH_REGS_ST_DRAIN;
+            regs_shn_normal_q <= 1'b0;
+            regs_evt_new_q    <= EVT_ONE << CSH_CEVT_DISABLE;
+            regs_state_q      <= CSH_REGS_ST_DRAIN;
           end
         end
 
@@ -429,6 +455,7 @@ module csh_regs_ctrl (
   assign regs_ctrl_stop = regs_stop_q;
   assign regs_fw_evt_valid = regs_evt_valid_q;
   assign regs_fw_evt_code = regs_evt_code_q;
+  assign regs_fw_shn_normal = regs_shn_normal_q;
 
   assign regs_qctx_valid = regs_prim_valid_q;
   assign regs_qctx_op = regs_prim_op_q;

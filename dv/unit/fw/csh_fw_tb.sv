@@ -213,6 +213,7 @@ module csh_fw_tb;
 
   logic         regs_fw_evt_valid = 1'b0;
   logic [2:0]   regs_fw_evt_code = '0;
+  logic         regs_fw_shn_normal = 1'b0;
   logic         regs_fw_dberr_valid = 1'b0;
   logic         regs_fw_dberr_sq = 1'b0;
   logic [5:0]   regs_fw_dberr_qid = '0;
@@ -308,6 +309,7 @@ module csh_fw_tb;
     .regs_cc              (regs_cc),
     .regs_fw_evt_valid    (regs_fw_evt_valid),
     .regs_fw_evt_code     (regs_fw_evt_code),
+    .regs_fw_shn_normal   (regs_fw_shn_normal),
     .regs_fw_dberr_valid  (regs_fw_dberr_valid),
     .regs_fw_dberr_sq     (regs_fw_dberr_sq),
     .regs_fw_dberr_qid    (regs_fw_dberr_qid),
@@ -390,9 +392,13 @@ module csh_fw_tb;
   // ----------------------------------------------------------------------------
   // Pulse helpers for event inputs
   // ----------------------------------------------------------------------------
+  // csh_regs sets its normal shutdown view before the event reaches HWSTAT
+  // and clears it when the shutdown ends. Here it follows the event.
   task automatic ctrl_event(input bit [2:0] code);
     regs_fw_evt_valid <= 1'b1;
     regs_fw_evt_code  <= code;
+    if (code == CEV_SHN_NORMAL) regs_fw_shn_normal <= 1'b1;
+    else if (code != CEV_FATAL) regs_fw_shn_normal <= 1'b0;
     @(posedge clk);
     regs_fw_evt_valid <= 1'b0;
   endtask

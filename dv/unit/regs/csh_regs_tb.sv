@@ -177,6 +177,7 @@ module csh_regs_tb;
   logic [         1:0] dberr_reason;
 
   logic                shutdown_ack;
+  logic                fw_shn_normal;
   logic                fetch_idle;
   logic                cmd_idle;
   logic                cmd_hw_idle;
@@ -245,6 +246,7 @@ module csh_regs_tb;
       .regs_cc              (regs_cc),
       .regs_fw_evt_valid    (evt_valid),
       .regs_fw_evt_code     (evt_code),
+      .regs_fw_shn_normal   (fw_shn_normal),
       .regs_fw_dberr_valid  (dberr_valid),
       .regs_fw_dberr_sq     (dberr_sq),
       .regs_fw_dberr_qid    (dberr_qid),
