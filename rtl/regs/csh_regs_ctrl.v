@@ -353,9 +353,13 @@ module csh_regs_ctrl (
 
         CSH_REGS_ST_SHN_DONE: begin
           if (!regs_cc_en) begin
-            regs_shn_normal_q <= 1'b0;
-            regs_evt_new_q    <= EVT_ONE << CSH_CEVT_DISABLE;
-            regs_state_q      <= CSH_REGS_ST_DRAIN;
+            // Acknowledges are no longer refused from here on, so one that
+            // is still owed has to wait for the drain of the disable, which
+            // also waits for the commands firmware holds
+            regs_shn_normal_q  <= 1'b0;
+            regs_shn_drained_q <= regs_shn_ack_q;
+            regs_evt_new_q     <= EVT_ONE << CSH_CEVT_DISABLE;
+            regs_state_q       <= CSH_REGS_ST_DRAIN;
           end
         end
 
