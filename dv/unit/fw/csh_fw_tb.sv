@@ -1406,6 +1406,95 @@ module csh_fw_tb;
   endtask
 
   // ----------------------------------------------------------------------------
+  // Test: SHN_ACK written around the CC write that starts a normal shutdown
+  // ----------------------------------------------------------------------------
+  // Inputs from csh_regs after a CC write handshaken in cycle t: the CC copy
+  // changes in t + 2, the normal shutdown view is set in t + 3 and the
+  // SHN_NORMAL event comes in t + 4, so HWSTAT shows it from t + 5. The sweep
+  // runs to four cycles past that.
+  localparam int REGS_CC_LAT   = 2;
+  localparam int REGS_VIEW_LAT = 3;
+  localparam int REGS_EVT_LAT  = 4;
+  localparam int ACK_LAST      = REGS_EVT_LAT + 1 + 4;
+
+  logic   cc_mark = 1'b0;
+  longint cc_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n && cc_mark) cc_cycle = cycle;
+  end
+
+  // The SHN_ACK write has its access phase offset cycles after cycle t
+  task automatic cc_write_with_ack(input int offset, input bit [31:0] cc, input string what);
+    fork
+      begin
+        @(posedge clk);
+        cc_mark <= 1'b1;
+        @(posedge clk);
+        cc_mark <= 1'b0;
+        repeat (REGS_CC_LAT - 1) @(posedge clk);
+        regs_cc <= cc;
+        repeat (REGS_VIEW_LAT - REGS_CC_LAT) @(posedge clk);
+        regs_fw_shn_normal <= 1'b1;
+        repeat (REGS_EVT_LAT - REGS_VIEW_LAT) @(posedge clk);
+        ctrl_event(CEV_SHN_NORMAL);
+      end
+      begin
+        repeat (offset) @(posedge clk);
+        apb_psel    <= 1'b1;
+        apb_penable <= 1'b0;
+        apb_pwrite  <= 1'b1;
+        apb_paddr   <= R_SHN_ACK;
+        apb_pwdata  <= 32'h1;
+        @(posedge clk);
+        apb_penable <= 1'b1;
+        do @(posedge clk); while (!apb_pready);
+        apb_psel    <= 1'b0;
+        apb_penable <= 1'b0;
+      end
+    join
+    idle(4);
+    if (ack_access_cycle - cc_cycle != longint'(offset)) begin
+      fail($sformatf("%s: CC write in cycle %0d, acknowledge in cycle %0d", what, cc_cycle,
+                     ack_access_cycle));
+    end
+  endtask
+
+  // With an entry held every acknowledge written once the view is set is
+  // refused, also before HWSTAT shows SHN_NORMAL. An earlier one is passed on
+  // and csh_regs ignores it, because its shutdown had not started.
+  task automatic test_shn_ack_cc_window();
+    bit [31:0] cc;
+    cc = 32'h0046_0001;
+    for (int held = 1; held >= 0; held--) begin
+      if (held != 0) load_entries(1);
+      for (int offset = 0; offset <= ACK_LAST; offset++) begin
+        string       what;
+        int unsigned pulses_before;
+        bit          refused;
+        what = $sformatf("%s, acknowledge %0d cycles after the CC write",
+                         (held != 0) ? "entry held" : "mailbox empty", offset);
+        ctrl_event(CEV_ENABLE);
+        regs_cc <= cc;
+        idle(2);
+        expect_hwstat(3'd1, {what, ": HWSTAT before"});
+        expect_rd(R_MBOX_COUNT, held, {what, ": mailbox"});
+        pulses_before = ack_pulses;
+        cc_write_with_ack(offset, cc | 32'h0000_4000, what);
+        refused = (held != 0) && (offset >= REGS_VIEW_LAT);
+        if (ack_pulses - pulses_before != int'(!refused)) begin
+          fail($sformatf("%s: %0d acknowledge pulses, expected %0d", what, ack_pulses - pulses_before,
+                         !refused));
+        end
+        expect_hwstat(3'd3, {what, ": HWSTAT after"});
+        expect_rd(R_CC, cc | 32'h0000_4000, {what, ": CC copy"});
+      end
+      if (held != 0) pop_entries(1);
+    end
+    regs_fw_shn_normal <= 1'b0;
+  endtask
+
+  // ----------------------------------------------------------------------------
   // Test: reset in mid traffic, access in the first cycle after it
   // ----------------------------------------------------------------------------
   task automatic test_reset();
@@ -1493,6 +1582,7 @@ module csh_fw_tb;
       "fw_reset":  test_reset();
       "fw_shn_ack_normal": test_shn_ack_normal();
       "fw_shn_ack_other":  test_shn_ack_other();
+      "fw_shn_ack_cc_window": test_shn_ack_cc_window();
       default:     fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -4,7 +4,7 @@
 # ============================================================================
 
 FW_TESTS := fw_regs fw_mbox fw_qop fw_xfer fw_abort fw_events fw_reset \
-            fw_shn_ack_normal fw_shn_ack_other
+            fw_shn_ack_normal fw_shn_ack_other fw_shn_ack_cc_window
 
 UNIT_TESTS += $(FW_TESTS)
 

@@ -178,6 +178,7 @@ module csh_regs_tb;
 
   logic                shutdown_ack;
   logic                fw_shn_normal;
+  logic                fw_ack;
   logic                fetch_idle;
   logic                cmd_idle;
   logic                cmd_hw_idle;
@@ -273,7 +274,7 @@ module csh_regs_tb;
       .regs_cq_db_ready     (cq_db_ready),
       .cpl_cq_db_done_valid (cq_done_valid),
       .cpl_cq_db_done_ok    (cq_done_ok),
-      .fw_shutdown_ack      (shutdown_ack),
+      .fw_shutdown_ack      (shutdown_ack || fw_ack),
       .fetch_idle           (fetch_idle),
       .cmd_idle             (cmd_idle),
       .cmd_hw_idle          (cmd_hw_idle),
@@ -345,6 +346,55 @@ module csh_regs_tb;
       .irq_qrd_valid        (bg_valid[2]),
       .irq_qrd_qid          (bg_qid[2]),
       .fetch_sq_idle        (fetch_sq_idle)
+  );
+
+  // ----------------------------------------------------------------------------
+  // Firmware event block
+  // ----------------------------------------------------------------------------
+  // The block of csh_fw that refuses or passes on SHN_ACK, on a plain write
+  // strobe. The mailbox is reduced to its held flag.
+  localparam bit [11:0] FW_HWSTAT = 12'h004;
+  localparam bit [11:0] FW_EVT_STATUS = 12'h010;
+  localparam bit [11:0] FW_SHN_ACK = 12'h018;
+  localparam int FW_EV_SHN_NORMAL = 8;
+
+  logic                fwb_wr;
+  logic [        11:0] fwb_addr;
+  logic [        31:0] fwb_wdata;
+  logic [        31:0] fwb_rdata;
+  logic                fwb_held;
+  logic                fw_irq;
+  logic                fw_abort_all;
+
+  csh_fw_evt u_fw_evt (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .fw_bus_addr         (fwb_addr[11:2]),
+      .fw_bus_wdata        (fwb_wdata),
+      .fw_bus_wr           (fwb_wr),
+      .fw_evt_rdata        (fwb_rdata),
+      .fw_evt_mbox         (fwb_held),
+      .fw_evt_mbox_held    (fwb_held),
+      .fw_evt_dmaret       (1'b0),
+      .fw_evt_qop_done     (1'b0),
+      .fw_evt_abort        (1'b0),
+      .fw_evt_abort_all    (fw_abort_all),
+      .fw_irq              (fw_irq),
+      .fw_shutdown_ack     (fw_ack),
+      .regs_fw_evt_valid   (evt_valid),
+      .regs_fw_evt_code    (evt_code),
+      .regs_fw_shn_normal  (fw_shn_normal),
+      .regs_fw_dberr_valid (dberr_valid),
+      .regs_fw_dberr_sq    (dberr_sq),
+      .regs_fw_dberr_qid   (dberr_qid),
+      .regs_fw_dberr_value (dberr_value),
+      .regs_fw_dberr_reason(dberr_reason),
+      .cmd_fw_stray_valid  (1'b0),
+      .dma_err_valid       (1'b0),
+      .dma_err_kind        (3'd0),
+      .dma_err_addr        (64'd0),
+      .dma_err_ctx         (8'd0),
+      .dma_err_resp        (2'd0)
   );
 
   // ----------------------------------------------------------------------------
@@ -1711,6 +1761,188 @@ module csh_regs_tb;
     end
   endtask
 
+  // ----------------------------------------------------------------------------
+  // SHN_ACK written around the CC write that starts a shutdown
+  // ----------------------------------------------------------------------------
+  // The sweep reaches this many cycles past the one in which HWSTAT first shows
+  // SHN_NORMAL
+  localparam int ACK_PAST_HWSTAT = 4;
+
+  longint      cc_aw_cycle;
+  longint      cc_w_cycle;
+  longint      ack_cycle;
+  bit   [ 1:0] ack_shst;
+  longint      hwstat_cycle;
+  int unsigned fw_ack_pulses = 0;
+
+  // CSTS.SHST in the write cycle of each acknowledge, as a BAR0 read would
+  // return it, and the first cycle of each HWSTAT state after an event
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (awvalid && awready && (awaddr == A_CC)) cc_aw_cycle = cycle;
+      if (wvalid && wready) cc_w_cycle = cycle;
+      if (fwb_wr && (fwb_addr == FW_SHN_ACK) && fwb_wdata[0]) begin
+        ack_cycle = cycle;
+        ack_shst  = u_regs.regs_csts_shst;
+      end
+      if (evt_valid && (evt_code == EVT_SHN_NORMAL)) hwstat_cycle = cycle + 1;
+      if (fw_ack) fw_ack_pulses++;
+    end
+  end
+
+  task automatic fw_write(bit [11:0] addr, bit [31:0] data);
+    fwb_addr  <= addr;
+    fwb_wdata <= data;
+    fwb_wr    <= 1'b1;
+    @(posedge clk);
+    fwb_wr    <= 1'b0;
+    fwb_addr  <= FW_HWSTAT;
+    fwb_wdata <= '0;
+  endtask
+
+  task automatic fw_read(bit [11:0] addr, output bit [31:0] data);
+    fwb_addr <= addr;
+    @(posedge clk);
+    data = fwb_rdata;
+    fwb_addr <= FW_HWSTAT;
+  endtask
+
+  // A CC write with AW and W in one cycle, and an SHN_ACK write whose access
+  // cycle comes offset cycles after that handshake. The write is checked
+  // against the cycle it was meant for.
+  task automatic cc_write_with_ack(bit [31:0] cc, int offset, string what);
+    fast_host = 1'b1;
+    fork
+      reg_write(A_CC, cc);
+      begin
+        repeat (offset) @(posedge clk);
+        fw_write(FW_SHN_ACK, 32'h1);
+      end
+    join
+    fast_host = 1'b0;
+    repeat (offset + 2) @(posedge clk);
+    if ((cc_aw_cycle != cc_w_cycle) || (ack_cycle - cc_w_cycle != longint'(offset))) begin
+      fail($sformatf("%s: CC handshakes in cycles %0d and %0d, acknowledge in cycle %0d", what,
+                     cc_aw_cycle, cc_w_cycle, ack_cycle));
+    end
+  endtask
+
+  // Firmware has served the entry and acknowledges once more
+  task automatic second_ack(bit rdy, string what);
+    fwb_held <= 1'b0;
+    cmd_idle <= 1'b1;
+    repeat (2) @(posedge clk);
+    fw_write(FW_SHN_ACK, 32'h1);
+    wait_csts(csts_word(rdy, 1'b0, 2'b10), 10, {what, ", second acknowledge"});
+  endtask
+
+  // Normal shutdown whose hardware path drains at once, while the mailbox
+  // holds an entry that firmware has not popped. An acknowledge written while
+  // SHST reads 01b must be refused, one written earlier is ignored, and SHST
+  // stays 01b until an acknowledge after the entry was served.
+  task automatic test_shn_ack_cc_window();
+    int last = 0;
+    for (int offset = 0; offset <= last || offset < 3; offset++) begin
+      string       what;
+      int unsigned pulses_before;
+      bit   [31:0] word;
+      what = $sformatf("normal shutdown, acknowledge %0d cycles after the CC write", offset);
+      enable_controller(8, 8, 1'b0);
+      events.delete();
+      set_idle(1'b1);
+      cmd_idle <= 1'b0;
+      fwb_held <= 1'b1;
+      fw_write(FW_EVT_STATUS, 32'h1 << FW_EV_SHN_NORMAL);
+      pulses_before = fw_ack_pulses;
+      cc_write_with_ack(model_cc | 32'h0000_4000, offset, what);
+      repeat (30) @(posedge clk);
+      if (offset == 0) last = int'(hwstat_cycle - cc_w_cycle) + ACK_PAST_HWSTAT;
+
+      if ((ack_shst != 2'b00) && (fw_ack_pulses != pulses_before)) begin
+        fail($sformatf("%s: acknowledge passed on, written with SHST %0d", what, ack_shst));
+      end
+      if ((ack_shst == 2'b00) && (fw_ack_pulses == pulses_before)) begin
+        fail({what, ": acknowledge refused before the shutdown started"});
+      end
+      fw_read(FW_EVT_STATUS, word);
+      if (!word[FW_EV_SHN_NORMAL]) fail({what, ": SHN_NORMAL not raised"});
+      fw_read(FW_HWSTAT, word);
+      if (word[2:0] != 3'd3) fail($sformatf("%s: HWSTAT %0d", what, word[2:0]));
+
+      hold_csts(csts_word(1'b1, 1'b0, 2'b01), 3, {what, ", drained with the entry held"});
+      expect_events('{EVT_SHN_NORMAL}, what);
+      second_ack(1'b1, what);
+      end_round(2'b10, what);
+    end
+    if (last < 3 + ACK_PAST_HWSTAT) fail($sformatf("sweep ended %0d cycles after the CC write", last));
+  endtask
+
+  // Abrupt shutdown, and a disable during a normal shutdown, with an entry
+  // held. Both drains wait for every context, so SHST cannot reach 10b before
+  // firmware has completed the entry, whatever the acknowledge.
+  task automatic test_shn_ack_cc_other();
+    for (int offset = 0; offset < 12; offset++) begin
+      string       what;
+      int unsigned pulses_before;
+      bit          counted;
+      what = $sformatf("abrupt shutdown, acknowledge %0d cycles after the CC write", offset);
+      enable_controller(8, 8, 1'b0);
+      events.delete();
+      set_idle(1'b1);
+      cmd_idle <= 1'b0;
+      fwb_held <= 1'b1;
+      pulses_before = fw_ack_pulses;
+      cc_write_with_ack(model_cc | 32'h0000_8000, offset, what);
+      repeat (30) @(posedge clk);
+      if (fw_ack_pulses == pulses_before) fail({what, ": acknowledge refused"});
+      counted = (ack_shst != 2'b00);
+      hold_csts(csts_word(1'b1, 1'b0, 2'b01), 3, {what, ", entry held"});
+      expect_events('{EVT_SHN_ABRUPT}, what);
+      fwb_held <= 1'b0;
+      cmd_idle <= 1'b1;
+      if (counted) begin
+        wait_csts(csts_word(1'b1, 1'b0, 2'b10), 10, {what, ", drained"});
+      end else begin
+        repeat (20) @(posedge clk);
+        hold_csts(csts_word(1'b1, 1'b0, 2'b01), 2, {what, ", drained, acknowledge ignored"});
+        second_ack(1'b1, what);
+      end
+      end_round(2'b10, what);
+    end
+
+    // The disable meets the normal shutdown before and after its drain ended
+    for (int drained = 0; drained < 2; drained++) begin
+      for (int offset = 0; offset < 12; offset++) begin
+        string       what;
+        int unsigned pulses_before;
+        bit          refused;
+        what = $sformatf("disable in a normal shutdown, drained %0d, acknowledge %0d cycles after the CC write",
+                         drained, offset);
+        start_normal_held(what);
+        fwb_held    <= 1'b1;
+        cmd_hw_idle <= (drained != 0);
+        repeat (10) @(posedge clk);
+        pulses_before = fw_ack_pulses;
+        cc_write_with_ack(model_cc & ~32'h1, offset, what);
+        repeat (30) @(posedge clk);
+        refused = (fw_ack_pulses == pulses_before);
+        hold_csts(csts_word(1'b1, 1'b0, 2'b01), 3, {what, ", entry held"});
+        fwb_held    <= 1'b0;
+        cmd_idle    <= 1'b1;
+        cmd_hw_idle <= 1'b1;
+        if (refused) begin
+          wait_csts(csts_word(1'b0, 1'b0, 2'b01), 40, {what, ", disabled"});
+          second_ack(1'b0, what);
+        end else begin
+          wait_csts(csts_word(1'b0, 1'b0, 2'b10), 40, {what, ", disabled"});
+        end
+        expect_events('{EVT_DISABLE, EVT_DISABLED}, what);
+        queues_clear();
+        reg_write(A_CC, 32'h0);
+      end
+    end
+  endtask
+
   task automatic test_msix();
     bit [31:0] got;
     enable_controller(8, 8, 1'b0);
@@ -1997,6 +2229,10 @@ module csh_regs_tb;
     fq_qsize       = '0;
     fq_cqid        = '0;
     shutdown_ack   = 1'b0;
+    fwb_wr         = 1'b0;
+    fwb_addr       = FW_HWSTAT;
+    fwb_wdata      = '0;
+    fwb_held       = 1'b0;
     fetch_idle     = 1'b1;
     cmd_idle       = 1'b1;
     cmd_hw_idle    = 1'b1;
@@ -2031,6 +2267,8 @@ module csh_regs_tb;
       "regs_shn_mbox_no_ack":    test_shn_mbox_no_ack();
       "regs_shn_ack_kept":       test_shn_ack_kept();
       "regs_shn_abrupt_mbox":    test_shn_abrupt_mbox();
+      "regs_shn_ack_cc_window":  test_shn_ack_cc_window();
+      "regs_shn_ack_cc_other":   test_shn_ack_cc_other();
       default:           fail($sformatf("unknown test %s", test_name));
     endcase
 

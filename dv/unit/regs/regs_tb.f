@@ -7,6 +7,7 @@
 -f rtl/csh_macros_sim.f
 -f rtl/regs/csh_regs.f
 -f rtl/qctx/csh_qctx.f
+rtl/fw/csh_fw_evt.v
 dv/chk/csh_vr_chk.sv
 dv/chk/csh_axil_chk.sv
 dv/chk/csh_fifo_chk.sv
