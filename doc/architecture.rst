@@ -305,6 +305,18 @@ pipeline takes the new count from a forward register. A deadline is never
 read in the cycle it is written, because its CQ is armed only from the next
 cycle.
 
+A timed message also signals the entries of its CQ that enter the host write
+queue before its token. The answer of the due request sets a cover bit of the
+CQ, and an entry answered while the bit is set is neither counted nor sent a
+message. The token leaves the answer stage through the token FIFO and the
+host write queue arbiter, and entries queued ahead of it may still be waiting
+for their answers when it is taken. ``csh_irq`` therefore counts the entries
+taken on ``cpl_cqe_*`` and the notifications it answers, both modulo 32,
+which is more than the notifications that can wait between the two. A timed
+token taken by the host write queue records the entry count, and the cover
+bit falls when the answers reach it. Create CQ, Delete CQ and the end of a
+disable clear the cover bit with the armed bit.
+
 3.1.1 Completion engine rows
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -881,7 +893,8 @@ Channel                     From, to         Content
 ``be_tchunk_taken``         be, cmd          Chunk return taken on ``be_chunk``
 ``cmd_dmaret_*``            cmd, fw          Firmware DMA return
 ``cmd_cpl_*``               cmd, cpl         Completion record, SQ slot, sequence, head stamp
-``cpl_cqe_*``               cpl, dma         CQ entry write
+``cpl_cqe_*``               cpl, dma         CQ entry write, whose handshake ``csh_irq``
+                                             also counts
 ``cpl_free_*``              cpl, cmd/fetch   Context freed, applied to the retire row
                                              by ``csh_fetch_row``
 ``cpl_irq_*``               cpl, irq         CQ entry accepted for a CQ

@@ -1241,6 +1241,8 @@ module csh_nvme #(
     .qctx_evt_qid      (qctx_evt_qid),
     .cpl_irq_valid     (cpl_irq_valid),
     .cpl_irq_cqid      (cpl_irq_cqid),
+    .cpl_cqe_valid     (cpl_cqe_valid),
+    .cpl_cqe_ready     (cpl_cqe_ready),
     .irq_token_ready   (irq_token_ready),
     .dma_lookup_valid  (dma_lookup_valid),
     .dma_lookup_vector (dma_lookup_vector),

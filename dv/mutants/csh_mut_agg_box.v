@@ -12,6 +12,8 @@ module csh_irq_agg (
   cpl_irq_valid,
   cpl_irq_ready,
   cpl_irq_cqid,
+  cpl_cqe_valid,
+  cpl_cqe_ready,
   irq_qrd_valid,
   irq_qrd_ready,
   irq_qrd_qid,
@@ -39,6 +41,8 @@ module csh_irq_agg (
   input wire cpl_irq_valid;
   output wire cpl_irq_ready;
   input wire [CSH_QID_W-1:0] cpl_irq_cqid;
+  input wire cpl_cqe_valid;
+  input wire cpl_cqe_ready;
   output wire irq_qrd_valid;
   input wire irq_qrd_ready;
   output wire [CSH_QID_W-1:0] irq_qrd_qid;

@@ -59,6 +59,8 @@ module csh_mut_bar_irq (
   qctx_evt_qid,
   cpl_irq_valid,
   cpl_irq_cqid,
+  cpl_cqe_valid,
+  cpl_cqe_ready,
   irq_token_ready,
   dma_lookup_valid,
   dma_lookup_vector,
@@ -139,6 +141,8 @@ module csh_mut_bar_irq (
   input wire [CSH_QID_W-1:0] qctx_evt_qid;
   input wire cpl_irq_valid;
   input wire [CSH_QID_W-1:0] cpl_irq_cqid;
+  input wire cpl_cqe_valid;
+  input wire cpl_cqe_ready;
   input wire irq_token_ready;
   input wire dma_lookup_valid;
   input wire [CSH_IV_W-1:0] dma_lookup_vector;
@@ -238,6 +242,8 @@ module csh_mut_bar_irq (
     .qctx_evt_qid      (qctx_evt_qid),
     .cpl_irq_valid     (cpl_irq_valid),
     .cpl_irq_cqid      (cpl_irq_cqid),
+    .cpl_cqe_valid     (cpl_cqe_valid),
+    .cpl_cqe_ready     (cpl_cqe_ready),
     .irq_token_ready   (irq_token_ready),
     .dma_lookup_valid  (dma_lookup_valid),
     .dma_lookup_vector (dma_lookup_vector),

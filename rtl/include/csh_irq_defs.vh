@@ -43,3 +43,8 @@ localparam CSH_IRQ_KIND_DUE       = 1'b1;
 // Deadlines are compared modulo 2^CSH_IRQ_DEADLINE_W, so the width must hold
 // the largest TIME plus the ticks of one sweep period with a bit to spare.
 localparam CSH_IRQ_DEADLINE_W     = 10;
+
+// Entries and their answers are counted modulo 2^CSH_IRQ_SEQ_W, so the width
+// must hold the notifications that can wait between the host write queue and
+// the row answer (the csh_cpl notification FIFO plus the request stages).
+localparam CSH_IRQ_SEQ_W          = 5;

@@ -40,6 +40,8 @@ module csh_irq #(
   qctx_evt_qid,
   cpl_irq_valid,
   cpl_irq_cqid,
+  cpl_cqe_valid,
+  cpl_cqe_ready,
   irq_token_ready,
   dma_lookup_valid,
   dma_lookup_vector,
@@ -90,6 +92,8 @@ module csh_irq #(
   input wire [CSH_QID_W-1:0] qctx_evt_qid;
   input wire cpl_irq_valid;
   input wire [CSH_QID_W-1:0] cpl_irq_cqid;
+  input wire cpl_cqe_valid;
+  input wire cpl_cqe_ready;
   input wire irq_token_ready;
   input wire dma_lookup_valid;
   input wire [CSH_IV_W-1:0] dma_lookup_vector;
@@ -378,6 +382,8 @@ module csh_irq #(
     .cpl_irq_valid    (cpl_irq_valid),
     .cpl_irq_ready    (cpl_irq_ready),
     .cpl_irq_cqid     (cpl_irq_cqid),
+    .cpl_cqe_valid    (cpl_cqe_valid),
+    .cpl_cqe_ready    (cpl_cqe_ready),
     .irq_qrd_valid    (irq_qrd_valid),
     .irq_qrd_ready    (irq_qrd_ready),
     .irq_qrd_qid      (irq_qrd_qid),

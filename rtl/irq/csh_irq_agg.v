@@ -8,6 +8,8 @@ module csh_irq_agg (
   cpl_irq_valid,
   cpl_irq_ready,
   cpl_irq_cqid,
+  cpl_cqe_valid,
+  cpl_cqe_ready,
   irq_qrd_valid,
   irq_qrd_ready,
   irq_qrd_qid,
@@ -33,6 +35,8 @@ module csh_irq_agg (
   `include "csh_irq_defs.vh"
 
   localparam PEND_W = 1 + CSH_QID_W;
+  localparam TOKEN_W = 1 + CSH_QID_W + CSH_IV_W;
+  localparam SEQ_W = CSH_IRQ_SEQ_W;
   localparam DL_W = CSH_IRQ_DEADLINE_W;
   localparam [CSH_QID_W-1:0] LAST_QID = NUM_QUEUES - 1;
 
@@ -41,6 +45,8 @@ module csh_irq_agg (
   input wire cpl_irq_valid;
   output wire cpl_irq_ready;
   input wire [CSH_QID_W-1:0] cpl_irq_cqid;
+  input wire cpl_cqe_valid;
+  input wire cpl_cqe_ready;
   output wire irq_qrd_valid;
   input wire irq_qrd_ready;
   output wire [CSH_QID_W-1:0] irq_qrd_qid;
@@ -63,6 +69,11 @@ module csh_irq_agg (
   reg                           irq_run_q;
   reg [         NUM_QUEUES-1:0] irq_armed_q;
   reg [         NUM_QUEUES-1:0] irq_due_q;
+  reg [         NUM_QUEUES-1:0] irq_cover_q;
+  reg [         NUM_QUEUES-1:0] irq_queued_q;
+  reg [   NUM_QUEUES*SEQ_W-1:0] irq_mark_q;
+  reg [              SEQ_W-1:0] irq_entry_seq_q;
+  reg [              SEQ_W-1:0] irq_answer_seq_q;
   reg                           irq_due_busy_q;
   reg [CSH_IRQ_TOKEN_CNT_W-1:0] irq_reserved_q;
 
@@ -138,24 +149,33 @@ module csh_irq_agg (
   // Each row read in flight holds one FIFO entry, because its answer cannot be
   // stalled.
   wire                           irq_token_push;
-  wire [           CSH_IV_W-1:0] irq_token_push_vector;
+  wire [            TOKEN_W-1:0] irq_token_push_data;
   wire                           irq_token_in_ready;
   wire [CSH_IRQ_TOKEN_CNT_W-1:0] irq_token_count;
+  wire [            TOKEN_W-1:0] irq_token_head;
+  wire                           irq_token_timed;
+  wire [          CSH_QID_W-1:0] irq_token_qid;
 
   csh_fifo #(
-    .WIDTH(CSH_IV_W),
+    .WIDTH(TOKEN_W),
     .DEPTH(CSH_IRQ_TOKEN_DEPTH)
   ) u_token_fifo (
     .clk       (clk),
     .rst_n     (rst_n),
     .in_valid  (irq_token_push),
     .in_ready  (irq_token_in_ready),
-    .in_data   (irq_token_push_vector),
+    .in_data   (irq_token_push_data),
     .out_valid (irq_token_valid),
     .out_ready (irq_token_ready),
-    .out_data  (irq_token_vector),
+    .out_data  (irq_token_head),
     .fifo_count(irq_token_count)
   );
+
+  // A timed token carries its CQ, so that its entry into the host write queue
+  // can be marked against the CQ entries queued ahead of it.
+  assign {irq_token_timed, irq_token_qid, irq_token_vector} = irq_token_head;
+
+  wire                         irq_token_take = irq_token_valid && irq_token_ready;
 
   wire [CSH_IRQ_TOKEN_CNT_W:0] irq_credit_used = irq_reserved_q + irq_token_count;
   wire                         irq_credit_ok = (irq_credit_used < CSH_IRQ_TOKEN_DEPTH);
@@ -296,24 +316,29 @@ module csh_irq_agg (
   // Decision
   // ----------------------------------------------------------------------------
   // The admin CQ, a CQ with CD set and a CQ with TIME 0 signal every entry.
+  // An entry of a CQ whose timed message is requested, or is queued behind
+  // it, is signalled by that message and decides nothing.
   wire irq_armed_s1 = irq_armed_q[irq_qid_s1];
   wire [CSH_AGG_W-1:0] irq_row_count_s1 = irq_fwd_hit_s1 ? irq_fwd_count_q : irq_count_rdata;
   wire [CSH_AGG_W-1:0] irq_count_s1 = irq_armed_s1 ? irq_row_count_s1 : {CSH_AGG_W{1'b0}};
   wire irq_due_s1 = irq_due_q[irq_qid_s1];
+  wire irq_covered_s1 = irq_due_s1 || irq_cover_q[irq_qid_s1];
   wire irq_plain_s1 = (irq_qid_s1 == {CSH_QID_W{1'b0}}) || irq_cd_s1 || (irq_time_s1 == {CSH_AGG_W{1'b0}});
-  wire irq_notify_s1 = irq_valid_s1 && (irq_kind_s1 == CSH_IRQ_KIND_NOTIFY) && irq_ien_s1 && !irq_due_s1;
+  wire irq_notify_s1 = irq_valid_s1 && (irq_kind_s1 == CSH_IRQ_KIND_NOTIFY) && irq_ien_s1 && !irq_covered_s1;
   wire irq_full_s1 = (irq_count_s1 >= irq_thr_s1);
   wire irq_send_s1 = irq_notify_s1 && (irq_plain_s1 || irq_full_s1);
   wire irq_inc_s1 = irq_notify_s1 && !irq_plain_s1 && !irq_full_s1;
   wire irq_arm_s1 = irq_inc_s1 && !irq_armed_s1;
   wire irq_done_s1 = irq_valid_s1 && (irq_kind_s1 == CSH_IRQ_KIND_DUE);
   wire irq_fire_s1 = irq_done_s1 && irq_due_s1 && irq_ien_s1;
+  wire irq_answer_s1 = irq_valid_s1 && (irq_kind_s1 == CSH_IRQ_KIND_NOTIFY);
 
   assign irq_count_wen = irq_inc_s1;
   assign irq_count_wdata = irq_count_s1 + 1'b1;
 
   assign irq_token_push = irq_send_s1 || irq_fire_s1 || irq_resend_take;
-  assign irq_token_push_vector = irq_resend_take ? irq_resend_vector : irq_iv_s1;
+  assign irq_token_push_data = irq_resend_take ? {1'b0, {CSH_QID_W{1'b0}}, irq_resend_vector} :
+                                                 {irq_fire_s1, irq_qid_s1, irq_iv_s1};
 
   // Resent vectors take the FIFO only in a cycle without a row answer or a new
   // reservation, so they never use a reserved entry.
@@ -395,8 +420,33 @@ module csh_irq_agg (
                                      !(irq_sweep_hit_s1 && irq_send_s1);
 
   // ----------------------------------------------------------------------------
-  // Per-CQ armed and due bits
+  // Entries ahead of a timed token
   // ----------------------------------------------------------------------------
+  // Each CQ entry enters the host write queue in the cycle its notification is
+  // queued, and notifications are answered in that order. Counting both
+  // tells, when a timed token enters the queue, how many answers are still
+  // owed to entries ahead of it.
+  wire irq_entry_take = cpl_cqe_valid && cpl_cqe_ready;
+  wire [SEQ_W-1:0] irq_answer_seq_next = irq_answer_seq_q + {{(SEQ_W - 1) {1'b0}}, irq_answer_s1};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_entry_seq_q  <= {SEQ_W{1'b0}};
+      irq_answer_seq_q <= {SEQ_W{1'b0}};
+    end else begin
+      if (irq_entry_take) begin
+        irq_entry_seq_q <= irq_entry_seq_q + 1'b1;
+      end
+      irq_answer_seq_q <= irq_answer_seq_next;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Per-CQ armed, due and cover bits
+  // ----------------------------------------------------------------------------
+  // The cover bit is set by the answer of the due request and held until the
+  // token has entered the host write queue and every entry ahead of it has
+  // been answered.
   wire irq_evt_all = qctx_evt_valid && (qctx_evt_op == CSH_QOP_INVALIDATE);
   wire irq_evt_one = qctx_evt_valid && ((qctx_evt_op == CSH_QOP_CREATE_CQ) || (qctx_evt_op == CSH_QOP_DELETE_CQ));
 
@@ -406,6 +456,30 @@ module csh_irq_agg (
       wire irq_hit = (irq_qid_s1 == q);
       wire irq_expire = irq_expire_s1 && (irq_sweep_qid_s1 == q);
       wire irq_clear = irq_evt_all || (irq_evt_one && (qctx_evt_qid == q));
+      wire irq_token_hit = irq_token_take && irq_token_timed && (irq_token_qid == q) && irq_cover_q[q];
+      wire irq_caught_up = irq_queued_q[q] && (irq_answer_seq_next == irq_mark_q[q*SEQ_W+:SEQ_W]);
+      wire irq_owed = (irq_answer_seq_next != irq_entry_seq_q);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          irq_cover_q[q]             <= 1'b0;
+          irq_queued_q[q]            <= 1'b0;
+          irq_mark_q[q*SEQ_W+:SEQ_W] <= {SEQ_W{1'b0}};
+        end else if (irq_clear) begin
+          irq_cover_q[q]  <= 1'b0;
+          irq_queued_q[q] <= 1'b0;
+        end else if (irq_hit && irq_fire_s1) begin
+          irq_cover_q[q]  <= 1'b1;
+          irq_queued_q[q] <= 1'b0;
+        end else if (irq_token_hit) begin
+          irq_cover_q[q]             <= irq_owed;
+          irq_queued_q[q]            <= irq_owed;
+          irq_mark_q[q*SEQ_W+:SEQ_W] <= irq_entry_seq_q;
+        end else if (irq_caught_up) begin
+          irq_cover_q[q]  <= 1'b0;
+          irq_queued_q[q] <= 1'b0;
+        end
+      end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

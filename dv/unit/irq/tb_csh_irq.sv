@@ -13,6 +13,7 @@ module tb_csh_irq;
   localparam int QLAT     = 2;
   localparam int SLACK    = 16;
   localparam int SWEEP    = 33;
+  localparam int NTF_DEPTH = 8;
 
   localparam logic [12:0] PBA0     = 13'h1000;
   localparam logic [12:0] PBA1     = 13'h1004;
@@ -47,6 +48,8 @@ module tb_csh_irq;
   logic [5:0]   qctx_evt_qid;
   logic         cpl_irq_valid;
   logic [5:0]   cpl_irq_cqid;
+  logic         cpl_cqe_valid;
+  logic         cpl_cqe_ready;
   logic         irq_token_ready;
   logic         dma_lookup_valid;
   logic [5:0]   dma_lookup_vector;
@@ -106,6 +109,8 @@ module tb_csh_irq;
       .qctx_evt_qid      (qctx_evt_qid),
       .cpl_irq_valid     (cpl_irq_valid),
       .cpl_irq_cqid      (cpl_irq_cqid),
+      .cpl_cqe_valid     (cpl_cqe_valid),
+      .cpl_cqe_ready     (cpl_cqe_ready),
       .irq_token_ready   (irq_token_ready),
       .dma_lookup_valid  (dma_lookup_valid),
       .dma_lookup_vector (dma_lookup_vector),
@@ -150,6 +155,14 @@ module tb_csh_irq;
   int      qrd_ready_pct;
   bit      lookup_on;
 
+  // CQ entries waiting for the host write queue, and the notification FIFO
+  // that each entry enters as it is queued
+  int      entry_wait[$];
+  int      ntf_fifo[$];
+  longint  ntf_asked;
+  longint  ntf_taken;
+  bit      token_turn;
+
   // Row reads in flight and lookups waiting
   int      qrd_q_qid [$];
   longint  qrd_q_due [$];
@@ -166,7 +179,6 @@ module tb_csh_irq;
   bit          bar0_taken;
   int          bar0_rsp_seen;
   logic [31:0] bar0_rsp_data;
-  bit          notify_taken;
 
   // Entries decided in the cycle their own CQ's deadline is checked, counted
   // only to show that the stimulus reaches that case
@@ -223,6 +235,9 @@ module tb_csh_irq;
       qrd_q_qid.delete();
       qrd_q_due.delete();
       lk_wait.delete();
+      entry_wait.delete();
+      ntf_fifo.delete();
+      ntf_taken = ntf_asked;
       lk_pend_s0   <= 1'b0;
       lk_exp_valid <= 1'b0;
       lookups_open = 0;
@@ -290,12 +305,16 @@ module tb_csh_irq;
 
       // notifications, row reads, tokens
       if (cpl_irq_valid && cpl_irq_ready) begin
-        notify_taken = 1'b1;
+        void'(ntf_fifo.pop_front());
+        ntf_taken++;
         notify_count[cpl_irq_cqid]++;
         notify_last[cpl_irq_cqid] = cyc;
         if (notify_first[cpl_irq_cqid] < 0) begin
           notify_first[cpl_irq_cqid] = cyc;
         end
+      end
+      if (cpl_cqe_valid && cpl_cqe_ready) begin
+        ntf_fifo.push_back(entry_wait.pop_front());
       end
       if (irq_qrd_valid && irq_qrd_ready) begin
         qrd_q_qid.push_back(int'(irq_qrd_qid));
@@ -319,9 +338,27 @@ module tb_csh_irq;
       irq_qrd_ready     <= 1'b0;
       irq_token_ready   <= 1'b0;
       dma_lookup_valid  <= 1'b0;
+      cpl_cqe_valid     <= 1'b0;
+      cpl_cqe_ready     <= 1'b0;
+      cpl_irq_valid     <= 1'b0;
+      token_turn = 1'b0;
     end else begin
-      irq_qrd_ready   <= (urand(1, 100) <= qrd_ready_pct);
-      irq_token_ready <= (urand(1, 100) <= tok_ready_pct);
+      bit token_open;
+      bit entry_go;
+      irq_qrd_ready <= (urand(1, 100) <= qrd_ready_pct);
+
+      // CQ entries and tokens share the host write queue, one a cycle, and
+      // take turns while both wait
+      token_open = (urand(1, 100) <= tok_ready_pct);
+      entry_go = entry_wait.size() > 0 && ntf_fifo.size() < NTF_DEPTH &&
+                 !(irq_token_valid && token_open && token_turn);
+      if (irq_token_valid && entry_go) token_turn = 1'b1;
+      else if (irq_token_valid && token_open) token_turn = 1'b0;
+      irq_token_ready <= token_open && !entry_go;
+      cpl_cqe_valid   <= entry_go;
+      cpl_cqe_ready   <= entry_go;
+      cpl_irq_valid   <= ntf_fifo.size() > 0;
+      cpl_irq_cqid    <= (ntf_fifo.size() > 0) ? 6'(ntf_fifo[0]) : 6'(0);
 
       if (qrd_q_due.size() > 0 && qrd_q_due[0] <= cyc) begin
         qctx_irq_rd_valid <= 1'b1;
@@ -392,30 +429,29 @@ module tb_csh_irq;
     return w == 0 ? bits[31:0] : bits[63:32];
   endfunction
 
+  // Queues one CQ entry for writing, without waiting for its notification
+  task automatic queue_entry(int q);
+    entry_wait.push_back(q);
+    ntf_asked++;
+  endtask
+
+  task automatic wait_notified();
+    while (ntf_taken < ntf_asked && rst_n) @(negedge clk);
+  endtask
+
   task automatic notify(int q);
     @(negedge clk);
     if (!rst_n) return;
-    notify_taken  = 1'b0;
-    cpl_irq_valid = 1'b1;
-    cpl_irq_cqid  = 6'(q);
-    do @(negedge clk); while (!notify_taken && rst_n);
-    cpl_irq_valid = 1'b0;
+    queue_entry(q);
+    wait_notified();
   endtask
 
-  // Holds the notification valid for n transfers, so they can be back to back
+  // Entries are queued one a cycle, so their notifications can be back to back
   task automatic notify_burst(int q, int n);
-    int taken;
     @(negedge clk);
     if (!rst_n) return;
-    taken         = 0;
-    cpl_irq_valid = 1'b1;
-    cpl_irq_cqid  = 6'(q);
-    while (taken < n && rst_n) begin
-      notify_taken = 1'b0;
-      @(negedge clk);
-      if (notify_taken) taken++;
-    end
-    cpl_irq_valid = 1'b0;
+    repeat (n) queue_entry(q);
+    wait_notified();
   endtask
 
   task automatic event_op(logic [2:0] op, int q);
@@ -463,7 +499,6 @@ module tb_csh_irq;
     #2;
     rst_n = 1'b0;
     regs_msix_valid = 1'b0;
-    cpl_irq_valid   = 1'b0;
     qctx_evt_valid  = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -725,6 +760,98 @@ module tb_csh_irq;
     end
   endtask
 
+  task automatic wait_token(string what);
+    int n;
+    n = 0;
+    while (!irq_token_valid && n < 4 * 10 + SWEEP + SLACK) begin
+      idle(1);
+      n++;
+    end
+    if (!irq_token_valid) fail($sformatf("%0s: no timed message waiting", what));
+  endtask
+
+  // One timed round of CQ 1 whose token waits for the host write queue while
+  // a second entry is notified, in a copy of the row changed by row_change
+  task automatic timed_gap_round(int row_change, int expected, string what);
+    int prior;
+    prior         = tok_count[1];
+    tok_ready_pct = 0;
+    notify(1);
+    wait_token(what);
+    case (row_change)
+      1:       set_row(1, 1, 1'b1, 0, 2, 1'b0);
+      2:       set_row(1, 1, 1'b1, 2, 2, 1'b1);
+      3: begin
+        event_op(CSH_QOP_DELETE_CQ, 1);
+        event_op(CSH_QOP_CREATE_CQ, 1);
+      end
+      default: ;
+    endcase
+    notify(1);
+    idle(5);
+    tok_ready_pct = 100;
+    idle(2 * 10 + SWEEP + SLACK + 20);
+    drain();
+    expect_tokens(1, prior + expected, what);
+    set_row(1, 1, 1'b1, 2, 2, 1'b0);
+  endtask
+
+  task automatic test_timed_gap();
+    longint start;
+    longint lo;
+    longint hi;
+    program_table();
+    unmask_all();
+    msix_enable = 1'b1;
+    lookup_on   = 1'b1;
+    fw_agg_tick = 16'd10;
+    set_row(1, 1, 1'b1, 2, 2, 1'b0);
+    idle(3);
+
+    // the timed token of CQ 1 waits for the host write queue
+    tok_ready_pct = 0;
+    notify(1);
+    wait_token("first entry");
+
+    // an entry answered while the token waits
+    notify(1);
+    idle(5);
+
+    // an entry queued ahead of the token and answered after it
+    qrd_ready_pct = 0;
+    @(negedge clk);
+    queue_entry(1);
+    wait_notified();
+    idle(3);
+    tok_ready_pct = 100;
+    while (tok_count[1] == 0) idle(1);
+    idle(3);
+    qrd_ready_pct = 100;
+    idle(2 * 10 + SWEEP + SLACK + 20);
+    drain();
+    expect_tokens(1, 1, "entries queued ahead of a waiting timed message");
+
+    // count and timer as if those entries had been signalled, so the next
+    // entry is below the threshold and gets a timed message of its own
+    lo = 10;
+    hi = 2 * 10 + longint'(SWEEP) + longint'(SLACK);
+    notify(1);
+    start = notify_last[1];
+    idle(2 * 10 + SWEEP + SLACK + 20);
+    drain();
+    expect_tokens(1, 2, "entry after the timed message");
+    if (tok_count[1] == 2 && (tok_last[1] - start < lo || tok_last[1] - start > hi)) begin
+      fail($sformatf("entry after the timed message: message after %0d cycles", tok_last[1] - start));
+    end
+
+    // THR 0 or CD set by SET_AGG in the gap asks for no message of its own.
+    // CREATE_CQ in the gap starts the CQ afresh, so its next entry is counted.
+    timed_gap_round(1, 1, "threshold reached in the gap");
+    timed_gap_round(2, 1, "coalescing disabled in the gap");
+    timed_gap_round(3, 2, "CQ created again in the gap");
+    timed_gap_round(0, 1, "plain round after the gap cases");
+  endtask
+
   task automatic test_sweep();
     program_table();
     unmask_all();
@@ -903,6 +1030,10 @@ module tb_csh_irq;
     qctx_evt_qid      = '0;
     cpl_irq_valid     = 1'b0;
     cpl_irq_cqid      = '0;
+    cpl_cqe_valid     = 1'b0;
+    cpl_cqe_ready     = 1'b0;
+    ntf_asked         = 0;
+    ntf_taken         = 0;
     dma_lookup_vector = '0;
     fw_agg_tick       = 16'd0;
     tok_ready_pct     = 100;
@@ -923,6 +1054,7 @@ module tb_csh_irq;
       "irq_mask":   test_mask();
       "irq_agg":    test_agg();
       "irq_timer":  test_timer();
+      "irq_timed_gap": test_timed_gap();
       "irq_sweep":  test_sweep();
       "irq_reset":  test_reset();
       "irq_random": test_random();

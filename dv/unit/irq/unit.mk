@@ -3,7 +3,7 @@
 # Interrupt unit tests
 # ============================================================================
 
-IRQ_TESTS := irq_table irq_mask irq_agg irq_timer irq_sweep irq_reset irq_random
+IRQ_TESTS := irq_table irq_mask irq_agg irq_timer irq_timed_gap irq_sweep irq_reset irq_random
 
 UNIT_TESTS += $(IRQ_TESTS)
 
