@@ -621,6 +621,20 @@ module csh_fw_model
     return abort_waits.size() == 0 && !shutdown_pending && !(events_to_fire != 0 && held_events.size() != 0);
   endfunction
 
-
+  // --------------------------------------------------------------------------
+  // Acknowledge at a chosen cycle
+  // --------------------------------------------------------------------------
+  // The access phase starts in access_cycle, counted as the cycle variable
+  // reads between edges, and the task is called between edges. The master
+  // starts the setup phase on the edge after the request is queued, so the
+  // request goes in two cycles ahead. This runs with the service loop
+  // stopped, which would otherwise share the port.
+  task automatic shn_ack_at(input longint unsigned access_cycle, output bit on_time);
+    int unsigned ticket;
+    while (cycle + 2 < access_cycle) @(negedge clk);
+    on_time = cycle + 2 == access_cycle && !csh_tb_top.u_apb.busy && csh_tb_top.u_apb.port.requests.size() == 0;
+    ticket = csh_tb_top.u_apb.post(1'b1, CSH_APB_SHN_ACK, 32'h1 << CSH_APB_SHN_ACK_LSB);
+    while (!csh_tb_top.u_apb.port.done(ticket)) @(posedge clk);
+  endtask
 
 endmodule
