@@ -354,6 +354,18 @@ module csh_tb_top;
         tb_error("back-end valid asserted while rst_n is low");
       if (s_axil_bvalid || s_axil_rvalid)
         tb_error("BAR0 response valid asserted while rst_n is low");
+      if (m_axi_host_bready || m_axi_host_rready)
+        tb_error($sformatf("host AXI ready asserted while rst_n is low (bready %0d, rready %0d)",
+                           m_axi_host_bready, m_axi_host_rready));
+      if (m_axi_buf_bready || m_axi_buf_rready)
+        tb_error($sformatf("buffer AXI ready asserted while rst_n is low (bready %0d, rready %0d)",
+                           m_axi_buf_bready, m_axi_buf_rready));
+      if (s_axil_awready || s_axil_wready || s_axil_arready || apb_pready)
+        tb_error($sformatf("BAR0 or APB ready asserted while rst_n is low (awready %0d, wready %0d, arready %0d, pready %0d)",
+                           s_axil_awready, s_axil_wready, s_axil_arready, apb_pready));
+      if (be_slot_ready || be_done_ready)
+        tb_error($sformatf("back-end ready asserted while rst_n is low (slot %0d, done %0d)", be_slot_ready,
+                           be_done_ready));
       if ((s_axil_awvalid && s_axil_awready) || (s_axil_wvalid && s_axil_wready) ||
           (s_axil_arvalid && s_axil_arready) || (apb_psel && apb_penable && apb_pready) ||
           (be_slot_valid && be_slot_ready) || (be_done_valid && be_done_ready))
