@@ -317,6 +317,9 @@ module csh_release_tests;
     end
     csh_tb_top.u_drv.ring(1);
     wait_cycles(600);
+    if (csh_tb_top.u_ref.outstanding() == 0)
+      tb_error("reset_readies_low: every read completed before the second reset, the case is not reached");
+    tb_info($sformatf("reset_readies_low: %0d reads in flight at the second reset", csh_tb_top.u_ref.outstanding()));
     stop_threads();
     reset_window("reset with reads in flight");
 
