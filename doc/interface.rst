@@ -1256,9 +1256,11 @@ taken effect is merged with it.
 
 The CC register at 008h is a read-only copy of BAR0 CC. Firmware uses it for
 the IOSQES and IOCQES checks of queue creation. A write of 1 to SHN_ACK bit 0
-acknowledges a shutdown (section 10.3). It is ignored while no shutdown is in
-progress, and refused during a normal shutdown while the mailbox holds an
-entry or is taking one.
+acknowledges a shutdown (section 10.3). An acknowledge belongs to a shutdown
+from the first cycle in which CSTS.SHST reads 01b, which is two cycles before
+HWSTAT shows SHN_NORMAL. It is ignored while no shutdown is in progress,
+including one written before that cycle, and refused during a normal shutdown
+while the mailbox holds an entry or is taking one.
 
 4.4 Arbitration and aggregation settings
 ----------------------------------------
@@ -2187,8 +2189,9 @@ After either shutdown has started, a further change of CC.SHN has no effect,
 and fetching stays stopped until CC.EN is cleared and set again. CQ head
 doorbells are still accepted. If CC.EN is cleared during a shutdown, the disable
 sequence runs, and CSTS.SHST keeps reporting the shutdown. It reads 01b until
-the drain has ended and SHN_ACK was written, then 10b. It is cleared by the next
-enable.
+the drain has ended and SHN_ACK was written, then 10b. For a normal shutdown
+that had drained without an acknowledge, the drain is then that of the
+disable. It is cleared by the next enable.
 
 10.5 SQ deletion
 ----------------
@@ -2260,8 +2263,10 @@ command whose checks failed completes with its own status.
 
 A slot that marks its target moves to ABORTED at that checkpoint, or to
 COMPLETED when an error was recorded for the target earlier, because that error
-becomes the CQ entry status. A slot that matches an unmarked command moves at
-the completion point of that command, from the status of its CQ entry. It moves
+becomes the CQ entry status. Every slot that matches the command at that
+checkpoint moves there. A slot that matches an unmarked command, or a command
+that another slot marked before this slot was armed, moves at the completion
+point of that command, from the status of its CQ entry. It moves
 to ABORTED when the status code is Command Abort Requested (SCT 0, SC 07h,
 whatever DNR and M), as for a command that the back end ended after its own
 abort, and to COMPLETED for any other status. The slot state and the CQ entry
@@ -2271,8 +2276,8 @@ being deleted or the controller stops, leaves the slot in the state its
 completion point gave.
 
 A slot stays ARMED if its target is already past its completion point when
-the slot is armed, if the target was already marked by a deletion or a stop,
-or if there is no target. It moves to EXPIRED when (next number - s) mod 65536
+the slot is armed, if the target was marked by a deletion or a stop, or if
+there is no target. It moves to EXPIRED when (next number - s) mod 65536
 exceeds 16384, whether or not its target is still in flight, and a target
 that completes later is not reported. Because the age is taken modulo 65536,
 a slot armed with a number more than 16384 behind the next number expires in
@@ -2292,7 +2297,9 @@ RAMs are not reset, and nothing depends on them. While ``rst_n`` is low no port
 accepts a transfer (section 2.1).
 
 The BAR0 readies and the readies of the back-end interface are driven from
-flops and rise in the second cycle after ``rst_n`` is released. A BAR0 access
+flops and rise in the second cycle after ``rst_n`` is released.
+``m_axi_host_rready`` and ``m_axi_buf_bready`` are also low in the first
+cycle. A BAR0 access
 presented in the first cycle is therefore accepted one cycle later, and an APB
 access presented in the first cycle is accepted then. Both are answered with
 the reset values, with the usual wait states. The block finishes its own
@@ -2470,6 +2477,10 @@ in the following table.
        again has no effect.
    * - Two controller events in one cycle
      - They take effect lowest EVT_STATUS bit first (section 4.3).
+   * - SHN_ACK against the CC write that starts a normal shutdown
+     - An acknowledge written before CSTS.SHST reads 01b is ignored. From that
+       cycle it belongs to the shutdown and is refused while the mailbox holds
+       or takes an entry (sections 4.3 and 10.3).
    * - CC write against a doorbell write
      - BAR0 writes take effect in arrival order.
    * - Enable against the block's initialisation after reset

@@ -310,8 +310,11 @@ module csh_cmd_update (
   // ----------------------------------------------------------------------------
   // Firmware events
   // ----------------------------------------------------------------------------
+  // A slot armed after another slot marked the command reports at the
+  // completion point. A deletion or a stop stays set until its commands are
+  // gone, so a command it marked is told apart by it.
   wire cmd_track_report_s2 = !cmd_is_alloc_s2 && cmd_op_ok_s2 && cmd_slot_hit_s2 &&
-                             (cmd_mark_s2 || (cmd_complete_s2 && !cmd_aborted_s2));
+                             (cmd_mark_s2 || (cmd_complete_s2 && (!cmd_aborted_s2 || !cmd_stop_hit_s2)));
 
   assign cmd_stray_s2        = cmd_is_fwcpl_s2 && !cmd_op_ok_s2;
   assign cmd_abort_report_s2 = cmd_is_alloc_s2 ? cmd_report_s2 : cmd_track_report_s2;

@@ -433,6 +433,7 @@ module tb_csh_cmd;
   localparam int REPORT_CPL_ABORT = 2;
   localparam int REPORT_CPL_OTHER = 3;
   int       group_reports[CSH_ABORT_SLOTS+1][4];
+  int       count_late_slot;
   int       count_normal;
   int       count_stray;
   int       count_early_done;
@@ -783,7 +784,9 @@ module tb_csh_cmd;
       trk[ctx].exp_cpl    = 1'b1;
       trk[ctx].exp_status = (trk[ctx].err != 0) ? trk[ctx].err : trk[ctx].dstat;
       // Command Abort Requested in the CQ entry, whatever DNR and M, gives ABORTED
-      if (!trk[ctx].aborted && mask != 0) begin
+      // A slot armed after another slot marked the command reports here too
+      if ((!trk[ctx].aborted || !(del_sq[trk[ctx].sqid] || stop)) && mask != 0) begin
+        if (trk[ctx].aborted) count_late_slot++;
         if ((trk[ctx].exp_status & 'h7FF) == 'h007) add_report(mask, CSH_ABRES_ABORTED, REPORT_CPL_ABORT);
         else add_report(mask, CSH_ABRES_NORMAL, REPORT_CPL_OTHER);
       end
@@ -1878,6 +1881,7 @@ module tb_csh_cmd;
       fail("stamp cases not reached");
     $display("%s: %0d aborted and %0d normal abort reports, %0d stray reports, %0d cycles", test_name,
              count_abort, count_normal, count_stray, cycle);
+    $display("%s: %0d completions reported to slots armed after another mark", test_name, count_late_slot);
     $display("%s: %0d dones before their last slot, %0d returns out of chunk order", test_name,
              count_early_done, count_reorder);
     $display("%s: %0d stamps loaded beside an acceptance of their SQ, %0d beside its registered row write",
