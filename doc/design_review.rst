@@ -1013,15 +1013,22 @@ plan.
        commands once 32,769 numbers have passed after a re-enable, because
        sequence numbers wrap. Kind 1 does the same to an SQ created again
        with the same QID.
-     - Medium
+     - High, a new command is ended by the back end
      - doc/interface.rst, section 6.3: descriptors arrive in increasing
-       number order, at most 10 descriptors behind an abort can still be hit,
-       and the back end stops applying an abort at the first descriptor
-       numbered at or after it, or after 10 descriptors. A descriptor that
-       arrives only after 32,768 numbers with no descriptor between still
-       meets the rule, which is listed in the README known issues.
-     - None. The back-end model applies each abort with the same rule, and no
-       test reaches a wrap.
+       number order, and the back end stops applying an abort at the first
+       descriptor numbered at or after it, after 10 descriptors, or at a
+       later fence (abort of kind 3). csh_fw_abort opens a window of numbers
+       with the first abort and requests a fence 8192 numbers later, and
+       csh_be presents no new descriptor from the fence request until the
+       fence's handshake. A slot abort is sent only within 16384 numbers of
+       the next number.
+     - Top-level test ``abort_seq_wrap`` (36,000 failing entries after a
+       disable, then a Read that must complete with 0000h), with the
+       reference model flagging any hit on a command fetched after its
+       abort. Unit tests ``fw_fence`` and ``be_fence``, and the assertions
+       ``a_fence_in_window``, ``a_fence_request``, ``a_kind0_young`` and
+       ``a_slot_behind_fence`` of csh_fw_chk and ``a_no_descriptor_in_fence``
+       of csh_be_chk.
    * - DR-62
      - A Write whose chunk 0 read failed with SLVERR is matched by an abort
        slot armed later. The slot marks it and reports ABORTED, while the CQ
@@ -1091,3 +1098,159 @@ plan.
      - Low
      - Sections 4.10, 5.6 and 10.7 give the exact rules.
      - None beyond the existing stop tests.
+
+Rows DR-70 to DR-76 are faults of release 1.0 that were found by running
+cases at the ports of ``csh_nvme`` against doc/interface.rst, after the
+release was laid out. Each was mended in the RTL or the layout constraints,
+and each has a test that fails without its mend.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 32 10 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-70
+     - With ``rst_n`` held low and every input low, ``m_axi_host_rready`` and
+       ``m_axi_buf_bready`` are high in every cycle, because the read mover
+       drives them from a FIFO credit and an error flag that read as free in
+       reset. The chunk and host-read readies of the mover have the same
+       cause.
+     - Medium, a port accepts a transfer in reset
+     - csh_dma_rd gates every ready with a run flop that is set by the first
+       clock edge after reset.
+     - Top-level test ``reset_readies_low`` and the reset check of
+       ``csh_tb_top`` on every valid and ready output in every test. Unit
+       test ``dma_rd_reset_quiet`` and the assertions ``a_reset_quiet`` and
+       ``a_release_ready`` of csh_dma_rd_chk.
+   * - DR-71
+     - A timed message of CQ 1 (TIME 2, THR 255) is answered while the CQ
+       entries ahead of its token are still queued. A second entry of the CQ
+       notified in that gap is counted again and arms the timer, so a second
+       message follows about 250 cycles later with no new entry.
+     - Low, an extra message
+     - csh_irq_agg keeps a cover bit per CQ from the answer until every entry
+       that entered the host write queue ahead of the token has been
+       answered. Entries answered under the cover request no message and
+       leave count and timer as if signalled.
+     - Top-level test ``agg_timed_pending_entry`` (spacings 97 to 110
+       cycles), unit test ``irq_timed_gap`` and the cover assertions of
+       csh_irq_agg_chk.
+   * - DR-72
+     - Two Abort commands name one Read, and firmware arms slots 0 and 1
+       for it. Only slot 0 reaches ABORTED. Slot 1 stays ARMED until it
+       expires, so firmware has no outcome for the second Abort. A slot
+       armed after another slot marked the command stayed ARMED the same way.
+     - Medium, an Abort command is not completed
+     - csh_cmd reports a mask of every matching slot at the command checks,
+       at each mark and at the completion point, also for a command that a
+       slot marked earlier, and csh_fw moves every slot in the mask.
+     - Top-level test ``abort_two_slots`` (two slots, a mark at a checkpoint,
+       four slots). Unit tests ``cmd_abort_groups`` and ``fw_abort_groups``,
+       and the assertions ``a_abort_mask_every_match`` of csh_cmd_chk and
+       ``a_report_moves_slot`` of csh_fw_chk. A slot armed after another
+       slot's mark is reached only in the unit tests ``cmd_abort``,
+       ``cmd_abort_groups`` and ``cmd_small``, whose model expects its
+       report.
+   * - DR-73
+     - The mailbox holds an entry, the host writes CC with SHN = 01b, and
+       firmware writes SHN_ACK 2 to 4 cycles later. csh_regs takes the
+       acknowledge, while csh_fw refuses only once HWSTAT shows
+       SHN_NORMAL, so CSTS.SHST becomes 10b with the entry unserved.
+     - High, a host that powers off on SHST can lose the command
+     - csh_regs gives csh_fw its own view of the normal shutdown, set in the
+       cycle SHST becomes 01b, and takes an acknowledge only if it was
+       written under that view. An acknowledge written earlier is ignored. A
+       normal shutdown that drained without an acknowledge and is then
+       disabled waits for the disable's drain before it takes one.
+     - Top-level test ``shutdown_ack_early`` (acknowledge 1 to 6 cycles
+       after the CC write). Unit tests ``fw_shn_ack_cc_window``,
+       ``regs_shn_ack_cc_window`` and ``regs_shn_ack_cc_other``, and the
+       assertions ``a_no_ack_with_entry`` of csh_fw_chk and
+       ``a_ack_taken_under_view`` of csh_regs_chk.
+   * - DR-74
+     - A host-to-buffer firmware DMA request with BYTES of 17 stops on the
+       checker assertion ``a_chunk_dword``, and without the checkers writes
+       buffer bytes 17 to 19 as well.
+     - Medium, buffer bytes outside the request are written
+     - csh_dma_rd carries the byte index of the last buffer byte through its
+       request and tag row and strobes the final beat by bytes. Host reads
+       still fetch whole beats.
+     - Top-level test ``fw_dma_odd_bytes`` (BYTES 1, 6, 17, 499, 4095 and a
+       multiple of four, PRP1 at offset 0 and at a dword offset). Unit tests
+       ``dma_rd_fw_bytes`` and ``dma_rd_fw_random``.
+   * - DR-75
+     - The false path from ``rst_n`` to every asynchronous reset pin was in
+       the SDC of every layout stage, so recovery and removal of the reset
+       flops were timed at no stage.
+     - Medium, reset release untimed
+     - syn/reset_release.tcl removes the exception before clock tree
+       synthesis, so 4_cts.sdc and every later SDC time recovery and removal
+       at both corners. syn/pnr_timing.tcl prints the worst of each per
+       corner and ``make pnr-report`` fails when one is missing or negative.
+     - ``make pnr`` of each unit (README, Layout).
+   * - DR-76
+     - A slot request could hold a requested fence back without bound, and
+       with it every new descriptor, when firmware kept disarming and arming
+       slots while the abort channel was slow.
+     - Medium, the command path stalls
+     - A requested fence enters the abort queue ahead of slot requests and
+       waits only for held requests of kinds 2 and 1. A slot request behind
+       it opens the next window.
+     - Unit test ``fw_fence`` and the assertion ``a_slot_behind_fence`` of
+       csh_fw_chk.
+
+Rows DR-77 to DR-80 come from a review of the abort fence (doc/interface.rst,
+section 6.3), made with only the requirements and the interface
+specification and architecture. DR-76 above also came from it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 32 10 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-77
+     - The text opened a window only for a request held while the abort
+       queue was full. A kind 2 that enters an empty queue at once would
+       open none, and the wrap of DR-61 would stay.
+     - High as written
+     - Section 6.3 states that every request is held first and enters at the
+       earliest in the next cycle, which the RTL does, so every request of
+       kinds 0 to 2 opens a window.
+     - Top-level test ``abort_seq_wrap``, in which the kind 2 of the disable
+       enters an empty queue.
+   * - DR-78
+     - During the hold of a fence, descriptors numbered before the fence
+       request are held as well, and once the fence has passed, the aborts
+       it ended no longer reach them at the back end.
+     - Low, slower drain only
+     - None. The block marks such commands itself at their next checkpoint
+       (section 10.7), so their status is right, and a deletion or a disable
+       only drains more slowly.
+     - None.
+   * - DR-79
+     - The fence request and window are internal, so a checker at the ports
+       cannot see where fences must fall.
+     - Low
+     - Section 6.3 gives the port form, that no ``be_cmd_valid`` rises while
+       a fence is presented, and leaves the placement of fences otherwise
+       free.
+     - The reference model flags any hit on a command fetched after its
+       abort, in every test.
+   * - DR-80
+     - Readings left open: whether a descriptor in the cycle of the fence
+       handshake is still subject to earlier aborts, whether the 10
+       descriptors count only those an abort can match, and whether the
+       fence distance is an equality.
+     - Low
+     - Section 6.3 states each: such a descriptor is still subject, every
+       descriptor counts, and the fence is requested once the next number is
+       8192 or more past the reference.
+     - None beyond the back-end model, which follows these readings.
