@@ -648,6 +648,17 @@ entry is numbered at least two cycles before the parser takes it. The back end
 therefore applies the abort to every command that reaches it after the stop
 has begun.
 
+The abort requests are held in ``csh_fw_abort``, one of kind 2, one of kind 1,
+one per slot and one fence, and enter the output register that feeds the
+four-place FIFO of ``csh_be``. ``csh_fw_abort`` also keeps the fence window of
+section 6.3 of the interface specification: an open flag and a 16-bit
+reference taken from the next sequence number of ``csh_fetch``, and the fence
+request, set once the next number is 8192 or more past the reference. The
+request stays high on ``fw_befence_pend`` until the fence has entered the
+``csh_be`` FIFO, and ``csh_be`` counts the fences in that FIFO. While either
+is set, ``csh_be`` raises ``be_cmd_valid`` for no new descriptor, so every
+descriptor taken after a fence was numbered after its request.
+
 The vector leaves ``csh_cmd`` straight from the flops. Each reader selects the
 bit of a context it holds with a 256-to-1 multiplexer and registers the result
 in the same cycle, so every unit boundary is crossed from flop to flop and no
@@ -901,7 +912,13 @@ Channel                     From, to         Content
 ``irq_token_*``             irq, dma         MSI-X token behind the CQ entry
 ``dma_lookup_*``            dma, irq         Token at queue head
 ``irq_lookup_*``            irq, dma         Send or drop, with address and data
-``fw_beabort_*``            fw, be           Abort request
+``fw_beabort_*``            fw, be           Abort request, kinds 0 to 3
+``fw_befence_pend``         fw, be           Fence requested and not yet in the
+                                             ``csh_be`` FIFO
+``cmd_fw_abort_*``          cmd, fw          Mask of the slots a check, mark or
+                                             completion moves, with the result
+``regs_fw_shn_normal``      regs, fw         Normal shutdown in progress, as
+                                             ``csh_regs`` takes acknowledges
 ``dma_err_*``               dma, fw          Error capture, from the capture register
                                              of ``csh_dma_ret``
 ``regs_fw_evt_*``           regs, fw         Controller events
