@@ -8,10 +8,16 @@ host port. Per-queue and per-command state sits in SRAM macros. The block runs
 on one 320 MHz clock and targets ASAP7. RTL is Verilog-2005, and the testbench
 and checkers are SystemVerilog.
 
-This revision is release 1.0. Every feature below is built, wired into the
-top level and tested there, and meets its throughput targets. No known issue
-loses or corrupts a command. Every unit is laid out from the RTL of this
-revision with every figure met (Layout).
+This revision mends the faults found at the ports of release 1.0 and in its
+layout constraints (doc/design_review.rst, rows DR-61 and DR-70 to DR-76):
+readies high in reset, a second timed MSI-X message, abort slots that did
+not all report when several matched one command, a shutdown acknowledge
+taken too early, odd-length firmware DMA into the buffer, back-end aborts
+that could hit new commands once the sequence numbers wrapped, and reset
+recovery and removal left untimed in layout. Every feature below is built,
+wired into the top level and tested there, and meets its throughput
+targets. No known issue loses or corrupts a command. Not every unit has yet
+been laid out from this revision (Layout), so it is not a release.
 
 ## Block diagram
 
@@ -132,22 +138,22 @@ run with a back end that answers aborts late (`+ABORT_ANSWER`).
 
 | Feature | Top-level tests |
 |---------|-----------------|
-| BAR0 registers, enable, disable, normal and abrupt shutdown | `read_one`, `cc_en_clear_mid_transfer`, `shutdown_normal`, `shutdown_abrupt`, `dr33_list_wait_disable`, `dr33_list_wait_shutdown`, `dr33_write_list_wait_disable`, `dr43_stop_fetch_landing`, `dr45_stop_held_returns`, `stop_chunks_moving`, `stop_fetch_drop_reenable`, `shutdown_mailbox_full`, `disable_mailbox_full`, `abrupt_mailbox_full`, `random_mixed` |
-| Reset in mid-traffic, first access after reset, stale responses | `reset_mid_traffic`, `dr11_mask_reset`, `reset_block_stale`, `dr16_stale_response`, `random_init`, `random_reset` |
+| BAR0 registers, enable, disable, normal and abrupt shutdown | `read_one`, `cc_en_clear_mid_transfer`, `shutdown_normal`, `shutdown_abrupt`, `dr33_list_wait_disable`, `dr33_list_wait_shutdown`, `dr33_write_list_wait_disable`, `dr43_stop_fetch_landing`, `dr45_stop_held_returns`, `stop_chunks_moving`, `stop_fetch_drop_reenable`, `shutdown_mailbox_full`, `disable_mailbox_full`, `abrupt_mailbox_full`, `shutdown_ack_early`, `random_mixed` |
+| Reset in mid-traffic, first access after reset, stale responses, every valid and ready low in reset | `reset_readies_low`, `reset_mid_traffic`, `dr11_mask_reset`, `reset_block_stale`, `dr16_stale_response`, `random_init`, `random_reset` |
 | Doorbells in pointer RAMs, invalid doorbells with firmware events, reserved bits | `doorbell_errors`, `doorbell_sq_size`, `doorbell_reserved_bits`, `doorbell_cq_delete_race`, `dr17_sq_head_lag`, `random_control`, `random_host_faults` |
 | 33 queue pairs, queue primitives, deletion under traffic | `queue_primitives`, `delete_sq_in_flight`, `dr07_delete_sq_fetch_race`, `dr33_list_wait_delete_sq`, `delete_sq_mailbox_wait`, `random_mixed`, `random_control` |
 | Round robin, weighted round robin, urgent class, arbitration burst | `arb_rr`, `arb_wrr`, `arb_rr_ring_limit`, `arb_wrr_ring_limit`, `random_mixed` |
 | SQ reads of up to eight entries within wrap, page and tail | `fetch_width`, `read_qsize2_wrap`, `random_mixed` |
 | Read, Write and Flush parsing with its checks, FUA, both LBA sizes, MDTS | `parse_errors`, `write_basic`, `cmd_flush_fua`, `cmd_lba_formats`, `cmd_mdts_limit`, `random_mixed`, `random_control` |
-| Admin and other commands to firmware, firmware DMA both ways | `identify_fw_dma`, `fw_dma_identify`, `fw_dma_to_buffer`, `fw_stray_completion`, `random_mixed`, `random_control` |
+| Admin and other commands to firmware, firmware DMA both ways | `identify_fw_dma`, `fw_dma_identify`, `fw_dma_to_buffer`, `fw_dma_odd_bytes`, `fw_stray_completion`, `random_mixed`, `random_control` |
 | 256 contexts with an admin reserve of eight | `dr08_admin_reserve`, `aer_admin_reserve`, `random_reserve` |
 | PRP1, PRP2, lists at offsets, chained lists, offset errors | `prp_chain_across_page`, `prp_list_offset_chain`, `prp_entry_offset`, `random_mixed`, `random_control` |
 | Host DMA engine with read tags, residue store and realigner | `read_many`, `perf_seq_read`, `perf_seq_write`, `perf_seq_write_dword`, `perf_seq_write_shuffle`, `random_mixed` |
 | Completion engine with per-SQ lists, phase tags, SQ head, CQ-full backpressure | `cq_full_pending`, `dr18_cq_release_burst`, `chunk_return_held`, `random_mixed` |
 | Back-end descriptors, buffer-slot handoff, data-ready and done | `read_one`, `write_basic`, `cmd_flush_descriptor`, `dr01_prp_row_before_descriptor`, `dr02_done_before_slot`, `chunk_return_held`, `chunk_return_reverse`, `be_done_short_success`, `random_mixed` |
 | Data, CQ entry and MSI-X of a command in order on one write ID | every test, through the order checks of the reference model, `perf_rand_read`, `random_mixed` |
-| MSI-X table and PBA, aggregation, masking, Function Mask, MSI-X disabled | `agg_threshold`, `agg_time`, `msix_mask_pba`, `msix_fn_mask`, `msix_disabled`, `cq_ien_clear`, `msix_mask_queued`, `random_mixed`, `random_control` |
-| Aborts by SQID and CID | `abort_cid_reuse`, `abort_hit`, `abort_slot_window`, `abort_slot_stays_armed`, `abort_slot_after_error`, `be_abort_queue_full`, `dr33_list_wait_abort`, `path_list_withdraw`, `random_mixed`, `random_control` |
+| MSI-X table and PBA, aggregation, masking, Function Mask, MSI-X disabled | `agg_threshold`, `agg_time`, `agg_timed_pending_entry`, `msix_mask_pba`, `msix_fn_mask`, `msix_disabled`, `cq_ien_clear`, `msix_mask_queued`, `random_mixed`, `random_control` |
+| Aborts by SQID and CID, several slots on one command, fences to the back end | `abort_cid_reuse`, `abort_hit`, `abort_two_slots`, `abort_seq_wrap`, `abort_slot_window`, `abort_slot_stays_armed`, `abort_slot_after_error`, `be_abort_queue_full`, `dr33_list_wait_abort`, `path_list_withdraw`, `random_mixed`, `random_control` |
 | Host and buffer error handling with error capture | `slverr_mid_write`, `sq_fetch_error`, `prp_list_read_error`, `host_b_error_read_data`, `host_b_error_cq_write`, `buf_read_error`, `buf_write_error`, `dr05_chunk_error_after_pass`, `dr33_list_wait_buf_error`, `dr33_write_list_wait_error`, `dr46_status_not_recorded`, `random_errors`, `random_host_faults` |
 | Everything above, mixed at random | `random_mixed`, `random_control`, `random_errors` and `random_reset`, each on several seeds in CI and on further seeds with `make regress` |
 
@@ -318,9 +324,9 @@ unit makefiles is known to fail.
 | Item | Status and reason |
 |------|-------------------|
 | Paths between units | In the unit netlists of this revision, measured by `make port-parts` for all twelve layout units (doc/synthesis.rst, section 6.2), eight port parts are over 1000 ps, seven in csh_fetch (worst 1,290 ps behind `qctx_sq_deleting`, 1,190 ps before `fetch_sqt_rd_qid`) and one in csh_irq (1,073 ps behind `regs_msix_addr`), each facing partner parts of at most 278 ps. After layout, csh_cmd has seventeen input parts over 1000 ps (worst 1,329 ps behind `qctx_sq_deleting`), csh_cpl five input parts and one output part (worst 1,257 ps behind `regs_cq_db_qid`), csh_fw one input part (1,105 ps behind the block port `apb_paddr`) and csh_prp three input parts (worst 1,105 ps behind `prp_hrd_ready`) and csh_fetch seven input parts and two output parts (worst 1,962 ps behind `qctx_sq_valid`), each facing a partner part within 1000 ps in the unit netlists, and csh_be, csh_irq, csh_qctx, csh_regs, csh_dma_rd and csh_dma_ret keep every part within 1000 ps. csh_dma_wr has two input parts over 1000 ps behind block ports (Layout). Parts grow in layout (csh_cmd has 1,329 ps behind `qctx_sq_deleting` against at most 759 ps for any input in its unit netlist). |
-| Abort slots | Found by reading the RTL against doc/interface.rst, section 10.7, and not tested. Two slots armed for one command (two Aborts naming it) report through the lower slot only, so the other stays ARMED until it expires after 16,384 more fetched entries or firmware disarms it. A slot whose mark falls in the cycle in which it expires reads EXPIRED while its target completes with 0007h. A slot armed more than 65,536 sequence numbers after its Abort command was fetched can match a later command that reuses the CID, because no register shows the next number to firmware. No command is lost or completed twice in these cases. |
-| Abort numbering at the back end | A descriptor that reaches the back end 32,768 or more sequence numbers after an abort, with no descriptor between, meets the matching rule of that abort again (doc/interface.rst, section 6.3, DR-61). It takes 32,768 consecutive entries that all go to firmware or fail their checks. |
-| Shutdown acknowledge | SHN_ACK written in the two or three cycles between the CC write that starts a normal shutdown and the SHN_NORMAL event reaching HWSTAT is not refused while the mailbox holds entries, and only a later mailbox entry drops it. Firmware acknowledges after it has seen SHN_NORMAL (doc/interface.rst, section 7), so only firmware that writes SHN_ACK blindly meets this. Found by the unit tests of csh_fw, not tested at the top level. |
+| Abort slots | Found by reading the RTL against doc/interface.rst, section 10.7, and not tested. A slot whose mark falls in the cycle in which it expires reads EXPIRED while its target completes with 0007h. A slot armed more than 65,536 sequence numbers after its Abort command was fetched can match a later command that reuses the CID, because no register shows the next number to firmware. No command is lost or completed twice in these cases. |
+| Abort fences | While a fence waits for its handshake, csh_be holds every new descriptor, also those numbered before the fence request, and once the fence has passed the aborts it ended no longer reach them at the back end (DR-78). The block marks such commands itself at their next checkpoint, so their status is right, but a deletion or a disable drains more slowly. A back end that is slow to take `be_abort` also slows the descriptor channel while a fence waits. A window opened by a slot that firmware disarms before its abort is sent still ends in a fence. No top-level test counts how long descriptors are held. |
+| Timed messages | When CREATE_CQ or DELETE_CQ takes effect between the lookup of a timed message of the CQ and the entry of its token into the host write queue, an entry of the new CQ queued before the old token can get one extra message, and doc/interface.rst, section 9.1, does not state what those two primitives do to a requested timed message. Found by reading the RTL, not tested at the top level. `agg_timed_pending_entry` reaches the gap of DR-71 in one of its five rounds that put the message after the second entry, because the phase of the aggregation tick decides it. |
 | Late-abort seeds | `random_control` seeds 41 (`+ABORT_ANSWER=120`) and 53 (`+ABORT_ANSWER=200`) fail, listed in dv/tests/known_issues.txt. They were chosen in a testbench build without coverage, where they reach one and two commands marked by an abort slot. In the coverage build of `make test` the settings that each random test prints at time 0 differ from the fourth random draw on, for every seed, so these two seeds reach no slot mark and the test's check that the case was reached fails. Seeds 57 and 62 reach six and two marks in the coverage build and pass. The cause of the difference between the builds was not found. |
 | Property 1 (one completion per fetched entry) | Not proved end to end (doc/formal.rst, sections 4 and 8). The first link is proved for all depths as two proofs of csh_fetch split at its staging ring (fetch_ptr and fetch_ring), joined by one step argued in section 2.2 rather than checked by a tool, while the whole-unit check fetch_bmc stops at depth 9, before the first offer at step 13. The record link of csh_cpl is proved for all depths at four contexts and bounded at depth 20 at eight (cpl_records, first CQ entry at step 15, first frees at step 16). cmd_owner stops at depth 26, and the links marked unproved in section 4, among them the CQ entry write of csh_dma_wr, rest on simulation. The reference model checks every CQ entry of every test. |
 | Property 3 (SQ head never passes tail) | Proved for all depths by fetch_ptr, with queues of up to 16 entries and a stand-in for the staging ring that allows every order the ring can give. On the whole unit with its real ring, fetch_bmc checks it to depth 9 only, where no consumed head moves. |
@@ -331,6 +337,6 @@ unit makefiles is known to fail.
 | Design-review coverage | DR-16 injects a stale R beat, B response and `be_done` after reset, but a stale B response held until the next write of the block cannot be told from the response of that write, and no stale buffer slot is injected. DR-4 is proved with the firmware completion input of csh_cmd driven freely rather than through APB, and the limit of 248 I/O contexts (DR-14) is checked in simulation only. |
 | Random tests | `random_reserve` fills the 248 I/O contexts, but it sees a command only from its descriptor or mailbox pop to its done or firmware completion, so the count it holds to the I/O limit is a lower bound of the block's own. `random_host_faults` checks the capture address of a CQ entry write error only within the CQ ring, and the directed test `host_b_error_cq_write` checks the exact entry. MSI-X write errors are injected at the top level by `random_host_faults` only. |
 | PRP lookup | The lookup is a five-stage pipeline that can take a chunk in every cycle, but the walker holds four chunks, one per list-read cookie value, so a stream that never stalls reaches four chunks in seven cycles (0.56 per cycle in prp_stream, `make test-unit`). This is far above the one chunk per 128 cycles that the targets need. A chunk in S4 when the output stalls is sent back and looked up again, which costs power but no throughput. |
-| Burst window check | In every test the reference model bounds cycle r of each command and checks that no host or buffer read burst of it starts 8 or more cycles after the bound (doc/interface.rst, section 5.6). The bound is the first `be_chunk_err` return, the stop delay after the BAR0 write of a disable or an abrupt shutdown, or the mark delay after a `be_slot` or `be_done` handshake that comes at least the arm delay after the APB write arming a matching abort slot or starting DELETE_SQ of the command's SQ. By default the back-end model answers an abort with `be_done` within a few cycles (3 cycles after the ARM write in `dr33_list_wait_abort`), before the arm delay of 8 cycles has passed, so most tests count no command marked by an abort slot. With a late answer (`abort_answer_delay`) the model keeps sending slots and holds `be_done` back, and `abort_slot_window` counts three commands marked by a slot, `abort_slot_after_error` two, and `random_control` seeds 57 and 62 (`+ABORT_ANSWER`) six and two. In these runs no marked command started a burst after the checkpoint, so the window held with no burst inside it. Deletions are counted where a slot or done of the SQ comes later. Chunk returns are checkpoints inside the block as well, and the model does not count them, so a mark taken at a chunk return is bounded only by a later port checkpoint. Commands held by firmware pass no checkpoint at the ports, so only a stop bounds their r. After its error, chunk 0 of a command keeps reading until its own return records the error, which the interface specification allows. |
+| Burst window check | In every test the reference model bounds cycle r of each command and checks that no host or buffer read burst of it starts 8 or more cycles after the bound (doc/interface.rst, section 5.6). The bound is the first `be_chunk_err` return, the stop delay after the later of the AW and W handshakes of the BAR0 write of a disable or an abrupt shutdown, or the mark delay after a `be_slot` or `be_done` handshake that comes at least the arm delay after the APB write arming a matching abort slot or starting DELETE_SQ of the command's SQ. The specification counts from later cycles, the write taking effect (section 2.3) and the tracker taking the transfer (section 5.6), so the model's bound is the same or earlier, and it held in every test. By default the back-end model answers an abort with `be_done` within a few cycles (3 cycles after the ARM write in `dr33_list_wait_abort`), before the arm delay of 8 cycles has passed, so most tests count no command marked by an abort slot. With a late answer (`abort_answer_delay`) the model keeps sending slots and holds `be_done` back, and `abort_slot_window` counts three commands marked by a slot, `abort_slot_after_error` two, and `random_control` seeds 57 and 62 (`+ABORT_ANSWER`) six and two. In these runs no marked command started a burst after the checkpoint, so the window held with no burst inside it. Deletions are counted where a slot or done of the SQ comes later. Chunk returns are checkpoints inside the block as well, and the model does not count them, so a mark taken at a chunk return is bounded only by a later port checkpoint. Commands held by firmware pass no checkpoint at the ports, so only a stop bounds their r. After its error, chunk 0 of a command keeps reading until its own return records the error, which the interface specification allows. |
 | Stop tests | Two deliberate test bugs were applied to copies of the RTL (doc/mutants.rst, section 6). P1, in which a stop no longer sets every recorded-error flag or marks the completing chunk, fails `dr33_list_wait_disable`, `dr33_list_wait_shutdown`, `dr33_write_list_wait_disable` and `stop_chunks_moving` through the csh_cmd_chk assertion `a_err_flag_set_by_stop`, and with that assertion removed all four still fail at the ports, on bursts the reference model finds after r. P2, a fetch idle signal that ignores the staging ring, fails `stop_fetch_drop_reenable` and `dr43_stop_fetch_landing` only through the csh_fetch_chk assertion `a_idle_no_entry`. With that assertion removed both pass, and `dr43_stop_fetch_landing` gives the same port log as on the unchanged tree, so no test sees P2 at the ports. No copy is kept. |
 | Build time | The largest generated C++ file of the csh_regs unit testbench is one coroutine, because its tests run in one process and share the order of random draws. At -O0 it took 22 s of CPU time to compile on a loaded machine, against 103 s at -O1. |
