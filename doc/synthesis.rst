@@ -136,24 +136,27 @@ instance, although it is laid out as three units (section 6).
 =========  ============  ==========
 Unit       Instance      Flip-flops
 =========  ============  ==========
-csh_regs   ``u_regs``    579
+csh_regs   ``u_regs``    581
 csh_qctx   ``u_qctx``    697
 csh_fetch  ``u_fetch``   2,573
-csh_cmd    ``u_cmd``     2,490
+csh_cmd    ``u_cmd``     2,500
 csh_prp    ``u_prp``     1,723
-csh_dma    ``u_dma``     8,241
-csh_be     ``u_be``      434
+csh_dma    ``u_dma``     8,341
+csh_be     ``u_be``      437
 csh_cpl    ``u_cpl``     1,061
-csh_irq    ``u_irq``     504
-csh_fw     ``u_fw``      1,212
+csh_irq    ``u_irq``     773
+csh_fw     ``u_fw``      1,230
 Top level                8
-Total                    19,522
+Total                    19,924
 =========  ============  ==========
 
-The previous netlist had 19,503 flip-flops. csh_cmd has 20 more, which
-matches the registered write of its stamp RAM (valid, SQ ID and slot, 19
-flops) and the flag behind ``cmd_mbox_taken`` (1 flop). csh_fw has one
-fewer, and the other units have the same counts as before.
+The previous netlist had 19,522 flip-flops. csh_irq has 269 more, for the
+cover bits of timed messages and the entry and answer counters behind them,
+csh_dma 100 more, for the run flop and the wider last-byte field of the read
+mover's request and tag stages, csh_fw 18 more, for the fence window, csh_cmd
+10 more, for the slot mask, csh_be 3 more, for the fence count, and csh_regs
+2 more, for the shutdown view. The other units have the same counts as
+before.
 
 The macros in the netlist are given in the following table.
 
@@ -170,12 +173,12 @@ fakeregfile_64x64   12     2,751.9
 ==================  =====  ==========
 
 The per-queue state held in RAM rows accounts for the register-file
-macros. The netlist holds 128,339 cells, of which 36 are macros, 5,528 are
-``DFFASRHQNx1_ASAP7_75t_R`` flops with asynchronous reset and 13,994 are
+macros. The netlist holds 129,769 cells, of which 36 are macros, 5,794 are
+``DFFASRHQNx1_ASAP7_75t_R`` flops with asynchronous reset and 14,130 are
 ``DFFHQx4_ASAP7_75t_R`` flops without reset. The cell count is not printed
 by ``make synth`` and was read from the report that it writes
 (``build/syn/reports/asap7/csh_nvme/base/synth_stat.txt``), whose chip area
-of 37,526.0 um² includes the macros.
+of 37,790.1 um² includes the macros.
 
 The figures and their targets are given in the following table. Slack is
 taken with ideal clocks and no wire load, so it measures logic depth only.
@@ -183,21 +186,21 @@ taken with ideal clocks and no wire load, so it measures logic depth only.
 =========================  ===========  ============  ===========
 Figure                     Result       Target        Status
 =========================  ===========  ============  ===========
-Flip-flops                 19,522       < 24,000      MET
-Standard-cell area         17,111 um²   < 30,000 um²  MET
-Worst setup slack, WC      +1,207 ps    ≥ 0 ps        MET
+Flip-flops                 19,924       < 24,000      MET
+Standard-cell area         17,375 um²   < 30,000 um²  MET
+Worst setup slack, WC      +1,244 ps    ≥ 0 ps        MET
 Worst hold slack, BC       -2 ps        none          not checked
 =========================  ===========  ============  ===========
 
-``make synth`` prints the area as 17,111.0 um² and the setup slack as
-1,206.9 ps. The worst setup path runs from the input ``m_axi_buf_arready``
-into the burst address candidate of csh_dma_wr
-(``u_dma.u_wr.u_ar_burst.cand_addr[26]``) and carries the input budget. The
-worst path from a flop starts at a flush flag of csh_dma_rd
-(``u_dma.u_rd.u_land``) and ends at the output ``m_axi_host_rready`` with
-1,219.2 ps of slack. The hold result is from the ``qctx_rd_row`` flops of
-csh_qctx, which drive the write-data pins of its RAM macro directly, with
-ideal clocks, and is left to hold repair after clock tree synthesis.
+``make synth`` prints the area as 17,375.1 um² and the setup slack as
+1,243.9 ps. The worst setup path runs from the input ``apb_paddr[4]`` into
+the DMA request count of csh_fw (``u_fw.u_xfer.fw_xfer_dma_out_q[4]``) and
+carries the input budget. The worst path from a flop starts at a flush flag
+of csh_dma_rd (``u_dma.u_rd.u_land``) and ends at the output
+``m_axi_host_rready`` with 1,330.5 ps of slack. The hold result is from the
+``qctx_rd_row`` flops of csh_qctx, which drive the write-data pins of its RAM
+macro directly, with ideal clocks, and is left to hold repair after clock
+tree synthesis.
 
 5 Gate-level checks
 ===================
