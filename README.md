@@ -325,7 +325,7 @@ unit makefiles is known to fail.
 |------|-------------------|
 | Paths between units | In the unit netlists of this revision, measured by `make port-parts` for all twelve layout units (doc/synthesis.rst, section 6.2), eight port parts are over 1000 ps, seven in csh_fetch (worst 1,290 ps behind `qctx_sq_deleting`, 1,190 ps before `fetch_sqt_rd_qid`) and one in csh_irq (1,073 ps behind `regs_msix_addr`), each facing partner parts of at most 278 ps. After layout, csh_cmd has seventeen input parts over 1000 ps (worst 1,329 ps behind `qctx_sq_deleting`), csh_cpl five input parts and one output part (worst 1,257 ps behind `regs_cq_db_qid`), csh_fw one input part (1,105 ps behind the block port `apb_paddr`) and csh_prp three input parts (worst 1,105 ps behind `prp_hrd_ready`) and csh_fetch seven input parts and two output parts (worst 1,962 ps behind `qctx_sq_valid`), each facing a partner part within 1000 ps in the unit netlists, and csh_be, csh_irq, csh_qctx, csh_regs, csh_dma_rd and csh_dma_ret keep every part within 1000 ps. csh_dma_wr has two input parts over 1000 ps behind block ports (Layout). Parts grow in layout (csh_cmd has 1,329 ps behind `qctx_sq_deleting` against at most 759 ps for any input in its unit netlist). |
 | Abort slots | Found by reading the RTL against doc/interface.rst, section 10.7, and not tested. A slot whose mark falls in the cycle in which it expires reads EXPIRED while its target completes with 0007h. A slot armed more than 65,536 sequence numbers after its Abort command was fetched can match a later command that reuses the CID, because no register shows the next number to firmware. No command is lost or completed twice in these cases. |
-| Abort fences | While a fence waits for its handshake, csh_be holds every new descriptor, also those numbered before the fence request, and once the fence has passed the aborts it ended no longer reach them at the back end (DR-78). The block marks such commands itself at their next checkpoint, so their status is right, but a deletion or a disable drains more slowly. A back end that is slow to take `be_abort` also slows the descriptor channel while a fence waits. A window opened by a slot that firmware disarms before its abort is sent still ends in a fence. No top-level test counts how long descriptors are held. |
+| Abort fences | While a fence waits for its handshake, csh_be holds every new descriptor, also those numbered before the fence request, and once the fence has passed the aborts it ended no longer reach them at the back end (DR-78). The block marks such commands itself at their next checkpoint, so their status is right, but a deletion or a disable drains more slowly. A back end that is slow to take `be_abort` also slows the descriptor channel while a fence waits. A window opened by a slot that firmware disarms before its abort is sent still ends in a fence. No top-level test counts how long descriptors are held. The reference model numbers commands from the entries of the SQ reads it sees, and entries dropped by a failed SQ fetch get no number, which it corrects only at the next descriptor, so its check that no command fetched after an abort is hit can place an abort that arrives in between wrongly by up to the number of dropped entries. |
 | Timed messages | When CREATE_CQ or DELETE_CQ takes effect between the lookup of a timed message of the CQ and the entry of its token into the host write queue, an entry of the new CQ queued before the old token can get one extra message, and doc/interface.rst, section 9.1, does not state what those two primitives do to a requested timed message. Found by reading the RTL, not tested at the top level. `agg_timed_pending_entry` reaches the gap of DR-71 in one of its five rounds that put the message after the second entry, because the phase of the aggregation tick decides it. |
 | Late-abort seeds | `random_control` seeds 41 (`+ABORT_ANSWER=120`) and 53 (`+ABORT_ANSWER=200`) fail, listed in dv/tests/known_issues.txt. They were chosen in a testbench build without coverage, where they reach one and two commands marked by an abort slot. In the coverage build of `make test` the settings that each random test prints at time 0 differ from the fourth random draw on, for every seed, so these two seeds reach no slot mark and the test's check that the case was reached fails. Seeds 57 and 62 reach six and two marks in the coverage build and pass. The cause of the difference between the builds was not found. |
 | Property 1 (one completion per fetched entry) | Not proved end to end (doc/formal.rst, sections 4 and 8). The first link is proved for all depths as two proofs of csh_fetch split at its staging ring (fetch_ptr and fetch_ring), joined by one step argued in section 2.2 rather than checked by a tool, while the whole-unit check fetch_bmc stops at depth 9, before the first offer at step 13. The record link of csh_cpl is proved for all depths at four contexts and bounded at depth 20 at eight (cpl_records, first CQ entry at step 15, first frees at step 16). cmd_owner stops at depth 26, and the links marked unproved in section 4, among them the CQ entry write of csh_dma_wr, rest on simulation. The reference model checks every CQ entry of every test. |
