@@ -336,50 +336,42 @@ a flop by its register, without the cell suffix that Yosys adds.
 From       To         Length   End pin
                       (ps)
 =========  =========  =======  ================================================
-csh_qctx   csh_fetch  1,452.0  ``u_row.u_row_ram/wdata_in[5]``
-csh_fw     csh_fetch  1,333.1  ``u_row.u_row_ram/wdata_in[5]``
-csh_fetch  csh_regs   1,321.3  ``u_db.u_tail_ram/raddr_in[1]``
-csh_regs   csh_fetch  1,307.9  ``u_row.u_row_ram/wdata_in[5]``
-csh_dma    csh_prp    1,275.5  ``u_pending.prp_pend_state_flat[8]/D``
-csh_irq    csh_fetch  1,273.6  ``u_row.u_row_ram/wdata_in[5]``
-csh_cpl    csh_fetch  1,261.9  ``u_row.u_row_ram/wdata_in[5]``
-csh_qctx   csh_regs   1,220.4  ``u_db.u_tail_ram/raddr_in[1]``
-csh_fw     csh_cmd    1,209.5  ``u_track.cmd_fw_abort_result/D``
-csh_prp    csh_dma    1,201.4  ``u_wr.u_seg.intake_len0_m1_q[12]/D``
+csh_dma    csh_prp    1,438.3  ``u_bank0_ram/wd_in[206]``
+csh_qctx   csh_fetch  1,418.8  ``u_row.u_row_ram/wdata_in[4]``
+csh_fw     csh_fetch  1,351.2  ``u_row.u_row_ram/wdata_in[4]``
+csh_regs   csh_cpl    1,295.3  ``cpl_sq_busy_q[19]/D``
+csh_regs   csh_fetch  1,284.2  ``u_row.u_row_ram/wdata_in[4]``
+csh_dma    csh_fetch  1,268.1  ``u_row.u_hrdq.fifo_mem[2][38]/D``
+csh_qctx   csh_cpl    1,234.4  ``cpl_sq_busy_q[19]/D``
+csh_fetch  csh_regs   1,234.1  ``u_db.u_tail_ram/raddr_in[2]``
+csh_cpl    csh_fetch  1,230.1  ``u_row.u_row_ram/wdata_in[4]``
+csh_fetch  csh_fw     1,197.9  ``u_abort.fw_beabort_seq[4]/D``
+csh_fw     csh_cmd    1,188.9  ``u_track.cmd_ctx_err[251]/D``
+csh_cpl    csh_cmd    1,184.6  ``u_stamp.cmd_head_q[10]/D``
 csh_regs   csh_irq    1,174.3  ``u_table/wmask_in[0]``
-csh_cpl    csh_cmd    1,165.9  ``u_track.u_outbuf.cmd_cpl_rd_ptr_q/D``
-csh_fetch  csh_cmd    1,160.8  ``u_parse.cmd_end_lo_s1[30]/D``
-csh_regs   csh_cpl    1,149.7  ``cpl_sq_busy_q[16]/D``
-csh_qctx   csh_cpl    1,147.2  ``cpl_sq_busy_q[16]/D``
-csh_regs   csh_cmd    1,105.6  ``u_track.u_outbuf.cmd_cpl_rd_ptr_q/D``
-csh_dma    csh_cmd    1,093.1  ``u_track.u_outbuf.cmd_res_cpl_q[1]/D``
-csh_be     csh_cmd    1,084.9  ``u_track.u_outbuf.cmd_res_cpl_q[1]/D``
-csh_dma    csh_fetch  1,081.4  ``u_row.u_hrdq.fifo_mem[3][63]/D``
-csh_qctx   csh_cmd    1,058.6  ``u_track.u_outbuf.u_cpl_out.fifo_full_q/D``
-csh_cmd    csh_be     1,035.1  ``u_done_skid.out_data[10]/D``
+csh_irq    csh_fetch  1,169.6  ``u_row.u_row_ram/wdata_in[4]``
+csh_prp    csh_dma    1,168.6  ``u_wr.u_seg.intake_len0_m1_q[12]/D``
+csh_fetch  csh_cmd    1,157.0  ``u_parse.cmd_end_lo_s1[31]/D``
+csh_regs   csh_cmd    1,113.9  ``u_stamp.cmd_head_q[10]/D``
+csh_cmd    csh_cpl    1,100.6  ``cpl_sq_busy_q[19]/D``
+csh_qctx   csh_regs   1,099.2  ``u_db.u_tail_ram/raddr_in[2]``
+csh_qctx   csh_cmd    1,018.8  ``u_stamp.cmd_head_q[10]/D``
+csh_be     csh_cmd    1,011.6  ``u_track.u_outbuf.cmd_res_cpl_q[1]/D``
 =========  =========  =======  ================================================
 
-Twenty-one pairs are over 1000 ps, against twenty on the netlist of the
-previous RTL, where the worst was 1,421.3 ps from csh_qctx into the row RAM
-of csh_fetch. The pair from csh_cmd to csh_be is new. Its worst path starts
-at the allocated context of the parser (``u_cmd.u_parse.cmd_alloc_ctx_s3``)
-and ends at the data register of the done skid buffer of csh_be, which
-``be_tdone_ready`` of csh_cmd enables. In the unit netlists of section 6.2
-the two sides of ``be_tdone_ready`` are 635.3 ps in csh_cmd and 198.1 ps in
-csh_be. The pairs between units whose RTL did not change moved by -115.4 to
-+59.6 ps, because the full block is mapped in one run and a change in one
-unit alters the mapping of the others.
-
-The path from csh_dma to csh_prp, 1,376.7 ps on the previous netlist, is now
-1,275.5 ps. It still starts at the tag busy flags of csh_dma_rd
-(``u_dma.u_rd.u_tag``). Paths over 1000 ps from csh_dma_rd reach 1,518
-endpoints in csh_prp, and no path from csh_dma_wr or csh_dma_ret into
-csh_prp is over 1000 ps. No path from csh_prp to csh_dma_rd or csh_dma_ret
-is over 1000 ps, and the worst of the 14 endpoints in csh_dma_wr is the one
-in the table. The pair from csh_dma to csh_cmd starts in csh_dma_ret. These
-paths were searched per layout unit with ``find_timing_paths`` and traced
-with ``report_checks`` on the database of ``make synth`` of this revision,
-by a script outside the project, because no make target splits csh_dma.
+Twenty-one pairs are over 1000 ps, as on the netlist of the previous RTL,
+where the worst was 1,452.0 ps from csh_qctx into the row RAM of csh_fetch.
+The pairs from csh_fetch to csh_fw and from csh_cmd to csh_cpl are new in
+the list, and those from csh_dma to csh_cmd and from csh_cmd to csh_be left
+it. The path from csh_fetch to csh_fw runs from the next sequence number into
+the age check of the slot requests and the abort output register of
+``csh_fw_abort``. The path from csh_dma to csh_prp, 1,275.5 ps on the
+previous netlist, is now 1,438.3 ps and ends at the write data of a RAM of
+csh_prp (``u_bank0_ram``). Its split is given in section 6.2. Pairs between units whose RTL
+did not change move from one netlist to the next, because the full block is
+mapped in one run and a change in one unit alters the mapping of the
+others. The split of csh_dma into its layout units was not traced on this
+netlist.
 
 6.2 Parts per unit
 ------------------
@@ -424,12 +416,12 @@ the port connections of ``csh_nvme`` and ``csh_dma``. No make target does
 this pairing, and the tables below were formed from the ``.parts`` files by
 a script outside the project.
 
-For this revision the target was run first on csh_cmd, csh_regs and csh_fw,
-whose RTL changed, and then on the other nine units, so every part in this
-section and in section 6.3 comes from the RTL of this revision. Both runs
-used ``NPROC=2`` and ``nice -n 5`` beside a layout run, and took 3.8 and
-11.8 minutes. Every part of the nine unchanged units that the tables of the
-previous RTL gave came out the same.
+The tables below and section 6.3 were formed on the previous revision, when
+the target was run on all twelve units. For this revision it was run on the
+six units whose RTL changed, csh_dma_rd, csh_fw, csh_cmd, csh_irq, csh_regs
+and csh_be, with ``NPROC=2`` beside a layout run. The other six units have
+the RTL of the previous revision. The parts of the six changed units are
+given after the tables.
 
 A path that passes through a unit from an input to an output crosses two
 boundaries, and the rule of section 6 holds at each of them with the parts
@@ -439,7 +431,7 @@ therefore fits when A's part, or B's and C's parts together, are within
 1000 ps. B's layout times its own logic against 1125 ps, the period less
 both port delays.
 
-Of the 451 paths between units formed in this way, none has parts over
+On the previous revision, of the 451 paths between units formed in this way, none has parts over
 1000 ps on both sides of a boundary, so every path is timed in full by the
 layouts and no register was added. The three paths added since the previous
 RTL are ``cmd_mbox_taken`` from csh_cmd to csh_regs, and ``prp_mbox_valid``
@@ -510,6 +502,42 @@ Against the previous RTL, the parts of these units that the tables above
 gave moved by at most 6.5 ps (``cmd_cpl_ready`` of csh_cmd from 361.5 to
 368.0 ps, ``regs_cq_db_qid`` from 278.6 to 281.1 ps and ``regs_arb_wrr``
 from 145.7 to 150.9 ps).
+
+The worst parts of the six units whose RTL changed, from ``make port-parts``
+on this revision, are given in the following table, with the largest logic
+from an input to an output of the unit.
+
+==========  ======================  =======  ===================  =======  ==============================  =======
+Unit        Worst input             Part     Worst output         Part     Worst input to output           Logic
+                                    (ps)                          (ps)                                     (ps)
+==========  ======================  =======  ===================  =======  ==============================  =======
+csh_dma_rd  ``m_axi_host_rvalid``   724.0    ``prp_hrd_ready``    780.1    ``fetch_hrd_valid`` to          255.4
+                                                                           ``prp_hrd_ready``
+csh_fw      ``fetch_seq_next``      731.5    ``fw_abort_armed``   193.5    none
+csh_cmd     ``fw_abort_seq_flat``   869.6    ``fw_cpl_ready``     682.5    ``dma_ret_ctx`` to              537.3
+                                                                           ``fw_cpl_ready``
+csh_irq     ``regs_msix_addr``      1,072.6  ``cpl_irq_ready``    423.0    ``irq_qrd_ready`` to            76.7
+                                                                           ``cpl_irq_ready``
+csh_regs    ``dma_msix_done``       477.4    ``regs_qrd_qid``     274.7    none
+csh_be      ``fw_befence_pend``     428.6    ``be_abort_sqid``    370.2    ``be_chunk_ready`` to           22.1
+                                                                           ``be_tchunk_taken``
+==========  ======================  =======  ===================  =======  ==============================  =======
+
+Every part of these units is within 1000 ps except the input
+``regs_msix_addr`` of csh_irq, which is the same as before and faces at
+most 274.7 ps in csh_regs, so each boundary of a changed unit has its own
+side within 1000 ps. The new channels between units are within this bound
+on the side of the changed unit: ``fetch_seq_next`` into the fence window
+of csh_fw (731.5 ps, against 1,197.9 ps for the whole path in the full
+block), ``fw_befence_pend`` from csh_fw (166.1 ps) into csh_be (428.6 ps),
+the slot mask from csh_cmd (92.9 ps) into csh_fw (245.6 ps),
+``regs_fw_shn_normal`` from csh_regs (97.1 ps) into csh_fw (104.4 ps), and
+``cpl_cqe_valid`` into csh_irq (248.2 ps). ``prp_hrd_ready`` of csh_dma_rd,
+the driver of the 1,438.3 ps path of section 6.1, is 780.1 ps. The paths
+through csh_cpl into ``cmd_cpl_ready`` of csh_cmd (384.4 ps) keep the parts
+of csh_regs and csh_cpl, or of csh_cpl and csh_cmd, within 1000 ps. The
+pairing of every path along the port connections was not repeated on this
+revision.
 
 The parts grow in layout, and ``make pnr`` prints the same lines for each
 routed unit. The timing step of ``make pnr`` was run again on the previous
