@@ -166,14 +166,14 @@ figures by `make synth` (doc/synthesis.rst).
 
 | Target | Requirement | Measured | Measured by |
 |--------|-------------|----------|-------------|
-| Flip-flops | under 24,000 | 19,522 | `make synth` |
-| Standard-cell area, macros excluded | under 0.03 mm2 | 0.0171 mm2 (17,111 um2) | `make synth` |
+| Flip-flops | under 24,000 | 19,924 | `make synth` |
+| Standard-cell area, macros excluded | under 0.03 mm2 | 0.0174 mm2 (17,375 um2) | `make synth` |
 | Sequential 128 KiB reads, eight queues at QD 32, host W | at least 22 B/cycle | 31.7 B/cycle | `make test` (`perf_seq_read`) |
 | Sequential 128 KiB writes, 320-cycle host read latency, host R | at least 22 B/cycle | 31.1 B/cycle | `make test` (`perf_seq_write`) |
 | Same, PRP1 at a dword offset | at least 22 B/cycle | 29.9 B/cycle | `make test` (`perf_seq_write_dword`) |
 | Same, PRP1 at offset 0, back-end slots shuffled | at least 22 B/cycle | 31.9 B/cycle | `make test` (`perf_seq_write_shuffle`) |
 | Random 4 KiB reads, 32 queues, back end after 640 cycles | one completion per 160 cycles or better | one per 132 cycles | `make test` (`perf_rand_read`) |
-| Setup slack at the slow corner after synthesis, 320 MHz | not negative | +1,207 ps (ideal clocks, before placement) | `make synth` |
+| Setup slack at the slow corner after synthesis, 320 MHz | not negative | +1,244 ps (ideal clocks, before placement) | `make synth` |
 | Whole CI run in a clean clone, 8 cores | at most 30 minutes and 150 CPU-minutes | 16.2 minutes, 101.7 CPU-minutes | `bash .ci/run` (it prints each step's wall and CPU time) |
 
 The throughput figures come from the top-level tests of this revision, with
