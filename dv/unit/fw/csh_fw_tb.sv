@@ -1746,6 +1746,28 @@ module csh_fw_tb;
       end
       if (held != 0) pop_entries(1);
     end
+
+    // A disable during the shutdown ends the refusals at once, while HWSTAT
+    // still shows SHN_NORMAL, and the acknowledge goes on to csh_regs
+    begin
+      int unsigned pulses_before;
+      load_entries(1);
+      ctrl_event(CEV_ENABLE);
+      regs_cc <= cc;
+      idle(2);
+      cc_write_with_ack(ACK_LAST, cc | 32'h0000_4000, "acknowledge before the disable");
+      expect_hwstat(3'd3, "disable during the shutdown: HWSTAT before");
+      regs_fw_shn_normal <= 1'b0;
+      @(posedge clk);
+      pulses_before = ack_pulses;
+      wr(R_SHN_ACK, 32'h1);
+      idle(2);
+      if (ack_pulses - pulses_before != 1)
+        fail($sformatf("disable during the shutdown: %0d acknowledge pulses, expected 1",
+                       ack_pulses - pulses_before));
+      expect_hwstat(3'd3, "disable during the shutdown: HWSTAT after");
+      pop_entries(1);
+    end
     regs_fw_shn_normal <= 1'b0;
   endtask
 
