@@ -82,14 +82,14 @@ File                                  Lines      Reason
                                                  black boxes in synthesis
 ``rtl/include/csh_clog2.vh``          all        Constant function, evaluated during elaboration
 ``rtl/include/csh_ram_shape_fn.vh``   all        Constant functions, evaluated during elaboration
-``rtl/fw/csh_fw_mbox.v``              139-140    Default arm of the mailbox write state machine
-``rtl/fw/csh_fw_mbox.v``              239-240    Default arm of the mailbox read state machine
+``rtl/fw/csh_fw_mbox.v``              142-143    Default arm of the mailbox write state machine
+``rtl/fw/csh_fw_mbox.v``              242-243    Default arm of the mailbox read state machine
 ``rtl/fw/csh_fw_qop.v``               199-200    Default arm of the queue operation state machine
 ``rtl/fw/csh_fw_xfer.v``              374-375    Default arm of the transfer read state machine
 ``rtl/qctx/csh_qctx.v``               456-457    Default arm of a full case (all 8 states named)
 ``rtl/regs/csh_regs_bar.v``           318-319    Default arm of the BAR0 write state machine
 ``rtl/regs/csh_regs_bar.v``           374-375    Default arm of the BAR0 read state machine
-``rtl/regs/csh_regs_ctrl.v``          349-350    Default arm of the controller state machine
+``rtl/regs/csh_regs_ctrl.v``          386-387    Default arm of the controller state machine
 ``rtl/regs/csh_regs_db.v``            262-263    Default arm of the doorbell state machine
 ====================================  =========  ===============================================
 
@@ -140,13 +140,13 @@ the kind of test that would reach them.
 ========  ======================================  ===========================================
 Unit      Location                                Missing case
 ========  ======================================  ===========================================
-regs      ``csh_regs_ctrl.v`` 232                 CC.EN cleared while the controller waits
+regs      ``csh_regs_ctrl.v`` 254                 CC.EN cleared while the controller waits
                                                   for the admin queues to be created
-regs      ``csh_regs_ctrl.v`` 254-258, 271-275    Admin CQ or SQ creation failing, and CC.EN
+regs      ``csh_regs_ctrl.v`` 276-280, 293-297    Admin CQ or SQ creation failing, and CC.EN
                                                   cleared during either creation
 regs      ``csh_regs_bar.v`` 301, 357             MSI-X table write or read not granted in
                                                   the cycle it is requested
-dma       ``csh_dma_rd_chunk.v`` 197-198          Read chunk whose first segment is empty
+dma       ``csh_dma_rd_chunk.v`` 199-200          Read chunk whose first segment is empty
 dma       ``csh_dma_wr_align.v`` 235              Aligner beat emitted without consuming
                                                   input
 fw        ``csh_fw_qop.v`` 193                    Flush step of a queue operation with an
