@@ -259,10 +259,10 @@ of doc/coverage.rst, section 6. Run times are for the simulation alone.
 ==========  ===============  =========================================  =======
 Target      Test             Result                                     Run (s)
 ==========  ===============  =========================================  =======
-gl-test     read_one         PASSED, 660 cycles, 4,096 host bytes       0.4
+gl-test     read_one         PASSED, 660 cycles, 4,096 host bytes       0.3
                              checked, PORTLOG f08d0970b1786ad9 cycles
                              1545 as on the RTL
-gl-test     write_basic      PASSED, 94,351 cycles, 28 completions,     23.5
+gl-test     write_basic      PASSED, 94,351 cycles, 28 completions,     20.9
                              1,458,176 host and 1,298,432 flash bytes
                              checked, PORTLOG 3eac2e8d6f5aad37 cycles
                              95237 as on the RTL
@@ -272,13 +272,12 @@ gl-reset    csh_gl_reset_tb  PASSED, 22 of 22 outputs known in all      66
 
 Both netlist runs give the same PORTLOG line as the RTL runs, in hash and
 cycle count, and gl-reset was run on the same netlist. The PORTLOG lines
-and cycle counts are also the same as on the netlist of the previous RTL.
-Both targets were run with ``nice -n 5`` beside a layout run that kept most
-of the eight cores busy, and ``make gl-test`` with ``NPROC=2``. The whole
-``make gl-test`` took 15.2 minutes, of which 10.4 went to the Verilator
-build of the netlist and 4.0 to the build of the RTL. ``make gl-reset``
-took 85 s, about 18 s of it for the Icarus build. Its simulation time is
-taken from the times of its build and log files.
+and cycle counts are also the same as on the netlist of the previous RTL,
+because neither test reaches a case that the changes of this revision
+alter. Both targets were run beside a layout run and a CI run that kept the
+eight cores busy, and ``make gl-test`` with ``NPROC=2``. The whole
+``make gl-test`` took 20.6 minutes, most of it in the Verilator builds of
+the netlist and the RTL.
 
 An earlier revision reported write_basic at 94,547 cycles on the netlist
 against 94,571 on the RTL, with the same bytes checked. The RTL count did
