@@ -102,24 +102,21 @@ besides the macro models and the constant functions.
 =========
 
 The figures below were measured by ``make coverage`` on this revision in a
-clean clone, on the data of all 247 tests of ``make test`` in ``.ci/run``.
+clean clone, on the data of all 264 tests of ``make test`` in ``.ci/run``.
 Every test left data, and every one passed but the two seeds of
 ``random_control`` listed as known issues, which fail their own check that
-the case was reached. ``make coverage`` was run once more on the same data
-after the line ranges of three exclusions had been moved to the lines that
-the RTL changes of this revision had shifted, and those are the figures
-given here.
+the case was reached.
 
 The overall figures are given in the following table.
 
 ============  ===========  ======  =====================================
 Metric        Measured     Target  Result
 ============  ===========  ======  =====================================
-Line          636/641      90%     PASS
+Line          647/652      90%     PASS
               (99.2%)
-Branch        1390/1398    90%     PASS
+Branch        1404/1412    90%     PASS
               (99.4%)
-Cover points  139/139      100%    PASS
+Cover points  151/151      100%    PASS
               (100%)
 ============  ===========  ======  =====================================
 
