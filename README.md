@@ -172,22 +172,23 @@ figures by `make synth` (doc/synthesis.rst).
 | Sequential 128 KiB writes, 320-cycle host read latency, host R | at least 22 B/cycle | 31.1 B/cycle | `make test` (`perf_seq_write`) |
 | Same, PRP1 at a dword offset | at least 22 B/cycle | 29.9 B/cycle | `make test` (`perf_seq_write_dword`) |
 | Same, PRP1 at offset 0, back-end slots shuffled | at least 22 B/cycle | 31.9 B/cycle | `make test` (`perf_seq_write_shuffle`) |
-| Random 4 KiB reads, 32 queues, back end after 640 cycles | one completion per 160 cycles or better | one per 132 cycles | `make test` (`perf_rand_read`) |
+| Random 4 KiB reads, 32 queues, back end after 640 cycles | one completion per 160 cycles or better | one per 131 cycles | `make test` (`perf_rand_read`) |
 | Setup slack at the slow corner after synthesis, 320 MHz | not negative | +1,244 ps (ideal clocks, before placement) | `make synth` |
-| Whole CI run in a clean clone, 8 cores | at most 30 minutes and 150 CPU-minutes | 16.2 minutes, 101.7 CPU-minutes | `bash .ci/run` (it prints each step's wall and CPU time) |
+| Whole CI run in a clean clone, 8 cores | at most 30 minutes and 150 CPU-minutes | 14.1 minutes, 83.1 CPU-minutes | `bash .ci/run` (it prints each step's wall and CPU time) |
 
 The throughput figures come from the top-level tests of this revision, with
 every unit's per-queue state in RAM rows. The area figures come from the
 last `make synth` named in doc/synthesis.rst.
 
-In the CI run, test took 11.6 minutes and 64.1 CPU-minutes (245 passed
-and the two listed known issues, then test-init), mutants 3.0 (31 killed,
+In the CI run, test took 10.1 minutes and 55.6 CPU-minutes (262 passed
+and the two listed known issues, then test-init), mutants 2.4 (33 killed,
 m05 waived with its eqy proof passing), lint, elab and coverage under a
-minute together, and formal 16.2 beside them (27 passed). Coverage was
+minute together, and formal 14.1 beside them (27 passed). Coverage was
 99.2% of lines, 99.4% of branches and every cover point (doc/coverage.rst,
-section 4). The run kept 5.7 GB of builds. On a 2-core machine the run is
-expected to take about 55 minutes from its CPU time, within the 120 minutes
-after which CI stops, but that was not measured.
+section 4). The run kept 5.7 GB of builds. It ran beside a unit layout on
+the same machine. On a 2-core machine the run is expected to take about 45
+minutes from its CPU time, within the 120 minutes after which CI stops, but
+that was not measured.
 
 Outside CI, `make regress NPROC=2` was run on this revision in a clean
 clone for `random_mixed`, `random_errors` and `random_control`, each on the
