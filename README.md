@@ -190,16 +190,18 @@ the same machine. On a 2-core machine the run is expected to take about 45
 minutes from its CPU time, within the 120 minutes after which CI stops, but
 that was not measured.
 
-Outside CI, `make regress NPROC=2` was run on this revision in a clean
-clone for `random_mixed`, `random_errors` and `random_control`, each on the
-20 seeds 1000 to 1019, and all 60 seeds passed (doc/coverage.rst, section
-7). The three Murphi runs of `make model` passed with no error, deadlock or
-liveness failure, and their state counts are given in
-doc/protocol_models.rst, section 4.
+Outside CI, `make regress NPROC=3` was run on this revision in the clean
+clone of the CI run, for `random_mixed`, `random_errors` and
+`random_control`, each on the 20 seeds 1000 to 1019, and all 60 seeds
+passed. The three Murphi runs of `make model` passed with no error,
+deadlock or liveness failure on release 1.0, and their state counts are
+given in doc/protocol_models.rst, section 4. The models cover the queue
+protocol and the completion pipeline, which this revision does not change,
+and were not run again.
 
 ## Layout
 
-Synthesis of the full block (`make synth`) gives about 128,000 cells, and
+Synthesis of the full block (`make synth`) gives about 130,000 cells, and
 one run of the OpenROAD flow on these machines (24 GB) fits about 60,000
 ASAP7 cells. The block is therefore laid out unit by unit (`make pnr`),
 each unit as its own top from the one configuration (syn/config.mk,
@@ -209,104 +211,77 @@ and the return and error arbiters between them, so every run stays below
 about 32,000 cells. Each unit's ports get the same
 third-of-period budgets as the top's ports, with separate minimum and
 maximum delays, counted from the clock as it reaches a flop of the unit
-because every partner sits on the same clock tree. `make pnr-report` reads
-the routed reports of each unit and fails when a figure is missing or cannot
-be read. It also prints the worst part of a port path inside each unit,
-which must stay within the 1000 ps that the partner unit was laid out with
-(doc/synthesis.rst, section 6). Its slack figures use parasitics estimated
-from global routing, not extracted from the detailed routes. The units
-routed with every figure met are given in the following table.
+because every partner sits on the same clock tree. The false path from
+`rst_n` to the asynchronous reset pins holds only until placement has
+buffered the reset net, so syn/reset_release.tcl removes it before clock
+tree synthesis, and recovery and removal of every reset flop are timed at
+both corners from then on (doc/synthesis.rst, section 3). `make pnr-report`
+reads the routed reports of each unit and fails when a figure is missing or
+cannot be read, or when a slack is negative. It also prints the worst part
+of a port path inside each unit, which must stay within the 1000 ps that
+the partner unit was laid out with (doc/synthesis.rst, section 6). Its slack
+figures use parasitics estimated from global routing, not extracted from
+the detailed routes. The hold figures are the worst over every path end, so
+they include removal.
 
-| Unit | Cells | Area (um2) | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | DRC | Unrouted | Port in / out (ps) | Measured by |
-|------|-------|------------|---------------|---------------|--------------|--------------|-----|----------|--------------------|-------------|
-| csh_be | 3,408 | 386.1 | +1,034.0 | +1,082.4 | +25.8 | +2.9 | 0 | 0 | 604 / 604 | `make pnr PNR_UNITS=csh_be` |
-| csh_regs | 4,061 | 498.6 | +1,472.6 | +1,799.0 | +17.9 | +7.3 | 0 | 0 | 652 / 333 | `make pnr PNR_UNITS=csh_regs` |
-| csh_irq | 4,973 | 539.0 | +955.2 | +1,041.8 | +12.7 | +8.5 | 0 | 0 | 703 / 554 | `make pnr PNR_UNITS=csh_irq` |
-| csh_qctx | 5,215 | 638.5 | +798.1 | +965.9 | +38.6 | +13.4 | 0 | 0 | 676 / 409 | `make pnr PNR_UNITS=csh_qctx` |
-| csh_cpl | 10,509 | 1,180.0 | +192.4 | +685.5 | +28.0 | +0.8 | 0 | 0 | 1,257 / 1,193 | `make pnr PNR_UNITS=csh_cpl` |
-| csh_fw | 11,823 | 1,307.9 | +1,019.8 | +1,565.8 | +12.2 | +7.6 | 0 | 0 | 1,105 / 326 | `make pnr PNR_UNITS=csh_fw` |
-| csh_dma_ret | 1,542 | 190.7 | +842.0 | +984.7 | +33.4 | +27.0 | 0 | 0 | 693 / 321 | `make pnr PNR_UNITS=csh_dma_ret` |
-| csh_prp | 14,241 | 1,638.5 | +593.8 | +865.3 | +0.0 | +0.0 | 0 | 0 | 1,105 / 356 | `make pnr PNR_UNITS=csh_prp` |
-| csh_fetch | 24,732 | 2,932.4 | +0.8 | +590.6 | +17.4 | +8.0 | 0 | 0 | 1,962 / 1,590 | `make pnr PNR_UNITS=csh_fetch` |
-| csh_cmd | 17,964 | 2,287.9 | +469.0 | +783.9 | +22.3 | +6.8 | 0 | 0 | 1,329 / 792 | `make pnr PNR_UNITS=csh_cmd` |
-| csh_dma_rd | 31,575 | 3,854.1 | +776.3 | +966.6 | +29.7 | +11.2 | 0 | 0 | 925 / 925 | `make pnr PNR_UNITS=csh_dma_rd` |
-| csh_dma_wr | 30,448 | 3,973.4 | +550.5 | +851.3 | +16.4 | +13.9 | 0 | 0 | 1,103 / 511 | `make pnr PNR_UNITS=csh_dma_wr` |
+The units laid out from the RTL and constraints of this revision, every one
+with every figure met, are given in the following table. Each figure was
+measured by `make pnr PNR_UNITS=<unit>`, run one unit at a time with no
+other layout beside it, while simulation builds, tests and CI runs shared
+the 8-core machine. The wall time and peak memory come from GNU time around
+that command, except for csh_dma_ret, which was laid out first with
+`NPROC=4` and whose figures are the sum of the flow's step times and the
+largest peak memory of its steps.
 
-Every unit in the table was laid out from RTL that is the same as in this
-revision. csh_cmd, csh_regs and csh_fw were laid out again after the
-changes of this revision, and csh_dma_rd, csh_dma_wr and csh_fetch for the
-first time to the end of detailed routing, the two movers with a core
-utilization of 30% and a placement density of 0.45 (syn/config.mk). The
-first detailed-route iteration left 7,420 violations in csh_dma_rd and 7,001
-in csh_dma_wr, and the later iterations removed them. The registered write of
-the SQ head stamp gives csh_cmd a hold slack of +6.8 ps at the fast corner,
-where its previous layout missed by 0.4 ps. The hold slack of csh_prp is
-+0.01 ps at both corners, on the descriptor fields that pass through it from
-csh_cmd to csh_be with no flop (`cmd_disp_chunks` to `prp_bedesc_chunks`),
-because the flow's hold repair stops as soon as the port delays are met.
-csh_fetch meets setup at the slow corner by +0.8 ps, the same margin as
-after global routing in its earlier attempts. The two input parts of
-csh_dma_wr over 1000 ps lie behind the block's own host port
-(`m_axi_host_wready` 1,103 ps, `m_axi_host_awready` 1,066 ps), whose input
-delay is the third-of-period budget of the top, so they are covered by its
-setup slack and face no partner unit.
+| Unit | Cells | Area (um2) | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | Recovery WC (ps) | Recovery BC (ps) | Removal WC (ps) | Removal BC (ps) | DRC | Unrouted | Port in / out (ps) | Wall time | Peak memory |
+|------|-------|------------|---------------|---------------|--------------|--------------|------------------|------------------|-----------------|-----------------|-----|----------|--------------------|-----------|-------------|
+| csh_regs | 4,060 | 499.3 | +1,587.2 | +1,860.2 | +18.4 | +8.3 | +1,591.2 | +1,870.4 | +23.2 | +20.5 | 0 | 0 | 538 / 405 | 4 min | 3.4 GB |
+| csh_qctx | 5,215 | 638.5 | +798.1 | +965.9 | +21.7 | +13.4 | +1,596.3 | +1,866.8 | +21.7 | +15.1 | 0 | 0 | 676 / 409 | 13 min | 4.8 GB |
+| csh_be | 3,364 | 384.2 | +1,029.8 | +1,079.9 | +23.2 | +5.0 | +1,944.8 | +2,042.3 | +23.2 | +23.0 | 0 | 0 | 600 / 514 | 4 min | 3.3 GB |
+| csh_irq | 6,848 | 796.2 | +954.8 | +1,040.9 | +17.2 | +10.2 | +1,459.4 | +1,790.8 | +17.8 | +13.5 | 0 | 0 | 800 / 566 | 7 min | 4.7 GB |
+| csh_cpl | 10,510 | 1,180.1 | +192.4 | +685.5 | +22.7 | +0.8 | +1,304.6 | +1,707.1 | +22.7 | +16.7 | 0 | 0 | 1,257 / 1,193 | 20 min | 6.5 GB |
+| csh_fw | 12,188 | 1,353.5 | +836.5 | +1,496.4 | +6.1 | +3.5 | +1,010.8 | +1,576.2 | +6.1 | +4.3 | 0 | 0 | 1,288 / 349 | 24 min | 6.9 GB |
+| csh_cmd | 18,046 | 2,294.1 | +487.1 | +818.9 | +12.9 | +1.3 | +1,264.0 | +1,645.9 | +12.9 | +10.2 | 0 | 0 | 1,330 / 798 | 26 min | 9.3 GB |
+| csh_dma_ret | 1,542 | 190.7 | +842.0 | +984.7 | +10.9 | +16.2 | +2,063.5 | +2,095.5 | +10.9 | +16.2 | 0 | 0 | 693 / 321 | about 5 min | 3.2 GB |
 
-The layouts of this revision were run one at a time, with no other layout
-beside them, while simulation builds and tests ran on the same 8-core
-machine. Their wall times and peak memory, from GNU time
-around `make pnr PNR_UNITS=<unit>`, are given in the following table.
+csh_dma_rd, csh_fetch, csh_prp and csh_dma_wr have not yet been laid out from this revision. The RTL of csh_fetch, csh_prp and csh_dma_wr is the same as in release 1.0, whose layouts met every figure of the following table, but those layouts kept the reset exception in every SDC and so have no recovery or removal figures. csh_dma_rd changed in this revision, and its release 1.0 layout in the table is of the earlier RTL. The two movers use a core utilization of 30% and a placement density of 0.45 (syn/config.mk).
 
-| Unit | Wall time | Peak memory |
-|------|-----------|-------------|
-| csh_dma_rd | 1 h 08 min | 12.6 GB |
-| csh_cmd | 34 min | 9.3 GB |
-| csh_regs | 7 min | 3.6 GB |
-| csh_fw | 23 min | 6.5 GB |
-| csh_fetch | 28 min | 11.2 GB |
-| csh_dma_wr | 29 min | 12.3 GB |
+| Unit | Cells | Area (um2) | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | DRC | Unrouted | Port in / out (ps) |
+|------|-------|------------|---------------|---------------|--------------|--------------|-----|----------|--------------------|
+| csh_dma_rd | 31,575 | 3,854.1 | +776.3 | +966.6 | +29.7 | +11.2 | 0 | 0 | 925 / 925 |
+| csh_fetch | 24,732 | 2,932.4 | +0.8 | +590.6 | +17.4 | +8.0 | 0 | 0 | 1,962 / 1,590 |
+| csh_prp | 14,241 | 1,638.5 | +593.8 | +865.3 | +0.0 | +0.0 | 0 | 0 | 1,105 / 356 |
+| csh_dma_wr | 30,448 | 3,973.4 | +550.5 | +851.3 | +16.4 | +13.9 | 0 | 0 | 1,103 / 511 |
 
-Some input parts of csh_cpl are over 1000 ps (`regs_cq_db_qid` 1,257 ps,
+The input parts of csh_cpl over 1000 ps (`regs_cq_db_qid` 1,257 ps,
 `regs_ctrl_stop` 1,245 ps, `cmd_cpl_sqid` 1,208 ps, `qctx_sq_deleting`
-1,088 ps and `qctx_cq_valid` 1,077 ps), and so is its output part of
-`cmd_cpl_ready` (1,193 ps). The csh_cpl layout times each of them whole,
-because the part on the other side stays within 1000 ps: the drivers in
-csh_regs, csh_qctx and csh_cmd take at most 281 ps, and csh_cmd takes
-368 ps behind `cmd_cpl_ready`, in the unit netlists measured by
-`make port-parts` (doc/synthesis.rst, section 6.2). The input part of csh_fw
-over 1000 ps is that of `apb_paddr` (1,105 ps), a port of the block, whose
-input delay in the unit layout is the one the top gives it, so that path is
-timed whole. Seventeen input parts of csh_cmd are over 1000 ps after layout,
-the worst 1,329 ps behind `qctx_sq_deleting`, and their drivers in csh_qctx,
-csh_regs, csh_fw, csh_be and csh_dma_ret take at most 193 ps in the unit
-netlists, so the csh_cmd layout times each of these paths whole. On the
-routed csh_fetch seven input parts are over 1000 ps (worst 1,962 ps behind
-`qctx_sq_valid`) and two output parts (1,590 ps before `fetch_sqt_rd_qid`),
-facing drivers of at most 247 ps and receivers of 50 ps in the unit
-netlists. The worst path through it, from `qctx_sq_valid` to
-`fetch_sqt_rd_qid`, takes 1,124 ps. The timing step of each layout also prints the logic of every path through the
-unit, in the same lines as `make port-parts`. On the routed csh_cpl the
-worst is 933 ps, from `regs_ctrl_stop` to `cmd_cpl_ready`, and with the
-parts of its drivers and receivers in the unit netlists one side of each
-boundary stays within 1000 ps.
-
-Three input parts of csh_prp are over 1000 ps after layout
-(`prp_hrd_ready` 1,105 ps, `cmd_disp_valid` 1,046 ps and `prp_chunk_ready`
-1,041 ps). Their drivers take at most 796 ps in csh_dma_rd, 157 ps in
-csh_cmd, and 391 ps in a mover followed by 53 ps in csh_dma_ret, in the
-unit netlists measured by `make port-parts`, so the csh_prp layout times
-each of these paths whole.
+1,088 ps and `qctx_cq_valid` 1,077 ps) and its output part of
+`cmd_cpl_ready` (1,193 ps) face parts of at most 275 ps in csh_regs, 125 ps
+in csh_qctx, 94 ps before `cmd_cpl_sqid` and 384 ps behind `cmd_cpl_ready`
+in csh_cmd, in the unit netlists measured by `make port-parts`
+(doc/synthesis.rst, section 6.2), so the csh_cpl layout times each of these
+paths whole. Fifteen input parts of
+csh_cmd are over 1000 ps after layout, the worst 1,330 ps behind
+`fw_abort_seq_flat`. Their drivers take at most 194 ps in the unit
+netlists of csh_fw, csh_be and csh_qctx, `fetch_cmd_valid` leaves a flop of
+the staging ring of csh_fetch, and the `dma_ret_*` inputs leave the skid
+buffer of csh_dma_ret, so the csh_cmd layout times each of these paths
+whole. The input parts of csh_fw over 1000 ps are those of
+the block ports `apb_paddr` (1,288 ps), `rst_n` (1,114 ps), `apb_penable`
+and `apb_psel`, whose input delay in the unit layout is the one the top
+gives them, so those paths are timed whole.
 
 Synthesis of the full block (`make synth`) times every path between units,
 with ideal clocks and no wires. Twenty-one pairs of units have a path over
-1000 ps, the worst 1,452 ps from csh_qctx into the row RAM of csh_fetch. On
-the unit netlists of all twelve layout units, measured by `make port-parts`
-on this revision (doc/synthesis.rst, section 6.2), one side of every boundary
-stays within 1000 ps on each of the 451 paths between units, so each such
-path is timed whole by one unit's layout. This holds for the path from
-csh_dma_rd into the pending entries of csh_prp (1,276 ps in the full block,
-parts of 796 and 506 ps), for the pair from csh_cmd to csh_be (1,035 ps,
-parts of 635 and 198 ps), and for the chunk handshakes that pass through
-csh_dma_ret, whose parts add up to at most 990 ps.
+1000 ps, the worst 1,438 ps from csh_dma into csh_prp, whose driver part in
+csh_dma_rd (`prp_hrd_ready`) is 780 ps. In the unit netlists of the six
+units whose RTL changed, measured by `make port-parts` on this revision,
+every part is within 1000 ps but the input `regs_msix_addr` of csh_irq
+(1,073 ps, as before, facing at most 275 ps in csh_regs), so each boundary
+of a changed unit has its own side within 1000 ps. The other six units have
+the RTL of release 1.0, whose pairing of all 451 paths between units is
+given in doc/synthesis.rst, section 6.2. That pairing was not repeated as a
+whole on this revision.
 
 The netlist that `make synth` writes for this revision passes the top-level
 tests read_one and write_basic with port logs equal to those of the RTL
@@ -324,7 +299,7 @@ unit makefiles is known to fail.
 
 | Item | Status and reason |
 |------|-------------------|
-| Paths between units | In the unit netlists of this revision, measured by `make port-parts` for all twelve layout units (doc/synthesis.rst, section 6.2), eight port parts are over 1000 ps, seven in csh_fetch (worst 1,290 ps behind `qctx_sq_deleting`, 1,190 ps before `fetch_sqt_rd_qid`) and one in csh_irq (1,073 ps behind `regs_msix_addr`), each facing partner parts of at most 278 ps. After layout, csh_cmd has seventeen input parts over 1000 ps (worst 1,329 ps behind `qctx_sq_deleting`), csh_cpl five input parts and one output part (worst 1,257 ps behind `regs_cq_db_qid`), csh_fw one input part (1,105 ps behind the block port `apb_paddr`) and csh_prp three input parts (worst 1,105 ps behind `prp_hrd_ready`) and csh_fetch seven input parts and two output parts (worst 1,962 ps behind `qctx_sq_valid`), each facing a partner part within 1000 ps in the unit netlists, and csh_be, csh_irq, csh_qctx, csh_regs, csh_dma_rd and csh_dma_ret keep every part within 1000 ps. csh_dma_wr has two input parts over 1000 ps behind block ports (Layout). Parts grow in layout (csh_cmd has 1,329 ps behind `qctx_sq_deleting` against at most 759 ps for any input in its unit netlist). |
+| Paths between units | In the unit netlists of the six units whose RTL changed in this revision, measured by `make port-parts` (doc/synthesis.rst, section 6.2), every part is within 1000 ps but the input `regs_msix_addr` of csh_irq (1,073 ps, facing at most 275 ps in csh_regs). The other six units keep the parts of release 1.0, seven of them over 1000 ps in csh_fetch (worst 1,290 ps behind `qctx_sq_deleting`, 1,190 ps before `fetch_sqt_rd_qid`), each facing partner parts of at most 278 ps. After layout, csh_cmd has fifteen input parts over 1000 ps (worst 1,330 ps behind `fw_abort_seq_flat`), csh_cpl five input parts and one output part (worst 1,257 ps behind `regs_cq_db_qid`) and csh_fw four input parts behind block ports (worst 1,288 ps behind `apb_paddr`), each facing a partner part within 1000 ps or a block port, and csh_be, csh_irq, csh_qctx, csh_regs and csh_dma_ret keep every part within 1000 ps. The pairing of all 451 paths between units was made on release 1.0 and not repeated as a whole on this revision. Parts grow in layout (csh_cmd has 1,330 ps behind `fw_abort_seq_flat` against 870 ps in its unit netlist). |
 | Abort slots | Found by reading the RTL against doc/interface.rst, section 10.7, and not tested. A slot whose mark falls in the cycle in which it expires reads EXPIRED while its target completes with 0007h. A slot armed more than 65,536 sequence numbers after its Abort command was fetched can match a later command that reuses the CID, because no register shows the next number to firmware. No command is lost or completed twice in these cases. |
 | Abort fences | While a fence waits for its handshake, csh_be holds every new descriptor, also those numbered before the fence request, and once the fence has passed the aborts it ended no longer reach them at the back end (DR-78). The block marks such commands itself at their next checkpoint, so their status is right, but a deletion or a disable drains more slowly. A back end that is slow to take `be_abort` also slows the descriptor channel while a fence waits. A window opened by a slot that firmware disarms before its abort is sent still ends in a fence. No top-level test counts how long descriptors are held. The reference model numbers commands from the entries of the SQ reads it sees, and entries dropped by a failed SQ fetch get no number, which it corrects only at the next descriptor, so its check that no command fetched after an abort is hit can place an abort that arrives in between wrongly by up to the number of dropped entries. |
 | Timed messages | When CREATE_CQ or DELETE_CQ takes effect between the lookup of a timed message of the CQ and the entry of its token into the host write queue, an entry of the new CQ queued before the old token can get one extra message, and doc/interface.rst, section 9.1, does not state what those two primitives do to a requested timed message. Found by reading the RTL, not tested at the top level. `agg_timed_pending_entry` reaches the gap of DR-71 in one of its five rounds that put the message after the second entry, because the phase of the aggregation tick decides it. |
