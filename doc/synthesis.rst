@@ -539,16 +539,12 @@ pairing of every path along the port connections was not repeated on this
 revision.
 
 The parts grow in layout, and ``make pnr`` prints the same lines for each
-routed unit. The timing step of ``make pnr`` was run again on the previous
-RTL, with the ``syn/pnr_timing.tcl`` of that time, which printed no recovery
-or removal lines, on a copy of the routed csh_cpl that the README lists, and
-``make pnr-report`` on that copy printed the figures of its Layout row. That
-layout was made with the reset exception in every SDC, so it has no recovery
-or removal figures. The RTL of csh_cpl has not changed since. After layout the worst logic through csh_cpl is 932.6 ps, from
-``regs_ctrl_stop`` to ``cmd_cpl_ready``. The drivers of its inputs on these
-paths take at most 281.1 ps and the receivers of its outputs at most
-368.0 ps in the unit netlists of this revision, so one side of each
-boundary on them stays within 1000 ps.
+routed unit. On the csh_cpl layout of this revision the worst logic through
+the unit is 932.6 ps, from ``regs_ctrl_stop`` to ``cmd_cpl_ready``. The
+drivers of its inputs on these paths take at most 274.7 ps in csh_regs and
+the receiver of ``cmd_cpl_ready`` 384.4 ps in csh_cmd, in the unit netlists
+of this revision, so one side of each boundary on them stays within
+1000 ps.
 
 6.3 PRP and DMA units
 ---------------------
@@ -624,15 +620,19 @@ that the layouts time.
 ==================
 
 ``make synth`` stops at the synthesized netlist. Floorplan, placement, clock
-tree synthesis, routing and the timing and hold checks that follow them
-belong to ``make pnr``, which was not part of this work. The gate-level
-checks of section 5 use the netlist before placement, so they see no buffer
-or clock tree that placement adds.
+tree synthesis, routing and the timing checks that follow them belong to
+``make pnr``, whose results are given in the README (Layout). For this
+revision ``make pnr`` was run on csh_regs, csh_qctx, csh_be, csh_irq,
+csh_cpl, csh_fw, csh_cmd and csh_dma_ret, and not yet on the units that the
+README names as not laid out. The gate-level checks of section 5 use the
+netlist before placement, so they see no buffer or clock tree that
+placement adds.
 
-The only figures after layout in section 6.2 are those of csh_cpl, whose RTL
-has not changed. The pairing of section 6.2 and the path searches of section
-6.1 for csh_dma were made by scripts outside the project, on the outputs of
-``make port-parts`` and ``make synth``.
+The pairing of section 6.2 and the path searches of section 6.1 for csh_dma
+were made by scripts outside the project, on the outputs of
+``make port-parts`` and ``make synth`` of the previous revision, and were
+not repeated on this one. The parts of the six units that changed were
+measured again.
 
 The port parts of sections 6.2 and 6.3 come from synthesized unit netlists
 with ideal port drivers and no wires. Wires and buffers added in layout
