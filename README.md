@@ -300,6 +300,7 @@ unit makefiles is known to fail.
 | Item | Status and reason |
 |------|-------------------|
 | Paths between units | In the unit netlists of the six units whose RTL changed in this revision, measured by `make port-parts` (doc/synthesis.rst, section 6.2), every part is within 1000 ps but the input `regs_msix_addr` of csh_irq (1,073 ps, facing at most 275 ps in csh_regs). The other six units keep the parts of release 1.0, seven of them over 1000 ps in csh_fetch (worst 1,290 ps behind `qctx_sq_deleting`, 1,190 ps before `fetch_sqt_rd_qid`), each facing partner parts of at most 278 ps. After layout, csh_cmd has fifteen input parts over 1000 ps (worst 1,330 ps behind `fw_abort_seq_flat`), csh_cpl five input parts and one output part (worst 1,257 ps behind `regs_cq_db_qid`) and csh_fw four input parts behind block ports (worst 1,288 ps behind `apb_paddr`), each facing a partner part within 1000 ps or a block port, and csh_be, csh_irq, csh_qctx, csh_regs and csh_dma_ret keep every part within 1000 ps. The pairing of all 451 paths between units was made on release 1.0 and not repeated as a whole on this revision. Parts grow in layout (csh_cmd has 1,330 ps behind `fw_abort_seq_flat` against 870 ps in its unit netlist). |
+| Layout of this revision | csh_dma_rd, csh_fetch, csh_prp and csh_dma_wr have not yet been laid out from this revision, so recovery and removal of their reset flops are untimed and csh_dma_rd's changed RTL has no layout (Layout). The removal margins of the units laid out are small, the least +6.1 ps at WC in csh_fw, and rest on the 20 ps minimum input delay of `rst_n` and the clock skew between the flop that the port delays refer to and each reset flop. |
 | Abort slots | Found by reading the RTL against doc/interface.rst, section 10.7, and not tested. A slot whose mark falls in the cycle in which it expires reads EXPIRED while its target completes with 0007h. A slot armed more than 65,536 sequence numbers after its Abort command was fetched can match a later command that reuses the CID, because no register shows the next number to firmware. No command is lost or completed twice in these cases. |
 | Abort fences | While a fence waits for its handshake, csh_be holds every new descriptor, also those numbered before the fence request, and once the fence has passed the aborts it ended no longer reach them at the back end (DR-78). The block marks such commands itself at their next checkpoint, so their status is right, but a deletion or a disable drains more slowly. A back end that is slow to take `be_abort` also slows the descriptor channel while a fence waits. A window opened by a slot that firmware disarms before its abort is sent still ends in a fence. No top-level test counts how long descriptors are held. The reference model numbers commands from the entries of the SQ reads it sees, and entries dropped by a failed SQ fetch get no number, which it corrects only at the next descriptor, so its check that no command fetched after an abort is hit can place an abort that arrives in between wrongly by up to the number of dropped entries. |
 | Timed messages | When CREATE_CQ or DELETE_CQ takes effect between the lookup of a timed message of the CQ and the entry of its token into the host write queue, an entry of the new CQ queued before the old token can get one extra message, and doc/interface.rst, section 9.1, does not state what those two primitives do to a requested timed message. Found by reading the RTL, not tested at the top level. `agg_timed_pending_entry` reaches the gap of DR-71 in one of its five rounds that put the message after the second entry, because the phase of the aggregation tick decides it. |
