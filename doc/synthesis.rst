@@ -622,9 +622,8 @@ that the layouts time.
 ``make synth`` stops at the synthesized netlist. Floorplan, placement, clock
 tree synthesis, routing and the timing checks that follow them belong to
 ``make pnr``, whose results are given in the README (Layout). For this
-revision ``make pnr`` was run on csh_regs, csh_qctx, csh_be, csh_irq,
-csh_cpl, csh_fw, csh_cmd and csh_dma_ret, and not yet on the units that the
-README names as not laid out. The gate-level checks of section 5 use the
+revision ``make pnr`` was run on the units of the first layout table there,
+and not on the units that the README names as not yet laid out. The gate-level checks of section 5 use the
 netlist before placement, so they see no buffer or clock tree that
 placement adds.
 
