@@ -16,8 +16,10 @@ taken too early, odd-length firmware DMA into the buffer, back-end aborts
 that could hit new commands once the sequence numbers wrapped, and reset
 recovery and removal left untimed in layout. Every feature below is built,
 wired into the top level and tested there, and meets its throughput
-targets. No known issue loses or corrupts a command. Not every unit has yet
-been laid out from this revision (Layout), so it is not a release.
+targets. No known issue loses or corrupts a command. Every unit is laid out
+from the RTL and constraints of this revision with every figure met,
+recovery and removal of the reset flops included (Layout), and the netlist
+passes the gate-level checks. This revision is release 1.0.1.
 
 ## Block diagram
 
@@ -245,15 +247,10 @@ largest peak memory of its steps.
 | csh_dma_rd | 31,959 | 3,926.4 | +797.4 | +973.0 | +21.3 | +8.6 | +1,404.6 | +1,742.3 | +21.3 | +20.6 | 0 | 0 | 911 / 949 | 25 min | 12.8 GB |
 | csh_fetch | 24,733 | 2,932.5 | +0.8 | +590.6 | +17.4 | +8.0 | +1,127.4 | +1,614.6 | +30.2 | +22.5 | 0 | 0 | 1,962 / 1,590 | 25 min | 11.1 GB |
 | csh_prp | 14,241 | 1,638.5 | +593.8 | +865.3 | +0.0 | +0.0 | +1,937.2 | +2,038.3 | +15.3 | +13.7 | 0 | 0 | 1,105 / 356 | 16 min | 9.8 GB |
+| csh_dma_wr | 30,449 | 3,973.4 | +550.5 | +851.3 | +16.4 | +13.9 | +1,114.9 | +1,602.6 | +36.8 | +25.7 | 0 | 0 | 1,102 / 511 | 21 min | 12.1 GB |
 | csh_dma_ret | 1,542 | 190.7 | +842.0 | +984.7 | +10.9 | +16.2 | +2,063.5 | +2,095.5 | +10.9 | +16.2 | 0 | 0 | 693 / 321 | about 5 min | 3.2 GB |
 
 The two movers use a core utilization of 30% and a placement density of 0.45 (syn/config.mk). 
-
-csh_dma_wr has not yet been laid out from this revision. The RTL of csh_dma_wr is the same as in release 1.0, whose layouts met every figure of the following table, but those layouts kept the reset exception in every SDC and so have no recovery or removal figures. 
-
-| Unit | Cells | Area (um2) | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | DRC | Unrouted | Port in / out (ps) |
-|------|-------|------------|---------------|---------------|--------------|--------------|-----|----------|--------------------|
-| csh_dma_wr | 30,448 | 3,973.4 | +550.5 | +851.3 | +16.4 | +13.9 | 0 | 0 | 1,103 / 511 |
 
 The input parts of csh_cpl over 1000 ps (`regs_cq_db_qid` 1,257 ps,
 `regs_ctrl_stop` 1,245 ps, `cmd_cpl_sqid` 1,208 ps, `qctx_sq_deleting`
@@ -272,7 +269,7 @@ whole. The input parts of csh_fw over 1000 ps are those of
 the block ports `apb_paddr` (1,288 ps), `rst_n` (1,114 ps), `apb_penable`
 and `apb_psel`, whose input delay in the unit layout is the one the top
 gives them, so those paths are timed whole.
-On the routed csh_fetch seven input parts are over 1000 ps (worst 1,962 ps behind `qctx_sq_valid`) and two output parts (worst 1,590 ps before `fetch_sqt_rd_qid`). The drivers of these inputs take at most 247 ps in the release 1.0 netlist of csh_qctx, whose RTL is unchanged, and at most 275 ps in the netlists of csh_regs and csh_fw of this revision, and csh_regs takes 50 ps behind both outputs, so the csh_fetch layout times each of these paths whole. Its setup slack at the slow corner is +0.8 ps, the same as in release 1.0. Three input parts of csh_prp are over 1000 ps after layout (`prp_hrd_ready` 1,105 ps, `cmd_disp_valid` 1,046 ps, `prp_chunk_ready` 1,041 ps). Their drivers take 780 ps in csh_dma_rd and 159 ps in csh_cmd in the unit netlists of this revision, and the chunk ready comes from a mover through csh_dma_ret, whose parts add up to at most 444 ps (370 ps in csh_dma_rd of this revision, 391 ps in csh_dma_wr and 53 ps in csh_dma_ret of release 1.0), so the csh_prp layout times each of these paths whole. Its hold slack is +0.0 ps at both corners, on the descriptor fields that pass through it from csh_cmd to csh_be with no flop, because the flow's hold repair stops as soon as the port delays are met. 
+On the routed csh_fetch seven input parts are over 1000 ps (worst 1,962 ps behind `qctx_sq_valid`) and two output parts (worst 1,590 ps before `fetch_sqt_rd_qid`). The drivers of these inputs take at most 247 ps in the release 1.0 netlist of csh_qctx, whose RTL is unchanged, and at most 275 ps in the netlists of csh_regs and csh_fw of this revision, and csh_regs takes 50 ps behind both outputs, so the csh_fetch layout times each of these paths whole. Its setup slack at the slow corner is +0.8 ps, the same as in release 1.0. Three input parts of csh_prp are over 1000 ps after layout (`prp_hrd_ready` 1,105 ps, `cmd_disp_valid` 1,046 ps, `prp_chunk_ready` 1,041 ps). Their drivers take 780 ps in csh_dma_rd and 159 ps in csh_cmd in the unit netlists of this revision, and the chunk ready comes from a mover through csh_dma_ret, whose parts add up to at most 444 ps (370 ps in csh_dma_rd of this revision, 391 ps in csh_dma_wr and 53 ps in csh_dma_ret of release 1.0), so the csh_prp layout times each of these paths whole. Its hold slack is +0.0 ps at both corners, on the descriptor fields that pass through it from csh_cmd to csh_be with no flop, because the flow's hold repair stops as soon as the port delays are met. On the routed csh_dma_wr five input parts are over 1000 ps. Three lie behind block ports (`m_axi_host_wready` 1,103 ps, `m_axi_host_awready` 1,066 ps and `rst_n` 1,010 ps), whose input delay is the third-of-period budget of the top. The other two, `dma_wr_chunk_ctx` (1,083 ps) and `dma_wr_chunk_nbytes` (1,070 ps), come straight from csh_prp, whose chunk fields take about 99 ps in its unit netlist (doc/synthesis.rst, section 6.3), so the csh_dma_wr layout times those paths whole. 
 
 Synthesis of the full block (`make synth`) times every path between units,
 with ideal clocks and no wires. Twenty-one pairs of units have a path over
@@ -302,8 +299,8 @@ unit makefiles is known to fail.
 
 | Item | Status and reason |
 |------|-------------------|
-| Paths between units | In the unit netlists of the six units whose RTL changed in this revision, measured by `make port-parts` (doc/synthesis.rst, section 6.2), every part is within 1000 ps but the input `regs_msix_addr` of csh_irq (1,073 ps, facing at most 275 ps in csh_regs). The other six units keep the parts of release 1.0, seven of them over 1000 ps in csh_fetch (worst 1,290 ps behind `qctx_sq_deleting`, 1,190 ps before `fetch_sqt_rd_qid`), each facing partner parts of at most 278 ps. After layout, csh_cmd has fifteen input parts over 1000 ps (worst 1,330 ps behind `fw_abort_seq_flat`), csh_cpl five input parts and one output part (worst 1,257 ps behind `regs_cq_db_qid`) and csh_fw four input parts behind block ports (worst 1,288 ps behind `apb_paddr`), each facing a partner part within 1000 ps or a block port, and csh_be, csh_irq, csh_qctx, csh_regs and csh_dma_ret keep every part within 1000 ps. The pairing of all 451 paths between units was made on release 1.0 and not repeated as a whole on this revision. Parts grow in layout (csh_cmd has 1,330 ps behind `fw_abort_seq_flat` against 870 ps in its unit netlist). |
-| Layout of this revision | csh_dma_wr has not yet been laid out from this revision, so recovery and removal of its reset flops are untimed (Layout). The removal margins of the units laid out are small, the least +6.1 ps at WC in csh_fw, and rest on the 20 ps minimum input delay of `rst_n` and the clock skew between the flop that the port delays refer to and each reset flop. |
+| Paths between units | In the unit netlists of the six units whose RTL changed in this revision, measured by `make port-parts` (doc/synthesis.rst, section 6.2), every part is within 1000 ps but the input `regs_msix_addr` of csh_irq (1,073 ps, facing at most 275 ps in csh_regs). The other six units keep the parts of release 1.0, seven of them over 1000 ps in csh_fetch (worst 1,290 ps behind `qctx_sq_deleting`, 1,190 ps before `fetch_sqt_rd_qid`), each facing partner parts of at most 278 ps. After layout, csh_cmd has fifteen input parts over 1000 ps (worst 1,330 ps behind `fw_abort_seq_flat`), csh_cpl five input parts and one output part (worst 1,257 ps behind `regs_cq_db_qid`), csh_fetch seven input parts and two output parts (worst 1,962 ps behind `qctx_sq_valid`), csh_prp three input parts (worst 1,105 ps behind `prp_hrd_ready`), csh_dma_wr two input parts from csh_prp (worst 1,083 ps behind `dma_wr_chunk_ctx`), and csh_fw and csh_dma_wr input parts behind block ports, each facing a partner part within 1000 ps or a block port (Layout). csh_be, csh_irq, csh_qctx, csh_regs, csh_dma_rd and csh_dma_ret keep every part within 1000 ps. The pairing of all 451 paths between units was made on release 1.0 and not repeated as a whole on this revision. Parts grow in layout (csh_cmd has 1,330 ps behind `fw_abort_seq_flat` against 870 ps in its unit netlist). |
+| Removal margins | The removal slack of the reset flops is small in every unit, the least +4.3 ps at BC in csh_fw (Layout). It rests on the 20 ps minimum input delay of `rst_n` and on the clock skew between the flop that the port delays refer to and each reset flop. |
 | Abort slots | Found by reading the RTL against doc/interface.rst, section 10.7, and not tested. A slot whose mark falls in the cycle in which it expires reads EXPIRED while its target completes with 0007h. A slot armed more than 65,536 sequence numbers after its Abort command was fetched can match a later command that reuses the CID, because no register shows the next number to firmware. No command is lost or completed twice in these cases. |
 | Abort fences | While a fence waits for its handshake, csh_be holds every new descriptor, also those numbered before the fence request, and once the fence has passed the aborts it ended no longer reach them at the back end (DR-78). The block marks such commands itself at their next checkpoint, so their status is right, but a deletion or a disable drains more slowly. A back end that is slow to take `be_abort` also slows the descriptor channel while a fence waits. A window opened by a slot that firmware disarms before its abort is sent still ends in a fence. No top-level test counts how long descriptors are held. The reference model numbers commands from the entries of the SQ reads it sees, and entries dropped by a failed SQ fetch get no number, which it corrects only at the next descriptor, so its check that no command fetched after an abort is hit can place an abort that arrives in between wrongly by up to the number of dropped entries. |
 | Timed messages | When CREATE_CQ or DELETE_CQ takes effect between the lookup of a timed message of the CQ and the entry of its token into the host write queue, an entry of the new CQ queued before the old token can get one extra message, and doc/interface.rst, section 9.1, does not state what those two primitives do to a requested timed message. Found by reading the RTL, not tested at the top level. `agg_timed_pending_entry` reaches the gap of DR-71 in one of its five rounds that put the message after the second entry, because the phase of the aggregation tick decides it. |
